@@ -1,0 +1,129 @@
+Stonefish-TM microarchitecture: unit contracts
+===============================================
+
+How the units of ``stf_top`` talk to each other. Records are the ``stf_pkg`` types; the
+port lists are in each unit's file. Cycle numbers below are relative to the ingress
+handshake of a beat at cycle 0 (skid FIFO empty) unless said otherwise. "Registered"
+means the output comes from a flop of the producing unit.
+
+.. contents::
+   :local:
+
+Ingress pipeline (stf_ing, stf_adm, stf_fcm, stf_buf)
+-----------------------------------------------------
+
+======  =====================================================================
+cycle   what happens
+======  =====================================================================
+0       beat accepted into the skid FIFO (``o_tready`` registered)
+1       beat leaves the skid FIFO; a first beat raises ``o_adm_req_valid``
+        with ``adm_req_t`` (``o_evt.rx``)
+2       ``stf_adm`` samples the state for the decision (U, Umin, SHFREE, XOFF,
+        HR); ``stf_cng`` evaluation issued with U[q] of this cycle
+5       ``i_adm_rsp_valid`` (= request + ``ADM_WAIT``); the beat is written:
+        ``o_wr_valid`` with cell = pre-allocation head, link = pre-allocation
+        next, ``o_pa_pop``; ``o_chg_valid`` with its ``charge_t``
+6       ``i_chg_bucket`` for that charge; counters include it
+6       last beat: EOP checks done; good unicast: ``o_enq_valid``; good
+        multicast: ``o_mc_job_valid``; bad: ``o_rel_valid`` with the frame's
+        tallies, ring frees start (``o_free_valid``, one a cycle)
+======  =====================================================================
+
+* The beats of a frame dropped at SOP are discarded at cycle 5 (no write, no charge).
+* A non-last beat needs both pre-allocation entries valid; a last beat needs the head.
+  Otherwise the frame is truncated there (no more writes) and dropped ``NO_CELL`` at EOP.
+* A giant frame stops writing after 72 cells.
+* ``o_pa_hold`` is high while the pipe has a frame in progress or a beat in the skid FIFO
+  or the admission wait, and for 8 cycles after; when it is low ``stf_fcm`` may return
+  the pipe's pre-allocated cells and must refill both entries within 4 cycles of it
+  rising again.
+* ``o_tready`` falls when: not ``i_init_done``, ``IG_EN`` of the pipe clear (at a frame
+  boundary), skid FIFO has fewer than 3 free entries, rollback ring above
+  ``RING_DEPTH − 80``, or ``i_qm_near_full``.
+* ``o_held_cells``: cells written for the frame in progress plus cells in the rollback
+  ring not yet freed. A handoff (enqueue, job, free) moves a count in the same cycle as
+  the receiver's.
+
+stf_adm timing
+~~~~~~~~~~~~~~
+
+* Counter registers update at the end of the cycle of a charge or release; the value is
+  visible the next cycle. SHFREE is a register computed from the counters with a lag of
+  ``SHFREE_LAG = 2`` cycles.
+* Charges of the two pipes in the same cycle: pipe 0's is applied first (pipe 1's bucket
+  sees pipe 0's charge when both go to the same queue or PG).
+* ``o_chg_bucket[p]`` is registered, valid the cycle after ``i_chg_valid[p]``.
+* XOFF(i,g) is a register computed from the counters of the previous cycle;
+  ``o_pfc_xoff`` is that register. The bucket of a lossless cell charged in cycle c uses
+  XOFF in cycle c.
+* Releases (``release_t``) arrive from stf_ing (rollback, at cycle 6 after the last beat),
+  stf_rd (the cycle after the last egress beat's handshake), stf_mcr (per reclaimed cell),
+  stf_qm (queue cut). All are applied in the cycle they arrive.
+* Copy checks: ``i_cpy_valid`` at cycle c → ``o_cpy`` at c+1; an ``ok`` copy adds its
+  ``ncells`` to U[q] at c+1.
+
+Egress (stf_qm, stf_sch, stf_rd, stf_buf)
+-----------------------------------------
+
+* ``o_q_ready[q]`` (registered): queue nonempty and its head ``info_t`` in ``o_q_head[q]``
+  is valid. An enqueue to an empty queue makes it ready within 2 cycles.
+* ``i_deq_valid[p]`` with ``i_deq_queue[p]`` only for a ready queue of pipe p's ports. The
+  job (``qentry_t`` of the head) is ``o_job_valid[p]`` the next cycle. ``o_q_ready[q]``
+  is low in the cycle after a dequeue of q unless the new head is already known.
+* ``stf_sch`` dequeues for a port only when ``i_rd_need_job`` is high for it (the
+  port has no frame, or its current frame has issued its last cell read).
+* Grants: ``o_grant_valid``/``o_grant_port`` to stf_rd. A grant needs ``i_rd_can_issue``,
+  a credit (except drain), a ROB slot (except drain), and room: the pipe may hold at most
+  ``RQ_PER_PIPE`` reads in bank b's queue counting those in transit; ``i_rq_used`` is the
+  pipe's entries queued in each bank at the start of the cycle.
+* ``stf_buf`` accepts every read; per pipe it issues at most one cell read a cycle (oldest
+  first among banks not being written) so ``o_rsp_valid[p]`` is at most one a cycle.
+  Read data and corrected link return ``LINK_RD_LAT + 1`` cycles after the bank op.
+* ``stf_rd`` frees a unicast cell when its read returns (valid/ready to stf_fcm port p),
+  raises ``o_rel_valid`` the cycle after the last egress beat's handshake, and
+  ``o_cpy_done_valid`` when a multicast copy's last read returns.
+
+Bank schedule (stf_buf, stf_lnk)
+--------------------------------
+
+Each bank does one operation a cycle, in this priority: a cell write (never waits), else
+the oldest queued read of the pipe chosen for that bank, else a link-only read of the
+reclaim walker (``o_lr_ready`` high in the cycle it is taken). The link RAM of the bank
+(``o_lk_*`` to stf_lnk) is accessed in the same cycle at the same row; stf_lnk returns the
+corrected link ``LINK_RD_LAT`` cycles later with ``o_lk_uncorr``.
+
+Node memories (stf_qm, stf_lnk)
+-------------------------------
+
+NEXT and INFO words are in ``NODE_BANKS`` single-port banks, bank = node id low bits,
+address = node id high bits. Read data is corrected and valid ``NODE_RD_LAT`` cycles after
+the read. stf_qm posts writes in per-bank write queues and forwards a queued word to a
+read of the same address; ``o_near_full`` rises while any write queue has fewer than 8
+free entries.
+
+Free-cell manager (stf_fcm)
+---------------------------
+
+* ``o_pa_head``/``o_pa_next`` per pipe are registered. ``i_pa_pop[p]`` in cycle c: in c+1
+  the head is the old next and the next is a new allocation (valid unless no allowed bank
+  has a free cell). The banks held by the two pipes' entries are disjoint at all times.
+* Free ports: 0/1 from stf_rd, 2/3 from stf_ing with stf_mcr taking port 2/3 in a cycle
+  stf_ing does not use it. ``o_*_free_ready`` is combinational from registered state;
+  a refused free is held by its source.
+* ``o_init_done`` rises when every bank's free list is built.
+
+Multicast (stf_mcr)
+-------------------
+
+* ``o_job_room`` (registered): room for one job from each pipe in the job FIFO and the
+  packet table. stf_ing checks it at EOP.
+* Copy enqueues (``o_cpy_valid``, ``i_cpy_ready``) carry a copy node id
+  ``NUM_CELLS + k`` and the packet's ``info_t`` with ``mc`` set and ``pkt`` = table index.
+* The packet's cells are freed through free ports 2/3 and released by ``REL_MC`` one a
+  cell.
+
+Configuration and events (stf_csr)
+----------------------------------
+
+``cfg_t`` is registered in stf_csr and fans out to every unit. Event records are pulses
+sampled by stf_csr every cycle; counters in stf_csr count them.

@@ -1,0 +1,427 @@
+// Stonefish-TM shared package: build parameters, derived widths, and the records
+// passed between units. The build is selected by the file list's +define+ lines.
+
+`ifndef STF_PORTS_PER_PIPE
+`define STF_PORTS_PER_PIPE 8
+`endif
+`ifndef STF_NUM_CELLS
+`define STF_NUM_CELLS 16384
+`endif
+`ifndef STF_QUEUES_PER_PORT
+`define STF_QUEUES_PER_PORT 8
+`endif
+`ifndef STF_NUM_BANKS
+`define STF_NUM_BANKS 8
+`endif
+
+package stf_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Build parameters
+  // ---------------------------------------------------------------------------
+  localparam int NUM_PIPES = 2;
+  localparam int PORTS_PER_PIPE = `STF_PORTS_PER_PIPE;
+  localparam int NUM_PORTS = NUM_PIPES * PORTS_PER_PIPE;
+  localparam int QUEUES_PER_PORT = `STF_QUEUES_PER_PORT;
+  localparam int MC_QUEUES_PER_PORT = 2;
+  localparam int NUM_CELLS = `STF_NUM_CELLS;
+  localparam int NUM_BANKS = `STF_NUM_BANKS;
+  localparam int MC_NODES = NUM_CELLS / 4;
+  localparam int MC_PKTS = 1024;
+  localparam int NUM_TC = 8;
+
+  localparam int NUM_UC_QUEUES = NUM_PORTS * QUEUES_PER_PORT;
+  localparam int NUM_MC_QUEUES = NUM_PORTS * MC_QUEUES_PER_PORT;
+  localparam int NUM_QUEUES = NUM_UC_QUEUES + NUM_MC_QUEUES;
+  localparam int QUEUES_PER_PORT_ALL = QUEUES_PER_PORT + MC_QUEUES_PER_PORT;
+  localparam int ROWS_PER_BANK = NUM_CELLS / NUM_BANKS;
+  localparam int NUM_NODES = NUM_CELLS + MC_NODES;
+
+  // ---------------------------------------------------------------------------
+  // Frame and cell geometry
+  // ---------------------------------------------------------------------------
+  localparam int DATA_W = 1024;
+  localparam int KEEP_W = DATA_W / 8;
+  localparam int CELL_BYTES = KEEP_W;
+  localparam int MIN_FRAME_BYTES = 64;
+  localparam int MAX_FRAME_BYTES = 9216;
+  localparam int MAX_FRAME_CELLS = MAX_FRAME_BYTES / CELL_BYTES;  // 72: storing stops here
+
+  // ---------------------------------------------------------------------------
+  // Pipeline constants (doc/interface.rst, "Accounting contract")
+  // ---------------------------------------------------------------------------
+  localparam int ADM_WAIT = 4;          // A: SOP request to decision at stf_ing
+  localparam int SHFREE_LAG = 2;        // SHFREE register lag behind the counters
+  localparam int SKID_FIFO_DEPTH = 8;   // stf_ing skid FIFO beats
+  localparam int RING_DEPTH = 128;      // stf_ing rollback ring entries
+  localparam int ROB_SLOTS = 16;        // stf_rd reorder buffer per pipe
+  localparam int RQ_DEPTH = 4;          // stf_buf read queue per bank (both pipes)
+  localparam int RQ_PER_PIPE = RQ_DEPTH / NUM_PIPES;  // queue entries each pipe may hold
+  localparam int LINK_RD_LAT = 2;       // bank op to corrected link word (stf_lnk)
+  localparam int NODE_RD_LAT = 2;       // node RAM op to corrected word (stf_lnk)
+  localparam int NODE_BANKS = 8;        // NEXT and INFO banks, by node id low bits
+  localparam int RECLAIM_CTX = 16;      // stf_mcr reclaim walker contexts
+  localparam int HR_LIMIT_CELLS = 193;  // headroom per lossless port and class
+  localparam int CAL_SLOTS = 2 * PORTS_PER_PIPE;
+
+  // SKID = 2 x (72 + A + lag) + 4 pre-allocated + 2 x 78 rollback ring cells
+  localparam int SKID_CELLS = 2 * (MAX_FRAME_CELLS + ADM_WAIT + SHFREE_LAG) + 4 + 2 * 78;
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int PPORT_W = $clog2(PORTS_PER_PIPE);
+  localparam int PIPE_W = $clog2(NUM_PIPES);
+  localparam int TC_W = $clog2(NUM_TC);
+  localparam int BANK_W = $clog2(NUM_BANKS);
+  localparam int ROW_W = $clog2(ROWS_PER_BANK);
+  localparam int CELL_W = $clog2(NUM_CELLS);
+  localparam int NODE_W = $clog2(NUM_NODES);
+  localparam int NODE_BANK_W = $clog2(NODE_BANKS);
+  localparam int NODE_ROWS = NUM_NODES / NODE_BANKS;
+  localparam int NODE_ROW_W = $clog2(NODE_ROWS);
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int UCQ_W = $clog2(NUM_UC_QUEUES);
+  localparam int QPP_W = $clog2(QUEUES_PER_PORT);
+  localparam int QSEL_W = $clog2(QUEUES_PER_PORT_ALL);
+  localparam int LEN_W = $clog2(MAX_FRAME_BYTES + 1);   // 14
+  localparam int CCNT_W = $clog2(MAX_FRAME_CELLS + 1);  // 7: cells of one frame
+  localparam int CNT_W = CELL_W + 1;                    // cell counters 0..NUM_CELLS
+  localparam int SCNT_W = CNT_W + 1;                    // signed cell arithmetic
+  localparam int PKT_W = $clog2(MC_PKTS);
+  localparam int MCN_W = $clog2(MC_NODES);
+  localparam int ROB_W = $clog2(ROB_SLOTS);
+  localparam int RQC_W = $clog2(RQ_DEPTH + 1);
+  localparam int CTX_W = $clog2(RECLAIM_CTX);
+  localparam int ALPHA_W = 4;   // signed log2(alpha), -6 .. 3
+  localparam int QUANT_W = 16;  // DWRR quantum, bytes
+  localparam int CREDIT_W = 8;  // egress credits per port, cells
+  localparam int SECDED_MAX = 8;
+
+  // Check bits of an extended Hamming (SECDED) code over DW data bits
+  function automatic int secded_check_bits(input int dw);
+    int r;
+    r = 1;
+    while ((1 << r) < dw + r + 1) r++;
+    return r + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Basic types
+  // ---------------------------------------------------------------------------
+  typedef logic [PORT_W-1:0] port_t;
+  typedef logic [PPORT_W-1:0] pport_t;
+  typedef logic [TC_W-1:0] tc_t;
+  typedef logic [QUEUE_W-1:0] queue_t;
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [CCNT_W-1:0] ccnt_t;
+  typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [NODE_W-1:0] node_t;
+  typedef logic [PKT_W-1:0] pkt_t;
+  typedef logic [ROB_W-1:0] rob_tag_t;
+  typedef logic [CTX_W-1:0] ctx_t;
+  typedef logic [NUM_PORTS-1:0] port_map_t;
+  typedef logic [NUM_TC-1:0] tc_map_t;
+  typedef logic signed [ALPHA_W-1:0] alpha_t;
+
+  // Cell pointer: bank in the low bits
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [BANK_W-1:0] bank;
+  } cell_ptr_t;
+
+  typedef enum logic [3:0] {
+    DR_NONE           = 4'd0,
+    DR_BAD_SIDEBAND   = 4'd1,
+    DR_PORT_DISABLED  = 4'd2,
+    DR_WATCHDOG       = 4'd3,
+    DR_HEADROOM       = 4'd4,
+    DR_DT_LIMIT       = 4'd5,
+    DR_WRED           = 4'd6,
+    DR_NO_CELL        = 4'd7,
+    DR_MC_FULL        = 4'd8,
+    DR_GIANT          = 4'd9,
+    DR_RUNT           = 4'd10,
+    DR_ERROR          = 4'd11,
+    DR_DRAIN_WATCHDOG = 4'd12,
+    DR_DRAIN_DISABLED = 4'd13
+  } drop_e;
+  localparam int NUM_DROP_REASONS = 14;
+
+  // Bucket a cell is charged to
+  typedef enum logic [1:0] {
+    BKT_MIN      = 2'd0,
+    BKT_SHARED   = 2'd1,
+    BKT_LOSSLESS = 2'd2,
+    BKT_HEADROOM = 2'd3
+  } bucket_e;
+
+  // ---------------------------------------------------------------------------
+  // Port sideband
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic err;          // last beat only
+    port_map_t bitmap;  // first beat: egress ports
+    tc_t tc;            // first beat
+    port_t src;         // first beat: ingress port, global index
+  } ig_tuser_t;
+
+  typedef struct packed {
+    logic err;          // last beat: frame truncated or corrupted inside the block
+    logic ecn_ce;       // every beat: CE mark requested
+    tc_t tc;            // every beat
+    port_t src;         // every beat: ingress port of the frame
+  } eg_tuser_t;
+
+  // ---------------------------------------------------------------------------
+  // Inter-unit records
+  // ---------------------------------------------------------------------------
+  // Frame descriptor, stored in INFO per node and cached at each queue head
+  typedef struct packed {
+    cell_ptr_t head;  // first cell of the frame
+    len_t len;        // bytes
+    port_t src;       // ingress port
+    tc_t tc;
+    logic ecn;        // CE mark requested
+    logic lossless;
+    logic mc;         // multicast copy
+    ccnt_t cnt_a;     // unicast: cells in MIN (lossy) or HEADROOM (lossless)
+    pkt_t pkt;        // multicast: packet table index
+  } info_t;
+
+  // Queue entry: enqueue into stf_qm, job out of stf_qm
+  typedef struct packed {
+    queue_t queue;
+    node_t node;
+    info_t info;
+  } qentry_t;
+
+  // SOP admission request, stf_ing -> stf_adm
+  typedef struct packed {
+    port_t src;
+    tc_t tc;
+    port_map_t bitmap;
+  } adm_req_t;
+
+  // Admission answer, stf_adm -> stf_ing, ADM_WAIT cycles after the request
+  typedef struct packed {
+    logic admit;
+    drop_e reason;
+    queue_t queue;    // unicast queue
+    logic lossless;
+    logic mc;
+    logic ecn;
+  } adm_rsp_t;
+
+  // Per-cell charge, stf_ing -> stf_adm
+  typedef struct packed {
+    queue_t queue;
+    port_t src;
+    tc_t tc;
+    logic lossless;
+    logic mc;
+  } charge_t;
+
+  typedef enum logic [1:0] {
+    REL_UC    = 2'd0,  // unicast frame: U, Umin/SHARED or LOSSLESS/HEADROOM, P
+    REL_COPY  = 2'd1,  // multicast copy: U[queue]
+    REL_MC    = 2'd2,  // multicast packet cells: SHARED, P, multicast cells
+    REL_CUT   = 2'd3   // queue cut: U, Umin, SHARED of a queue (lossless adds per-port)
+  } rel_kind_e;
+
+  // Release of accounted cells, to stf_adm
+  typedef struct packed {
+    rel_kind_e kind;
+    queue_t queue;
+    port_t src;
+    tc_t tc;
+    logic lossless;
+    cnt_t ncells;     // cells released (a queue cut may release many)
+    cnt_t cnt_a;      // of those, MIN (lossy) or HEADROOM (lossless) cells
+  } release_t;
+
+  // Multicast copy completion, stf_rd -> stf_mcr
+  typedef struct packed {
+    pkt_t pkt;
+    node_t node;      // copy node, returned to the copy free list
+  } cpy_done_t;
+
+  // Multicast job at EOP, stf_ing -> stf_mcr
+  typedef struct packed {
+    info_t info;
+    port_map_t bitmap;
+  } mc_job_t;
+
+  // Per-copy check, stf_mcr -> stf_adm, answered the next cycle
+  typedef struct packed {
+    queue_t queue;
+    ccnt_t ncells;
+  } copy_req_t;
+
+  typedef struct packed {
+    logic ok;
+    logic ecn;
+  } copy_rsp_t;
+
+  // Cell write, stf_ing -> stf_buf (data and link word in one bank op)
+  typedef struct packed {
+    cell_ptr_t ptr;
+    cell_ptr_t link;
+    logic [DATA_W-1:0] data;
+  } cell_wr_t;
+
+  // Cell read, stf_rd -> stf_buf
+  typedef struct packed {
+    cell_ptr_t ptr;
+    rob_tag_t tag;
+    logic drain;      // data dropped at the bank, link returned
+  } cell_rd_t;
+
+  // Cell read return, stf_buf -> stf_rd
+  typedef struct packed {
+    rob_tag_t tag;
+    logic drain;
+    cell_ptr_t ptr;
+    cell_ptr_t link;
+    logic link_err;   // uncorrectable link word
+    logic [DATA_W-1:0] data;
+  } cell_rsp_t;
+
+  // Link-only read of the reclaim walker, stf_mcr <-> stf_buf
+  typedef struct packed {
+    cell_ptr_t ptr;
+    ctx_t ctx;
+  } link_rd_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    cell_ptr_t ptr;
+    cell_ptr_t link;
+    logic link_err;
+  } link_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration, stf_csr -> units (register map in doc/interface.rst)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    MEM_LINK = 3'd0,
+    MEM_NEXT = 3'd1,
+    MEM_INFO = 3'd2,
+    MEM_FREE = 3'd3,
+    MEM_NONE = 3'd7
+  } mem_e;
+  localparam int NUM_ECC_MEMS = 4;
+
+  typedef struct packed {
+    logic [NUM_PIPES-1:0] ig_en;
+    port_map_t port_en;
+    tc_map_t lossless_tc;
+    logic [NUM_TC-1:0][QPP_W-1:0] tc_qmap;     // TC -> unicast queue in port
+    logic [NUM_TC-1:0] tc_mcqmap;              // TC -> multicast queue in port
+    cnt_t ll_pool;
+    cnt_t hr_pool;
+    cnt_t ll_floor;
+    logic [NUM_TC-1:0][CNT_W-1:0] xoff_th;
+    logic [NUM_TC-1:0][CNT_W-1:0] xon_th;
+    logic [CCNT_W+1:0] hr_limit;
+    alpha_t alpha_mc;
+    logic [NUM_UC_QUEUES-1:0][CNT_W-1:0] qmin;
+    logic [NUM_QUEUES-1:0][ALPHA_W-1:0] alpha;
+    logic [NUM_QUEUES-1:0] ecn_en;
+    logic [NUM_QUEUES-1:0][CNT_W-1:0] ecn_th;
+    logic [NUM_QUEUES-1:0] sp;                 // strict priority
+    logic [NUM_QUEUES-1:0][QUANT_W-1:0] quantum;
+    logic [NUM_PIPES-1:0][CAL_SLOTS-1:0][PPORT_W-1:0] cal;
+    logic [NUM_PORTS-1:0][CREDIT_W-1:0] credit_init;
+    // error injector: flips inj_mask in the next write to inj_mem
+    logic inj_arm;                             // one-cycle pulse
+    mem_e inj_mem;
+    logic [SECDED_MAX-1:0] inj_mask;           // bit positions 0..7 of the code word
+  } cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Events and status to stf_csr
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic rx;          // a frame's first beat left the skid FIFO
+    port_t rx_port;
+    logic drop;        // a frame was dropped; one reason
+    port_t drop_port;
+    drop_e reason;
+  } ing_evt_t;
+
+  typedef struct packed {
+    logic tx;          // last beat of a frame accepted at egress
+    port_t tx_port;
+  } rd_evt_t;
+
+  typedef struct packed {
+    logic [1:0] sup_src;   // copies suppressed to the source port this cycle
+    logic [1:0] sup_dis;   // copies suppressed to a disabled port
+    logic [1:0] cpy_drop;  // copies refused by their queue's check
+  } mcr_evt_t;
+
+  typedef struct packed {
+    logic [3:0] corr;    // single-bit errors corrected this cycle
+    logic [3:0] uncorr;  // double-bit errors detected this cycle
+    logic [NODE_W-1:0] addr;  // lowest-bank error's word address (bank in low bits)
+  } ecc_evt_t;
+
+  typedef struct packed {
+    logic dbl_free;
+    logic dbl_alloc;
+    cell_ptr_t ptr;
+    logic audit_err;   // allocated count differs from the bitmap or the holders
+    logic inj_done;    // free-list error injection applied
+    cnt_t free_cells;
+  } fcm_evt_t;
+
+  typedef struct packed {
+    logic [NUM_PORTS-1:0] credit_ovf;  // excess credit return, saturated
+  } sch_evt_t;
+
+  typedef struct packed {
+    cnt_t shfree;
+    cnt_t shared_used;
+    cnt_t ll_used;
+    cnt_t hr_used;
+    cnt_t mc_used;
+  } adm_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic ccnt_t frame_cells(input len_t len);
+    logic [LEN_W:0] sum;
+    sum = {1'b0, len} + (LEN_W + 1)'(CELL_BYTES - 1);
+    return ccnt_t'(sum >> $clog2(CELL_BYTES));
+  endfunction
+
+  function automatic queue_t uc_queue(input port_t port, input logic [QPP_W-1:0] sel);
+    return queue_t'({port, sel});
+  endfunction
+
+  function automatic queue_t mc_queue(input port_t port, input logic sel);
+    return queue_t'(NUM_UC_QUEUES) + queue_t'({port, sel});
+  endfunction
+
+  function automatic logic [PIPE_W-1:0] port_pipe(input port_t port);
+    return port[PORT_W-1 -: PIPE_W];
+  endfunction
+
+  // Reset defaults of the accounting (doc/interface.rst, "Reset defaults")
+  localparam int DEF_LL_POOL = NUM_CELLS / 8;
+  localparam int DEF_HR_POOL_FULL = NUM_PORTS * 2 * HR_LIMIT_CELLS;
+  localparam int DEF_HR_POOL_CAP = (2 * NUM_CELLS) / 5;
+  localparam int DEF_HR_POOL = (DEF_HR_POOL_FULL < DEF_HR_POOL_CAP) ?
+                               DEF_HR_POOL_FULL : DEF_HR_POOL_CAP;
+  localparam int DEF_XOFF_TH = DEF_LL_POOL / 16;
+  localparam int DEF_XON_TH = DEF_XOFF_TH / 2;
+  localparam int DEF_LL_FLOOR = DEF_LL_POOL / 8;
+  localparam int DEF_QMIN = 8;
+  localparam int DEF_LOSSLESS_TC = 8'h18;  // TC 3 and TC 4
+  localparam int DEF_CREDIT = 8;
+  localparam int DEF_QUANTUM = MAX_FRAME_BYTES;
+
+endpackage

@@ -1,0 +1,19 @@
+// Design sources in compile order (paths from the repository root)
+rtl/common/stf_pkg.sv
+rtl/common/stf_ram_sp.sv
+rtl/common/stf_secded_enc.sv
+rtl/common/stf_secded_dec.sv
+rtl/common/stf_fifo.sv
+rtl/common/stf_rr_arb.sv
+rtl/units/stf_ing.sv
+rtl/units/stf_fcm.sv
+rtl/units/stf_buf.sv
+rtl/units/stf_lnk.sv
+rtl/units/stf_adm.sv
+rtl/units/stf_cng.sv
+rtl/units/stf_qm.sv
+rtl/units/stf_sch.sv
+rtl/units/stf_rd.sv
+rtl/units/stf_mcr.sv
+rtl/units/stf_csr.sv
+rtl/stf_top.sv

@@ -1,0 +1,6 @@
+// Reduced build: 4 ports per pipe, 4,096 cells, 4 queues per port, 4 banks
++define+STF_PORTS_PER_PIPE=4
++define+STF_NUM_CELLS=4096
++define+STF_QUEUES_PER_PORT=4
++define+STF_NUM_BANKS=4
+-f rtl/stf_files.f
