@@ -60,7 +60,22 @@ stf_adm timing
   stf_rd (the cycle after the last egress beat's handshake), stf_mcr (per reclaimed cell),
   stf_qm (queue cut). All are applied in the cycle they arrive.
 * Copy checks: ``i_cpy_valid`` at cycle c → ``o_cpy`` at c+1; an ``ok`` copy adds its
-  ``ncells`` to U[q] at c+1.
+  ``ncells`` to U[q] at c+1 (visible at c+2; a check at c+1 does not see it). ``o_cpy.ecn``
+  is stf_cng's mark for the same check.
+* A lossless release takes HEADROOM of its PG as it stood at the start of the cycle: a
+  HEADROOM cell charged in the same cycle stays in HR. Releases of one cycle to one PG
+  together take min(HR, their cells).
+* SHARED_USED, MC_USED, LL_USED, HR_USED and the reserve are totals kept one cycle behind
+  the per-queue and per-PG counters. The SOP decision reads HR_USED and MC_USED in cycle 3,
+  where they hold the cycle-2 values; the LL_FLOOR term of XOFF adds the pending cycle, so
+  the lags above hold. ``o_status`` shows the totals one cycle after the counters.
+* QMIN: the accounting uses a shadow copy, max(QMIN, Umin), updated one queue a cycle. A
+  lowered QMIN applies at once to the MIN bucket and the SOP test; a raised one applies,
+  and the reserve follows either change, 3 cycles after ``cfg_t`` changes (one cycle more
+  per further queue changed at once). For a queue above a lowered QMIN, the reserve
+  follows each MIN release 3 cycles late, so SHFREE is briefly low by up to those cells.
+* U of a multicast queue is kept wider than ``cnt_t`` (alpha up to 8 lets copies pass
+  NUM_CELLS); ``o_qdepth`` and the stf_cng depth saturate.
 
 Egress (stf_qm, stf_sch, stf_rd, stf_buf)
 -----------------------------------------

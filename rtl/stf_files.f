@@ -6,14 +6,26 @@ rtl/common/stf_secded_dec.sv
 rtl/common/stf_fifo.sv
 rtl/common/stf_rr_arb.sv
 rtl/units/stf_ing.sv
+rtl/units/stf_fcm_bank.sv
+rtl/units/stf_fcm_own.sv
 rtl/units/stf_fcm.sv
 rtl/units/stf_buf.sv
+rtl/units/stf_lnk_mem.sv
 rtl/units/stf_lnk.sv
+rtl/units/stf_adm_pg.sv
+rtl/units/stf_adm_q.sv
 rtl/units/stf_adm.sv
 rtl/units/stf_cng.sv
+rtl/units/stf_qm_cut.sv
+rtl/units/stf_qm_llsum.sv
+rtl/units/stf_qm_node.sv
+rtl/units/stf_qm_wq.sv
 rtl/units/stf_qm.sv
 rtl/units/stf_sch.sv
 rtl/units/stf_rd.sv
+rtl/units/stf_mcr_map.sv
+rtl/units/stf_mcr_pool.sv
+rtl/units/stf_mcr_walk.sv
 rtl/units/stf_mcr.sv
 rtl/units/stf_csr.sv
 rtl/stf_top.sv

@@ -407,7 +407,7 @@ package stf_pkg;
   endfunction
 
   function automatic logic [PIPE_W-1:0] port_pipe(input port_t port);
-    return port[PORT_W-1 -: PIPE_W];
+    return PIPE_W'(port >> PPORT_W);
   endfunction
 
   // Reset defaults of the accounting (doc/interface.rst, "Reset defaults")
@@ -420,8 +420,248 @@ package stf_pkg;
   localparam int DEF_XON_TH = DEF_XOFF_TH / 2;
   localparam int DEF_LL_FLOOR = DEF_LL_POOL / 8;
   localparam int DEF_QMIN = 8;
-  localparam int DEF_LOSSLESS_TC = 8'h18;  // TC 3 and TC 4
+  localparam int DEF_LOSSLESS_TC = 'h18;  // TC 3 and TC 4
   localparam int DEF_CREDIT = 8;
   localparam int DEF_QUANTUM = MAX_FRAME_BYTES;
+
+  // ---------------------------------------------------------------------------
+  // stf_ing
+  // ---------------------------------------------------------------------------
+  // Skid FIFO entry: one beat as taken from the port
+  typedef struct packed {
+    logic sop;          // first beat of a frame (port-side frame tracking)
+    logic eop;          // tlast
+    ig_tuser_t tuser;
+    logic [KEEP_W-1:0] keep;
+    logic [DATA_W-1:0] data;
+  } ing_beat_t;
+
+  // Sideband of a beat in the admission delay line
+  typedef struct packed {
+    logic sop;
+    logic eop;
+    ig_tuser_t tuser;
+  } ing_side_t;
+
+  // EOP checks, carried on the last beat
+  typedef struct packed {
+    logic keep_bad;     // malformed tkeep on any beat of the frame
+    logic giant;        // length > MAX_FRAME_BYTES
+    logic runt;         // length < MIN_FRAME_BYTES
+    logic err;          // tuser.err on the last beat
+    len_t len;
+  } ing_eop_t;
+
+  // Frame attributes from the SOP answer and the first beat's sideband
+  typedef struct packed {
+    logic admit;
+    queue_t queue;
+    logic lossless;
+    logic mc;
+    logic ecn;
+    port_t src;
+    tc_t tc;
+    port_map_t bitmap;
+  } ing_frame_t;
+
+  // ---------------------------------------------------------------------------
+  // stf_rd
+  // ---------------------------------------------------------------------------
+  localparam int TAIL_W = $clog2(CELL_BYTES);
+
+  // Frame job held per port while its reads issue and return
+  typedef struct packed {
+    queue_t queue;
+    node_t node;
+    info_t info;
+    ccnt_t ncells;    // frame_cells(info.len)
+    logic drain;      // read and free, nothing sent
+  } rd_frame_t;
+
+  // Reorder-buffer slot: the beat's sideband and, for a frame's last beat, its release
+  typedef struct packed {
+    pport_t port;
+    logic last;                  // last cell of the frame as issued
+    logic [TAIL_W-1:0] tail;     // length mod CELL_BYTES (0: full last beat)
+    logic ecn;
+    port_t src;
+    tc_t tc;
+    logic mc;
+    queue_t queue;
+    logic lossless;
+    ccnt_t ncells;
+    ccnt_t cnt_a;
+  } rob_meta_t;
+
+  // Free FIFO entry: a drained frame's release waits for its last cell's free
+  typedef struct packed {
+    logic rel;
+    cell_ptr_t ptr;
+  } rd_free_t;
+
+  // Release of a drained frame, held until o_rel is free
+  typedef struct packed {
+    logic wait_free;  // unicast: after the flagged free has gone to stf_fcm
+    release_t rel;
+  } rd_drel_t;
+
+  // Global egress port of a queue
+  function automatic port_t queue_port(input queue_t q);
+    queue_t mc_local;
+    mc_local = q - queue_t'(NUM_UC_QUEUES);
+    if (int'(q) >= NUM_UC_QUEUES) return port_t'(mc_local >> 1);
+    return port_t'(q >> QPP_W);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // stf_qm
+  // ---------------------------------------------------------------------------
+  localparam int QM_ENQ_SRC = NUM_PIPES + 2;  // unicast enqueues, then copies 0 and 1
+  localparam int QM_WQ_DEPTH = 16;            // posted writes per node bank
+  localparam int QM_WQ_NEAR_FREE = 8;         // o_near_full below this many free entries
+  localparam int QM_LL_SLOTS = 2;             // lossless queues tracked per egress port
+
+  typedef logic [NODE_ROW_W-1:0] node_row_t;
+
+  // Per-queue fetch state of the head's INFO and of its successor (NEXT[head])
+  typedef enum logic [1:0] {
+    HS_VALID = 2'd0,  // head INFO cached (or queue empty)
+    HS_PEND  = 2'd1,  // INFO read waiting for its channel
+    HS_BUSY  = 2'd2   // INFO read in the channel or in flight
+  } qm_hstate_e;
+
+  typedef enum logic [1:0] {
+    NS_NONE  = 2'd0,  // head is the tail (or queue empty)
+    NS_VALID = 2'd1,  // successor known
+    NS_PEND  = 2'd2,  // NEXT read waiting for its channel
+    NS_BUSY  = 2'd3   // NEXT read in the channel or in flight
+  } qm_nstate_e;
+
+  // Head fetch request of one channel (one per egress pipe)
+  typedef struct packed {
+    logic valid;
+    queue_t queue;
+    node_t node;
+  } qm_fetch_t;
+
+  // Queue cut sequence
+  typedef enum logic [1:0] {
+    CUT_IDLE  = 2'd0,
+    CUT_SUMS  = 2'd1,  // per-port sums captured, lossy release out
+    CUT_PORTS = 2'd2   // one lossless release per ingress port with cells
+  } qm_cut_e;
+
+  // Lossless cells of one frame entering or leaving a queue, to the per-port sums
+  typedef struct packed {
+    logic valid;
+    queue_t queue;
+    port_t src;
+    tc_t tc;
+    ccnt_t cells;
+    logic ll_empty;  // enqueue: the queue held no lossless cells before it
+  } qm_ll_rec_t;
+
+  // ---------------------------------------------------------------------------
+  // stf_adm internals
+  // ---------------------------------------------------------------------------
+  localparam int ADM_NUM_REL = 7;   // release ports: ing 0/1, rd 0/1, qm, mcr 0/1
+  localparam int ADM_NUM_QREL = 5;  // the first five can release queue and lossless cells
+  localparam int NUM_PG = NUM_PORTS * NUM_TC;
+  localparam int PG_W = PORT_W + TC_W;
+  localparam int ADM_MCQ_W = $clog2(NUM_MC_QUEUES);
+  localparam int ALPHA_MIN = -6;
+  localparam int ALPHA_MAX = 3;
+  localparam int THR_W = CNT_W + ALPHA_MAX;  // alpha x SHFREE
+  localparam int UMC_W = CNT_W + ALPHA_MAX;  // U of a multicast queue (copies count packet cells)
+  localparam int RSV_W = CNT_W + UCQ_W;      // unused MIN reserve
+
+  typedef logic [PG_W-1:0] pg_t;  // {ingress port, TC}
+
+  // A charge as seen by the per-queue counters
+  typedef struct packed {
+    logic valid;    // unicast cell: U[queue] += 1
+    logic lossy;    // lossy unicast: MIN while Umin < QMIN, else SHARED
+    queue_t queue;
+  } adm_q_chg_t;
+
+  // A release as seen by the per-queue counters
+  typedef struct packed {
+    logic u_valid;     // U[queue] -= n
+    logic umin_valid;  // lossy unicast: Umin[queue] -= a
+    queue_t queue;
+    cnt_t n;
+    cnt_t a;
+  } adm_q_rel_t;
+
+  // A charge as seen by the per-PG counters
+  typedef struct packed {
+    logic valid;     // P[pg] += 1
+    logic lossless;  // LOSSLESS or HEADROOM by XOFF[pg]
+    pg_t pg;
+  } adm_pg_chg_t;
+
+  // A release as seen by the per-PG counters
+  typedef struct packed {
+    logic p_valid;   // P[pg] -= n
+    logic hr_valid;  // lossless: HEADROOM of the PG first, the rest from LOSSLESS
+    pg_t pg;
+    cnt_t n;
+  } adm_pg_rel_t;
+
+  // ---------------------------------------------------------------------------
+  // stf_mcr
+  // ---------------------------------------------------------------------------
+  localparam int MC_JOB_DEPTH = 8;            // job FIFO entries
+  localparam int MC_OUT_DEPTH = 5;            // copy pairs from select to retire
+  localparam int MC_RC_W = $clog2(NUM_PORTS + 2);  // refcount: copies + 1
+  localparam int MCQ_W = $clog2(NUM_MC_QUEUES);
+  localparam int MC_QCNT_W = MCN_W + 1;       // copies held by one multicast queue
+  localparam int MC_FREEN_W = MCN_W + 1;      // free copy nodes
+  localparam int MC_FREEP_W = PKT_W + 1;      // free packet entries
+  localparam int MC_LIM_W = MC_QCNT_W + 8;    // free count scaled by alpha
+  localparam int MC_TBL_BANKS = 2;            // packet table banks, by index low bit
+  localparam int MC_MAP_BANKS = 2;            // copy-node queue map banks, by node low bit
+  localparam int MC_MAP_WB_DEPTH = 16;        // posted writes per map bank
+  localparam int MC_MAP_WB_MARK = 8;          // replication pauses at this fill
+
+  typedef logic [MCN_W-1:0] mc_node_t;        // copy node k (node id = NUM_CELLS + k)
+  typedef logic [MCQ_W-1:0] mcq_t;            // multicast queue within the MC queues
+  typedef logic signed [MC_RC_W+1:0] mc_rc_delta_t;     // refcount change in one cycle
+  typedef logic signed [MC_QCNT_W+1:0] mc_cnt_delta_t;  // counter arithmetic
+
+  // Packet table entry: what the reclaim walker needs
+  typedef struct packed {
+    cell_ptr_t head;
+    ccnt_t cells;
+    port_t src;
+    tc_t tc;
+  } mc_pkt_t;
+
+  // One copy lane of a replication pair
+  typedef struct packed {
+    logic chk;        // copy to check (not suppressed)
+    logic sup_src;
+    logic sup_dis;
+    logic dt_drop;    // refused by the copy-node or packet-entry threshold
+    mcq_t mcq;
+    mc_node_t node;
+  } mc_lane_t;
+
+  // Up to two copies of one job, in bitmap order
+  typedef struct packed {
+    mc_lane_t [1:0] lane;
+    info_t info;
+    logic first;      // first pair of the job: takes the extra reference
+    logic last;       // last pair of the job: drops it
+  } mc_pair_t;
+
+  // Copy pair waiting for stf_qm
+  typedef struct packed {
+    logic [1:0] valid;
+    logic [1:0] ecn;
+    mcq_t [1:0] mcq;
+    mc_node_t [1:0] node;
+    info_t info;
+  } mc_out_t;
 
 endpackage

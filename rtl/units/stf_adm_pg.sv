@@ -1,0 +1,224 @@
+// Per-PG counters of stf_adm: P, HR and XOFF per {ingress port, TC}, and the
+// LL_USED and HR_USED totals with the HEADROOM-first split of lossless releases.
+
+module stf_adm_pg
+  import stf_pkg::*;
+(
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  tc_map_t                                  i_lossless_tc,
+    input  logic        [     NUM_TC-1:0][CNT_W-1:0] i_xoff_th,
+    input  logic        [     NUM_TC-1:0][CNT_W-1:0] i_xon_th,
+    input  cnt_t                                     i_ll_pool,
+    input  cnt_t                                     i_ll_floor,
+    input  adm_pg_chg_t [  NUM_PIPES-1:0]            i_chg,
+    input  adm_pg_rel_t [ADM_NUM_REL-1:0]            i_rel,
+    // Registers, this cycle
+    output logic        [     NUM_PG-1:0]            o_xoff,
+    output cnt_t        [     NUM_PG-1:0]            o_hr,
+    // Totals as of the previous cycle's counters
+    output cnt_t                                     o_ll_used,
+    output cnt_t                                     o_hr_used
+);
+
+  localparam int SUM_W = CNT_W + 4;  // signed per-counter sum of this cycle's updates
+  localparam int TOT_W = CNT_W + 4;  // signed total of one cycle's lossless releases
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [TOT_W-1:0] tot_t;
+
+  cnt_t [NUM_PG-1:0] p_r;
+  cnt_t [NUM_PG-1:0] hr_r;
+  logic [NUM_PG-1:0] xoff_r;
+  cnt_t ll_used_r;
+  cnt_t hr_used_r;
+
+  // ---------------------------------------------------------------------------
+  // P and HR. A release takes HEADROOM as it stood at the start of the cycle:
+  // HR' = max(0, HR - released) + HEADROOM cells charged.
+  // ---------------------------------------------------------------------------
+  logic [NUM_PIPES-1:0][NUM_PG-1:0] chg_hit;
+  sum_t [NUM_PG-1:0] p_sum;
+  sum_t [NUM_PG-1:0] hr_rel;  // lossless cells released from the PG
+  sum_t [NUM_PG-1:0] hr_keep;  // HR - released
+  logic [NUM_PG-1:0][1:0] hr_inc;
+  cnt_t [NUM_PG-1:0] hr_nxt;
+
+  always_comb begin
+    for (int g = 0; g < NUM_PG; g++) begin
+      p_sum[g]  = sum_t'(p_r[g]);
+      hr_rel[g] = '0;
+      hr_inc[g] = '0;
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        chg_hit[p][g] = i_chg[p].valid && (i_chg[p].pg == pg_t'(g));
+        p_sum[g] = p_sum[g] + sum_t'(chg_hit[p][g]);
+        hr_inc[g] = hr_inc[g] + 2'(chg_hit[p][g] && i_chg[p].lossless && xoff_r[g]);
+      end
+      for (int r = 0; r < ADM_NUM_REL; r++) begin
+        if (i_rel[r].p_valid && i_rel[r].pg == pg_t'(g)) begin
+          p_sum[g] = p_sum[g] - sum_t'(i_rel[r].n);
+        end
+      end
+      for (int r = 0; r < ADM_NUM_QREL; r++) begin
+        if (i_rel[r].hr_valid && i_rel[r].pg == pg_t'(g)) begin
+          hr_rel[g] = hr_rel[g] + sum_t'(i_rel[r].n);
+        end
+      end
+      hr_keep[g] = sum_t'(hr_r[g]) - hr_rel[g];
+      hr_nxt[g]  = (hr_keep[g] < 0) ? cnt_t'(hr_inc[g]) : cnt_t'(hr_keep[g]) + cnt_t'(hr_inc[g]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HEADROOM-first split for the totals, over two cycles.
+  // Cycle A: per release port, HR of its PG and the cells all ports release
+  // from that PG; only the first port of a PG carries the PG's share.
+  // Cycle B: share = min(HR, released); LL_USED and HR_USED of the cycle.
+  // ---------------------------------------------------------------------------
+  logic [ADM_NUM_QREL-1:0] split_first;
+  cnt_t [ADM_NUM_QREL-1:0] split_hr;
+  logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel;
+  logic [CNT_W+2:0] ll_rel;  // all lossless cells released this cycle
+  logic [NUM_PIPES-1:0] chg_hr;
+  logic [NUM_PIPES-1:0] chg_ll;
+
+  always_comb begin
+    ll_rel = '0;
+    for (int k = 0; k < ADM_NUM_QREL; k++) begin
+      split_first[k] = i_rel[k].hr_valid;
+      split_hr[k] = hr_r[i_rel[k].pg];
+      split_rel[k] = '0;
+      for (int j = 0; j < ADM_NUM_QREL; j++) begin
+        if (i_rel[j].hr_valid && i_rel[j].pg == i_rel[k].pg) begin
+          split_rel[k] = split_rel[k] + (CNT_W + 3)'(i_rel[j].n);
+          if (j < k) split_first[k] = 1'b0;
+        end
+      end
+      if (i_rel[k].hr_valid) ll_rel = ll_rel + (CNT_W + 3)'(i_rel[k].n);
+    end
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      chg_hr[p] = i_chg[p].valid && i_chg[p].lossless && xoff_r[i_chg[p].pg];
+      chg_ll[p] = i_chg[p].valid && i_chg[p].lossless && !xoff_r[i_chg[p].pg];
+    end
+  end
+
+  logic [ADM_NUM_QREL-1:0] split_first_r;
+  cnt_t [ADM_NUM_QREL-1:0] split_hr_r;
+  logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel_r;
+  logic [CNT_W+2:0] ll_rel_r;
+  logic [NUM_PIPES-1:0] chg_hr_r;
+  logic [NUM_PIPES-1:0] chg_ll_r;
+
+  tot_t hr_taken;  // cells of the previous cycle's releases taken from HEADROOM
+  tot_t ll_used_now;  // LL_USED with the previous cycle's updates: this cycle's value
+  tot_t hr_used_now;
+
+  always_comb begin
+    hr_taken = '0;
+    for (int k = 0; k < ADM_NUM_QREL; k++) begin
+      if (split_first_r[k]) begin
+        hr_taken = hr_taken + ((TOT_W'(split_hr_r[k]) < TOT_W'(split_rel_r[k])) ?
+                               TOT_W'(split_hr_r[k]) : TOT_W'(split_rel_r[k]));
+      end
+    end
+    ll_used_now = TOT_W'(ll_used_r) - TOT_W'(ll_rel_r) + hr_taken;
+    hr_used_now = TOT_W'(hr_used_r) - hr_taken;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      ll_used_now = ll_used_now + TOT_W'(chg_ll_r[p]);
+      hr_used_now = hr_used_now + TOT_W'(chg_hr_r[p]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // XOFF from this cycle's counters, registered
+  // ---------------------------------------------------------------------------
+  logic ll_low;  // LL_POOL - LL_USED < LL_FLOOR
+  logic [NUM_PG-1:0] xoff_nxt;
+
+  always_comb begin
+    logic [CNT_W:0] ll_lp;  // LL_POOL - LL_USED of the PG
+    logic xoff_set;
+    logic xoff_clr;
+    tc_t tc;
+    ll_low = (ll_used_now + TOT_W'(i_ll_floor)) > TOT_W'(i_ll_pool);
+    for (int g = 0; g < NUM_PG; g++) begin
+      tc = tc_t'(g % NUM_TC);
+      ll_lp = {1'b0, p_r[g]} - {1'b0, hr_r[g]};
+      xoff_set = (ll_lp >= {1'b0, i_xoff_th[tc]}) || ll_low;
+      xoff_clr = (hr_r[g] == '0) && (p_r[g] <= i_xon_th[tc]) && !ll_low;
+      xoff_nxt[g] = i_lossless_tc[tc] && (xoff_set || (xoff_r[g] && !xoff_clr));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_r <= '0;
+      hr_r <= '0;
+      xoff_r <= '0;
+      ll_used_r <= '0;
+      hr_used_r <= '0;
+      split_first_r <= '0;
+      split_hr_r <= '0;
+      split_rel_r <= '0;
+      ll_rel_r <= '0;
+      chg_hr_r <= '0;
+      chg_ll_r <= '0;
+    end else begin
+      for (int g = 0; g < NUM_PG; g++) p_r[g] <= cnt_t'(p_sum[g]);
+      hr_r <= hr_nxt;
+      xoff_r <= xoff_nxt;
+      ll_used_r <= cnt_t'(ll_used_now);
+      hr_used_r <= cnt_t'(hr_used_now);
+      split_first_r <= split_first;
+      split_hr_r <= split_hr;
+      split_rel_r <= split_rel;
+      ll_rel_r <= ll_rel;
+      chg_hr_r <= chg_hr;
+      chg_ll_r <= chg_ll;
+    end
+  end
+
+  assign o_xoff = xoff_r;
+  assign o_hr = hr_r;
+  assign o_ll_used = ll_used_r;
+  assign o_hr_used = hr_used_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam sum_t CNT_MAX = sum_t'((1 << CNT_W) - 1);
+
+  logic [NUM_PG-1:0] p_bad;
+  logic [NUM_PG-1:0] hr_bad;
+  always_comb begin
+    for (int g = 0; g < NUM_PG; g++) begin
+      p_bad[g]  = (p_sum[g] < 0) || (p_sum[g] > CNT_MAX);
+      // cells taken from HEADROOM and LOSSLESS never exceed the PG's cells
+      hr_bad[g] = (hr_rel[g] > sum_t'(p_r[g])) || (hr_r[g] > p_r[g]);
+    end
+  end
+
+  a_p_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_bad == '0);
+  a_hr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hr_bad == '0);
+  a_ll_used_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ll_used_now >= 0 && ll_used_now <= TOT_W'(CNT_MAX));
+  a_hr_used_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hr_used_now >= 0 && hr_used_now <= TOT_W'(CNT_MAX));
+  a_xoff_lossless :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (xoff_r & ~{NUM_PORTS{$past(
+      i_lossless_tc
+  )}}) == '0);
+  a_same_pg_pipes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_chg[0].valid && i_chg[1].valid && i_chg[0].pg == i_chg[1].pg));
+`endif
+
+endmodule
