@@ -430,5 +430,5 @@ ECC_UNCORR[m]
 0x3360 Q_CUT             RO     queue cuts                              0
 =======================  =====  ======================================  =============
 
-Not yet built (addresses reserved, read 0, ``PSLVERR`` 0): shapers (0x1800 + 0x10q),
-WRED profiles (0x2800 + 0x10q), PFC watchdog (0x0400 … 0x04FF), LFSR seeds (0x00B0).
+Not yet built (addresses reserved, read 0, ``PSLVERR`` 0): shapers (0x4000 + 0x10q),
+WRED profiles (0x5000 + 0x10q), PFC watchdog (0x0400 … 0x04FF), LFSR seeds (0x00B0 … 0x00BC).

@@ -6,33 +6,151 @@
 module stf_lnk
   import stf_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  cfg_t                                   i_cfg,
-  // Cell link banks
-  input  logic      [NUM_BANKS-1:0]              i_lk_en,
-  input  logic      [NUM_BANKS-1:0]              i_lk_we,
-  input  logic      [NUM_BANKS-1:0][ROW_W-1:0]   i_lk_row,
-  input  cell_ptr_t [NUM_BANKS-1:0]              i_lk_wdata,
-  output cell_ptr_t [NUM_BANKS-1:0]              o_lk_rdata,
-  output logic      [NUM_BANKS-1:0]              o_lk_uncorr,
-  // Node NEXT banks
-  input  logic      [NODE_BANKS-1:0]             i_nx_en,
-  input  logic      [NODE_BANKS-1:0]             i_nx_we,
-  input  logic      [NODE_BANKS-1:0][NODE_ROW_W-1:0] i_nx_addr,
-  input  node_t     [NODE_BANKS-1:0]             i_nx_wdata,
-  output node_t     [NODE_BANKS-1:0]             o_nx_rdata,
-  output logic      [NODE_BANKS-1:0]             o_nx_uncorr,
-  // Node INFO banks
-  input  logic      [NODE_BANKS-1:0]             i_nf_en,
-  input  logic      [NODE_BANKS-1:0]             i_nf_we,
-  input  logic      [NODE_BANKS-1:0][NODE_ROW_W-1:0] i_nf_addr,
-  input  info_t     [NODE_BANKS-1:0]             i_nf_wdata,
-  output info_t     [NODE_BANKS-1:0]             o_nf_rdata,
-  output logic      [NODE_BANKS-1:0]             o_nf_uncorr,
-  // Error events: MEM_LINK, MEM_NEXT, MEM_INFO
-  output ecc_evt_t  [2:0]                        o_ecc_evt,
-  output logic                                   o_inj_done
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  cfg_t                                       i_cfg,
+    // Cell link banks
+    input  logic      [ NUM_BANKS-1:0]                 i_lk_en,
+    input  logic      [ NUM_BANKS-1:0]                 i_lk_we,
+    input  logic      [ NUM_BANKS-1:0][     ROW_W-1:0] i_lk_row,
+    input  cell_ptr_t [ NUM_BANKS-1:0]                 i_lk_wdata,
+    output cell_ptr_t [ NUM_BANKS-1:0]                 o_lk_rdata,
+    output logic      [ NUM_BANKS-1:0]                 o_lk_uncorr,
+    // Node NEXT banks
+    input  logic      [NODE_BANKS-1:0]                 i_nx_en,
+    input  logic      [NODE_BANKS-1:0]                 i_nx_we,
+    input  logic      [NODE_BANKS-1:0][NODE_ROW_W-1:0] i_nx_addr,
+    input  node_t     [NODE_BANKS-1:0]                 i_nx_wdata,
+    output node_t     [NODE_BANKS-1:0]                 o_nx_rdata,
+    output logic      [NODE_BANKS-1:0]                 o_nx_uncorr,
+    // Node INFO banks
+    input  logic      [NODE_BANKS-1:0]                 i_nf_en,
+    input  logic      [NODE_BANKS-1:0]                 i_nf_we,
+    input  logic      [NODE_BANKS-1:0][NODE_ROW_W-1:0] i_nf_addr,
+    input  info_t     [NODE_BANKS-1:0]                 i_nf_wdata,
+    output info_t     [NODE_BANKS-1:0]                 o_nf_rdata,
+    output logic      [NODE_BANKS-1:0]                 o_nf_uncorr,
+    // Error events: MEM_LINK, MEM_NEXT, MEM_INFO
+    output ecc_evt_t  [           2:0]                 o_ecc_evt,
+    output logic                                       o_inj_done
 );
+
+  localparam int NUM_MEMS = 3;  // MEM_LINK, MEM_NEXT, MEM_INFO
+  localparam int INFO_W = $bits(info_t);
+  localparam int LINK = int'(MEM_LINK);  // event and injector index of each memory
+  localparam int NEXT = int'(MEM_NEXT);
+  localparam int INFO = int'(MEM_INFO);
+
+  logic                  inj_pend_r;
+  mem_e                  inj_mem_r;
+  logic [SECDED_MAX-1:0] inj_mask_r;
+  logic [  NUM_MEMS-1:0] inj_armed;
+  logic [  NUM_MEMS-1:0] inj_hit;
+  logic                  inj_done_r;
+  logic                  unused_cfg;  // only the injector fields are used
+
+  // ---------------------------------------------------------------------------
+  // Error injector: armed by the CSR pulse, applied to the next write of the memory
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_pend_r <= 1'b0;
+      inj_mem_r  <= MEM_NONE;
+      inj_mask_r <= '0;
+      inj_done_r <= 1'b0;
+    end else begin
+      if (i_cfg.inj_arm) begin
+        inj_pend_r <= (i_cfg.inj_mem == MEM_LINK) || (i_cfg.inj_mem == MEM_NEXT) ||
+                      (i_cfg.inj_mem == MEM_INFO);  // MEM_FREE is stf_fcm's
+        inj_mem_r <= i_cfg.inj_mem;
+        inj_mask_r <= i_cfg.inj_mask;
+      end else if (|inj_hit) begin
+        inj_pend_r <= 1'b0;
+      end
+      inj_done_r <= |inj_hit;
+    end
+  end
+
+  assign inj_armed[LINK] = inj_pend_r && (inj_mem_r == MEM_LINK);
+  assign inj_armed[NEXT] = inj_pend_r && (inj_mem_r == MEM_NEXT);
+  assign inj_armed[INFO] = inj_pend_r && (inj_mem_r == MEM_INFO);
+  assign o_inj_done = inj_done_r;
+  assign unused_cfg = ^i_cfg;
+
+  // ---------------------------------------------------------------------------
+  // Memories
+  // ---------------------------------------------------------------------------
+  stf_lnk_mem #(
+      .NBANKS(NUM_BANKS),
+      .DEPTH (ROWS_PER_BANK),
+      .WORD_W(CELL_W)
+  ) u_link (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_lk_en),
+      .i_we       (i_lk_we),
+      .i_row      (i_lk_row),
+      .i_wdata    (i_lk_wdata),
+      .o_rdata    (o_lk_rdata),
+      .o_uncorr   (o_lk_uncorr),
+      .i_inj_armed(inj_armed[LINK]),
+      .i_inj_mask (inj_mask_r),
+      .o_inj_hit  (inj_hit[LINK]),
+      .o_evt      (o_ecc_evt[LINK])
+  );
+
+  stf_lnk_mem #(
+      .NBANKS(NODE_BANKS),
+      .DEPTH (NODE_ROWS),
+      .WORD_W(NODE_W)
+  ) u_next (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_nx_en),
+      .i_we       (i_nx_we),
+      .i_row      (i_nx_addr),
+      .i_wdata    (i_nx_wdata),
+      .o_rdata    (o_nx_rdata),
+      .o_uncorr   (o_nx_uncorr),
+      .i_inj_armed(inj_armed[NEXT]),
+      .i_inj_mask (inj_mask_r),
+      .o_inj_hit  (inj_hit[NEXT]),
+      .o_evt      (o_ecc_evt[NEXT])
+  );
+
+  stf_lnk_mem #(
+      .NBANKS(NODE_BANKS),
+      .DEPTH (NODE_ROWS),
+      .WORD_W(INFO_W)
+  ) u_info (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_nf_en),
+      .i_we       (i_nf_we),
+      .i_row      (i_nf_addr),
+      .i_wdata    (i_nf_wdata),
+      .o_rdata    (o_nf_rdata),
+      .o_uncorr   (o_nf_uncorr),
+      .i_inj_armed(inj_armed[INFO]),
+      .i_inj_mask (inj_mask_r),
+      .o_inj_hit  (inj_hit[INFO]),
+      .o_evt      (o_ecc_evt[INFO])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  if (LINK_RD_LAT != 2 || NODE_RD_LAT != 2) begin : g_lat_check
+    $error("stf_lnk: read latency is RAM plus one decode register");
+  end
+
+`ifndef SYNTHESIS
+  a_inj_one_mem :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_hit));
+  a_inj_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_done |-> $past(inj_pend_r));
+  a_inj_arm_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.inj_arm |=> !i_cfg.inj_arm);
+`endif
 
 endmodule

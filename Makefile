@@ -1,0 +1,62 @@
+# Stonefish-TM: lint, test and elaboration of every shipped build.
+BUILDS      := default reduced mixed_a mixed_b
+UNITS       := stf_fcm stf_qm
+JOBS        ?= $(shell nproc)
+VERILATOR   ?= verilator
+VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
+               -CFLAGS -O1 --build-jobs 4
+B           := build
+
+.PHONY: all lint test elab clean sim $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+all: lint test elab
+
+# ---- lint: Verilator -Wall and slang on each build --------------------------
+lint: $(addprefix lint-,$(BUILDS))
+lint-%:
+	@mkdir -p $(B)/lint
+	$(VERILATOR) --lint-only -Wall lint/verilator_waivers.vlt -f rtl/stf_$*.f --top-module stf_top
+	slang -f rtl/stf_$*.f --top stf_top > $(B)/lint/slang_$*.log 2>&1; \
+	  status=$$?; cat $(B)/lint/slang_$*.log; \
+	  test $$status -eq 0 && grep -q '^Build succeeded: 0 errors, 0 warnings$$' $(B)/lint/slang_$*.log
+
+# ---- elab: Yosys (read_slang) reads the whole design per build -------------
+elab: $(addprefix elab-,$(BUILDS))
+elab-%:
+	@mkdir -p $(B)/elab/$*
+	STF_FLIST=rtl/stf_$*.f STF_OUT=$(B)/elab/$* yosys -q -c syn/elab.tcl > $(B)/elab/$*/yosys.log 2>&1 \
+	  || { tail -20 $(B)/elab/$*/yosys.log; exit 1; }
+	python3 syn/elab_check.py $(B)/elab/$*
+
+# ---- test: unit and top-level tests from dv/tests/tests.list ----------------
+TB_BINS   := $(foreach b,$(BUILDS),$(B)/dv/$(b)/Vtb_top)
+UNIT_BINS := $(foreach u,$(UNITS) stf_csr,$(B)/unit/$(u)/Vtb)
+
+RTL_SRC := $(wildcard rtl/*.sv rtl/*.f rtl/common/*.sv rtl/units/*.sv)
+DV_SRC  := $(wildcard dv/dv_files.f dv/tb/*.sv dv/env/*.sv dv/tests/*.sv)
+
+$(B)/dv/%/Vtb_top: $(RTL_SRC) $(DV_SRC)
+	$(VERILATOR) --binary $(VFLAGS) -f rtl/stf_$*.f -f dv/dv_files.f --top-module tb_top \
+	  -Mdir $(B)/dv/$* -o Vtb_top > $(B)/dv/$*.build.log 2>&1 || { tail -30 $(B)/dv/$*.build.log; exit 1; }
+
+$(B)/unit/stf_csr/Vtb: $(RTL_SRC) dv/unit/stf_csr/tb_stf_csr.cpp sw/stf_regs.h
+	@mkdir -p $(B)/unit/stf_csr
+	$(VERILATOR) --cc --exe --build $(VFLAGS) -CFLAGS -I$(CURDIR)/sw -f rtl/stf_default.f \
+	  dv/unit/stf_csr/tb_stf_csr.cpp --top-module stf_csr -Mdir $(B)/unit/stf_csr -o Vtb \
+	  > $(B)/unit/stf_csr.build.log 2>&1 || { tail -30 $(B)/unit/stf_csr.build.log; exit 1; }
+
+$(B)/unit/%/Vtb: $(RTL_SRC) $(wildcard dv/unit/*/*.sv)
+	@mkdir -p $(B)/unit/$*
+	$(VERILATOR) --binary $(VFLAGS) -f rtl/stf_default.f dv/unit/$*/tb_$*.sv --top-module tb_$* \
+	  -Mdir $(B)/unit/$* -o Vtb > $(B)/unit/$*.build.log 2>&1 || { tail -30 $(B)/unit/$*.build.log; exit 1; }
+
+test: $(TB_BINS) $(UNIT_BINS)
+	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(B) --jobs $(JOBS)
+
+# One top-level test on the default build: make sim TEST=unicast_all SEED=1
+TEST ?= unicast_all
+SEED ?= 1
+sim: $(B)/dv/default/Vtb_top
+	$(B)/dv/default/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+clean:
+	rm -rf $(B)

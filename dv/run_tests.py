@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+"""Run the tests of dv/tests/tests.list in parallel and print one summary line.
+A test passes only with exit code 0, its 'TEST PASS' line, and no error or
+assertion message; a time-out or a missing binary is a failure."""
+import argparse
+import concurrent.futures as cf
+import os
+import re
+import subprocess
+import sys
+import time
+
+ap = argparse.ArgumentParser()
+ap.add_argument("--list", required=True)
+ap.add_argument("--build-dir", default="build")
+ap.add_argument("--jobs", type=int, default=os.cpu_count())
+ap.add_argument("--timeout", type=int, default=900)
+ap.add_argument("--only", default="", help="regex on '<build> <test>'")
+args = ap.parse_args()
+
+tests = []
+with open(args.list) as f:
+    for n, line in enumerate(f, 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 4 or fields[3] not in ("pass", "known"):
+            sys.exit(f"{args.list}:{n}: expected '<build> <test> <seed> pass|known [plusargs]'")
+        build, test, seed, expect = fields[:4]
+        if args.only and not re.search(args.only, f"{build} {test}"):
+            continue
+        tests.append((build, test, int(seed), expect, fields[4:]))
+
+logdir = os.path.join(args.build_dir, "logs")
+os.makedirs(logdir, exist_ok=True)
+bad_line = re.compile(r"%Error|Assertion failed|TEST FAIL|%Fatal")
+
+
+def run(t):
+    build, test, seed, expect, extra = t
+    if build == "unit":
+        cmd = [os.path.join(args.build_dir, "unit", test, "Vtb"), f"+seed={seed}"]
+        name = f"tb_{test}"
+    else:
+        cmd = [os.path.join(args.build_dir, "dv", build, "Vtb_top"), f"+TEST={test}",
+               f"+SEED={seed}"]
+        name = test
+    cmd += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + extra
+    log = os.path.join(logdir, f"{build}_{test}_{seed}.log")
+    start = time.time()
+    try:
+        with open(log, "w") as lf:
+            rc = subprocess.run(cmd, stdout=lf, stderr=subprocess.STDOUT,
+                                timeout=args.timeout).returncode
+        text = open(log, errors="replace").read()
+        ok = rc == 0 and f"TEST PASS {name}" in text and not bad_line.search(text)
+        why = "" if ok else (next((l for l in text.splitlines() if bad_line.search(l)),
+                                  f"exit {rc}, no 'TEST PASS {name}' line"))
+    except FileNotFoundError:
+        ok, why = False, f"missing binary {cmd[0]}"
+    except subprocess.TimeoutExpired:
+        ok, why = False, f"wall-clock time-out after {args.timeout} s"
+    return t, ok, why.strip()[:200], time.time() - start, log
+
+
+passed = failed = known_fail = known_pass = 0
+with cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
+    for (build, test, seed, expect, _), ok, why, secs, log in ex.map(run, tests):
+        if ok and expect == "pass":
+            passed += 1
+            state = "PASS"
+        elif ok:
+            known_pass += 1
+            state = "PASS (listed as known issue: update the list)"
+        elif expect == "known":
+            known_fail += 1
+            state = f"KNOWN FAIL ({why})"
+        else:
+            failed += 1
+            state = f"FAIL ({why}) log {log}"
+        print(f"{build:8s} {test:22s} seed {seed:<6d} {secs:6.1f}s  {state}", flush=True)
+
+print(f"known issues: {known_fail} failing as listed, {known_pass} now passing")
+print(f"{passed + known_pass} passed, {failed} failed")
+sys.exit(1 if failed or not tests else 0)

@@ -1,0 +1,518 @@
+// Header check of stf_csr: every register of sw/stf_regs.h read, written and swept over
+// APB against the header's offsets, masks and reset values; counters, logs and interrupts.
+// Event inputs are packed by hand from the stf_pkg records (MSB-first packed structs).
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vstf_csr.h"
+#include "stf_regs.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int clog2(uint64_t x) {
+  int n = 0;
+  while ((1ull << n) < x) n++;
+  return n;
+}
+
+// Port encodings, from the build parameters of the header
+constexpr int PORT_W = clog2(STF_NUM_PORTS);
+constexpr int CELL_W = clog2(STF_NUM_CELLS);
+constexpr int CNT_W = CELL_W + 1;
+constexpr int NODE_W = clog2(STF_NUM_CELLS + STF_NUM_CELLS / 4);
+constexpr int ING_W = 6 + 2 * PORT_W;  // {rx, rx_port, drop, drop_port, reason[4]}
+constexpr int RD_W = 1 + PORT_W;       // {tx, tx_port}
+constexpr int ECC_W = 8 + NODE_W;      // {corr[4], uncorr[4], addr}
+constexpr int CFG_INJ_MASK = 0;        // cfg_t ends {inj_arm, inj_mem[3], inj_mask[8]}
+constexpr int CFG_INJ_MEM = 8;
+constexpr int CFG_INJ_ARM = 11;
+
+Vstf_csr* dut;
+int fails;
+std::mt19937 rng;
+
+void fail(const std::string& what, uint32_t addr, uint32_t exp, uint32_t got) {
+  fails++;
+  if (fails <= 20) {
+    printf("FAIL %s addr 0x%04x expected 0x%08x got 0x%08x\n", what.c_str(), addr, exp, got);
+  }
+}
+
+template <typename T>
+typename std::enable_if<std::is_integral<T>::value>::type set_bits(T& sig, int lsb, int width,
+                                                                    uint64_t val) {
+  for (int i = 0; i < width; i++) {
+    T bit = T(1) << (lsb + i);
+    sig = ((val >> i) & 1) ? (sig | bit) : (sig & ~bit);
+  }
+}
+
+template <std::size_t N>
+void set_bits(VlWide<N>& sig, int lsb, int width, uint64_t val) {
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    uint32_t bit = 1u << (b % 32);
+    sig[b / 32] = ((val >> i) & 1) ? (sig[b / 32] | bit) : (sig[b / 32] & ~bit);
+  }
+}
+
+template <std::size_t N>
+uint32_t get_bits(const VlWide<N>& sig, int lsb, int width) {
+  uint32_t v = 0;
+  for (int i = 0; i < width; i++) v |= ((sig[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1u) << i;
+  return v;
+}
+
+template <typename T>
+void clear(T& sig) {
+  if constexpr (std::is_integral<T>::value) {
+    sig = 0;
+  } else {
+    for (std::size_t i = 0; i < sizeof(sig) / sizeof(sig[0]); i++) sig[i] = 0;
+  }
+}
+
+// Pulse inputs are cleared after every edge
+void clear_events() {
+  clear(dut->i_ing_evt);
+  clear(dut->i_rd_evt);
+  clear(dut->i_mcr_evt);
+  clear(dut->i_sch_evt);
+  set_bits(dut->i_fcm_evt, CNT_W, CELL_W + 4, 0);  // all but free_cells
+  clear(dut->i_ecc_evt);
+  dut->i_inj_done = 0;
+  clear(dut->i_q_cut);
+}
+
+void tick() {
+  dut->i_clk = 1;
+  dut->eval();
+  dut->i_clk = 0;
+  dut->eval();
+  clear_events();
+  dut->eval();
+}
+
+struct Apb {
+  uint32_t data;
+  bool err;
+};
+
+Apb apb(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xF) {
+  dut->i_psel = 1;
+  dut->i_penable = 0;
+  dut->i_pwrite = write;
+  dut->i_paddr = addr;
+  dut->i_pwdata = wdata;
+  dut->i_pstrb = strb;
+  dut->i_pprot = 0;
+  dut->eval();
+  tick();
+  dut->i_penable = 1;
+  dut->eval();
+  if (!dut->o_pready) fail("PREADY low in access phase", addr, 1, 0);
+  Apb r{dut->o_prdata, dut->o_pslverr != 0};
+  tick();
+  dut->i_psel = 0;
+  dut->i_penable = 0;
+  dut->eval();
+  return r;
+}
+
+uint32_t rd(uint32_t addr) { return apb(false, addr).data; }
+void wr(uint32_t addr, uint32_t data, uint32_t strb = 0xF) { apb(true, addr, data, strb); }
+
+enum Kind { RO, RW, W1C };
+struct Reg {
+  std::string name;
+  uint32_t addr;
+  uint32_t reset;
+  uint32_t mask;  // RW bits
+  Kind kind;
+  uint32_t cur;   // expected value now
+};
+std::vector<Reg> regs;
+
+void add(const std::string& name, uint32_t addr, uint32_t reset, uint32_t mask, Kind kind) {
+  regs.push_back({name, addr, reset, mask, kind, reset});
+}
+
+std::string idx(const char* name, int i) { return std::string(name) + "[" + std::to_string(i) + "]"; }
+
+void build_table() {
+  add("ID", STF_ID, STF_ID_RESET, 0, RO);
+  add("BUILD", STF_BUILD, STF_BUILD_RESET, 0, RO);
+  add("CTRL", STF_CTRL, STF_CTRL_RESET, STF_CTRL_MASK, RW);
+  add("STATUS", STF_STATUS, STF_STATUS_RESET, 0, RO);
+  add("IRQ_STATUS", STF_IRQ_STATUS, STF_IRQ_RESET, 0, W1C);
+  add("IRQ_ENABLE", STF_IRQ_ENABLE, STF_IRQ_RESET, STF_IRQ_MASK, RW);
+  add("PORT_EN", STF_PORT_EN, STF_PORT_EN_RESET, STF_PORT_EN_MASK, RW);
+  add("LOSSLESS_TC", STF_LOSSLESS_TC, STF_LOSSLESS_TC_RESET, STF_LOSSLESS_TC_MASK, RW);
+  add("TC_QMAP", STF_TC_QMAP, STF_TC_QMAP_RESET, STF_TC_QMAP_MASK, RW);
+  add("TC_MCQMAP", STF_TC_MCQMAP, STF_TC_MCQMAP_RESET, STF_TC_MCQMAP_MASK, RW);
+  add("ALPHA_MC", STF_ALPHA_MC, STF_ALPHA_MC_RESET, STF_ALPHA_MASK, RW);
+  add("HR_LIMIT", STF_HR_LIMIT, STF_HR_LIMIT_RESET, STF_HR_LIMIT_MASK, RW);
+  add("LL_POOL", STF_LL_POOL, STF_LL_POOL_RESET, STF_CELLS_MASK, RW);
+  add("HR_POOL", STF_HR_POOL, STF_HR_POOL_RESET, STF_CELLS_MASK, RW);
+  add("LL_FLOOR", STF_LL_FLOOR, STF_LL_FLOOR_RESET, STF_CELLS_MASK, RW);
+  for (int g = 0; g < STF_NUM_TC; g++) {
+    add(idx("XOFF_TH", g), STF_XOFF_TH(g), STF_XOFF_TH_RESET, STF_CELLS_MASK, RW);
+    add(idx("XON_TH", g), STF_XON_TH(g), STF_XON_TH_RESET, STF_CELLS_MASK, RW);
+  }
+  add("SHFREE", STF_SHFREE, 0, 0, RO);  // status inputs held at 0
+  add("SHARED_USED", STF_SHARED_USED, 0, 0, RO);
+  add("LL_USED", STF_LL_USED, 0, 0, RO);
+  add("HR_USED", STF_HR_USED, 0, 0, RO);
+  add("MC_USED", STF_MC_USED, 0, 0, RO);
+  add("FREE_CELLS", STF_FREE_CELLS, 0, 0, RO);
+  add("INJ_CTRL", STF_INJ_CTRL, STF_INJ_CTRL_RESET, STF_INJ_CTRL_MASK, RW);
+  for (int p = 0; p < STF_NUM_PIPES; p++) {
+    for (int s = 0; s < STF_CAL_SLOTS; s++) {
+      add("CAL[" + std::to_string(p) + "][" + std::to_string(s) + "]", STF_CAL(p, s),
+          STF_CAL_RESET(s), STF_CAL_MASK, RW);
+    }
+  }
+  for (int i = 0; i < STF_NUM_PORTS; i++) {
+    add(idx("CREDIT_INIT", i), STF_CREDIT_INIT(i), STF_CREDIT_INIT_RESET, STF_CREDIT_INIT_MASK, RW);
+  }
+  for (int q = 0; q < STF_NUM_QUEUES; q++) {
+    add(idx("QCFG", q), STF_QCFG(q), STF_QCFG_RESET, STF_QCFG_MASK, RW);
+    add(idx("QMIN", q), STF_QMIN(q), STF_QMIN_RESET(q), STF_QMIN_MASK(q), RW);
+    add(idx("QUANTUM", q), STF_QUANTUM(q), STF_QUANTUM_RESET, STF_QUANTUM_MASK, RW);
+    add(idx("ECN_TH", q), STF_ECN_TH(q), STF_ECN_TH_RESET, STF_ECN_TH_MASK, RW);
+    add(idx("QDEPTH", q), STF_QDEPTH(q), 0, 0, RO);
+  }
+  for (int i = 0; i < STF_NUM_PORTS; i++) {
+    add(idx("RX_FRAMES", i), STF_RX_FRAMES(i), 0, 0, RO);
+    add(idx("TX_FRAMES", i), STF_TX_FRAMES(i), 0, 0, RO);
+    add(idx("DROP_FRAMES", i), STF_DROP_FRAMES(i), 0, 0, RO);
+  }
+  for (int r = 0; r < STF_NUM_DROP_REASONS; r++) add(idx("DROP", r), STF_DROP(r), 0, 0, RO);
+  for (int m = 0; m < STF_NUM_ECC_MEMS; m++) {
+    add(idx("ECC_CORR", m), STF_ECC_CORR(m), 0, 0, RO);
+    add(idx("ECC_UNCORR", m), STF_ECC_UNCORR(m), 0, 0, RO);
+    add(idx("ECC_ADDR", m), STF_ECC_ADDR(m), 0, 0, RO);
+  }
+  add("DBL_FREE", STF_DBL_FREE, 0, 0, RO);
+  add("DBL_ALLOC", STF_DBL_ALLOC, 0, 0, RO);
+  add("ERR_CELL", STF_ERR_CELL, 0, 0, RO);
+  add("AUDIT_ERR", STF_AUDIT_ERR, 0, 0, RO);
+  add("SUP_SRC", STF_SUP_SRC, 0, 0, RO);
+  add("SUP_DIS", STF_SUP_DIS, 0, 0, RO);
+  add("CPY_DROP", STF_CPY_DROP, 0, 0, RO);
+  add("CREDIT_OVF", STF_CREDIT_OVF, 0, 0, RO);
+  add("Q_CUT", STF_Q_CUT, 0, 0, RO);
+}
+
+Reg* find(uint32_t addr) {
+  for (auto& r : regs) {
+    if (r.addr == addr) return &r;
+  }
+  return nullptr;
+}
+
+bool reserved(uint32_t a) {
+  return (a >= STF_RSV_LFSR_SEED(0) && a <= STF_RSV_LFSR_SEED(3)) ||
+         (a >= STF_RSV_PFC_WD_BASE && a <= STF_RSV_PFC_WD_END) ||
+         (a >= STF_RSV_SHAPER(0) && a < STF_RSV_SHAPER(STF_NUM_QUEUES)) ||
+         (a >= STF_RSV_WRED(0) && a < STF_RSV_WRED(STF_NUM_QUEUES));
+}
+
+void check_reg(const Reg& r, const char* phase) {
+  Apb a = apb(false, r.addr);
+  if (a.err) fail(r.name + " PSLVERR (" + phase + ")", r.addr, 0, 1);
+  if (a.data != r.cur) fail(r.name + " (" + phase + ")", r.addr, r.cur, a.data);
+}
+
+void expect(const char* name, uint32_t addr, uint32_t exp) {
+  uint32_t got = rd(addr);
+  if (got != exp) fail(name, addr, exp, got);
+  Reg* r = find(addr);
+  if (r) r->cur = got;
+}
+
+void test_rw() {
+  for (auto& r : regs) {
+    if (r.kind == RO) {  // writes are ignored, without PSLVERR
+      Apb w = apb(true, r.addr, 0xFFFFFFFFu);
+      if (w.err) fail(r.name + " PSLVERR on write", r.addr, 0, 1);
+      check_reg(r, "RO write");
+    }
+    if (r.kind != RW) continue;
+    uint32_t pats[4] = {0xFFFFFFFFu, 0u, (uint32_t)rng(), (uint32_t)rng()};
+    for (uint32_t p : pats) {
+      wr(r.addr, p);
+      r.cur = p & r.mask;
+      check_reg(r, "write");
+    }
+    // Byte strobes: only the strobed lanes change
+    wr(r.addr, 0xFFFFFFFFu);
+    wr(r.addr, 0, 0x1);
+    r.cur = 0xFFFFFF00u & r.mask;
+    check_reg(r, "strobe 0x1");
+    wr(r.addr, 0, 0xA);
+    r.cur = 0x00FF0000u & r.mask;
+    check_reg(r, "strobe 0xA");
+    wr(r.addr, 0xFFFFFFFFu, 0x0);
+    check_reg(r, "strobe 0x0");
+    wr(r.addr, r.reset);
+    r.cur = r.reset;
+  }
+}
+
+// Every word address: mapped ones answer without PSLVERR with their value, reserved ones
+// read 0 without PSLVERR, the rest set PSLVERR.
+void test_sweep() {
+  int mapped = 0, rsv = 0, unmapped = 0;
+  for (uint32_t a = 0; a < 0x10000u; a += 4) {
+    Reg* r = find(a);
+    uint32_t lane = rng() & 3;  // PADDR[1:0] ignored
+    Apb res = apb(false, a | lane);
+    if (r) {
+      mapped++;
+      if (res.err) fail(r->name + " PSLVERR (sweep)", a, 0, 1);
+      if (res.data != r->cur) fail(r->name + " (sweep)", a, r->cur, res.data);
+    } else if (reserved(a)) {
+      rsv++;
+      if (res.err) fail("reserved PSLVERR", a, 0, 1);
+      if (res.data != 0) fail("reserved reads 0", a, 0, res.data);
+    } else {
+      unmapped++;
+      if (!res.err) fail("unmapped without PSLVERR", a, 1, 0);
+      Apb w = apb(true, a | lane, 0xFFFFFFFFu);
+      if (!w.err) fail("unmapped write without PSLVERR", a, 1, 0);
+    }
+  }
+  printf("sweep: %d mapped, %d reserved, %d unmapped\n", mapped, rsv, unmapped);
+}
+
+void ing_event(int pipe, bool rx, int rx_port, bool drop, int drop_port, int reason) {
+  int b = pipe * ING_W;
+  set_bits(dut->i_ing_evt, b + 0, 4, reason);
+  set_bits(dut->i_ing_evt, b + 4, PORT_W, drop_port);
+  set_bits(dut->i_ing_evt, b + 4 + PORT_W, 1, drop);
+  set_bits(dut->i_ing_evt, b + 5 + PORT_W, PORT_W, rx_port);
+  set_bits(dut->i_ing_evt, b + 5 + 2 * PORT_W, 1, rx);
+}
+
+void ecc_event(int mem, int corr, int uncorr, uint32_t addr) {
+  int b = mem * ECC_W;
+  set_bits(dut->i_ecc_evt, b, NODE_W, addr);
+  set_bits(dut->i_ecc_evt, b + NODE_W, 4, uncorr);
+  set_bits(dut->i_ecc_evt, b + NODE_W + 4, 4, corr);
+}
+
+void settle() {
+  for (int i = 0; i < 6; i++) tick();
+}
+
+void test_counters() {
+  const int P = STF_NUM_PORTS;
+  int a = 1 % P, b = (P - 1), c = P / 2;
+  // Both pipes report rx on port a in one cycle, then a and b
+  ing_event(0, true, a, false, 0, 0);
+  ing_event(1, true, a, false, 0, 0);
+  tick();
+  ing_event(0, true, a, true, c, STF_DR_RUNT);
+  ing_event(1, true, b, true, c, STF_DR_RUNT);
+  tick();
+  ing_event(1, false, 0, true, b, STF_DR_DT_LIMIT);
+  tick();
+  // tx on pipe 1's last port, twice
+  for (int k = 0; k < 2; k++) {
+    set_bits(dut->i_rd_evt, RD_W, PORT_W, b);
+    set_bits(dut->i_rd_evt, RD_W + PORT_W, 1, 1);
+    tick();
+  }
+  // Multicast copy counts: 2-bit counts per cycle
+  set_bits(dut->i_mcr_evt, 4, 2, 2);  // sup_src
+  set_bits(dut->i_mcr_evt, 2, 2, 1);  // sup_dis
+  set_bits(dut->i_mcr_evt, 0, 2, 3);  // cpy_drop
+  tick();
+  set_bits(dut->i_mcr_evt, 4, 2, 1);
+  tick();
+  // ECC: corrected errors in NEXT, then an uncorrectable one; first address is kept
+  ecc_event(STF_MEM_NEXT, 3, 0, 0x123 & ((1u << NODE_W) - 1));
+  tick();
+  ecc_event(STF_MEM_NEXT, 0, 1, 0x456);
+  ecc_event(STF_MEM_FREE, 0, 2, 0x77);
+  tick();
+  // Credit overflow on three ports of the two pipes; two queue cuts
+  set_bits(dut->i_sch_evt, 0, 1, 1);
+  set_bits(dut->i_sch_evt, 3, 1, 1);
+  set_bits(dut->i_sch_evt, STF_NUM_PORTS + 2, 1, 1);
+  set_bits(dut->i_q_cut, 0, 1, 1);
+  set_bits(dut->i_q_cut, STF_NUM_QUEUES - 1, 1, 1);
+  tick();
+  // Free-list errors: the first refused cell is logged
+  int fcm_ptr = CNT_W + 2;
+  set_bits(dut->i_fcm_evt, fcm_ptr, CELL_W, 0x2A5);
+  set_bits(dut->i_fcm_evt, fcm_ptr + CELL_W + 1, 1, 1);  // dbl_free
+  tick();
+  set_bits(dut->i_fcm_evt, fcm_ptr, CELL_W, 0x011);
+  set_bits(dut->i_fcm_evt, fcm_ptr + CELL_W, 1, 1);      // dbl_alloc
+  set_bits(dut->i_fcm_evt, CNT_W + 1, 1, 1);             // audit_err
+  tick();
+  settle();
+
+  expect("RX_FRAMES[a]", STF_RX_FRAMES(a), 3);
+  expect("RX_FRAMES[b]", STF_RX_FRAMES(b), 1);
+  expect("RX_FRAMES[c]", STF_RX_FRAMES(c), 0);
+  expect("DROP_FRAMES[c]", STF_DROP_FRAMES(c), 2);
+  expect("DROP_FRAMES[b]", STF_DROP_FRAMES(b), 1);
+  expect("DROP[RUNT]", STF_DROP(STF_DR_RUNT), 2);
+  expect("DROP[DT_LIMIT]", STF_DROP(STF_DR_DT_LIMIT), 1);
+  expect("DROP[ERROR]", STF_DROP(STF_DR_ERROR), 0);
+  expect("TX_FRAMES[b]", STF_TX_FRAMES(b), 2);
+  expect("TX_FRAMES[a]", STF_TX_FRAMES(a), 0);
+  expect("SUP_SRC", STF_SUP_SRC, 3);
+  expect("SUP_DIS", STF_SUP_DIS, 1);
+  expect("CPY_DROP", STF_CPY_DROP, 3);
+  expect("ECC_CORR[NEXT]", STF_ECC_CORR(STF_MEM_NEXT), 3);
+  expect("ECC_UNCORR[NEXT]", STF_ECC_UNCORR(STF_MEM_NEXT), 1);
+  expect("ECC_ADDR[NEXT]", STF_ECC_ADDR(STF_MEM_NEXT), STF_ECC_ADDR_VALID | 0x123);
+  expect("ECC_UNCORR[FREE]", STF_ECC_UNCORR(STF_MEM_FREE), 2);
+  expect("ECC_ADDR[FREE]", STF_ECC_ADDR(STF_MEM_FREE), STF_ECC_ADDR_VALID | 0x77);
+  expect("ECC_CORR[LINK]", STF_ECC_CORR(STF_MEM_LINK), 0);
+  expect("ECC_ADDR[LINK]", STF_ECC_ADDR(STF_MEM_LINK), 0);
+  expect("CREDIT_OVF", STF_CREDIT_OVF, 3);
+  expect("Q_CUT", STF_Q_CUT, 2);
+  expect("DBL_FREE", STF_DBL_FREE, 1);
+  expect("DBL_ALLOC", STF_DBL_ALLOC, 1);
+  expect("ERR_CELL", STF_ERR_CELL, STF_ERR_CELL_VALID | 0x2A5);
+  expect("AUDIT_ERR", STF_AUDIT_ERR, 1);
+  expect("IRQ_STATUS", STF_IRQ_STATUS,
+         STF_IRQ_ECC_CORR | STF_IRQ_ECC_UNCORR | STF_IRQ_DBL_FREE | STF_IRQ_DBL_ALLOC |
+             STF_IRQ_AUDIT | STF_IRQ_CREDIT_OVF | STF_IRQ_Q_CUT);
+}
+
+void test_irq() {
+  if (dut->o_irq) fail("o_irq with IRQ_ENABLE 0", STF_IRQ_ENABLE, 0, 1);
+  dut->i_inj_done = 1;
+  tick();
+  settle();
+  expect("IRQ_STATUS inj", STF_IRQ_STATUS, STF_IRQ_MASK);
+  wr(STF_IRQ_STATUS, STF_IRQ_ECC_CORR | STF_IRQ_Q_CUT);  // W1C
+  expect("IRQ_STATUS W1C", STF_IRQ_STATUS,
+         STF_IRQ_MASK & ~(STF_IRQ_ECC_CORR | STF_IRQ_Q_CUT));
+  wr(STF_IRQ_ENABLE, STF_IRQ_Q_CUT);
+  settle();
+  if (dut->o_irq) fail("o_irq on a cleared bit", STF_IRQ_ENABLE, 0, 1);
+  wr(STF_IRQ_ENABLE, STF_IRQ_INJ_DONE);
+  settle();
+  if (!dut->o_irq) fail("o_irq on an enabled bit", STF_IRQ_ENABLE, 1, 0);
+  wr(STF_IRQ_STATUS, STF_IRQ_MASK);
+  expect("IRQ_STATUS cleared", STF_IRQ_STATUS, 0);
+  settle();
+  if (dut->o_irq) fail("o_irq after clear", STF_IRQ_STATUS, 0, 1);
+  wr(STF_IRQ_ENABLE, 0);
+}
+
+void test_status() {
+  const uint32_t cmask = (1u << CNT_W) - 1;
+  uint32_t v[5];
+  for (int k = 0; k < 5; k++) {
+    v[k] = rng() & cmask;
+    set_bits(dut->i_adm_status, k * CNT_W, CNT_W, v[k]);  // mc_used first (LSB)
+  }
+  uint32_t free_cells = rng() & cmask;
+  set_bits(dut->i_fcm_evt, 0, CNT_W, free_cells);
+  for (int q = 0; q < STF_NUM_QUEUES; q++) {
+    set_bits(dut->i_qdepth, q * CNT_W, CNT_W, (q * 37u + 5u) & cmask);
+  }
+  dut->i_fcm_init_done = 1;
+  settle();
+  expect("MC_USED", STF_MC_USED, v[0]);
+  expect("HR_USED", STF_HR_USED, v[1]);
+  expect("LL_USED", STF_LL_USED, v[2]);
+  expect("SHARED_USED", STF_SHARED_USED, v[3]);
+  expect("SHFREE", STF_SHFREE, v[4]);
+  expect("FREE_CELLS", STF_FREE_CELLS, free_cells);
+  for (int q = 0; q < STF_NUM_QUEUES; q++) {
+    expect(idx("QDEPTH", q).c_str(), STF_QDEPTH(q), (q * 37u + 5u) & cmask);
+  }
+  expect("STATUS", STF_STATUS, STF_STATUS_INIT_DONE);
+  if (!dut->o_init_done) fail("o_init_done", STF_STATUS, 1, 0);
+}
+
+void test_inj() {
+  uint32_t v = STF_INJ_ARM | (0x81u << STF_INJ_MASK_SHIFT) | STF_MEM_INFO;
+  dut->i_psel = 1;
+  dut->i_penable = 0;
+  dut->i_pwrite = 1;
+  dut->i_paddr = STF_INJ_CTRL;
+  dut->i_pwdata = v;
+  dut->i_pstrb = 0xF;
+  dut->eval();
+  tick();
+  dut->i_penable = 1;
+  dut->eval();
+  tick();
+  dut->i_psel = 0;
+  dut->i_penable = 0;
+  dut->eval();
+  int pulses = 0;
+  for (int i = 0; i < 6; i++) {
+    if (get_bits(dut->o_cfg, CFG_INJ_ARM, 1)) {
+      pulses++;
+      if (get_bits(dut->o_cfg, CFG_INJ_MEM, 3) != STF_MEM_INFO ||
+          get_bits(dut->o_cfg, CFG_INJ_MASK, 8) != 0x81u) {
+        fail("cfg inj fields with arm", STF_INJ_CTRL, v, 0);
+      }
+    }
+    tick();
+  }
+  if (pulses != 1) fail("INJ_CTRL arm pulses", STF_INJ_CTRL, 1, pulses);
+  expect("INJ_CTRL arm reads 0", STF_INJ_CTRL, v & STF_INJ_CTRL_MASK);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  if (const char* s = Verilated::commandArgsPlusMatch("seed=")) {
+    if (*s) seed = strtoul(s + 6, nullptr, 10);
+  }
+  rng.seed(seed);
+  dut = new Vstf_csr;
+  build_table();
+
+  dut->i_clk = 0;
+  dut->i_rst_n = 0;
+  dut->i_psel = 0;
+  dut->i_penable = 0;
+  dut->i_fcm_init_done = 0;
+  clear(dut->i_adm_status);
+  clear(dut->i_qdepth);
+  clear(dut->i_fcm_evt);
+  clear_events();
+  for (int i = 0; i < 4; i++) tick();
+  dut->i_rst_n = 1;
+  settle();
+
+  for (auto& r : regs) check_reg(r, "reset");
+  if (dut->o_irq || dut->o_init_done) fail("o_irq / o_init_done after reset", 0, 0, 1);
+  test_rw();
+  test_sweep();
+  test_counters();
+  test_irq();
+  test_status();
+  test_inj();
+
+  dut->final();
+  delete dut;
+  printf("%zu registers checked\n", regs.size());
+  if (fails) {
+    printf("TEST FAIL tb_stf_csr: %d failures\n", fails);
+    return 1;
+  }
+  printf("TEST PASS tb_stf_csr\n");
+  return 0;
+}

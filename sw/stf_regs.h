@@ -1,0 +1,233 @@
+/* Stonefish-TM register map for software: offsets, fields, reset values
+ * (doc/interface.rst, "Register map"). Build parameters default to the default
+ * build; define STF_PORTS_PER_PIPE, STF_NUM_CELLS, STF_QUEUES_PER_PORT, STF_NUM_BANKS for others. */
+#ifndef STF_REGS_H
+#define STF_REGS_H
+
+/* ---- Build parameters ---------------------------------------------------- */
+#ifndef STF_PORTS_PER_PIPE
+#define STF_PORTS_PER_PIPE 8
+#endif
+#ifndef STF_NUM_CELLS
+#define STF_NUM_CELLS 16384
+#endif
+#ifndef STF_QUEUES_PER_PORT
+#define STF_QUEUES_PER_PORT 8
+#endif
+#ifndef STF_NUM_BANKS
+#define STF_NUM_BANKS 8
+#endif
+
+#define STF_NUM_PIPES       2
+#define STF_NUM_PORTS       (STF_NUM_PIPES * STF_PORTS_PER_PIPE)
+#define STF_NUM_TC          8
+#define STF_NUM_UC_QUEUES   (STF_NUM_PORTS * STF_QUEUES_PER_PORT)
+#define STF_NUM_MC_QUEUES   (STF_NUM_PORTS * 2)
+#define STF_NUM_QUEUES      (STF_NUM_UC_QUEUES + STF_NUM_MC_QUEUES)
+#define STF_CAL_SLOTS       (2 * STF_PORTS_PER_PIPE)
+#define STF_NUM_DROP_REASONS 14
+#define STF_NUM_ECC_MEMS    4
+
+/* log2 of a power of two up to 2^16, as a constant expression */
+#define STF_LOG2(x) \
+  ((x) >= 65536 ? 16 : (x) >= 32768 ? 15 : (x) >= 16384 ? 14 : (x) >= 8192 ? 13 : \
+   (x) >= 4096 ? 12 : (x) >= 2048 ? 11 : (x) >= 1024 ? 10 : (x) >= 512 ? 9 : \
+   (x) >= 256 ? 8 : (x) >= 128 ? 7 : (x) >= 64 ? 6 : (x) >= 32 ? 5 : \
+   (x) >= 16 ? 4 : (x) >= 8 ? 3 : (x) >= 4 ? 2 : (x) >= 2 ? 1 : 0)
+
+#define STF_QUEUE_UC(port, sel) ((port) * STF_QUEUES_PER_PORT + (sel))
+#define STF_QUEUE_MC(port, sel) (STF_NUM_UC_QUEUES + (port) * 2 + (sel))
+
+/* ---- System -------------------------------------------------------------- */
+#define STF_ID                  0x0000u
+#define STF_ID_RESET            0x53544D01u
+
+#define STF_BUILD               0x0004u
+#define STF_BUILD_LOG2_PPP_SHIFT 0
+#define STF_BUILD_QPP_SHIFT     4
+#define STF_BUILD_NB_SHIFT      8
+#define STF_BUILD_LOG2_NC_SHIFT 12
+#define STF_BUILD_PIPES_SHIFT   17
+#define STF_BUILD_RESET                                              \
+  (((unsigned)STF_LOG2(STF_PORTS_PER_PIPE) << STF_BUILD_LOG2_PPP_SHIFT) | \
+   ((unsigned)STF_QUEUES_PER_PORT << STF_BUILD_QPP_SHIFT) |               \
+   ((unsigned)STF_NUM_BANKS << STF_BUILD_NB_SHIFT) |                      \
+   ((unsigned)STF_LOG2(STF_NUM_CELLS) << STF_BUILD_LOG2_NC_SHIFT) |       \
+   ((unsigned)STF_NUM_PIPES << STF_BUILD_PIPES_SHIFT))
+
+#define STF_CTRL                0x0008u
+#define STF_CTRL_IG_EN(pipe)    (1u << (pipe))
+#define STF_CTRL_MASK           0x00000003u
+#define STF_CTRL_RESET          0x00000003u
+
+#define STF_STATUS              0x000Cu
+#define STF_STATUS_INIT_DONE    (1u << 0)
+#define STF_STATUS_RESET        0x00000000u
+
+/* IRQ_STATUS (W1C) and IRQ_ENABLE bits */
+#define STF_IRQ_STATUS          0x0010u
+#define STF_IRQ_ENABLE          0x0014u
+#define STF_IRQ_ECC_CORR        (1u << 0)
+#define STF_IRQ_ECC_UNCORR      (1u << 1)
+#define STF_IRQ_DBL_FREE        (1u << 2)
+#define STF_IRQ_DBL_ALLOC       (1u << 3)
+#define STF_IRQ_AUDIT           (1u << 4)
+#define STF_IRQ_CREDIT_OVF      (1u << 5)
+#define STF_IRQ_Q_CUT           (1u << 6)
+#define STF_IRQ_INJ_DONE        (1u << 7)
+#define STF_IRQ_MASK            0x000000FFu
+#define STF_IRQ_RESET           0x00000000u
+
+#define STF_PORT_EN             0x0018u
+#define STF_PORT_EN_MASK        ((1u << STF_NUM_PORTS) - 1u)
+#define STF_PORT_EN_RESET       STF_PORT_EN_MASK
+
+#define STF_LOSSLESS_TC         0x001Cu
+#define STF_LOSSLESS_TC_MASK    0x000000FFu
+#define STF_LOSSLESS_TC_RESET   0x00000018u  /* TC 3 and 4 */
+
+/* TC_QMAP: 3-bit field per TC, low log2(QPP) bits stored */
+#define STF_TC_QMAP             0x0020u
+#define STF_TC_QMAP_SHIFT(tc)   (3 * (tc))
+#define STF_TC_QMAP_FIELD       ((1u << STF_LOG2(STF_QUEUES_PER_PORT)) - 1u)
+#define STF_TC_QMAP_MASK                                                     \
+  (STF_TC_QMAP_FIELD * (1u | 1u << 3 | 1u << 6 | 1u << 9 | 1u << 12 | 1u << 15 | \
+                        1u << 18 | 1u << 21))
+#define STF_TC_QMAP_DEF(tc)     ((unsigned)((tc) * STF_QUEUES_PER_PORT / 8))
+#define STF_TC_QMAP_RESET                                                      \
+  (STF_TC_QMAP_DEF(0) << 0 | STF_TC_QMAP_DEF(1) << 3 | STF_TC_QMAP_DEF(2) << 6 | \
+   STF_TC_QMAP_DEF(3) << 9 | STF_TC_QMAP_DEF(4) << 12 | STF_TC_QMAP_DEF(5) << 15 | \
+   STF_TC_QMAP_DEF(6) << 18 | STF_TC_QMAP_DEF(7) << 21)
+
+#define STF_TC_MCQMAP           0x0024u
+#define STF_TC_MCQMAP_MASK      0x000000FFu
+#define STF_TC_MCQMAP_RESET     0x000000F0u  /* TC >= 4 to multicast queue 1 */
+
+/* ALPHA fields: signed log2(alpha), -6 .. 3, two's complement in 4 bits */
+#define STF_ALPHA_MC            0x0028u
+#define STF_ALPHA_MASK          0x0000000Fu
+#define STF_ALPHA_MC_RESET      0x00000000u
+
+#define STF_HR_LIMIT            0x002Cu
+#define STF_HR_LIMIT_MASK       0x000001FFu
+#define STF_HR_LIMIT_RESET      193u
+
+#define STF_CELLS_MASK          0x0000FFFFu  /* 16-bit cell-count fields */
+
+#define STF_LL_POOL             0x0030u
+#define STF_LL_POOL_RESET       ((unsigned)(STF_NUM_CELLS / 8))
+#define STF_HR_POOL             0x0034u
+#define STF_HR_POOL_FULL        ((unsigned)(STF_NUM_PORTS * 2 * 193))
+#define STF_HR_POOL_CAP         ((unsigned)(2 * STF_NUM_CELLS / 5))
+#define STF_HR_POOL_RESET                                                   \
+  (STF_HR_POOL_FULL < STF_HR_POOL_CAP ? STF_HR_POOL_FULL : STF_HR_POOL_CAP)
+#define STF_LL_FLOOR            0x0038u
+#define STF_LL_FLOOR_RESET      (STF_LL_POOL_RESET / 8)
+
+#define STF_XOFF_TH(g)          (0x0040u + 4u * (g))
+#define STF_XOFF_TH_RESET       (STF_LL_POOL_RESET / 16)
+#define STF_XON_TH(g)           (0x0060u + 4u * (g))
+#define STF_XON_TH_RESET        (STF_XOFF_TH_RESET / 2)
+
+/* Accounting status, [15:0] cells */
+#define STF_SHFREE              0x0080u
+#define STF_SHARED_USED         0x0084u
+#define STF_LL_USED             0x0088u
+#define STF_HR_USED             0x008Cu
+#define STF_MC_USED             0x0090u
+#define STF_FREE_CELLS          0x0094u
+
+/* Error injector: arm flips MASK in the next write to memory MEM */
+#define STF_INJ_CTRL            0x00A0u
+#define STF_INJ_MEM_SHIFT       0
+#define STF_INJ_MEM_FIELD       0x00000007u
+#define STF_INJ_MASK_SHIFT      8
+#define STF_INJ_MASK_FIELD      0x0000FF00u
+#define STF_INJ_ARM             (1u << 31)   /* reads 0 */
+#define STF_INJ_CTRL_MASK       (STF_INJ_MEM_FIELD | STF_INJ_MASK_FIELD)
+#define STF_INJ_CTRL_RESET      0x00000000u
+#define STF_MEM_LINK            0u
+#define STF_MEM_NEXT            1u
+#define STF_MEM_INFO            2u
+#define STF_MEM_FREE            3u
+
+/* ---- Calendar and credits ------------------------------------------------ */
+#define STF_CAL(pipe, slot)     (0x0100u + 0x40u * (pipe) + 4u * (slot))
+#define STF_CAL_MASK            ((unsigned)STF_PORTS_PER_PIPE - 1u)
+#define STF_CAL_RESET(slot)     ((unsigned)((slot) % STF_PORTS_PER_PIPE))
+
+#define STF_CREDIT_INIT(port)   (0x0200u + 4u * (port))
+#define STF_CREDIT_INIT_MASK    0x000000FFu
+#define STF_CREDIT_INIT_RESET   8u
+
+/* ---- Per queue ----------------------------------------------------------- */
+#define STF_QCFG(q)             (0x1000u + 0x10u * (q))
+#define STF_QCFG_ALPHA_SHIFT    0
+#define STF_QCFG_ALPHA_FIELD    0x0000000Fu
+#define STF_QCFG_SP             (1u << 4)
+#define STF_QCFG_ECN_EN         (1u << 5)
+#define STF_QCFG_MASK           0x0000003Fu
+#define STF_QCFG_RESET          0x00000000u
+
+#define STF_QMIN(q)             (0x1004u + 0x10u * (q))
+#define STF_QMIN_MASK(q)        ((q) < STF_NUM_UC_QUEUES ? STF_CELLS_MASK : 0u)
+#define STF_QMIN_RESET(q)       ((q) < STF_NUM_UC_QUEUES ? 8u : 0u)
+
+#define STF_QUANTUM(q)          (0x1008u + 0x10u * (q))
+#define STF_QUANTUM_MASK        0x0000FFFFu
+#define STF_QUANTUM_RESET       9216u
+
+#define STF_ECN_TH(q)           (0x100Cu + 0x10u * (q))
+#define STF_ECN_TH_MASK         0x0000FFFFu
+#define STF_ECN_TH_RESET        0x0000FFFFu
+
+#define STF_QDEPTH(q)           (0x2000u + 4u * (q))
+
+/* ---- Counters (32-bit, wrap, cleared at reset) --------------------------- */
+#define STF_RX_FRAMES(port)     (0x3000u + 0x10u * (port))
+#define STF_TX_FRAMES(port)     (0x3004u + 0x10u * (port))
+#define STF_DROP_FRAMES(port)   (0x3008u + 0x10u * (port))
+#define STF_DROP(reason)        (0x3200u + 4u * (reason))
+
+/* Drop reason codes */
+#define STF_DR_BAD_SIDEBAND     1u
+#define STF_DR_PORT_DISABLED    2u
+#define STF_DR_WATCHDOG         3u
+#define STF_DR_HEADROOM         4u
+#define STF_DR_DT_LIMIT         5u
+#define STF_DR_WRED             6u
+#define STF_DR_NO_CELL          7u
+#define STF_DR_MC_FULL          8u
+#define STF_DR_GIANT            9u
+#define STF_DR_RUNT             10u
+#define STF_DR_ERROR            11u
+#define STF_DR_DRAIN_WATCHDOG   12u
+#define STF_DR_DRAIN_DISABLED   13u
+
+#define STF_ECC_CORR(mem)       (0x3300u + 8u * (mem))
+#define STF_ECC_UNCORR(mem)     (0x3304u + 8u * (mem))
+#define STF_ECC_ADDR(mem)       (0x3320u + 4u * (mem))
+#define STF_ECC_ADDR_WORD       0x7FFFFFFFu
+#define STF_ECC_ADDR_VALID      (1u << 31)
+
+#define STF_DBL_FREE            0x3340u
+#define STF_DBL_ALLOC           0x3344u
+#define STF_ERR_CELL            0x3348u
+#define STF_ERR_CELL_PTR        0x0000FFFFu
+#define STF_ERR_CELL_VALID      (1u << 31)
+#define STF_AUDIT_ERR           0x334Cu
+#define STF_SUP_SRC             0x3350u
+#define STF_SUP_DIS             0x3354u
+#define STF_CPY_DROP            0x3358u
+#define STF_CREDIT_OVF          0x335Cu
+#define STF_Q_CUT               0x3360u
+
+/* ---- Reserved, not yet built: read 0, no PSLVERR ---------------------------
+ * A mapped register inside one of these windows takes precedence. */
+#define STF_RSV_LFSR_SEED(k)    (0x00B0u + 4u * (k))
+#define STF_RSV_PFC_WD_BASE     0x0400u
+#define STF_RSV_PFC_WD_END      0x04FFu
+#define STF_RSV_SHAPER(q)       (0x4000u + 0x10u * (q))
+#define STF_RSV_WRED(q)         (0x5000u + 0x10u * (q))
+
+#endif /* STF_REGS_H */

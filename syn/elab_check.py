@@ -1,0 +1,60 @@
+#!/usr/bin/env python3
+"""Judge one elaboration: parse the check and latch reports and scan the flattened
+netlist for undriven (x-driven) bits. Any line it cannot classify is a failure."""
+import re
+import sys
+
+out = sys.argv[1]
+problems = []
+
+# check report: every line must be one of these forms
+check_ok = [
+    re.compile(r"^$"),
+    re.compile(r"^\d+(\.\d+)*\. Executing CHECK pass \(checking for obvious problems\)\.$"),
+    re.compile(r"^Checking module \S+\.\.\.$"),
+]
+found = None
+with open(f"{out}/check.log") as f:
+    for line in f:
+        line = line.rstrip("\n")
+        m = re.match(r"^Found and reported (\d+) problems\.$", line)
+        if m:
+            found = int(m.group(1))
+        elif not any(p.match(line) for p in check_ok):
+            problems.append(f"check: {line}")
+if found is None:
+    problems.append("check: no summary line")
+elif found:
+    problems.append(f"check: {found} problems (loops, conflicting drivers, undriven used wires)")
+
+# latch report: exactly one count line, which must be zero
+counts = []
+with open(f"{out}/latch.log") as f:
+    for line in f:
+        line = line.rstrip("\n")
+        m = re.match(r"^(\d+) objects\.$", line)
+        if m:
+            counts.append(int(m.group(1)))
+        elif line:
+            problems.append(f"latch: unparsed line: {line}")
+if len(counts) != 1:
+    problems.append("latch: no count line")
+elif counts[0]:
+    problems.append(f"latch: {counts[0]} latch cells")
+
+# netlist: a connection to an x constant is a net with no driver (slang drives
+# undriven variables with x). Parameters (memory init) are not connections.
+undriven = []
+with open(f"{out}/stf_top.il") as f:
+    for line in f:
+        s = line.strip()
+        if (s.startswith("connect ") and re.search(r"\d+'[01x]*x", s)):
+            undriven.append(s[:160])
+if undriven:
+    problems.append(f"netlist: {len(undriven)} connections with undriven bits, e.g.")
+    problems.extend("  " + u for u in undriven[:20])
+
+for p in problems:
+    print(p)
+print(f"elab {out}: {'FAIL' if problems else 'PASS'}")
+sys.exit(1 if problems else 0)
