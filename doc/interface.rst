@@ -277,6 +277,14 @@ a lossless cell uses XOFF as computed from the counters two cycles before its ch
 These lags hold when the skid FIFO is empty at the beat's arrival, which is the case
 whenever ``tready`` has been high.
 
+* Releases of one cycle to one lossless PG together take min(HR, their cells) from
+  HEADROOM as HR stood at the start of that cycle; a HEADROOM cell charged in the same
+  cycle stays in HR.
+* A QMIN write: a lowered QMIN applies at once to the MIN bucket and the SOP test; a
+  raised one, and the reserve for either change, 3 cycles after the register write takes
+  effect (one more per further queue changed at once). Tests that check SHFREE exactly
+  leave QMIN at its value from reset.
+
 Reset defaults
 ~~~~~~~~~~~~~~
 

@@ -114,6 +114,7 @@ module stf_top
   logic        [NUM_PIPES-1:0][ROB_W:0] rob_free;
   logic        [NUM_PIPES-1:0] grant_valid;
   pport_t      [NUM_PIPES-1:0] grant_port;
+  logic        [NUM_PIPES-1:0] job_drain;
 
   // stf_rd <-> stf_buf, stf_fcm, stf_adm, stf_mcr
   logic        [NUM_PIPES-1:0] rd_valid;
@@ -243,6 +244,7 @@ module stf_top
       .i_rq_used     (rq_used[p]),
       .o_grant_valid (grant_valid[p]),
       .o_grant_port  (grant_port[p]),
+      .o_job_drain   (job_drain[p]),
       .o_evt         (sch_evt[p])
     );
 
@@ -254,6 +256,7 @@ module stf_top
       .i_cfg           (cfg),
       .i_job_valid     (job_valid[p]),
       .i_job           (job[p]),
+      .i_job_drain     (job_drain[p]),
       .o_need_job      (rd_need_job[p]),
       .o_can_issue     (rd_can_issue[p]),
       .o_bank          (rd_bank[p]),

@@ -4,45 +4,600 @@
 module stf_rd
   import stf_pkg::*;
 #(
-  parameter int PIPE = 0
+    parameter int PIPE = 0
 ) (
-  input  logic                                        i_clk,
-  input  logic                                        i_rst_n,
-  input  cfg_t                                        i_cfg,
-  // Frame jobs from stf_qm
-  input  logic                                        i_job_valid,
-  input  qentry_t                                     i_job,
-  // Port state to stf_sch, grants from it
-  output logic      [PORTS_PER_PIPE-1:0]              o_need_job,
-  output logic      [PORTS_PER_PIPE-1:0]              o_can_issue,
-  output logic      [PORTS_PER_PIPE-1:0][BANK_W-1:0]  o_bank,
-  output logic      [PORTS_PER_PIPE-1:0]              o_drain,
-  output logic      [ROB_W:0]                         o_rob_free,
-  input  logic                                        i_grant_valid,
-  input  pport_t                                      i_grant_port,
-  // Cell reads to stf_buf and their returns
-  output logic                                        o_rd_valid,
-  output cell_rd_t                                    o_rd,
-  input  logic                                        i_rsp_valid,
-  input  cell_rsp_t                                   i_rsp,
-  // Egress AXI4-Stream
-  output logic                                        o_tvalid,
-  input  logic                                        i_tready,
-  output logic      [DATA_W-1:0]                      o_tdata,
-  output logic      [KEEP_W-1:0]                      o_tkeep,
-  output logic                                        o_tlast,
-  output pport_t                                      o_tdest,
-  output eg_tuser_t                                   o_tuser,
-  // Frees to stf_fcm, releases to stf_adm, copy completions to stf_mcr
-  output logic                                        o_free_valid,
-  output cell_ptr_t                                   o_free_cell,
-  input  logic                                        i_free_ready,
-  output logic                                        o_rel_valid,
-  output release_t                                    o_rel,
-  output logic                                        o_cpy_done_valid,
-  output cpy_done_t                                   o_cpy_done,
-  output cnt_t                                        o_held_cells,
-  output rd_evt_t                                     o_evt
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  cfg_t                                       i_cfg,
+    // Frame jobs from stf_qm; drain flag from stf_sch in the same cycle
+    input  logic                                       i_job_valid,
+    input  qentry_t                                    i_job,
+    input  logic                                       i_job_drain,
+    // Port state to stf_sch, grants from it
+    output logic      [PORTS_PER_PIPE-1:0]             o_need_job,
+    output logic      [PORTS_PER_PIPE-1:0]             o_can_issue,
+    output logic      [PORTS_PER_PIPE-1:0][BANK_W-1:0] o_bank,
+    output logic      [PORTS_PER_PIPE-1:0]             o_drain,
+    output logic      [           ROB_W:0]             o_rob_free,
+    input  logic                                       i_grant_valid,
+    input  pport_t                                     i_grant_port,
+    // Cell reads to stf_buf and their returns
+    output logic                                       o_rd_valid,
+    output cell_rd_t                                   o_rd,
+    input  logic                                       i_rsp_valid,
+    input  cell_rsp_t                                  i_rsp,
+    // Egress AXI4-Stream
+    output logic                                       o_tvalid,
+    input  logic                                       i_tready,
+    output logic      [        DATA_W-1:0]             o_tdata,
+    output logic      [        KEEP_W-1:0]             o_tkeep,
+    output logic                                       o_tlast,
+    output pport_t                                     o_tdest,
+    output eg_tuser_t                                  o_tuser,
+    // Frees to stf_fcm, releases to stf_adm, copy completions to stf_mcr
+    output logic                                       o_free_valid,
+    output cell_ptr_t                                  o_free_cell,
+    input  logic                                       i_free_ready,
+    output logic                                       o_rel_valid,
+    output release_t                                   o_rel,
+    output logic                                       o_cpy_done_valid,
+    output cpy_done_t                                  o_cpy_done,
+    output cnt_t                                       o_held_cells,
+    output rd_evt_t                                    o_evt
 );
+
+  localparam int FREE_DEPTH = 2 * PORTS_PER_PIPE + 2;  // every read in flight, plus the room lag
+  localparam int FREE_CNT_W = $clog2(FREE_DEPTH + 1);
+  localparam int DREL_DEPTH = 5;  // drained-frame releases waiting for o_rel
+  localparam int DREL_CNT_W = $clog2(DREL_DEPTH + 1);
+  localparam int OUT_W = $clog2(2 * PORTS_PER_PIPE + 1);
+  localparam int ROOM_W = FREE_CNT_W + 1;
+
+  // A drain read has no ROB slot: its tag carries {last, port}
+  function automatic rob_tag_t drain_tag(input logic last, input pport_t port);
+    rob_tag_t tag;
+    tag = '0;
+    tag[PPORT_W-1:0] = port;
+    tag[ROB_W-1] = last;
+    return tag;
+  endfunction
+
+  function automatic release_t frame_release(input logic mc, input queue_t queue, input port_t src,
+                                             input tc_t tc, input logic lossless,
+                                             input ccnt_t ncells, input ccnt_t cnt_a);
+    release_t rel;
+    rel = '0;
+    rel.queue = queue;
+    rel.ncells = cnt_t'(ncells);
+    if (mc) begin
+      rel.kind = REL_COPY;
+    end else begin
+      rel.kind = REL_UC;
+      rel.src = src;
+      rel.tc = tc;
+      rel.lossless = lossless;
+      rel.cnt_a = cnt_t'(cnt_a);
+    end
+    return rel;
+  endfunction
+
+  function automatic port_t global_port(input pport_t p);
+    return port_t'(PIPE * PORTS_PER_PIPE) + port_t'(p);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-port frame state
+  // ---------------------------------------------------------------------------
+  logic      [PORTS_PER_PIPE-1:0] cur_valid_r;  // a frame still has reads to issue
+  logic      [PORTS_PER_PIPE-1:0] cur_valid_nxt;
+  rd_frame_t [PORTS_PER_PIPE-1:0] cur_r;
+  rd_frame_t [PORTS_PER_PIPE-1:0] cur_nxt;
+  cell_ptr_t [PORTS_PER_PIPE-1:0] ptr_r;  // next cell to read
+  cell_ptr_t [PORTS_PER_PIPE-1:0] ptr_nxt;
+  logic      [PORTS_PER_PIPE-1:0] ptr_valid_r;  // low while its link is in flight
+  logic      [PORTS_PER_PIPE-1:0] ptr_valid_nxt;
+  ccnt_t     [PORTS_PER_PIPE-1:0] left_r;  // cells still to issue
+  ccnt_t     [PORTS_PER_PIPE-1:0] left_nxt;
+  logic      [PORTS_PER_PIPE-1:0] left_one_r;  // left_r == 1: the next read is the last
+  logic      [PORTS_PER_PIPE-1:0] left_one_nxt;
+  logic      [PORTS_PER_PIPE-1:0] prev_busy_r;  // a frame's last read in flight
+  logic      [PORTS_PER_PIPE-1:0] prev_busy_nxt;
+  rd_frame_t [PORTS_PER_PIPE-1:0] prev_r;
+  rd_frame_t [PORTS_PER_PIPE-1:0] prev_nxt;
+
+  // Job
+  pport_t                         job_port;
+  rd_frame_t                      job_frame;
+  assign job_port = pport_t'(queue_port(i_job.queue));
+  always_comb begin
+    job_frame.queue  = i_job.queue;
+    job_frame.node   = i_job.node;
+    job_frame.info   = i_job.info;
+    job_frame.ncells = frame_cells(i_job.info.len);
+    job_frame.drain  = i_job_drain;
+  end
+
+  // Grant
+  rd_frame_t grant_frame;
+  logic      grant_last;
+  logic      grant_drain;
+  logic      rob_alloc;
+  assign grant_frame = cur_r[i_grant_port];
+  assign grant_last  = left_one_r[i_grant_port];
+  assign grant_drain = grant_frame.drain;
+  assign rob_alloc   = i_grant_valid && !grant_drain;
+
+  // ROB
+  logic      [ROB_SLOTS-1:0] rob_busy_r;
+  logic      [ROB_SLOTS-1:0] rob_filled_r;
+  logic      [ROB_SLOTS-1:0] rob_cut_r;  // uncorrectable link: the frame ends here
+  rob_meta_t [ROB_SLOTS-1:0] rob_meta_r;
+  logic      [   DATA_W-1:0] rob_data_r                                            [ROB_SLOTS];
+  rob_tag_t                  rob_head_r;
+  rob_tag_t                  rob_tail_r;
+  logic      [      ROB_W:0] rob_count_r;
+  logic                      rob_pop;
+  rob_meta_t                 alloc_meta;
+
+  always_comb begin
+    alloc_meta.port = i_grant_port;
+    alloc_meta.last = grant_last;
+    alloc_meta.tail = grant_frame.info.len[TAIL_W-1:0];
+    alloc_meta.ecn = grant_frame.info.ecn;
+    alloc_meta.src = grant_frame.info.src;
+    alloc_meta.tc = grant_frame.info.tc;
+    alloc_meta.mc = grant_frame.info.mc;
+    alloc_meta.queue = grant_frame.queue;
+    alloc_meta.lossless = grant_frame.info.lossless;
+    alloc_meta.ncells = grant_frame.ncells;
+    alloc_meta.cnt_a = grant_frame.info.cnt_a;
+  end
+
+  // Response
+  pport_t    rsp_port;
+  logic      rsp_last;
+  logic      rsp_cut;
+  logic      rsp_ends;
+  rd_frame_t rsp_frame;
+  assign rsp_port  = i_rsp.drain ? i_rsp.tag[PPORT_W-1:0] : rob_meta_r[i_rsp.tag].port;
+  assign rsp_last  = i_rsp.drain ? i_rsp.tag[ROB_W-1] : rob_meta_r[i_rsp.tag].last;
+  // A bad link on a last cell is never followed, so it cuts nothing
+  assign rsp_cut   = i_rsp.link_err && !rsp_last;
+  assign rsp_ends  = rsp_last || rsp_cut;
+  assign rsp_frame = rsp_last ? prev_r[rsp_port] : cur_r[rsp_port];
+
+  always_comb begin
+    cur_valid_nxt = cur_valid_r;
+    cur_nxt = cur_r;
+    ptr_nxt = ptr_r;
+    ptr_valid_nxt = ptr_valid_r;
+    left_nxt = left_r;
+    left_one_nxt = left_one_r;
+    prev_busy_nxt = prev_busy_r;
+    prev_nxt = prev_r;
+    if (i_job_valid) begin
+      cur_valid_nxt[job_port] = 1'b1;
+      cur_nxt[job_port] = job_frame;
+      ptr_nxt[job_port] = i_job.info.head;
+      ptr_valid_nxt[job_port] = 1'b1;
+      left_nxt[job_port] = job_frame.ncells;
+      left_one_nxt[job_port] = (job_frame.ncells == ccnt_t'(1));
+    end
+    if (i_grant_valid) begin
+      left_nxt[i_grant_port] = left_r[i_grant_port] - 1'b1;
+      left_one_nxt[i_grant_port] = (left_r[i_grant_port] == ccnt_t'(2));
+      ptr_valid_nxt[i_grant_port] = 1'b0;
+      if (grant_last) begin
+        // Next frame's head may issue while this read is in flight
+        cur_valid_nxt[i_grant_port] = 1'b0;
+        prev_busy_nxt[i_grant_port] = 1'b1;
+        prev_nxt[i_grant_port] = grant_frame;
+      end
+    end
+    if (i_rsp_valid) begin
+      if (rsp_last) begin
+        prev_busy_nxt[rsp_port] = 1'b0;
+      end else if (rsp_cut) begin
+        cur_valid_nxt[rsp_port] = 1'b0;
+      end else begin
+        ptr_nxt[rsp_port] = i_rsp.link;
+        ptr_valid_nxt[rsp_port] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frees, drained-frame releases, reads in flight
+  // ---------------------------------------------------------------------------
+  logic                      free_push;
+  rd_free_t                  free_in;
+  logic                      free_in_ready;
+  logic                      free_out_valid;
+  rd_free_t                  free_out;
+  logic     [FREE_CNT_W-1:0] free_count;
+  logic                      free_hs;
+  logic                      drel_push;
+  rd_drel_t                  drel_in;
+  logic                      drel_in_ready;
+  logic                      drel_out_valid;
+  rd_drel_t                  drel_out;
+  logic     [DREL_CNT_W-1:0] drel_count;
+  logic                      drel_pop;
+  logic     [DREL_CNT_W-1:0] unlock_r;  // flagged frees sent, releases not yet out
+  logic     [     OUT_W-1:0] out_r;  // reads in flight
+  logic     [     OUT_W-1:0] drain_out_r;  // drain reads in flight
+  logic                      free_room;
+  logic                      drel_room;
+  logic                      rel_hs_last;
+
+  assign free_push = i_rsp_valid && !rsp_frame.info.mc;
+  assign free_in.rel = rsp_frame.drain && rsp_ends;
+  assign free_in.ptr = i_rsp.ptr;
+  assign free_hs = free_out_valid && i_free_ready;
+
+  stf_fifo #(
+      .WIDTH($bits(rd_free_t)),
+      .DEPTH(FREE_DEPTH)
+  ) u_free_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(free_push),
+      .o_ready(free_in_ready),
+      .i_data (free_in),
+      .o_valid(free_out_valid),
+      .i_ready(i_free_ready),
+      .o_data (free_out),
+      .o_count(free_count)
+  );
+
+  assign o_free_valid = free_out_valid;
+  assign o_free_cell = free_out.ptr;
+
+  assign drel_push = i_rsp_valid && rsp_frame.drain && rsp_ends;
+  assign drel_in.wait_free = !rsp_frame.info.mc;
+  assign drel_in.rel = frame_release(
+      rsp_frame.info.mc,
+      rsp_frame.queue,
+      rsp_frame.info.src,
+      rsp_frame.info.tc,
+      rsp_frame.info.lossless,
+      rsp_frame.ncells,
+      rsp_frame.info.cnt_a
+  );
+  // Egress releases keep their fixed lag; a drained frame's release takes a free cycle
+  assign drel_pop = drel_out_valid && !rel_hs_last && (!drel_out.wait_free || (unlock_r != '0));
+
+  stf_fifo #(
+      .WIDTH($bits(rd_drel_t)),
+      .DEPTH(DREL_DEPTH)
+  ) u_drel_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(drel_push),
+      .o_ready(drel_in_ready),
+      .i_data (drel_in),
+      .o_valid(drel_out_valid),
+      .i_ready(drel_pop),
+      .o_data (drel_out),
+      .o_count(drel_count)
+  );
+
+  // Issue only while every read in flight has room for its free or release
+  // Registered a cycle late, so one slot is kept for the grant of that cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_room <= 1'b0;
+      drel_room <= 1'b0;
+    end else begin
+      free_room <= (ROOM_W'(out_r) + ROOM_W'(free_count)) < ROOM_W'(FREE_DEPTH - 1);
+      drel_room <= (ROOM_W'(drain_out_r) + ROOM_W'(drel_count)) < ROOM_W'(DREL_DEPTH - 1);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      o_need_job[p] = !cur_valid_r[p];
+      o_can_issue[p] = cur_valid_r[p] && ptr_valid_r[p] &&
+          !(left_one_r[p] && prev_busy_r[p]) && free_room &&
+          (!cur_r[p].drain || drel_room);
+      o_bank[p] = ptr_r[p].bank;
+      o_drain[p] = cur_valid_r[p] && cur_r[p].drain;  // known from reset
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Held cells: dequeued unicast cells not yet handed back to stf_fcm
+  // ---------------------------------------------------------------------------
+  cnt_t held_r;
+  cnt_t held_add;
+  cnt_t held_sub;
+  cnt_t leak_r;
+  cnt_t held_base;
+  cnt_t held_base_m1;
+  assign held_add = (i_job_valid && !i_job.info.mc) ? cnt_t'(job_frame.ncells) : '0;
+  // A cut frame's unread cells leak: dropped from the count a cycle later, off the
+  // response path (no other holder takes them, so the lag only delays the audit)
+  assign held_sub = leak_r;
+  // Both sums are formed before the free handshake, which only selects
+  assign held_base = held_r + held_add - held_sub;
+  assign held_base_m1 = held_base - 1'b1;
+  assign o_held_cells = held_r;
+
+  // ---------------------------------------------------------------------------
+  // ROB and egress register
+  // ---------------------------------------------------------------------------
+  logic                   eg_valid_r;
+  logic      [DATA_W-1:0] eg_data_r;
+  logic      [KEEP_W-1:0] eg_keep_r;
+  logic                   eg_last_r;
+  logic                   eg_err_r;
+  rob_meta_t              eg_meta_r;
+  logic                   eg_load;
+  logic                   eg_hs;
+  rob_meta_t              head_meta;
+  logic                   head_cut;
+  logic      [KEEP_W-1:0] head_keep;
+
+  assign head_meta = rob_meta_r[rob_head_r];
+  assign head_cut = rob_cut_r[rob_head_r];
+  assign rob_pop = rob_busy_r[rob_head_r] && rob_filled_r[rob_head_r];
+  assign eg_hs = eg_valid_r && i_tready;
+  assign eg_load = rob_pop && (!eg_valid_r || i_tready);
+  assign rel_hs_last = eg_hs && eg_last_r;
+
+  always_comb begin
+    for (int i = 0; i < KEEP_W; i++) begin
+      head_keep[i] = !head_meta.last || head_cut || (head_meta.tail == '0) ||
+          (TAIL_W'(i) < head_meta.tail);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rob_busy_r <= '0;
+      rob_filled_r <= '0;
+      rob_cut_r <= '0;
+      rob_head_r <= '0;
+      rob_tail_r <= '0;
+      rob_count_r <= '0;
+    end else begin
+      if (rob_alloc) begin
+        rob_busy_r[rob_tail_r] <= 1'b1;
+        rob_tail_r <= rob_tail_r + 1'b1;
+      end
+      if (i_rsp_valid && !i_rsp.drain) begin
+        rob_filled_r[i_rsp.tag] <= 1'b1;
+        rob_cut_r[i_rsp.tag] <= rsp_cut;
+      end
+      if (eg_load) begin
+        rob_busy_r[rob_head_r] <= 1'b0;
+        rob_filled_r[rob_head_r] <= 1'b0;
+        rob_head_r <= rob_head_r + 1'b1;
+      end
+      rob_count_r <= rob_count_r + (ROB_W + 1)'(rob_alloc) - (ROB_W + 1)'(eg_load);
+    end
+  end
+
+  // Slot contents are qualified by busy/filled: not reset
+  always_ff @(posedge i_clk) begin
+    if (rob_alloc) rob_meta_r[rob_tail_r] <= alloc_meta;
+    if (i_rsp_valid && !i_rsp.drain) rob_data_r[i_rsp.tag] <= i_rsp.data;
+    if (eg_load) eg_data_r <= rob_data_r[rob_head_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eg_valid_r <= 1'b0;
+      eg_keep_r  <= '0;
+      eg_last_r  <= 1'b0;
+      eg_err_r   <= 1'b0;
+      eg_meta_r  <= '0;
+    end else if (eg_load) begin
+      eg_valid_r <= 1'b1;
+      eg_keep_r  <= head_keep;
+      eg_last_r  <= head_meta.last || head_cut;
+      eg_err_r   <= head_cut;
+      eg_meta_r  <= head_meta;
+    end else if (eg_hs) begin
+      eg_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_tvalid = eg_valid_r;
+  assign o_tdata = eg_data_r;
+  assign o_tkeep = eg_keep_r;
+  assign o_tlast = eg_last_r;
+  assign o_tdest = eg_meta_r.port;
+  assign o_tuser.err = eg_err_r;
+  assign o_tuser.ecn_ce = eg_meta_r.ecn;
+  assign o_tuser.tc = eg_meta_r.tc;
+  assign o_tuser.src = eg_meta_r.src;
+  assign o_rob_free = (ROB_W + 1)'(ROB_SLOTS) - rob_count_r;
+
+  // ---------------------------------------------------------------------------
+  // Read issue, releases, copy completions, state registers
+  // ---------------------------------------------------------------------------
+  logic      rd_valid_r;
+  cell_rd_t  rd_r;
+  logic      rel_valid_r;
+  release_t  rel_r;
+  logic      cpy_valid_r;
+  cpy_done_t cpy_r;
+  rd_evt_t   evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r <= '0;
+      ptr_valid_r <= '0;
+      left_r <= '0;
+      left_one_r <= '0;
+      leak_r <= '0;
+      prev_busy_r <= '0;
+      rd_valid_r <= 1'b0;
+      rd_r <= '0;
+      rel_valid_r <= 1'b0;
+      rel_r <= '0;
+      cpy_valid_r <= 1'b0;
+      cpy_r <= '0;
+      evt_r <= '0;
+      held_r <= '0;
+      unlock_r <= '0;
+      out_r <= '0;
+      drain_out_r <= '0;
+    end else begin
+      cur_valid_r <= cur_valid_nxt;
+      ptr_valid_r <= ptr_valid_nxt;
+      left_r <= left_nxt;
+      left_one_r <= left_one_nxt;
+      leak_r <= (i_rsp_valid && rsp_cut && !rsp_frame.info.mc) ? cnt_t'(left_r[rsp_port]) : '0;
+      prev_busy_r <= prev_busy_nxt;
+
+      rd_valid_r <= i_grant_valid;
+      if (i_grant_valid) begin
+        rd_r.ptr   <= ptr_r[i_grant_port];
+        rd_r.tag   <= grant_drain ? drain_tag(grant_last, i_grant_port) : rob_tail_r;
+        rd_r.drain <= grant_drain;
+      end
+
+      rel_valid_r <= rel_hs_last || drel_pop;
+      if (rel_hs_last) begin
+        rel_r <= frame_release(
+            eg_meta_r.mc,
+            eg_meta_r.queue,
+            eg_meta_r.src,
+            eg_meta_r.tc,
+            eg_meta_r.lossless,
+            eg_meta_r.ncells,
+            eg_meta_r.cnt_a
+        );
+      end else if (drel_pop) begin
+        rel_r <= drel_out.rel;
+      end
+
+      cpy_valid_r <= i_rsp_valid && rsp_ends && rsp_frame.info.mc;
+      if (i_rsp_valid) begin
+        cpy_r.pkt  <= rsp_frame.info.pkt;
+        cpy_r.node <= rsp_frame.node;
+      end
+
+      evt_r.tx <= rel_hs_last;
+      evt_r.tx_port <= global_port(eg_meta_r.port);
+
+      held_r <= free_hs ? held_base_m1 : held_base;
+      unlock_r <= unlock_r + DREL_CNT_W'(free_hs && free_out.rel) -
+          DREL_CNT_W'(drel_pop && drel_out.wait_free);
+      out_r <= out_r + OUT_W'(i_grant_valid) - OUT_W'(i_rsp_valid);
+      drain_out_r <= drain_out_r + OUT_W'(i_grant_valid && grant_drain) -
+          OUT_W'(i_rsp_valid && i_rsp.drain);
+    end
+  end
+
+  // Frame contexts and pointers are qualified by the valid bits: not reset
+  always_ff @(posedge i_clk) begin
+    cur_r  <= cur_nxt;
+    ptr_r  <= ptr_nxt;
+    prev_r <= prev_nxt;
+  end
+
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd = rd_r;
+  assign o_rel_valid = rel_valid_r;
+  assign o_rel = rel_r;
+  assign o_cpy_done_valid = cpy_valid_r;
+  assign o_cpy_done = cpy_r;
+  assign o_evt = evt_r;
+
+  // Port disable reaches stf_rd as the job's drain flag; the egress register keeps
+  // last and tkeep decoded
+  logic unused_in;
+  assign unused_in = ^{i_cfg, eg_meta_r.last, eg_meta_r.tail};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (PPORT_W < ROB_W)
+    else $fatal(1, "drain tag needs {last, port} in ROB_W bits");
+    assert (ROB_SLOTS == (1 << ROB_W))
+    else $fatal(1, "ROB ring pointers wrap at ROB_SLOTS");
+  end
+
+  logic [PORTS_PER_PIPE-1:0][1:0] port_out_r;  // reads in flight per port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_out_r <= '0;
+    end else begin
+      for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+        port_out_r[p] <= port_out_r[p] + 2'(i_grant_valid && (i_grant_port == pport_t'(p))) -
+            2'(i_rsp_valid && (rsp_port == pport_t'(p)));
+      end
+    end
+  end
+
+  a_job_port_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_job_valid |-> !cur_valid_r[job_port] &&
+      ((queue_port(
+      i_job.queue
+  ) >> PPORT_W) == port_t'(PIPE)) && (job_frame.ncells != '0));
+  a_grant_can_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_grant_valid |-> o_can_issue[i_grant_port]);
+  a_grant_rob :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rob_alloc |-> (o_rob_free != '0) && !rob_busy_r[rob_tail_r]);
+  // Responses: a non-drain tag names a busy slot not yet filled, of a read in flight
+  a_rsp_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_valid && !i_rsp.drain |-> rob_busy_r[i_rsp.tag] && !rob_filled_r[i_rsp.tag]);
+  a_rsp_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_valid |-> (rsp_last ? prev_busy_r[rsp_port] :
+                                (cur_valid_r[rsp_port] && !ptr_valid_r[rsp_port])));
+  a_grant_last_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_grant_valid && grant_last |-> !prev_busy_r[i_grant_port]);
+  // ROB released in issue order: the head is the oldest busy slot
+  a_rob_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      rob_busy_r
+  ) == int'(rob_count_r));
+  a_rob_head_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rob_count_r != '0) |-> rob_busy_r[rob_head_r] &&
+      ((rob_count_r == (ROB_W + 1)'(ROB_SLOTS)) || !rob_busy_r[rob_tail_r]));
+  a_free_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_in_ready);
+  a_drel_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drel_push |-> drel_in_ready);
+  a_held_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_r + held_add) >= (held_sub + cnt_t'(free_hs)));
+  a_axis_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tvalid && !i_tready |=> o_tvalid && $stable(
+      o_tdata
+  ) && $stable(
+      o_tkeep
+  ) && $stable(
+      o_tlast
+  ) && $stable(
+      o_tdest
+  ) && $stable(
+      o_tuser
+  ));
+  a_free_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_free_valid && !i_free_ready |=> o_free_valid && $stable(
+      o_free_cell
+  ));
+  for (genvar p = 0; p < PORTS_PER_PIPE; p++) begin : g_port_chk
+    a_port_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_out_r[p] <= 2'd2);
+    a_port_in_flight_cur :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (port_out_r[p] == 2'd2) |-> prev_busy_r[p]);
+  end
+`endif
 
 endmodule

@@ -4,29 +4,426 @@
 module stf_sch
   import stf_pkg::*;
 #(
-  parameter int PIPE = 0
+    parameter int PIPE = 0
 ) (
-  input  logic                                        i_clk,
-  input  logic                                        i_rst_n,
-  input  cfg_t                                        i_cfg,
-  // Cached queue heads (stf_qm); this pipe uses its ports' queues
-  input  logic      [NUM_QUEUES-1:0]                  i_q_ready,
-  input  info_t     [NUM_QUEUES-1:0]                  i_q_head,
-  output logic                                        o_deq_valid,
-  output queue_t                                      o_deq_queue,
-  // Received pause state and credit returns of this pipe's ports
-  input  logic      [PORTS_PER_PIPE-1:0][NUM_TC-1:0]  i_pause,
-  input  logic      [PORTS_PER_PIPE-1:0]              i_credit,
-  // stf_rd: port state and grants
-  input  logic      [PORTS_PER_PIPE-1:0]              i_rd_need_job,
-  input  logic      [PORTS_PER_PIPE-1:0]              i_rd_can_issue,
-  input  logic      [PORTS_PER_PIPE-1:0][BANK_W-1:0]  i_rd_bank,
-  input  logic      [PORTS_PER_PIPE-1:0]              i_rd_drain,
-  input  logic      [ROB_W:0]                         i_rob_free,
-  input  logic      [NUM_BANKS-1:0][RQC_W-1:0]        i_rq_used,
-  output logic                                        o_grant_valid,
-  output pport_t                                      o_grant_port,
-  output sch_evt_t                                    o_evt
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  cfg_t                                      i_cfg,
+    // Cached queue heads (stf_qm); this pipe uses its ports' queues
+    input  logic     [    NUM_QUEUES-1:0]             i_q_ready,
+    input  info_t    [    NUM_QUEUES-1:0]             i_q_head,
+    output logic                                      o_deq_valid,
+    output queue_t                                    o_deq_queue,
+    // Received pause state and credit returns of this pipe's ports
+    input  logic     [PORTS_PER_PIPE-1:0][NUM_TC-1:0] i_pause,
+    input  logic     [PORTS_PER_PIPE-1:0]             i_credit,
+    // stf_rd: port state and grants
+    input  logic     [PORTS_PER_PIPE-1:0]             i_rd_need_job,
+    input  logic     [PORTS_PER_PIPE-1:0]             i_rd_can_issue,
+    input  logic     [PORTS_PER_PIPE-1:0][BANK_W-1:0] i_rd_bank,
+    input  logic     [PORTS_PER_PIPE-1:0]             i_rd_drain,
+    input  logic     [           ROB_W:0]             i_rob_free,
+    input  logic     [     NUM_BANKS-1:0][ RQC_W-1:0] i_rq_used,
+    output logic                                      o_grant_valid,
+    output pport_t                                    o_grant_port,
+    output logic                                      o_job_drain,
+    output sch_evt_t                                  o_evt
 );
+
+  localparam int QA = QUEUES_PER_PORT_ALL;
+  localparam int QSEL_MAX = QA - 1;
+  localparam int DEF_W = QUANT_W + 1;  // deficit < head length + quantum
+  localparam int HOLD_CYCLES = 2;  // stf_qm loads the next head after a dequeue
+  localparam int HOLD_W = $clog2(HOLD_CYCLES + 1);
+  localparam int SLOT_W = $clog2(CAL_SLOTS);
+  localparam int ROOM_W = RQC_W + 1;
+
+  typedef logic [QSEL_W-1:0] qsel_t;
+  typedef logic [DEF_W-1:0] deficit_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
+
+  function automatic port_t global_port(input int p);
+    return port_t'(PIPE * PORTS_PER_PIPE + p);
+  endfunction
+
+  // Queue k of port p: unicast queues first, then the multicast queues
+  function automatic queue_t port_queue(input int p, input int k);
+    if (k < QUEUES_PER_PORT) begin
+      return uc_queue(global_port(p), QPP_W'(k));
+    end
+    return mc_queue(global_port(p), 1'(k - QUEUES_PER_PORT));
+  endfunction
+
+  function automatic qsel_t qsel_inc(input qsel_t k);
+    return (k == qsel_t'(QSEL_MAX)) ? '0 : k + 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-port choice: SP (highest index) over DWRR, recomputed every cycle
+  // ---------------------------------------------------------------------------
+  logic     [PORTS_PER_PIPE-1:0][NUM_TC-1:0] pause_r;
+  deficit_t [PORTS_PER_PIPE-1:0][    QA-1:0] deficit_r;
+  deficit_t [PORTS_PER_PIPE-1:0][    QA-1:0] deficit_nxt;
+  qsel_t    [PORTS_PER_PIPE-1:0]             dw_ptr_r;
+  qsel_t    [PORTS_PER_PIPE-1:0]             dw_ptr_nxt;
+  logic     [PORTS_PER_PIPE-1:0][HOLD_W-1:0] hold_r;
+  logic     [PORTS_PER_PIPE-1:0][HOLD_W-1:0] hold_nxt;
+  logic     [PORTS_PER_PIPE-1:0]             choice_valid_r;
+  logic     [PORTS_PER_PIPE-1:0]             choice_valid_nxt;
+  qsel_t    [PORTS_PER_PIPE-1:0]             choice_k_r;
+  qsel_t    [PORTS_PER_PIPE-1:0]             choice_k_nxt;
+  logic     [PORTS_PER_PIPE-1:0]             choice_dwrr_r;
+  logic     [PORTS_PER_PIPE-1:0]             choice_dwrr_nxt;
+  len_t     [PORTS_PER_PIPE-1:0]             choice_len_r;
+  len_t     [PORTS_PER_PIPE-1:0]             choice_len_nxt;
+  logic     [PORTS_PER_PIPE-1:0]             choice_drain_r;  // chosen with the port disabled
+
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_ready;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_elig;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_fits;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_sp;
+  len_t     [PORTS_PER_PIPE-1:0][    QA-1:0] q_len;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] fits_r;  // head fits the deficit, a cycle old
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] ready_d_r;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] fits_nxt;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_fits_visit;  // fits once the quantum is added
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_credit_zero;
+  deficit_t [PORTS_PER_PIPE-1:0][    QA-1:0] deficit_plus;
+  logic     [PORTS_PER_PIPE-1:0]             port_en;
+  logic     [PORTS_PER_PIPE-1:0]             deq_port;  // one-hot, this cycle
+  logic     [PORTS_PER_PIPE-1:0]             active;
+
+  always_comb begin
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      port_en[p] = i_cfg.port_en[global_port(p)];
+      for (int k = 0; k < QA; k++) begin
+        q_ready[p][k] = i_q_ready[port_queue(p, k)];
+        q_len[p][k] = i_q_head[port_queue(p, k)].len;
+        q_sp[p][k] = i_cfg.sp[port_queue(p, k)];
+        // A disabled port drains its queues whatever their pause state
+        q_elig[p][k] = q_ready[p][k] && !(pause_r[p][i_q_head[port_queue(p, k)].tc] && port_en[p]);
+        q_fits[p][k] = deficit_t'(q_len[p][k]) <= deficit_r[p][k];
+        deficit_plus[p][k] = deficit_r[p][k] + deficit_t'(i_cfg.quantum[port_queue(p, k)]);
+        q_fits_visit[p][k] = deficit_t'(q_len[p][k]) <= deficit_plus[p][k];
+        q_credit_zero[p][k] = (deficit_r[p][k] == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [QA-1:0] sp_mask;
+    logic [QA-1:0] dw_mask;
+    logic [QA-1:0] dw_upper;
+    logic [QA-1:0] dw_pick;
+    logic [QA-1:0] dw_onehot;
+    logic dw_fits;
+    logic sp_any;
+    logic dw_any;
+    logic visit;
+    qsel_t sp_k;
+    qsel_t dw_k;
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      active[p] = !deq_port[p] && (hold_r[p] == '0);
+      sp_mask = q_elig[p] & q_sp[p];
+      // fits_r is registered from the next deficit, so the compares are off the update
+      // path. It is for last cycle's head: a queue that just turned ready uses it only
+      // once it was ready a cycle, except with no deficit, where no head fits.
+      dw_mask = q_elig[p] & ~q_sp[p] & (ready_d_r[p] | q_credit_zero[p]);
+      sp_any = |sp_mask;
+      dw_any = |dw_mask;
+      sp_k = '0;
+      for (int k = 0; k < QA; k++) begin
+        if (sp_mask[k]) sp_k = qsel_t'(k);
+      end
+      // Round robin from the pointer: first eligible at or above it, else the lowest
+      for (int k = 0; k < QA; k++) begin
+        dw_upper[k] = dw_mask[k] && (qsel_t'(k) >= dw_ptr_r[p]);
+      end
+      dw_pick = (|dw_upper) ? dw_upper : dw_mask;
+      dw_k = '0;
+      dw_onehot = '0;
+      for (int k = QA - 1; k >= 0; k--) begin
+        if (dw_pick[k]) begin
+          dw_k = qsel_t'(k);
+          dw_onehot = QA'(1) << k;
+        end
+      end
+      // One-hot select keeps the encoder off the deficit update path
+      dw_fits = |(dw_onehot & fits_r[p] & ready_d_r[p]);
+      // A DWRR visit whose head does not fit adds the quantum and moves on
+      visit   = active[p] && !sp_any && dw_any && !dw_fits;
+
+      for (int k = 0; k < QA; k++) begin
+        fits_nxt[p][k] = (visit && dw_onehot[k]) ? q_fits_visit[p][k] : q_fits[p][k];
+      end
+      choice_valid_nxt[p] = active[p] && (sp_any || (dw_any && dw_fits));
+      choice_k_nxt[p] = sp_any ? sp_k : dw_k;
+      choice_dwrr_nxt[p] = !sp_any;
+      choice_len_nxt[p] = q_len[p][choice_k_nxt[p]];
+
+      dw_ptr_nxt[p] = dw_ptr_r[p];
+      if (visit) begin
+        dw_ptr_nxt[p] = qsel_inc(dw_k);
+      end else if (active[p] && !sp_any && dw_any) begin
+        dw_ptr_nxt[p] = dw_k;
+      end
+
+      for (int k = 0; k < QA; k++) begin
+        deficit_nxt[p][k] = deficit_r[p][k];
+        if (deq_port[p] && choice_dwrr_r[p] && (choice_k_r[p] == qsel_t'(k))) begin
+          deficit_nxt[p][k] = deficit_r[p][k] - deficit_t'(choice_len_r[p]);
+        end else if (visit && dw_onehot[k]) begin
+          deficit_nxt[p][k] = deficit_plus[p][k];
+        end else if (active[p] && !q_ready[p][k]) begin
+          deficit_nxt[p][k] = '0;  // an emptied queue keeps no credit
+        end
+      end
+
+      if (deq_port[p]) begin
+        hold_nxt[p] = HOLD_W'(HOLD_CYCLES);
+      end else if (hold_r[p] != '0) begin
+        hold_nxt[p] = hold_r[p] - 1'b1;
+      end else begin
+        hold_nxt[p] = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dequeue: one port a cycle, round robin among ports that need a frame
+  // ---------------------------------------------------------------------------
+  logic   [PORTS_PER_PIPE-1:0] deq_req;
+  pport_t                      deq_idx;
+  logic                        deq_any;
+  logic                        job_drain_r;
+
+  always_comb begin
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      // A choice made before a port-enable change waits for one made after it
+      deq_req[p] = i_rd_need_job[p] && choice_valid_r[p] && (hold_r[p] == '0) &&
+          (choice_drain_r[p] == !port_en[p]);
+    end
+  end
+
+  stf_rr_arb #(
+      .N(PORTS_PER_PIPE)
+  ) u_deq_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (deq_req),
+      .i_advance  (1'b1),
+      .o_gnt      (deq_port),
+      .o_gnt_idx  (deq_idx),
+      .o_gnt_valid(deq_any)
+  );
+
+  always_comb begin
+    o_deq_valid = deq_any;
+    o_deq_queue = '0;
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      for (int k = 0; k < QA; k++) begin
+        if (deq_port[p] && (choice_k_r[p] == qsel_t'(k))) o_deq_queue = port_queue(p, k);
+      end
+    end
+  end
+
+  assign o_job_drain = job_drain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pause_r <= '0;
+      fits_r <= '0;
+      ready_d_r <= '0;
+      deficit_r <= '0;
+      dw_ptr_r <= '0;
+      hold_r <= '0;
+      choice_valid_r <= '0;
+      choice_k_r <= '0;
+      choice_dwrr_r <= '0;
+      choice_len_r <= '0;
+      choice_drain_r <= '0;
+      job_drain_r <= 1'b0;
+    end else begin
+      pause_r <= i_pause;
+      fits_r <= fits_nxt;
+      ready_d_r <= q_ready;
+      deficit_r <= deficit_nxt;
+      dw_ptr_r <= dw_ptr_nxt;
+      hold_r <= hold_nxt;
+      choice_valid_r <= choice_valid_nxt;
+      choice_k_r <= choice_k_nxt;
+      choice_dwrr_r <= choice_dwrr_nxt;
+      choice_len_r <= choice_len_nxt;
+      choice_drain_r <= ~port_en;
+      job_drain_r <= deq_any && !port_en[deq_idx];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Calendar and grant
+  // ---------------------------------------------------------------------------
+  logic     [        SLOT_W-1:0] slot_r;
+  logic     [        SLOT_W-1:0] slot_next;
+  pport_t                        cal_next;
+  logic     [PORTS_PER_PIPE-1:0] cal_upper_r;  // ports at or after this slot's port
+  logic     [PORTS_PER_PIPE-1:0] cal_upper_nxt;
+  logic     [     NUM_BANKS-1:0] bank_room;
+  logic     [PORTS_PER_PIPE-1:0] grant_elig;
+  logic     [PORTS_PER_PIPE-1:0] grant_upper;
+  logic     [PORTS_PER_PIPE-1:0] grant_pick;
+  logic     [PORTS_PER_PIPE-1:0] grant_onehot;
+  logic                          rob_ok;
+  logic                          grant_valid_r;
+  logic     [        BANK_W-1:0] grant_bank_r;
+  logic     [        BANK_W-1:0] grant_bank;
+  credit_t  [PORTS_PER_PIPE-1:0] credit_used_r;
+  credit_t  [PORTS_PER_PIPE-1:0] credit_used_nxt;
+  logic     [PORTS_PER_PIPE-1:0] credit_ok_r;  // a credit left: used < CREDIT_INIT
+  logic     [PORTS_PER_PIPE-1:0] credit_ok_nxt;
+  logic     [PORTS_PER_PIPE-1:0] credit_take;
+  logic     [PORTS_PER_PIPE-1:0] credit_ovf;
+  sch_evt_t                      evt_r;
+
+  // The next slot's port is looked up a cycle ahead, off the grant path
+  assign slot_next = slot_r + 1'b1;
+  assign cal_next = i_cfg.cal[PIPE][slot_next];
+  assign rob_ok = (i_rob_free != '0);
+
+  always_comb begin
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      cal_upper_nxt[p] = (pport_t'(p) >= cal_next);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      // The read granted last cycle is on its way to the bank queue
+      bank_room[b] = (ROOM_W'(i_rq_used[b]) +
+                      ROOM_W'(grant_valid_r && (grant_bank_r == BANK_W'(b)))) <
+                     ROOM_W'(RQ_PER_PIPE);
+    end
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      grant_elig[p] = i_rd_can_issue[p] && bank_room[i_rd_bank[p]] &&
+          (i_rd_drain[p] || (credit_ok_r[p] && rob_ok));
+    end
+    // The slot's port if eligible, else the next eligible port after it
+    grant_upper  = grant_elig & cal_upper_r;
+    grant_pick   = (|grant_upper) ? grant_upper : grant_elig;
+    grant_onehot = '0;
+    for (int p = PORTS_PER_PIPE - 1; p >= 0; p--) begin
+      if (grant_pick[p]) grant_onehot = PORTS_PER_PIPE'(1) << p;
+    end
+    o_grant_valid = |grant_elig;
+    o_grant_port = '0;
+    grant_bank = '0;
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      o_grant_port = o_grant_port | (grant_onehot[p] ? pport_t'(p) : '0);
+      grant_bank   = grant_bank | (grant_onehot[p] ? i_rd_bank[p] : '0);
+    end
+  end
+
+  // Credit counters: the sums and compares are formed from registers and the late
+  // take/return only selects among them
+  always_comb begin
+    credit_t used_inc;
+    credit_t used_dec;
+    credit_t init;
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      init = i_cfg.credit_init[global_port(p)];
+      used_inc = credit_used_r[p] + 1'b1;
+      used_dec = credit_used_r[p] - 1'b1;
+      credit_take[p] = grant_onehot[p] && !i_rd_drain[p];
+      // A return with every credit home is an excess: dropped and counted
+      credit_ovf[p] = i_credit[p] && (credit_used_r[p] == '0) && !credit_take[p];
+      if (credit_take[p] && !i_credit[p]) begin
+        credit_used_nxt[p] = used_inc;
+        credit_ok_nxt[p]   = used_inc < init;
+      end else if (!credit_take[p] && i_credit[p] && !credit_ovf[p]) begin
+        credit_used_nxt[p] = used_dec;
+        credit_ok_nxt[p]   = used_dec < init;
+      end else begin
+        credit_used_nxt[p] = credit_used_r[p];
+        credit_ok_nxt[p]   = credit_used_r[p] < init;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+      cal_upper_r <= '1;
+      grant_valid_r <= 1'b0;
+      grant_bank_r <= '0;
+      credit_used_r <= '0;
+      credit_ok_r <= '0;
+      evt_r <= '0;
+    end else begin
+      slot_r <= slot_next;
+      cal_upper_r <= cal_upper_nxt;
+      grant_valid_r <= o_grant_valid;
+      grant_bank_r <= grant_bank;
+      credit_used_r <= credit_used_nxt;
+      credit_ok_r <= credit_ok_nxt;
+      evt_r <= '0;
+      for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+        evt_r.credit_ovf[global_port(p)] <= credit_ovf[p];
+      end
+    end
+  end
+
+  assign o_evt = evt_r;
+
+  // Only this pipe's ports and queues are used; shaper fields are for a later form
+  logic unused_cfg;
+  assign unused_cfg = ^i_cfg;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [PORTS_PER_PIPE-1:0][NUM_TC-1:0] pause_d1;
+  logic [PORTS_PER_PIPE-1:0][NUM_TC-1:0] pause_d2;
+  always_ff @(posedge i_clk) begin
+    pause_d1 <= i_pause;
+    pause_d2 <= pause_d1;
+  end
+
+  a_deq_needed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_deq_valid |-> i_rd_need_job[deq_idx] && i_q_ready[o_deq_queue]);
+  a_deq_no_repeat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_deq_valid |=> !o_deq_valid || (deq_idx != $past(
+      deq_idx
+  )));
+  // A TC paused for three cycles is never dequeued on an enabled port
+  a_pause_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_deq_valid && port_en[deq_idx] |->
+      !(i_pause[deq_idx][i_q_head[o_deq_queue].tc] &&
+        pause_d1[deq_idx][i_q_head[o_deq_queue].tc] &&
+        pause_d2[deq_idx][i_q_head[o_deq_queue].tc]));
+  a_deficit_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_deq_valid && choice_dwrr_r[deq_idx] |->
+      deficit_t'(choice_len_r[deq_idx]) <= deficit_r[deq_idx][choice_k_r[deq_idx]]);
+  a_grant_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_grant_valid |-> i_rd_can_issue[o_grant_port]);
+  a_grant_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_grant_valid |-> bank_room[i_rd_bank[o_grant_port]]);
+  a_grant_credit_rob :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_grant_valid && !i_rd_drain[o_grant_port] |->
+      credit_ok_r[o_grant_port] && (i_rob_free != '0));
+  for (genvar p = 0; p < PORTS_PER_PIPE; p++) begin : g_credit_chk
+    a_credit_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit_take[p] |-> credit_used_r[p] != '1);
+    a_credit_nonneg :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit_take[p] |-> credit_used_r[p] < i_cfg.credit_init[global_port(
+        p
+    )]);
+  end
+`endif
 
 endmodule
