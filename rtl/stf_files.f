@@ -25,6 +25,7 @@ rtl/units/stf_sch.sv
 rtl/units/stf_rd.sv
 rtl/units/stf_mcr_map.sv
 rtl/units/stf_mcr_pool.sv
+rtl/units/stf_mcr_rc.sv
 rtl/units/stf_mcr_walk.sv
 rtl/units/stf_mcr.sv
 rtl/units/stf_csr.sv

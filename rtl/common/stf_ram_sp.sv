@@ -30,8 +30,13 @@ module stf_ram_sp #(
   assign o_rdata = rdata_r;
 
 `ifndef SYNTHESIS
-  // An address past DEPTH is a caller bug (DEPTH need not be a power of two).
-  a_addr_range : assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH))
+  // An address past DEPTH is a caller bug (DEPTH need not be a power of two). The
+  // wrapper has no reset, so the check starts after the first edge, when the callers'
+  // control flops have taken their reset values.
+  logic check_armed = 1'b0;
+  always_ff @(posedge i_clk) check_armed <= 1'b1;
+  a_addr_range : assert property (@(posedge i_clk) disable iff (!check_armed)
+    i_en |-> (int'(i_addr) < DEPTH))
     else $error("stf_ram_sp: address %0d out of range %0d", i_addr, DEPTH);
 `endif
 

@@ -5,43 +5,757 @@
 module stf_qm
   import stf_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  cfg_t                                   i_cfg,
-  // Unicast enqueues from stf_ing, never refused
-  input  logic      [NUM_PIPES-1:0]              i_enq_valid,
-  input  qentry_t   [NUM_PIPES-1:0]              i_enq,
-  output logic                                   o_near_full,
-  // Copy enqueues from stf_mcr
-  input  logic      [1:0]                        i_cpy_valid,
-  input  qentry_t   [1:0]                        i_cpy,
-  output logic      [1:0]                        o_cpy_ready,
-  // Dequeues, one per egress pipe, only of a queue with o_q_ready set
-  input  logic      [NUM_PIPES-1:0]              i_deq_valid,
-  input  queue_t    [NUM_PIPES-1:0]              i_deq_queue,
-  output logic      [NUM_PIPES-1:0]              o_job_valid,
-  output qentry_t   [NUM_PIPES-1:0]              o_job,
-  // Cached queue heads
-  output logic      [NUM_QUEUES-1:0]             o_q_ready,
-  output info_t     [NUM_QUEUES-1:0]             o_q_head,
-  // NEXT and INFO banks in stf_lnk
-  output logic      [NODE_BANKS-1:0]             o_nx_en,
-  output logic      [NODE_BANKS-1:0]             o_nx_we,
-  output logic      [NODE_BANKS-1:0][NODE_ROW_W-1:0] o_nx_addr,
-  output node_t     [NODE_BANKS-1:0]             o_nx_wdata,
-  input  node_t     [NODE_BANKS-1:0]             i_nx_rdata,
-  input  logic      [NODE_BANKS-1:0]             i_nx_uncorr,
-  output logic      [NODE_BANKS-1:0]             o_nf_en,
-  output logic      [NODE_BANKS-1:0]             o_nf_we,
-  output logic      [NODE_BANKS-1:0][NODE_ROW_W-1:0] o_nf_addr,
-  output info_t     [NODE_BANKS-1:0]             o_nf_wdata,
-  input  info_t     [NODE_BANKS-1:0]             i_nf_rdata,
-  input  logic      [NODE_BANKS-1:0]             i_nf_uncorr,
-  // Queue cut release to stf_adm, audit and status
-  output logic                                   o_rel_valid,
-  output release_t                               o_rel,
-  output cnt_t                                   o_held_cells,
-  output logic      [NUM_QUEUES-1:0]             o_q_cut
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  cfg_t                                      i_cfg,
+    // Unicast enqueues from stf_ing, never refused
+    input  logic     [ NUM_PIPES-1:0]                 i_enq_valid,
+    input  qentry_t  [ NUM_PIPES-1:0]                 i_enq,
+    output logic                                      o_near_full,
+    // Copy enqueues from stf_mcr
+    input  logic     [           1:0]                 i_cpy_valid,
+    input  qentry_t  [           1:0]                 i_cpy,
+    output logic     [           1:0]                 o_cpy_ready,
+    // Dequeues, one per egress pipe, only of a queue with o_q_ready set
+    input  logic     [ NUM_PIPES-1:0]                 i_deq_valid,
+    input  queue_t   [ NUM_PIPES-1:0]                 i_deq_queue,
+    output logic     [ NUM_PIPES-1:0]                 o_job_valid,
+    output qentry_t  [ NUM_PIPES-1:0]                 o_job,
+    // Cached queue heads
+    output logic     [NUM_QUEUES-1:0]                 o_q_ready,
+    output info_t    [NUM_QUEUES-1:0]                 o_q_head,
+    // NEXT and INFO banks in stf_lnk
+    output logic     [NODE_BANKS-1:0]                 o_nx_en,
+    output logic     [NODE_BANKS-1:0]                 o_nx_we,
+    output logic     [NODE_BANKS-1:0][NODE_ROW_W-1:0] o_nx_addr,
+    output node_t    [NODE_BANKS-1:0]                 o_nx_wdata,
+    input  node_t    [NODE_BANKS-1:0]                 i_nx_rdata,
+    input  logic     [NODE_BANKS-1:0]                 i_nx_uncorr,
+    output logic     [NODE_BANKS-1:0]                 o_nf_en,
+    output logic     [NODE_BANKS-1:0]                 o_nf_we,
+    output logic     [NODE_BANKS-1:0][NODE_ROW_W-1:0] o_nf_addr,
+    output info_t    [NODE_BANKS-1:0]                 o_nf_wdata,
+    input  info_t    [NODE_BANKS-1:0]                 i_nf_rdata,
+    input  logic     [NODE_BANKS-1:0]                 i_nf_uncorr,
+    // Queue cut release to stf_adm, audit and status
+    output logic                                      o_rel_valid,
+    output release_t                                  o_rel,
+    output cnt_t                                      o_held_cells,
+    output logic     [NUM_QUEUES-1:0]                 o_q_cut
 );
+
+  localparam int INFO_W = $bits(info_t);
+  localparam int QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+  localparam int SUM_W = CNT_W + 1;  // one extra bit to catch an underflow
+  localparam int HELD_W = CNT_W + 3;
+
+  logic unused_cfg;
+  assign unused_cfg = ^i_cfg;  // no configuration is used here
+
+  function automatic logic src_is_mc(input int s);
+    return s >= NUM_PIPES;
+  endfunction
+
+  function automatic logic queue_is_mc(input int q);
+    return q >= NUM_UC_QUEUES;
+  endfunction
+
+  function automatic logic [PIPE_W-1:0] queue_pipe(input queue_t queue);
+    return port_pipe(queue_port(queue));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-queue state (flops)
+  // ---------------------------------------------------------------------------
+  node_t      [NUM_QUEUES-1:0] head_node_r;
+  node_t      [NUM_QUEUES-1:0] tail_r;
+  info_t      [NUM_QUEUES-1:0] head_info_r;
+  ccnt_t      [NUM_QUEUES-1:0] head_cells_r;  // frame_cells(head_info_r.len)
+  cnt_t       [NUM_QUEUES-1:0] frames_r;
+  cnt_t       [NUM_QUEUES-1:0] cells_r;  // U: every cell of the queued frames
+  cnt_t       [NUM_QUEUES-1:0] min_r;  // Umin: MIN cells of queued lossy frames
+  cnt_t       [NUM_QUEUES-1:0] ll_r;  // cells of queued lossless frames
+  logic       [NUM_QUEUES-1:0] nonempty_r;
+  logic       [NUM_QUEUES-1:0] one_r;  // exactly one frame
+  logic       [NUM_QUEUES-1:0] ready_r;
+  logic       [NUM_QUEUES-1:0] two_r;  // exactly two frames
+  node_t      [NUM_QUEUES-1:0] next_node_r;  // successor of the head (nstate_r)
+  qm_hstate_e [NUM_QUEUES-1:0] hstate_r;
+  qm_nstate_e [NUM_QUEUES-1:0] nstate_r;
+  logic       [NUM_QUEUES-1:0] broken_r;  // uncorrectable NEXT or INFO: waits for the cut
+
+  node_t      [NUM_QUEUES-1:0] head_node_nxt;
+  node_t      [NUM_QUEUES-1:0] tail_nxt;
+  info_t      [NUM_QUEUES-1:0] head_info_nxt;
+  ccnt_t      [NUM_QUEUES-1:0] head_cells_nxt;
+  cnt_t       [NUM_QUEUES-1:0] frames_nxt;
+  cnt_t       [NUM_QUEUES-1:0] cells_nxt;
+  cnt_t       [NUM_QUEUES-1:0] min_nxt;
+  cnt_t       [NUM_QUEUES-1:0] ll_nxt;
+  logic       [NUM_QUEUES-1:0] nonempty_nxt;
+  logic       [NUM_QUEUES-1:0] one_nxt;
+  logic       [NUM_QUEUES-1:0] ready_nxt;
+  logic       [NUM_QUEUES-1:0] two_nxt;
+  node_t      [NUM_QUEUES-1:0] next_node_nxt;
+  qm_hstate_e [NUM_QUEUES-1:0] hstate_nxt;
+  qm_nstate_e [NUM_QUEUES-1:0] nstate_nxt;
+  logic       [NUM_QUEUES-1:0] broken_nxt;
+  logic       [NUM_QUEUES-1:0] count_underflow;
+
+  // ---------------------------------------------------------------------------
+  // Enqueue sources in order: unicast pipe 0, pipe 1, copy 0, copy 1
+  // ---------------------------------------------------------------------------
+  logic       [QM_ENQ_SRC-1:0] src_valid;
+  qentry_t    [QM_ENQ_SRC-1:0] src;
+  ccnt_t      [QM_ENQ_SRC-1:0] src_cells;
+  logic       [           1:0] cpy_ready_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      src_valid[p] = i_enq_valid[p];
+      src[p] = i_enq[p];
+    end
+    for (int c = 0; c < 2; c++) begin
+      src_valid[NUM_PIPES+c] = i_cpy_valid[c] && cpy_ready_r[c];
+      src[NUM_PIPES+c] = i_cpy[c];
+    end
+    for (int s = 0; s < QM_ENQ_SRC; s++) begin
+      src_cells[s] = frame_cells(src[s].info.len);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dequeue decode and the cut taking effect this cycle
+  // ---------------------------------------------------------------------------
+  logic   [NUM_QUEUES-1:0] deq_hit;
+  logic   [ NUM_PIPES-1:0] deq_info;  // frames left: INFO[new head] is read
+  logic   [ NUM_PIPES-1:0] deq_next;  // two or more left: NEXT[new head] is read
+  logic                    cut_now;
+  queue_t                  cut_queue;
+
+  always_comb begin
+    deq_hit = '0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (i_deq_valid[p]) deq_hit[i_deq_queue[p]] = 1'b1;
+      deq_info[p] = i_deq_valid[p] && !one_r[i_deq_queue[p]];
+      deq_next[p] = deq_info[p] && !two_r[i_deq_queue[p]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Link stage: each enqueue links behind the queue's tail or an earlier enqueue
+  // of this cycle, or becomes the head of a queue that is (or becomes) empty
+  // ---------------------------------------------------------------------------
+  logic  [QM_ENQ_SRC-1:0]             nx_wr_valid;
+  node_t [QM_ENQ_SRC-1:0]             nx_wr_node;
+  node_t [QM_ENQ_SRC-1:0]             nx_wr_data;
+  logic  [QM_ENQ_SRC-1:0]             nf_wr_valid;
+  node_t [QM_ENQ_SRC-1:0]             nf_wr_node;
+  logic  [QM_ENQ_SRC-1:0][INFO_W-1:0] nf_wr_data;
+  logic  [QM_ENQ_SRC-1:0]             src_ll_empty;
+
+  always_comb begin
+    for (int s = 0; s < QM_ENQ_SRC; s++) begin
+      queue_t queue;
+      logic   first;
+      logic   empty_after;
+      node_t  prev_node;
+      queue = src[s].queue;
+      first = 1'b1;
+      prev_node = tail_r[queue];
+      for (int j = 0; j < s; j++) begin
+        if (src_valid[j] && (src[j].queue == queue)) begin
+          first = 1'b0;
+          prev_node = src[j].node;
+        end
+      end
+      empty_after = (cut_now && (cut_queue == queue)) || !nonempty_r[queue]
+          || (one_r[queue] && deq_hit[queue]);
+      nx_wr_valid[s] = src_valid[s] && !(first && empty_after);
+      nx_wr_node[s] = prev_node;
+      nx_wr_data[s] = src[s].node;
+      nf_wr_valid[s] = nx_wr_valid[s];
+      nf_wr_node[s] = src[s].node;
+      nf_wr_data[s] = src[s].info;
+      src_ll_empty[s] = (ll_r[queue] == '0) || (cut_now && (cut_queue == queue));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Node memories
+  // ---------------------------------------------------------------------------
+  qm_fetch_t [ NUM_PIPES-1:0]             nx_req_r;
+  qm_fetch_t [ NUM_PIPES-1:0]             nf_req_r;
+  qm_fetch_t [ NUM_PIPES-1:0]             nx_req_nxt;
+  qm_fetch_t [ NUM_PIPES-1:0]             nf_req_nxt;
+  logic      [ NUM_PIPES-1:0]             nx_grant;
+  logic      [ NUM_PIPES-1:0]             nf_grant;
+  logic      [ NUM_PIPES-1:0]             nx_ret_valid;
+  queue_t    [ NUM_PIPES-1:0]             nx_ret_tag;
+  node_t     [ NUM_PIPES-1:0]             nx_ret_data;
+  logic      [ NUM_PIPES-1:0]             nx_ret_err;
+  logic      [ NUM_PIPES-1:0]             nf_ret_valid;
+  queue_t    [ NUM_PIPES-1:0]             nf_ret_tag;
+  logic      [ NUM_PIPES-1:0][INFO_W-1:0] nf_ret_data;
+  logic      [ NUM_PIPES-1:0]             nf_ret_err;
+  logic                                   nx_near_full;
+  logic                                   nf_near_full;
+  node_t     [ NUM_PIPES-1:0]             nx_rd_node;
+  queue_t    [ NUM_PIPES-1:0]             nx_rd_tag;
+  logic      [ NUM_PIPES-1:0]             nx_rd_valid;
+  node_t     [ NUM_PIPES-1:0]             nf_rd_node;
+  queue_t    [ NUM_PIPES-1:0]             nf_rd_tag;
+  logic      [ NUM_PIPES-1:0]             nf_rd_valid;
+  logic      [NODE_BANKS-1:0][INFO_W-1:0] nf_wdata_bits;
+  logic      [NODE_BANKS-1:0][INFO_W-1:0] nf_rdata_bits;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      nx_rd_valid[p] = nx_req_r[p].valid;
+      nx_rd_node[p]  = nx_req_r[p].node;
+      nx_rd_tag[p]   = nx_req_r[p].queue;
+      nf_rd_valid[p] = nf_req_r[p].valid;
+      nf_rd_node[p]  = nf_req_r[p].node;
+      nf_rd_tag[p]   = nf_req_r[p].queue;
+    end
+    for (int b = 0; b < NODE_BANKS; b++) begin
+      o_nf_wdata[b] = info_t'(nf_wdata_bits[b]);
+      nf_rdata_bits[b] = i_nf_rdata[b];
+    end
+  end
+
+  stf_qm_node #(
+      .WIDTH(NODE_W)
+  ) u_next (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_valid (nx_wr_valid),
+      .i_wr_node  (nx_wr_node),
+      .i_wr_data  (nx_wr_data),
+      .i_rd_valid (nx_rd_valid),
+      .i_rd_node  (nx_rd_node),
+      .i_rd_tag   (nx_rd_tag),
+      .o_rd_grant (nx_grant),
+      .o_ret_valid(nx_ret_valid),
+      .o_ret_tag  (nx_ret_tag),
+      .o_ret_data (nx_ret_data),
+      .o_ret_err  (nx_ret_err),
+      .o_near_full(nx_near_full),
+      .o_en       (o_nx_en),
+      .o_we       (o_nx_we),
+      .o_addr     (o_nx_addr),
+      .o_wdata    (o_nx_wdata),
+      .i_rdata    (i_nx_rdata),
+      .i_uncorr   (i_nx_uncorr)
+  );
+
+  stf_qm_node #(
+      .WIDTH(INFO_W)
+  ) u_info (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_valid (nf_wr_valid),
+      .i_wr_node  (nf_wr_node),
+      .i_wr_data  (nf_wr_data),
+      .i_rd_valid (nf_rd_valid),
+      .i_rd_node  (nf_rd_node),
+      .i_rd_tag   (nf_rd_tag),
+      .o_rd_grant (nf_grant),
+      .o_ret_valid(nf_ret_valid),
+      .o_ret_tag  (nf_ret_tag),
+      .o_ret_data (nf_ret_data),
+      .o_ret_err  (nf_ret_err),
+      .o_near_full(nf_near_full),
+      .o_en       (o_nf_en),
+      .o_we       (o_nf_we),
+      .o_addr     (o_nf_addr),
+      .o_wdata    (nf_wdata_bits),
+      .i_rdata    (nf_rdata_bits),
+      .i_uncorr   (i_nf_uncorr)
+  );
+
+  // Copies stop while a write queue is near full; stf_ing stops unicast upstream
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpy_ready_r <= '0;
+    end else begin
+      cpy_ready_r <= {2{!(nx_near_full || nf_near_full)}};
+    end
+  end
+
+  assign o_near_full = nx_near_full || nf_near_full;
+  assign o_cpy_ready = cpy_ready_r;
+
+  // ---------------------------------------------------------------------------
+  // Head fetch channels, one per egress pipe. The successor of the head is kept
+  // per queue, so a dequeue moves the head at once and reads INFO[new head] and,
+  // when it has a successor, NEXT[new head]: both nodes are still queued, so their
+  // words cannot be rewritten by a reuse of the node. A request waits in its
+  // channel register until its bank is granted; a queue that finds the register
+  // taken waits in *_PEND and is picked round-robin.
+  // ---------------------------------------------------------------------------
+  logic [NUM_PIPES-1:0][NUM_QUEUES-1:0] nx_pend;
+  logic [NUM_PIPES-1:0][NUM_QUEUES-1:0] nf_pend;
+  logic [NUM_PIPES-1:0][NUM_QUEUES-1:0] nx_pick_gnt;
+  logic [NUM_PIPES-1:0][NUM_QUEUES-1:0] nf_pick_gnt;
+  logic [NUM_PIPES-1:0][    QIDX_W-1:0] nx_pick_idx;
+  logic [NUM_PIPES-1:0][    QIDX_W-1:0] nf_pick_idx;
+  logic [NUM_PIPES-1:0]                 nx_pick_valid;
+  logic [NUM_PIPES-1:0]                 nf_pick_valid;
+  logic [NUM_PIPES-1:0]                 nx_free;
+  logic [NUM_PIPES-1:0]                 nf_free;
+  logic [NUM_PIPES-1:0]                 nx_load_pick;
+  logic [NUM_PIPES-1:0]                 nx_load_deq;
+  logic [NUM_PIPES-1:0]                 nf_load_pick;
+  logic [NUM_PIPES-1:0]                 nf_load_deq;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        nx_pend[p][q] = (nstate_r[q] == NS_PEND) && !broken_r[q] &&
+            (queue_pipe(queue_t'(q)) == PIPE_W'(p));
+        nf_pend[p][q] = (hstate_r[q] == HS_PEND) && !broken_r[q] &&
+            (queue_pipe(queue_t'(q)) == PIPE_W'(p));
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_chan
+    stf_rr_arb #(
+        .N(NUM_QUEUES)
+    ) u_nx_pick (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (nx_pend[p]),
+        .i_advance  (nx_free[p]),
+        .o_gnt      (nx_pick_gnt[p]),
+        .o_gnt_idx  (nx_pick_idx[p]),
+        .o_gnt_valid(nx_pick_valid[p])
+    );
+
+    stf_rr_arb #(
+        .N(NUM_QUEUES)
+    ) u_nf_pick (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (nf_pend[p]),
+        .i_advance  (nf_free[p]),
+        .o_gnt      (nf_pick_gnt[p]),
+        .o_gnt_idx  (nf_pick_idx[p]),
+        .o_gnt_valid(nf_pick_valid[p])
+    );
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      nx_free[p] = !nx_req_r[p].valid || nx_grant[p];
+      nf_free[p] = !nf_req_r[p].valid || nf_grant[p];
+      nx_load_pick[p] = nx_free[p] && nx_pick_valid[p];
+      nx_load_deq[p] = nx_free[p] && !nx_pick_valid[p] && deq_next[p];
+      nf_load_pick[p] = nf_free[p] && nf_pick_valid[p];
+      nf_load_deq[p] = nf_free[p] && !nf_pick_valid[p] && deq_info[p];
+
+      // A picked queue has its new head in head_node_r; a dequeue takes it from
+      // next_node_r
+      nx_req_nxt[p] = nx_req_r[p];
+      if (nx_free[p]) nx_req_nxt[p].valid = 1'b0;
+      if (nx_load_pick[p]) begin
+        nx_req_nxt[p].valid = 1'b1;
+        nx_req_nxt[p].queue = queue_t'(nx_pick_idx[p]);
+        nx_req_nxt[p].node  = head_node_r[nx_pick_idx[p]];
+      end else if (nx_load_deq[p]) begin
+        nx_req_nxt[p].valid = 1'b1;
+        nx_req_nxt[p].queue = i_deq_queue[p];
+        nx_req_nxt[p].node  = next_node_r[i_deq_queue[p]];
+      end
+
+      nf_req_nxt[p] = nf_req_r[p];
+      if (nf_free[p]) nf_req_nxt[p].valid = 1'b0;
+      if (nf_load_pick[p]) begin
+        nf_req_nxt[p].valid = 1'b1;
+        nf_req_nxt[p].queue = queue_t'(nf_pick_idx[p]);
+        nf_req_nxt[p].node  = head_node_r[nf_pick_idx[p]];
+      end else if (nf_load_deq[p]) begin
+        nf_req_nxt[p].valid = 1'b1;
+        nf_req_nxt[p].queue = i_deq_queue[p];
+        nf_req_nxt[p].node  = next_node_r[i_deq_queue[p]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nx_req_r <= '0;
+      nf_req_r <= '0;
+    end else begin
+      nx_req_r <= nx_req_nxt;
+      nf_req_r <= nf_req_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-queue next state
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic             cut;
+      logic             empty_after;
+      logic             remain_one;  // one frame left after the dequeue: the tail
+      logic             enq_any;
+      logic             enq_head;  // the first enqueue of this cycle heads the queue
+      logic [SUM_W-1:0] frames;
+      logic [SUM_W-1:0] cells;
+      logic [SUM_W-1:0] min_cells;
+      logic [SUM_W-1:0] ll_cells;
+
+      head_node_nxt[q] = head_node_r[q];
+      next_node_nxt[q] = next_node_r[q];
+      tail_nxt[q] = tail_r[q];
+      head_info_nxt[q] = head_info_r[q];
+      head_cells_nxt[q] = head_cells_r[q];
+      hstate_nxt[q] = hstate_r[q];
+      nstate_nxt[q] = nstate_r[q];
+      broken_nxt[q] = broken_r[q];
+      cut = cut_now && (cut_queue == queue_t'(q));
+      empty_after = cut || !nonempty_r[q] || (one_r[q] && deq_hit[q]);
+      remain_one = !cut && ((one_r[q] && !deq_hit[q]) || (two_r[q] && deq_hit[q]));
+
+      // Counts: the cut drops the old contents, this cycle's enqueues stay
+      frames = cut ? '0 : SUM_W'(frames_r[q]);
+      cells = cut ? '0 : SUM_W'(cells_r[q]);
+      min_cells = cut ? '0 : SUM_W'(min_r[q]);
+      ll_cells = cut ? '0 : SUM_W'(ll_r[q]);
+      if (deq_hit[q]) begin
+        frames = frames - 1'b1;
+        cells  = cells - SUM_W'(head_cells_r[q]);
+        if (head_info_r[q].lossless) begin
+          ll_cells = ll_cells - SUM_W'(head_cells_r[q]);
+        end else if (!queue_is_mc(q)) begin
+          min_cells = min_cells - SUM_W'(head_info_r[q].cnt_a);
+        end
+      end
+
+      // Fetch returns; a queue has at most one NEXT and one INFO read at a time.
+      // A broken queue drops its returns and waits for the cut.
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (nx_load_pick[p] && nx_pick_gnt[p][q]) nstate_nxt[q] = NS_BUSY;
+        if (nf_load_pick[p] && nf_pick_gnt[p][q]) hstate_nxt[q] = HS_BUSY;
+        if (nx_ret_valid[p] && (nx_ret_tag[p] == queue_t'(q))) begin
+          nstate_nxt[q] = NS_VALID;
+          next_node_nxt[q] = nx_ret_data[p];
+          if (nx_ret_err[p]) broken_nxt[q] = 1'b1;
+        end
+        if (nf_ret_valid[p] && (nf_ret_tag[p] == queue_t'(q))) begin
+          hstate_nxt[q] = HS_VALID;
+          head_info_nxt[q] = info_t'(nf_ret_data[p]);
+          head_cells_nxt[q] = frame_cells(head_info_nxt[q].len);
+          if (nf_ret_err[p]) broken_nxt[q] = 1'b1;
+        end
+      end
+
+      // Dequeue with frames left: the successor is the new head
+      if (deq_hit[q] && !empty_after) begin
+        head_node_nxt[q] = next_node_r[q];
+        hstate_nxt[q] = HS_PEND;
+        nstate_nxt[q] = remain_one ? NS_NONE : NS_PEND;
+        for (int p = 0; p < NUM_PIPES; p++) begin
+          if (nf_load_deq[p] && (i_deq_queue[p] == queue_t'(q))) hstate_nxt[q] = HS_BUSY;
+          if (nx_load_deq[p] && (i_deq_queue[p] == queue_t'(q))) nstate_nxt[q] = NS_BUSY;
+        end
+      end
+      if (empty_after) begin
+        hstate_nxt[q] = HS_VALID;
+        nstate_nxt[q] = NS_NONE;
+      end
+      if (cut) broken_nxt[q] = 1'b0;
+
+      // Enqueues, in source order: the first heads an empty queue, or becomes the
+      // successor of a head that is the tail
+      enq_any  = 1'b0;
+      enq_head = 1'b0;
+      for (int s = 0; s < QM_ENQ_SRC; s++) begin
+        if ((src_is_mc(s) == queue_is_mc(q)) && src_valid[s] && (src[s].queue == queue_t'(q))) begin
+          if (!enq_any && empty_after) begin
+            head_node_nxt[q] = src[s].node;
+            head_info_nxt[q] = src[s].info;
+            head_cells_nxt[q] = src_cells[s];
+            enq_head = 1'b1;
+          end else if ((!enq_any && remain_one)
+              || (enq_any && enq_head && (nstate_nxt[q] == NS_NONE))) begin
+            next_node_nxt[q] = src[s].node;
+            nstate_nxt[q] = NS_VALID;
+          end
+          enq_any = 1'b1;
+          tail_nxt[q] = src[s].node;
+          frames = frames + 1'b1;
+          cells = cells + SUM_W'(src_cells[s]);
+          if (src[s].info.lossless) begin
+            ll_cells = ll_cells + SUM_W'(src_cells[s]);
+          end else if (!queue_is_mc(q)) begin
+            min_cells = min_cells + SUM_W'(src[s].info.cnt_a);
+          end
+        end
+      end
+
+      count_underflow[q] = frames[SUM_W-1] || cells[SUM_W-1] || min_cells[SUM_W-1]
+          || ll_cells[SUM_W-1];
+      frames_nxt[q] = cnt_t'(frames);
+      cells_nxt[q] = cnt_t'(cells);
+      min_nxt[q] = cnt_t'(min_cells);
+      ll_nxt[q] = cnt_t'(ll_cells);
+      nonempty_nxt[q] = (frames != '0);
+      one_nxt[q] = (frames == SUM_W'(1));
+      two_nxt[q] = (frames == SUM_W'(2));
+      ready_nxt[q] = nonempty_nxt[q] && !broken_nxt[q] && (hstate_nxt[q] == HS_VALID)
+          && (one_nxt[q] || (nstate_nxt[q] == NS_VALID));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_node_r <= '0;
+      next_node_r <= '0;
+      tail_r <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) head_info_r[q] <= '0;
+      head_cells_r <= '0;
+      frames_r <= '0;
+      cells_r <= '0;
+      min_r <= '0;
+      ll_r <= '0;
+      nonempty_r <= '0;
+      one_r <= '0;
+      two_r <= '0;
+      ready_r <= '0;
+      broken_r <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        hstate_r[q] <= HS_VALID;
+        nstate_r[q] <= NS_NONE;
+      end
+    end else begin
+      head_node_r <= head_node_nxt;
+      next_node_r <= next_node_nxt;
+      tail_r <= tail_nxt;
+      head_info_r <= head_info_nxt;
+      head_cells_r <= head_cells_nxt;
+      frames_r <= frames_nxt;
+      cells_r <= cells_nxt;
+      min_r <= min_nxt;
+      ll_r <= ll_nxt;
+      nonempty_r <= nonempty_nxt;
+      one_r <= one_nxt;
+      two_r <= two_nxt;
+      ready_r <= ready_nxt;
+      broken_r <= broken_nxt;
+      hstate_r <= hstate_nxt;
+      nstate_r <= nstate_nxt;
+    end
+  end
+
+  assign o_q_ready = ready_r;
+  assign o_q_head  = head_info_r;
+
+  // ---------------------------------------------------------------------------
+  // Jobs: the dequeued head, the cycle after the dequeue
+  // ---------------------------------------------------------------------------
+  logic    [NUM_PIPES-1:0] job_valid_r;
+  qentry_t [NUM_PIPES-1:0] job_r;
+  ccnt_t   [NUM_PIPES-1:0] job_cells;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= '0;
+      job_r <= '0;
+    end else begin
+      job_valid_r <= i_deq_valid;
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (i_deq_valid[p]) begin
+          job_r[p].queue <= i_deq_queue[p];
+          job_r[p].node  <= head_node_r[i_deq_queue[p]];
+          job_r[p].info  <= head_info_r[i_deq_queue[p]];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      job_cells[p] = frame_cells(job_r[p].info.len);
+    end
+  end
+
+  assign o_job_valid = job_valid_r;
+  assign o_job = job_r;
+
+  // ---------------------------------------------------------------------------
+  // Lossless per-port sums, one cycle behind the queue state
+  // ---------------------------------------------------------------------------
+  qm_ll_rec_t [NUM_PIPES-1:0] ll_enq_r;
+  qm_ll_rec_t [NUM_PIPES-1:0] ll_deq;
+  logic                       sums_cut_valid;
+  logic                       unused_sums_cut_hit;  // a queue without a slot leaks P and HR
+  tc_t                        sums_cut_tc;
+  cnt_t       [NUM_PORTS-1:0] sums_cut_cells;
+  queue_t                     sums_cut_queue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ll_enq_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        ll_enq_r[p].valid <= i_enq_valid[p] && i_enq[p].info.lossless;
+        ll_enq_r[p].queue <= i_enq[p].queue;
+        ll_enq_r[p].src <= i_enq[p].info.src;
+        ll_enq_r[p].tc <= i_enq[p].info.tc;
+        ll_enq_r[p].cells <= src_cells[p];
+        ll_enq_r[p].ll_empty <= src_ll_empty[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      ll_deq[p].valid = job_valid_r[p] && job_r[p].info.lossless
+          && (int'(job_r[p].queue) < NUM_UC_QUEUES);
+      ll_deq[p].queue = job_r[p].queue;
+      ll_deq[p].src = job_r[p].info.src;
+      ll_deq[p].tc = job_r[p].info.tc;
+      ll_deq[p].cells = job_cells[p];
+      ll_deq[p].ll_empty = 1'b0;
+    end
+  end
+
+  stf_qm_llsum u_llsum (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enq      (ll_enq_r),
+      .i_deq      (ll_deq),
+      .i_cut_valid(sums_cut_valid),
+      .i_cut_queue(sums_cut_queue),
+      .o_cut_hit  (unused_sums_cut_hit),
+      .o_cut_tc   (sums_cut_tc),
+      .o_cut_cells(sums_cut_cells)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Queue cut: one broken queue at a time
+  // ---------------------------------------------------------------------------
+  logic [NUM_QUEUES-1:0] broken;
+  logic                  cut_leak_valid;
+  cnt_t                  cut_leak_cells;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      broken[q] = broken_r[q] && (hstate_r[q] != HS_BUSY) && (nstate_r[q] != NS_BUSY);
+    end
+  end
+
+  stf_qm_cut u_cut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_broken    (broken),
+      .i_cells     (cells_r),
+      .i_min       (min_r),
+      .i_ll        (ll_r),
+      .o_cut_now   (cut_now),
+      .o_cut_queue (cut_queue),
+      .o_sums_valid(sums_cut_valid),
+      .o_sums_queue(sums_cut_queue),
+      .i_sums_tc   (sums_cut_tc),
+      .i_sums_cells(sums_cut_cells),
+      .o_leak_valid(cut_leak_valid),
+      .o_leak_cells(cut_leak_cells),
+      .o_q_cut     (o_q_cut),
+      .o_rel_valid (o_rel_valid),
+      .o_rel       (o_rel)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Held cells: unicast frames in, jobs out, cut frames leaked
+  // ---------------------------------------------------------------------------
+  cnt_t              held_r;
+  logic [HELD_W-1:0] held_sum;
+
+  always_comb begin
+    held_sum = HELD_W'(held_r);
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (i_enq_valid[p]) held_sum = held_sum + HELD_W'(src_cells[p]);
+      if (job_valid_r[p] && (int'(job_r[p].queue) < NUM_UC_QUEUES)) begin
+        held_sum = held_sum - HELD_W'(job_cells[p]);
+      end
+    end
+    if (cut_leak_valid) held_sum = held_sum - HELD_W'(cut_leak_cells);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= cnt_t'(held_sum);
+    end
+  end
+
+  assign o_held_cells = held_r;
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_assert_pipe
+    a_deq_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_deq_valid[p] |-> o_q_ready[i_deq_queue[p]])
+    else $error("stf_qm: dequeue of a queue that is not ready");
+    a_deq_pipe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid[p] |-> (port_pipe(
+        queue_port(i_deq_queue[p])
+    ) == PIPE_W'(p)));
+    a_one_job :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid[p] == $past(
+        i_deq_valid[p]
+    ));
+    a_enq_unicast :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enq_valid[p] |-> (int'(i_enq[p].queue) < NUM_UC_QUEUES)
+        && (int'(i_enq[p].node) < NUM_CELLS));
+    a_nx_one_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(nx_load_pick[p] && nx_load_deq[p]) && !(nf_load_pick[p] && nf_load_deq[p]));
+  end
+  for (genvar c = 0; c < 2; c++) begin : g_assert_cpy
+    a_cpy_multicast :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cpy_valid[c] && o_cpy_ready[c] |-> (int'(i_cpy[c].queue) >= NUM_UC_QUEUES)
+        && (int'(i_cpy[c].node) >= NUM_CELLS) && (int'(i_cpy[c].node) < NUM_NODES));
+  end
+  a_two_pipes_deq_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    &i_deq_valid |-> (i_deq_queue[0] != i_deq_queue[1]));
+  a_count_never_negative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_underflow == '0)
+  else $error("stf_qm: queue count below zero");
+  a_held_never_negative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_sum[HELD_W-1])
+  else $error("stf_qm: held cells below zero");
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_assert_queue
+    a_empty_counts_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !nonempty_r[q] |-> (frames_r[q] == '0) && (cells_r[q] == '0) && (min_r[q] == '0)
+        && (ll_r[q] == '0) && (hstate_r[q] == HS_VALID) && (nstate_r[q] == NS_NONE)
+        && !broken_r[q])
+    else $error("stf_qm: empty queue %0d with nonzero count", q);
+    a_nonempty_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      nonempty_r[q] |-> (frames_r[q] != '0) && (one_r[q] == (frames_r[q] == cnt_t'(1))));
+    a_ready_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_q_ready[q] |-> nonempty_r[q] && (hstate_r[q] == HS_VALID) && !broken_r[q]
+        && (one_r[q] || (nstate_r[q] == NS_VALID)));
+    a_successor_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      nonempty_r[q] && !one_r[q] |-> (nstate_r[q] != NS_NONE));
+    a_tail_no_successor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) one_r[q] |-> (nstate_r[q] == NS_NONE));
+    a_lossless_le_cells :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ll_r[q] <= cells_r[q]) && (min_r[q] <= cells_r[q]));
+  end
+`endif
 
 endmodule
