@@ -32,7 +32,7 @@ TB_BINS   := $(foreach b,$(BUILDS),$(B)/dv/$(b)/Vtb_top)
 UNIT_BINS := $(foreach u,$(UNITS) stf_csr,$(B)/unit/$(u)/Vtb)
 
 RTL_SRC := $(wildcard rtl/*.sv rtl/*.f rtl/common/*.sv rtl/units/*.sv)
-DV_SRC  := $(wildcard dv/dv_files.f dv/tb/*.sv dv/env/*.sv dv/tests/*.sv)
+DV_SRC  := $(wildcard dv/dv_files.f dv/tb/*.sv dv/env/*.sv dv/env/*.svh)
 
 $(B)/dv/%/Vtb_top: $(RTL_SRC) $(DV_SRC)
 	$(VERILATOR) --binary $(VFLAGS) -f rtl/stf_$*.f -f dv/dv_files.f --top-module tb_top \

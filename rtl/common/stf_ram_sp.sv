@@ -33,7 +33,8 @@ module stf_ram_sp #(
   // An address past DEPTH is a caller bug (DEPTH need not be a power of two). The
   // wrapper has no reset, so the check starts after the first edge, when the callers'
   // control flops have taken their reset values.
-  logic check_armed = 1'b0;
+  logic check_armed;
+  initial check_armed = 1'b0;
   always_ff @(posedge i_clk) check_armed <= 1'b1;
   a_addr_range : assert property (@(posedge i_clk) disable iff (!check_armed)
     i_en |-> (int'(i_addr) < DEPTH))

@@ -4,37 +4,719 @@
 module stf_mcr
   import stf_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  cfg_t                                   i_cfg,
-  // Jobs from stf_ing at EOP
-  input  logic      [NUM_PIPES-1:0]              i_job_valid,
-  input  mc_job_t   [NUM_PIPES-1:0]              i_job,
-  output logic                                   o_job_room,
-  // Copy enqueues to stf_qm
-  output logic      [1:0]                        o_cpy_valid,
-  output qentry_t   [1:0]                        o_cpy,
-  input  logic      [1:0]                        i_cpy_ready,
-  // Per-copy checks in stf_adm, answered one cycle later
-  output logic      [1:0]                        o_chk_valid,
-  output copy_req_t [1:0]                        o_chk,
-  input  copy_rsp_t [1:0]                        i_chk,
-  // Copy completions from stf_rd
-  input  logic      [NUM_PIPES-1:0]              i_done_valid,
-  input  cpy_done_t [NUM_PIPES-1:0]              i_done,
-  // Reclaim walker: link-only reads (stf_buf), frees (stf_fcm), releases (stf_adm)
-  output logic      [1:0]                        o_lr_valid,
-  output link_rd_t  [1:0]                        o_lr,
-  input  logic      [1:0]                        i_lr_ready,
-  input  logic      [1:0]                        i_lr_rsp_valid,
-  input  link_rsp_t [1:0]                        i_lr_rsp,
-  output logic      [1:0]                        o_free_valid,
-  output cell_ptr_t [1:0]                        o_free_cell,
-  input  logic      [1:0]                        i_free_ready,
-  output logic      [1:0]                        o_rel_valid,
-  output release_t  [1:0]                        o_rel,
-  output cnt_t                                   o_held_cells,
-  output mcr_evt_t                               o_evt
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  cfg_t                      i_cfg,
+    // Jobs from stf_ing at EOP
+    input  logic      [NUM_PIPES-1:0] i_job_valid,
+    input  mc_job_t   [NUM_PIPES-1:0] i_job,
+    output logic                      o_job_room,
+    // Copy enqueues to stf_qm
+    output logic      [          1:0] o_cpy_valid,
+    output qentry_t   [          1:0] o_cpy,
+    input  logic      [          1:0] i_cpy_ready,
+    // Per-copy checks in stf_adm, answered one cycle later
+    output logic      [          1:0] o_chk_valid,
+    output copy_req_t [          1:0] o_chk,
+    input  copy_rsp_t [          1:0] i_chk,
+    // Copy completions from stf_rd
+    input  logic      [NUM_PIPES-1:0] i_done_valid,
+    input  cpy_done_t [NUM_PIPES-1:0] i_done,
+    // Reclaim walker: link-only reads (stf_buf), frees (stf_fcm), releases (stf_adm)
+    output logic      [          1:0] o_lr_valid,
+    output link_rd_t  [          1:0] o_lr,
+    input  logic      [          1:0] i_lr_ready,
+    input  logic      [          1:0] i_lr_rsp_valid,
+    input  link_rsp_t [          1:0] i_lr_rsp,
+    output logic      [          1:0] o_free_valid,
+    output cell_ptr_t [          1:0] o_free_cell,
+    input  logic      [          1:0] i_free_ready,
+    output logic      [          1:0] o_rel_valid,
+    output release_t  [          1:0] o_rel,
+    output cnt_t                      o_held_cells,
+    output mcr_evt_t                  o_evt
 );
+
+  localparam int JPTR_W = $clog2(MC_JOB_DEPTH);
+  localparam int JCNT_W = JPTR_W + 1;
+  localparam int OPTR_W = $clog2(MC_OUT_DEPTH);
+  localparam int OCNT_W = $clog2(MC_OUT_DEPTH + 1);
+  localparam int TBL_ROWS = MC_PKTS / MC_TBL_BANKS;
+  localparam int TBL_ROW_W = $clog2(TBL_ROWS);
+  localparam int NSRC = 1 + NUM_PIPES;  // refcount updaters: replication, completions
+
+
+  // ---------------------------------------------------------------------------
+  // Job FIFO: both pipes at EOP, pipe 0 first
+  // ---------------------------------------------------------------------------
+  mc_job_t job_mem_r[MC_JOB_DEPTH];
+  logic [JPTR_W-1:0] job_rd_r;
+  logic [JPTR_W-1:0] job_wr_r;
+  logic [JCNT_W-1:0] job_cnt_r;
+  logic [JCNT_W-1:0] job_push_n;
+  logic [JCNT_W-1:0] job_cnt_nxt;
+  logic [NUM_PIPES-1:0][JCNT_W-1:0] job_off;
+  mc_job_t job_head;
+  logic job_load;
+  logic room_r;
+  logic [MC_FREEP_W-1:0] pkt_credit_r;  // free packet entries not promised to a job
+  logic [MC_FREEP_W-1:0] pkt_credit_nxt;
+  cnt_t held_r;
+  cnt_t held_in;
+  cnt_t held_dec;
+  logic unused_cfg;
+
+  function automatic logic [JPTR_W-1:0] job_ptr_add(input logic [JPTR_W-1:0] ptr,
+                                                    input logic [JPTR_W-1:0] n);
+    return ptr + n;
+  endfunction
+
+  always_comb begin
+    job_push_n = '0;
+    held_in = '0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      job_off[p] = job_push_n;
+      job_push_n = job_push_n + JCNT_W'(i_job_valid[p]);
+      if (i_job_valid[p]) held_in = held_in + cnt_t'(frame_cells(i_job[p].info.len));
+    end
+  end
+
+  assign job_head = job_mem_r[job_rd_r];
+  assign job_cnt_nxt = job_cnt_r + job_push_n - JCNT_W'(job_load);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_rd_r  <= '0;
+      job_wr_r  <= '0;
+      job_cnt_r <= '0;
+    end else begin
+      job_wr_r <= job_ptr_add(job_wr_r, JPTR_W'(job_push_n));
+      if (job_load) job_rd_r <= job_rd_r + 1'b1;
+      job_cnt_r <= job_cnt_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (i_job_valid[p]) job_mem_r[job_ptr_add(job_wr_r, JPTR_W'(job_off[p]))] <= i_job[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Replication. S0 selects up to two bitmap bits of the current job; S1 applies the
+  // copy-node and packet-entry thresholds and takes copy nodes; S2 asks stf_adm; S3
+  // takes its answer and queues the passing copies for stf_qm.
+  // ---------------------------------------------------------------------------
+  logic cur_valid_r;
+  info_t cur_info_r;
+  info_t job_info;
+  port_map_t cur_rem_r;  // bitmap bits not yet selected
+  logic cur_first_r;
+  port_map_t low0;
+  port_map_t low1;
+  port_map_t rem1;
+  port_map_t rem_nxt;
+  mc_pair_t sel_pair;
+  logic sel_last;
+  logic advance;
+  logic stall;
+  logic map_busy;
+  logic [OCNT_W-1:0] credits_r;  // pairs between S0 and retirement
+
+  // Packet entries: one free pool per table bank, so a job start can write the bank
+  // the walker is not reading
+  logic [MC_TBL_BANKS-1:0] pkt_avail;
+  logic [MC_TBL_BANKS-1:0][TBL_ROW_W-1:0] pkt_row;
+  logic [MC_TBL_BANKS-1:0] pkt_pop;
+  logic [MC_TBL_BANKS-1:0] pkt_ret_valid;
+  pkt_t new_pkt;
+  logic job_ready;
+  logic want_walk;
+  logic wr_bank;
+  logic rd_bank;
+
+  logic s1_valid_r;
+  mc_pair_t s1_r;
+  logic s2_valid_r;
+  mc_pair_t s2_r;
+  logic s3_valid_r;
+  mc_pair_t s3_r;
+  mc_pair_t s1_out;
+
+  logic [3:0] node_avail;  // lanes 2/3: room for a pair selected now
+  logic [1:0][MCN_W-1:0] node_id;
+  logic [1:0] node_pop;
+  logic [NUM_PIPES+1:0] node_ret_valid;
+  logic [NUM_PIPES+1:0][MCN_W-1:0] node_ret_id;
+
+  logic [MC_QCNT_W-1:0] qcnt_r[NUM_MC_QUEUES];  // copies held per queue
+  logic [MC_FREEN_W-1:0] free_nodes_r;
+  logic signed [3:0] nodes_delta;  // -2 .. +4 a cycle
+  logic signed [3:0] qcnt_delta[NUM_MC_QUEUES];
+  alpha_t [NUM_MC_QUEUES-1:0] mc_alpha;
+  logic [MC_FREEP_W-1:0] free_pkts_r;
+  logic [1:0] dt_ok;
+  logic [1:0] s1_pass;
+  logic [1:0] s3_ok;
+  logic [1:0] s3_fail;
+
+  function automatic port_t onehot_port(input port_map_t onehot);
+    port_t idx;
+    idx = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (onehot[i]) idx = idx | port_t'(i);
+    end
+    return idx;
+  endfunction
+
+  // alpha x free, alpha = 2^k
+  function automatic logic [MC_LIM_W-1:0] dt_limit(input logic [MC_LIM_W-1:0] free,
+                                                   input alpha_t k);
+    logic [ALPHA_W-1:0] mag;
+    mag = k[ALPHA_W-1] ? ALPHA_W'(-k) : ALPHA_W'(k);
+    return k[ALPHA_W-1] ? (free >> mag) : (free << mag);
+  endfunction
+
+  function automatic queue_t mc_queue_idx(input mcq_t mcq);
+    return queue_t'(NUM_UC_QUEUES) + queue_t'(mcq);
+  endfunction
+
+  // S0: the two lowest bits left; each is suppressed, or a copy to check
+  assign low0 = cur_rem_r & (~cur_rem_r + 1'b1);
+  assign rem1 = cur_rem_r & ~low0;
+  assign low1 = rem1 & (~rem1 + 1'b1);
+  assign rem_nxt = rem1 & ~low1;
+  assign sel_last = (rem_nxt == '0);
+
+  always_comb begin
+    port_map_t low[2];
+    port_t port;
+    low[0] = low0;
+    low[1] = low1;
+    sel_pair = '0;
+    sel_pair.info = cur_info_r;
+    sel_pair.info.mc = 1'b1;
+    sel_pair.first = cur_first_r;
+    sel_pair.last = sel_last;
+    for (int l = 0; l < 2; l++) begin
+      port = onehot_port(low[l]);
+      sel_pair.lane[l].mcq = mcq_t'({port, i_cfg.tc_mcqmap[cur_info_r.tc]});
+      if (low[l] != '0) begin
+        sel_pair.lane[l].sup_src = (port == cur_info_r.src);
+        sel_pair.lane[l].sup_dis = (port != cur_info_r.src) && !i_cfg.port_en[port];
+        sel_pair.lane[l].chk = (port != cur_info_r.src) && i_cfg.port_en[port];
+      end
+    end
+  end
+
+  // Room for every pair in flight at the output and for posted map writes; copy
+  // nodes for this pair and the one in S1, so a passing copy always gets one
+  assign stall = (int'(credits_r) >= MC_OUT_DEPTH) || map_busy || !node_avail[3];
+  assign advance = cur_valid_r && !stall;
+  assign job_ready = (job_cnt_r != '0) && (!cur_valid_r || (advance && sel_last));
+  assign job_load = job_ready && pkt_avail[wr_bank];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r <= 1'b0;
+      cur_first_r <= 1'b0;
+      cur_rem_r   <= '0;
+    end else begin
+      if (job_load) begin
+        cur_valid_r <= 1'b1;
+        cur_first_r <= 1'b1;
+        cur_rem_r   <= job_head.bitmap;
+      end else if (advance) begin
+        cur_valid_r <= !sel_last;
+        cur_first_r <= 1'b0;
+        cur_rem_r   <= rem_nxt;
+      end
+    end
+  end
+
+  always_comb begin
+    job_info = job_head.info;
+    job_info.pkt = new_pkt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_load) cur_info_r <= job_info;
+  end
+
+  // S1: thresholds per multicast queue, then copy nodes in lane order
+  always_comb begin
+    for (int q = 0; q < NUM_MC_QUEUES; q++) mc_alpha[q] = alpha_t'(i_cfg.alpha[NUM_UC_QUEUES+q]);
+  end
+
+  always_comb begin
+    logic [MC_LIM_W-1:0] lim_nodes;
+    logic [MC_LIM_W-1:0] lim_pkts;
+    logic [MC_QCNT_W-1:0] held;
+    alpha_t k;
+    int n;
+    s1_out = s1_r;
+    node_pop = '0;
+    n = 0;
+    for (int l = 0; l < 2; l++) begin
+      held = qcnt_r[s1_r.lane[l].mcq];
+      k = mc_alpha[s1_r.lane[l].mcq];
+      lim_nodes = dt_limit(MC_LIM_W'(free_nodes_r), k);
+      lim_pkts = dt_limit(MC_LIM_W'(free_pkts_r), k);
+      dt_ok[l] = s1_valid_r && s1_r.lane[l].chk && (MC_LIM_W'(held) < lim_nodes) &&
+                 (MC_LIM_W'(held) < lim_pkts);
+      s1_pass[l] = 1'b0;
+      s1_out.lane[l].node = node_id[n];
+      if (dt_ok[l] && node_avail[n]) begin
+        s1_pass[l] = 1'b1;
+        node_pop[n] = 1'b1;
+        n = 1;
+      end else if (dt_ok[l]) begin
+        n = 1;  // no node left: the second lane cannot have one either
+      end
+      s1_out.lane[l].chk = s1_pass[l];
+      s1_out.lane[l].dt_drop = s1_r.lane[l].chk && !s1_pass[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= advance;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_r <= sel_pair;
+    s2_r <= s1_out;
+    s3_r <= s2_r;
+  end
+
+  // S2: checks to stf_adm
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      o_chk_valid[l]  = s2_valid_r && s2_r.lane[l].chk;
+      o_chk[l].queue  = mc_queue_idx(s2_r.lane[l].mcq);
+      o_chk[l].ncells = frame_cells(s2_r.info.len);
+    end
+  end
+
+  // S3: answers; every selected bit gets one outcome here
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      s3_ok[l] = s3_valid_r && s3_r.lane[l].chk && i_chk[l].ok;
+      s3_fail[l] = s3_valid_r && s3_r.lane[l].chk && !i_chk[l].ok;
+      o_evt.sup_src[l] = s3_valid_r && s3_r.lane[l].sup_src;
+      o_evt.sup_dis[l] = s3_valid_r && s3_r.lane[l].sup_dis;
+      o_evt.cpy_drop[l] = (s3_valid_r && s3_r.lane[l].dt_drop) || s3_fail[l];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue of copy pairs: a pair retires when both its copies are taken, so
+  // each multicast queue sees jobs in FIFO order
+  // ---------------------------------------------------------------------------
+  mc_out_t              out_mem_r                                   [MC_OUT_DEPTH];
+  logic    [OPTR_W-1:0] out_rd_r;
+  logic    [OPTR_W-1:0] out_wr_r;
+  logic    [OCNT_W-1:0] out_cnt_r;
+  logic    [       1:0] out_done_r;  // head copies already accepted
+  mc_out_t              out_head;
+  logic                 out_push;
+  logic                 out_retire;
+  logic    [       1:0] cpy_fire;
+  logic                 s3_release;
+
+  function automatic logic [OPTR_W-1:0] out_ptr_inc(input logic [OPTR_W-1:0] ptr);
+    return (int'(ptr) == MC_OUT_DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign out_push   = |s3_ok;
+  assign s3_release = s3_valid_r && !out_push;
+  assign out_head   = out_mem_r[out_rd_r];
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      o_cpy_valid[l] = (out_cnt_r != '0) && out_head.valid[l] && !out_done_r[l];
+      o_cpy[l].queue = mc_queue_idx(out_head.mcq[l]);
+      o_cpy[l].node = node_t'(NUM_CELLS) + node_t'(out_head.node[l]);
+      o_cpy[l].info = out_head.info;
+      o_cpy[l].info.ecn = out_head.ecn[l];
+    end
+  end
+
+  assign cpy_fire   = o_cpy_valid & i_cpy_ready;
+  assign out_retire = (out_cnt_r != '0) && ((out_head.valid & ~(out_done_r | cpy_fire)) == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_rd_r   <= '0;
+      out_wr_r   <= '0;
+      out_cnt_r  <= '0;
+      out_done_r <= '0;
+      credits_r  <= '0;
+    end else begin
+      if (out_push) out_wr_r <= out_ptr_inc(out_wr_r);
+      if (out_retire) out_rd_r <= out_ptr_inc(out_rd_r);
+      out_cnt_r  <= out_cnt_r + OCNT_W'(out_push) - OCNT_W'(out_retire);
+      out_done_r <= out_retire ? 2'b00 : (out_done_r | cpy_fire);
+      credits_r  <= credits_r + OCNT_W'(advance) - OCNT_W'(s3_release) - OCNT_W'(out_retire);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_push) begin
+      for (int l = 0; l < 2; l++) begin
+        out_mem_r[out_wr_r].valid[l] <= s3_ok[l];
+        out_mem_r[out_wr_r].ecn[l]   <= i_chk[l].ecn;
+        out_mem_r[out_wr_r].mcq[l]   <= s3_r.lane[l].mcq;
+        out_mem_r[out_wr_r].node[l]  <= s3_r.lane[l].node;
+      end
+      out_mem_r[out_wr_r].info <= s3_r.info;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completions: registered, then the node's queue is looked up
+  // ---------------------------------------------------------------------------
+  logic      [NUM_PIPES-1:0] done_valid_r;
+  cpy_done_t [NUM_PIPES-1:0] done_r;
+  logic      [NUM_PIPES-1:0] done2_valid_r;
+  mc_node_t  [NUM_PIPES-1:0] done2_node_r;
+  mc_node_t  [NUM_PIPES-1:0] done_node;
+  mcq_t      [NUM_PIPES-1:0] done2_mcq;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) done_node[p] = done_r[p].node[MCN_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r  <= '0;
+      done2_valid_r <= '0;
+    end else begin
+      done_valid_r  <= i_done_valid;
+      done2_valid_r <= done_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_r <= i_done;
+    done2_node_r <= done_node;
+  end
+
+  stf_mcr_map u_map (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(s3_ok),
+      .i_wr_node ({s3_r.lane[1].node, s3_r.lane[0].node}),
+      .i_wr_mcq  ({s3_r.lane[1].mcq, s3_r.lane[0].mcq}),
+      .i_rd_valid(done_valid_r),
+      .i_rd_node (done_node),
+      .o_rd_mcq  (done2_mcq),
+      .o_busy    (map_busy)
+  );
+
+  // Copy nodes come back from refused copies and from completions
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      node_ret_valid[l] = s3_fail[l];
+      node_ret_id[l] = s3_r.lane[l].node;
+    end
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      node_ret_valid[2+p] = done2_valid_r[p];
+      node_ret_id[2+p] = done2_node_r[p];
+    end
+  end
+
+  stf_mcr_pool #(
+      .ENTRIES(MC_NODES),
+      .FRESH  (1'b1),
+      .PUSH_N (2 + NUM_PIPES),
+      .POP_N  (2),
+      .AVAIL_N(4)
+  ) u_node_pool (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(node_ret_valid),
+      .i_push_id   (node_ret_id),
+      .o_avail     (node_avail),
+      .o_id        (node_id),
+      .i_pop       (node_pop)
+  );
+
+  // Per-queue copies held and free copy nodes, counted from S2 (registered) so the
+  // S1 check path ends at its flops; a copy passing in S1 is seen a cycle late
+  always_comb begin
+    nodes_delta = '0;
+    for (int l = 0; l < 2; l++) begin
+      if (s2_valid_r && s2_r.lane[l].chk) nodes_delta = nodes_delta - 1'b1;
+    end
+    for (int r = 0; r < 2 + NUM_PIPES; r++) begin
+      if (node_ret_valid[r]) nodes_delta = nodes_delta + 1'b1;
+    end
+    for (int q = 0; q < NUM_MC_QUEUES; q++) begin
+      qcnt_delta[q] = '0;
+      for (int l = 0; l < 2; l++) begin
+        if (s2_valid_r && s2_r.lane[l].chk && (s2_r.lane[l].mcq == mcq_t'(q))) begin
+          qcnt_delta[q] = qcnt_delta[q] + 1'b1;
+        end
+        if (s3_fail[l] && (s3_r.lane[l].mcq == mcq_t'(q))) qcnt_delta[q] = qcnt_delta[q] - 1'b1;
+      end
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (done2_valid_r[p] && (done2_mcq[p] == mcq_t'(q))) qcnt_delta[q] = qcnt_delta[q] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_MC_QUEUES; q++) qcnt_r[q] <= '0;
+      free_nodes_r <= MC_FREEN_W'(MC_NODES);
+    end else begin
+      for (int q = 0; q < NUM_MC_QUEUES; q++) begin
+        qcnt_r[q] <= MC_QCNT_W'(mc_cnt_delta_t'(qcnt_r[q]) + mc_cnt_delta_t'(qcnt_delta[q]));
+      end
+      free_nodes_r <= MC_FREEN_W'(mc_cnt_delta_t'(free_nodes_r) + mc_cnt_delta_t'(nodes_delta));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Refcounts: +1 per passing copy, +1 at the first pair and -1 at the last pair of
+  // a job, -1 per completion; zero sends the packet to the reclaim walker
+  // ---------------------------------------------------------------------------
+  logic         [NSRC-1:0]            rc_act;
+  pkt_t         [NSRC-1:0]            rc_pkt;
+  mc_rc_delta_t [NSRC-1:0]            rc_d;
+  logic         [NSRC-1:0]            rc_cand;  // may reach zero here
+  logic         [NSRC-1:0]            zero_push;
+  logic         [NSRC-1:0][PKT_W-1:0] zero_id;
+  logic         [     0:0]            zero_avail;
+  logic         [     0:0][PKT_W-1:0] zero_head;
+  logic         [     0:0]            zero_pop;
+
+  always_comb begin
+    rc_act[0] = s3_valid_r;
+    rc_pkt[0] = s3_r.info.pkt;
+    rc_d[0] = mc_rc_delta_t'(s3_ok[0]) + mc_rc_delta_t'(s3_ok[1]) +
+              mc_rc_delta_t'(s3_r.first) - mc_rc_delta_t'(s3_r.last);
+    rc_cand[0] = s3_r.last;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      rc_act[1+p] = done_valid_r[p];
+      rc_pkt[1+p] = done_r[p].pkt;
+      rc_d[1+p] = -mc_rc_delta_t'(1);
+      rc_cand[1+p] = 1'b1;
+    end
+  end
+
+  stf_mcr_rc #(
+      .NSRC(NSRC)
+  ) u_rc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (rc_act),
+      .i_pkt       (rc_pkt),
+      .i_delta     (rc_d),
+      .i_cand      (rc_cand),
+      .o_zero_valid(zero_push),
+      .o_zero_pkt  (zero_id),
+      .i_walk_valid(zero_pop[0]),
+      .i_walk_pkt  (pkt_t'(zero_head[0]))
+  );
+
+  stf_mcr_pool #(
+      .ENTRIES(MC_PKTS),
+      .FRESH  (1'b0),
+      .PUSH_N (NSRC),
+      .POP_N  (1)
+  ) u_zero_pool (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(zero_push),
+      .i_push_id   (zero_id),
+      .o_avail     (zero_avail),
+      .o_id        (zero_head),
+      .i_pop       (zero_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Packet table: written when a job starts, read when its walk starts. Two banks by
+  // index low bit: the job takes an entry of the bank the walk leaves free, and only
+  // when that pool is empty does the walk wait.
+  // ---------------------------------------------------------------------------
+  logic    [MC_TBL_BANKS-1:0]                tbl_en;
+  logic    [MC_TBL_BANKS-1:0]                tbl_we;
+  logic    [MC_TBL_BANKS-1:0][TBL_ROW_W-1:0] tbl_addr;
+  mc_pkt_t                                   tbl_wdata;
+  mc_pkt_t [MC_TBL_BANKS-1:0]                tbl_rdata;
+  logic                                      start_pend_r;
+  logic                                      start_bank_r;
+  pkt_t                                      start_pkt_r;
+  logic                                      walk_ready;
+
+  assign want_walk = zero_avail[0] && walk_ready;
+  assign rd_bank = zero_head[0][0];
+  assign new_pkt = {pkt_row[wr_bank], wr_bank};
+  assign zero_pop[0] = want_walk && !(job_load && (wr_bank == rd_bank));
+
+  always_comb begin
+    if (want_walk) wr_bank = pkt_avail[!rd_bank] ? !rd_bank : rd_bank;
+    else wr_bank = !pkt_avail[0];
+    for (int b = 0; b < MC_TBL_BANKS; b++) pkt_pop[b] = job_load && (wr_bank == 1'(b));
+  end
+
+  always_comb begin
+    tbl_wdata.head = job_head.info.head;
+    tbl_wdata.cells = frame_cells(job_head.info.len);
+    tbl_wdata.src = job_head.info.src;
+    tbl_wdata.tc = job_head.info.tc;
+    for (int b = 0; b < MC_TBL_BANKS; b++) begin
+      tbl_we[b]   = job_load && (wr_bank == 1'(b));
+      tbl_en[b]   = tbl_we[b] || (zero_pop[0] && (rd_bank == 1'(b)));
+      tbl_addr[b] = tbl_we[b] ? new_pkt[PKT_W-1:1] : zero_head[0][PKT_W-1:1];
+    end
+  end
+
+  for (genvar b = 0; b < MC_TBL_BANKS; b++) begin : g_tbl
+    stf_ram_sp #(
+        .DEPTH(TBL_ROWS),
+        .WIDTH($bits(mc_pkt_t))
+    ) u_tbl (
+        .i_clk  (i_clk),
+        .i_en   (tbl_en[b]),
+        .i_we   (tbl_we[b]),
+        .i_addr (tbl_addr[b]),
+        .i_wdata(tbl_wdata),
+        .o_rdata(tbl_rdata[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_pend_r <= 1'b0;
+    end else begin
+      start_pend_r <= zero_pop[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    start_bank_r <= rd_bank;
+    start_pkt_r  <= pkt_t'(zero_head[0]);
+  end
+
+  // The entry is free once the walker has its contents
+  for (genvar b = 0; b < MC_TBL_BANKS; b++) begin : g_pkt_pool
+    assign pkt_ret_valid[b] = start_pend_r && (start_pkt_r[0] == 1'(b));
+
+    stf_mcr_pool #(
+        .ENTRIES(TBL_ROWS),
+        .FRESH  (1'b1),
+        .PUSH_N (1),
+        .POP_N  (1)
+    ) u_pkt_pool (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(pkt_ret_valid[b]),
+        .i_push_id   (start_pkt_r[PKT_W-1:1]),
+        .o_avail     (pkt_avail[b]),
+        .o_id        (pkt_row[b]),
+        .i_pop       (pkt_pop[b])
+    );
+  end
+
+  stf_mcr_walk u_walk (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_ready       (walk_ready),
+      .i_start_valid (start_pend_r),
+      .i_start       (tbl_rdata[start_bank_r]),
+      .o_lr_valid    (o_lr_valid),
+      .o_lr          (o_lr),
+      .i_lr_ready    (i_lr_ready),
+      .i_lr_rsp_valid(i_lr_rsp_valid),
+      .i_lr_rsp      (i_lr_rsp),
+      .o_free_valid  (o_free_valid),
+      .o_free_cell   (o_free_cell),
+      .i_free_ready  (i_free_ready),
+      .o_rel_valid   (o_rel_valid),
+      .o_rel         (o_rel),
+      .o_held_dec    (held_dec)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Free packet entries, job room, held cells
+  // ---------------------------------------------------------------------------
+  assign pkt_credit_nxt = pkt_credit_r - MC_FREEP_W'(job_push_n) + MC_FREEP_W'(start_pend_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_pkts_r <= MC_FREEP_W'(MC_PKTS);
+      pkt_credit_r <= MC_FREEP_W'(MC_PKTS);
+      room_r <= 1'b0;
+      held_r <= '0;
+    end else begin
+      free_pkts_r <= free_pkts_r - MC_FREEP_W'(job_load) + MC_FREEP_W'(start_pend_r);
+      pkt_credit_r <= pkt_credit_nxt;
+      room_r <= (int'(job_cnt_nxt) <= MC_JOB_DEPTH - NUM_PIPES) &&
+                (pkt_credit_nxt >= MC_FREEP_W'(NUM_PIPES));
+      held_r <= held_r + held_in - held_dec;
+    end
+  end
+
+  assign o_job_room   = room_r;
+  assign unused_cfg   = ^i_cfg;  // cfg_t is broadcast; this unit reads a few fields
+  assign o_held_cells = held_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_job_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_job_valid != '0) |-> room_r);
+  a_job_fifo_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(job_cnt_r) + int'(job_push_n) <= MC_JOB_DEPTH);
+  a_pkt_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pkt_credit_r <= free_pkts_r) && (free_pkts_r <= MC_FREEP_W'(MC_PKTS)));
+  a_job_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (job_cnt_r != '0) |-> (free_pkts_r != '0));
+  a_free_nodes_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_nodes_r <= MC_FREEN_W'(MC_NODES));
+  a_node_pop_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (node_pop & ~node_avail[1:0]) == '0);
+  a_node_for_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((dt_ok & ~s1_pass) == '0));
+  a_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(credits_r) <= MC_OUT_DEPTH) && (out_cnt_r <= credits_r));
+  a_out_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(out_push && !out_retire && (int'(out_cnt_r) == MC_OUT_DEPTH)));
+  a_held_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_dec <= held_r + held_in);
+  for (genvar l = 0; l < 2; l++) begin : g_lane_chk
+    a_cpy_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cpy_valid[l] && !i_cpy_ready[l] |=> o_cpy_valid[l] && $stable(
+        o_cpy[l]
+    ));
+  end
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_done_chk
+    a_done_node :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid[p] |-> (i_done[p].node >= node_t'(NUM_CELLS)) &&
+                          (i_done[p].node < node_t'(NUM_NODES)));
+  end
+  for (genvar q = 0; q < NUM_MC_QUEUES; q++) begin : g_qcnt_chk
+    a_qcnt_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) qcnt_r[q] <= MC_QCNT_W'(MC_NODES));
+  end
+`endif
 
 endmodule
