@@ -35,7 +35,7 @@ module stf_ram_sp #(
   // control flops have taken their reset values.
   logic check_armed;
   initial check_armed = 1'b0;
-  always_ff @(posedge i_clk) check_armed <= 1'b1;
+  always @(posedge i_clk) check_armed <= 1'b1;
   a_addr_range : assert property (@(posedge i_clk) disable iff (!check_armed)
     i_en |-> (int'(i_addr) < DEPTH))
     else $error("stf_ram_sp: address %0d out of range %0d", i_addr, DEPTH);
