@@ -125,7 +125,8 @@ Credits
 Each port starts with ``CREDIT_INIT[port]`` cell credits (reset 8). A cell read for a
 port takes one credit; a pulse on ``i_eg_credit[port]`` returns one. Returns that would
 exceed ``CREDIT_INIT`` are dropped and counted (``CREDIT_OVF``). The documented minimum
-``CREDIT_INIT`` for line rate is 4.
+``CREDIT_INIT`` for line rate is 4. A write to ``CREDIT_INIT`` changes the limit at once;
+credits in use are kept. The MACs are reset with the block (their FIFOs empty).
 
 PFC
 ~~~
@@ -271,8 +272,9 @@ decision sees:
 * Multicast packet releases (reclaim) are not observable at the ports; they lag the last
   copy's last egress beat by a variable time, bounded in the tests' drains.
 
-A beat's charge happens 5 cycles after it is accepted; its bucket uses the state as of
-that cycle (including the same frame's earlier cells). The XOFF decision for the bucket of
+A beat's charge happens 5 cycles after it is accepted; its bucket uses the counters as
+they stand at the start of that cycle (including the same frame's earlier cells, and pipe
+0's charge of the same cycle for pipe 1), not releases of the same cycle. The XOFF decision for the bucket of
 a lossless cell uses XOFF as computed from the counters two cycles before its charge.
 These lags hold when the skid FIFO is empty at the beat's arrival, which is the case
 whenever ``tready`` has been high.
@@ -319,10 +321,11 @@ Scheduling
 Per egress port: queues with ``SP`` set are served first, highest queue index first;
 the rest share by DWRR with byte deficits: each visit adds ``QUANTUM[q]`` to the queue's
 deficit when its head frame does not fit, and a frame is sent when its length is within the
-deficit. A queue is eligible when nonempty and the TC of its head frame is not paused on
-the port. Multicast queues of a port take part like its unicast queues. Over any window,
-each backlogged DWRR queue's bytes are within one maximum frame (9,216) of its quantum
-share.
+deficit. A queue keeps its deficit while it is empty (less than one quantum plus one
+frame). A queue is eligible when nonempty and the TC of its head frame is not paused on
+the port. Multicast queues of a port take part like its unicast queues. Over any window of
+whole DWRR rounds, each backlogged DWRR queue's bytes are within one maximum frame (9,216)
+of its quantum share.
 
 Calendar: per pipe, 2 × PPP slots ``CAL[p][s]``; each cycle the slot's port is granted a
 cell read if it has work, a credit and room, else the next eligible port round-robin.
@@ -364,7 +367,9 @@ Register map
 ------------
 
 APB4, 32-bit data, byte addresses (``PADDR[1:0]`` ignored), ``PSTRB`` honoured on RW
-registers. ``PREADY`` is high in the access phase of every transfer (no wait states).
+registers. Pool, threshold and depth fields are ``log2(NC) + 1`` bits wide in each build;
+bits above read 0 and are not stored, as are ``TC_QMAP`` bits above ``log2(QPP)``. Alpha
+values below −6 act as −6. ``DROP[r]`` exists for r = 0 … 13. ``PREADY`` is high in the access phase of every transfer (no wait states).
 ``PSLVERR`` is set for an address outside the map. Counters are 32 bits, wrap, and clear
 only at reset. ``W1C``: write 1 to clear.
 

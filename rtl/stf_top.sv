@@ -82,6 +82,7 @@ module stf_top
 
   // stf_qm <-> stf_sch, stf_rd, stf_mcr, stf_lnk
   logic        [NUM_QUEUES-1:0] q_ready;
+  logic        [NUM_QUEUES-1:0] q_nonempty;
   info_t       [NUM_QUEUES-1:0] q_head;
   logic        [NUM_QUEUES-1:0] q_cut;
   logic        [NUM_PIPES-1:0] deq_valid;
@@ -231,6 +232,7 @@ module stf_top
       .i_rst_n       (i_rst_n),
       .i_cfg         (cfg),
       .i_q_ready     (q_ready),
+      .i_q_nonempty  (q_nonempty),
       .i_q_head      (q_head),
       .o_deq_valid   (deq_valid[p]),
       .o_deq_queue   (deq_queue[p]),
@@ -427,6 +429,7 @@ module stf_top
     .o_job_valid (job_valid),
     .o_job       (job),
     .o_q_ready   (q_ready),
+    .o_q_nonempty(q_nonempty),
     .o_q_head    (q_head),
     .o_nx_en     (nx_en),
     .o_nx_we     (nx_we),

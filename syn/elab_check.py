@@ -42,16 +42,24 @@ if len(counts) != 1:
 elif counts[0]:
     problems.append(f"latch: {counts[0]} latch cells")
 
-# netlist: a connection to an x constant is a net with no driver (slang drives
-# undriven variables with x). Parameters (memory init) are not connections.
+# netlist: slang drives a variable or net that nothing assigns with x, as a module-level
+# connection to an x constant. x bits inside cells (don't-care mux inputs, out-of-range
+# array reads, unclocked read ports) are not nets and are not counted.
 undriven = []
+in_cell = False
 with open(f"{out}/stf_top.il") as f:
     for line in f:
         s = line.strip()
-        if (s.startswith("connect ") and re.search(r"\d+'[01x]*x", s)):
-            undriven.append(s[:160])
+        if s.startswith("cell "):
+            in_cell = True
+        elif s == "end":
+            in_cell = False
+        elif not in_cell and s.startswith("connect "):
+            rhs = s.split(None, 2)[2] if len(s.split(None, 2)) > 2 else ""
+            if re.search(r"\d+'[01xz]*[xz]", rhs):
+                undriven.append(s[:160])
 if undriven:
-    problems.append(f"netlist: {len(undriven)} connections with undriven bits, e.g.")
+    problems.append(f"netlist: {len(undriven)} nets with undriven bits, e.g.")
     problems.extend("  " + u for u in undriven[:20])
 
 for p in problems:

@@ -357,9 +357,9 @@ package stf_pkg;
   } rd_evt_t;
 
   typedef struct packed {
-    logic [1:0] sup_src;   // copies suppressed to the source port this cycle
-    logic [1:0] sup_dis;   // copies suppressed to a disabled port
-    logic [1:0] cpy_drop;  // copies refused by their queue's check
+    logic [1:0] sup_src;   // per copy lane: copy suppressed to the source port
+    logic [1:0] sup_dis;   // per copy lane: copy suppressed to a disabled port
+    logic [1:0] cpy_drop;  // per copy lane: copy refused by its queue's check
   } mcr_evt_t;
 
   typedef struct packed {

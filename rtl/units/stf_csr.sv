@@ -750,9 +750,9 @@ module stf_csr
         err_cell_r <= err_ptr_r;
       end
       audit_cnt_r <= audit_cnt_r + CTR_W'(audit_err_r);
-      sup_src_cnt_r <= sup_src_cnt_r + CTR_W'(mcr_evt_r.sup_src);
-      sup_dis_cnt_r <= sup_dis_cnt_r + CTR_W'(mcr_evt_r.sup_dis);
-      cpy_drop_cnt_r <= cpy_drop_cnt_r + CTR_W'(mcr_evt_r.cpy_drop);
+      sup_src_cnt_r <= sup_src_cnt_r + CTR_W'(mcr_evt_r.sup_src[0]) + CTR_W'(mcr_evt_r.sup_src[1]);
+      sup_dis_cnt_r <= sup_dis_cnt_r + CTR_W'(mcr_evt_r.sup_dis[0]) + CTR_W'(mcr_evt_r.sup_dis[1]);
+      cpy_drop_cnt_r <= cpy_drop_cnt_r + CTR_W'(mcr_evt_r.cpy_drop[0]) + CTR_W'(mcr_evt_r.cpy_drop[1]);
       credit_ovf_cnt_r <= credit_ovf_cnt_r + CTR_W'(cov_inc_r);
       q_cut_cnt_r <= q_cut_cnt_r + CTR_W'(cut_inc_r);
     end

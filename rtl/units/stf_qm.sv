@@ -23,6 +23,7 @@ module stf_qm
     output qentry_t  [ NUM_PIPES-1:0]                 o_job,
     // Cached queue heads
     output logic     [NUM_QUEUES-1:0]                 o_q_ready,
+    output logic     [NUM_QUEUES-1:0]                 o_q_nonempty,  // has frames (head may be loading)
     output info_t    [NUM_QUEUES-1:0]                 o_q_head,
     // NEXT and INFO banks in stf_lnk
     output logic     [NODE_BANKS-1:0]                 o_nx_en,
@@ -552,6 +553,7 @@ module stf_qm
   end
 
   assign o_q_ready = ready_r;
+  assign o_q_nonempty = nonempty_r;
   assign o_q_head  = head_info_r;
 
   // ---------------------------------------------------------------------------

@@ -131,20 +131,27 @@ module stf_qm_node
   logic  [PIPE_W-1:0]    chan_pri_r;  // channel that wins a bank conflict
   bank_t [NUM_PIPES-1:0] rd_bank;
   logic  [NODE_BANKS-1:0] bank_read;
+  logic  [NUM_PIPES-1:0] rd_uses_bank;
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
       rd_bank[p] = i_rd_node[p][NODE_BANK_W-1:0];
     end
     o_rd_grant = '0;
+    rd_uses_bank = '0;
     bank_read  = '0;
-    // NUM_PIPES channels in priority order starting at chan_pri_r
+    // NUM_PIPES channels in priority order starting at chan_pri_r. A read that hits a
+    // queued write is served from the write queue and leaves the RAM idle: reading the
+    // RAM word (not yet written) would report a false SECDED error.
     for (int n = 0; n < NUM_PIPES; n++) begin
       int p;
       p = int'(chan_pri_r) + n;
       if (p >= NUM_PIPES) p -= NUM_PIPES;
-      if (i_rd_valid[p] && !wq_urgent[rd_bank[p]] && !bank_read[rd_bank[p]]) begin
+      if (i_rd_valid[p] && lookup_hit[rd_bank[p]][p]) begin
         o_rd_grant[p] = 1'b1;
+      end else if (i_rd_valid[p] && !wq_urgent[rd_bank[p]] && !bank_read[rd_bank[p]]) begin
+        o_rd_grant[p] = 1'b1;
+        rd_uses_bank[p] = 1'b1;
         bank_read[rd_bank[p]] = 1'b1;
       end
     end
@@ -158,7 +165,7 @@ module stf_qm_node
       o_addr[b]  = wq_head_addr[b];
       o_wdata[b] = wq_head_data[b];
       for (int p = 0; p < NUM_PIPES; p++) begin
-        if (o_rd_grant[p] && (rd_bank[p] == bank_t'(b))) begin
+        if (rd_uses_bank[p] && (rd_bank[p] == bank_t'(b))) begin
           o_addr[b] = lookup_addr[p];
         end
       end

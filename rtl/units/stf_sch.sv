@@ -11,6 +11,7 @@ module stf_sch
     input  cfg_t                                      i_cfg,
     // Cached queue heads (stf_qm); this pipe uses its ports' queues
     input  logic     [    NUM_QUEUES-1:0]             i_q_ready,
+    input  logic     [    NUM_QUEUES-1:0]             i_q_nonempty,
     input  info_t    [    NUM_QUEUES-1:0]             i_q_head,
     output logic                                      o_deq_valid,
     output queue_t                                    o_deq_queue,
@@ -79,6 +80,7 @@ module stf_sch
   logic     [PORTS_PER_PIPE-1:0]             choice_drain_r;  // chosen with the port disabled
 
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_ready;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_nonempty;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_elig;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_fits;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_sp;
@@ -98,6 +100,7 @@ module stf_sch
       port_en[p] = i_cfg.port_en[global_port(p)];
       for (int k = 0; k < QA; k++) begin
         q_ready[p][k] = i_q_ready[port_queue(p, k)];
+        q_nonempty[p][k] = i_q_nonempty[port_queue(p, k)];
         q_len[p][k] = i_q_head[port_queue(p, k)].len;
         q_sp[p][k] = i_cfg.sp[port_queue(p, k)];
         // A disabled port drains its queues whatever their pause state
@@ -116,6 +119,8 @@ module stf_sch
     logic [QA-1:0] dw_upper;
     logic [QA-1:0] dw_pick;
     logic [QA-1:0] dw_onehot;
+    logic [QA-1:0] rr_mask;
+    logic dw_here;
     logic dw_fits;
     logic sp_any;
     logic dw_any;
@@ -129,17 +134,21 @@ module stf_sch
       // path. It is for last cycle's head: a queue that just turned ready uses it only
       // once it was ready a cycle, except with no deficit, where no head fits.
       dw_mask = q_elig[p] & ~q_sp[p] & (ready_d_r[p] | q_credit_zero[p]);
+      // The round takes part of every DWRR queue that has frames: one that is loading
+      // its next head (stf_qm drops ready for a few cycles after a dequeue) holds the
+      // pointer instead of being skipped, or each visit would send one frame.
+      rr_mask = ~q_sp[p] & (q_elig[p] | (q_nonempty[p] & ~q_ready[p]));
       sp_any = |sp_mask;
-      dw_any = |dw_mask;
+      dw_any = |rr_mask;
       sp_k = '0;
       for (int k = 0; k < QA; k++) begin
         if (sp_mask[k]) sp_k = qsel_t'(k);
       end
       // Round robin from the pointer: first eligible at or above it, else the lowest
       for (int k = 0; k < QA; k++) begin
-        dw_upper[k] = dw_mask[k] && (qsel_t'(k) >= dw_ptr_r[p]);
+        dw_upper[k] = rr_mask[k] && (qsel_t'(k) >= dw_ptr_r[p]);
       end
-      dw_pick = (|dw_upper) ? dw_upper : dw_mask;
+      dw_pick = (|dw_upper) ? dw_upper : rr_mask;
       dw_k = '0;
       dw_onehot = '0;
       for (int k = QA - 1; k >= 0; k--) begin
@@ -149,14 +158,15 @@ module stf_sch
         end
       end
       // One-hot select keeps the encoder off the deficit update path
+      dw_here = |(dw_onehot & dw_mask);  // the picked queue's head is known
       dw_fits = |(dw_onehot & fits_r[p] & ready_d_r[p]);
       // A DWRR visit whose head does not fit adds the quantum and moves on
-      visit   = active[p] && !sp_any && dw_any && !dw_fits;
+      visit   = active[p] && !sp_any && dw_here && !dw_fits;
 
       for (int k = 0; k < QA; k++) begin
         fits_nxt[p][k] = (visit && dw_onehot[k]) ? q_fits_visit[p][k] : q_fits[p][k];
       end
-      choice_valid_nxt[p] = active[p] && (sp_any || (dw_any && dw_fits));
+      choice_valid_nxt[p] = active[p] && (sp_any || (dw_here && dw_fits));
       choice_k_nxt[p] = sp_any ? sp_k : dw_k;
       choice_dwrr_nxt[p] = !sp_any;
       choice_len_nxt[p] = q_len[p][choice_k_nxt[p]];
@@ -174,9 +184,11 @@ module stf_sch
           deficit_nxt[p][k] = deficit_r[p][k] - deficit_t'(choice_len_r[p]);
         end else if (visit && dw_onehot[k]) begin
           deficit_nxt[p][k] = deficit_plus[p][k];
-        end else if (active[p] && !q_ready[p][k]) begin
-          deficit_nxt[p][k] = '0;  // an emptied queue keeps no credit
         end
+        // The deficit is kept while the queue is not ready: stf_qm drops ready for a few
+        // cycles after every dequeue while it loads the next head, so ready low does not
+        // mean empty. A visit adds a quantum only when the head does not fit, so the
+        // kept credit stays below one quantum plus one frame.
       end
 
       if (deq_port[p]) begin

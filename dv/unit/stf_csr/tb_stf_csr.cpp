@@ -330,7 +330,7 @@ void test_counters() {
     set_bits(dut->i_rd_evt, RD_W + PORT_W, 1, 1);
     tick();
   }
-  // Multicast copy counts: 2-bit counts per cycle
+  // Multicast copy events: one bit per copy lane
   set_bits(dut->i_mcr_evt, 4, 2, 2);  // sup_src
   set_bits(dut->i_mcr_evt, 2, 2, 1);  // sup_dis
   set_bits(dut->i_mcr_evt, 0, 2, 3);  // cpy_drop
@@ -371,9 +371,9 @@ void test_counters() {
   expect("DROP[ERROR]", STF_DROP(STF_DR_ERROR), 0);
   expect("TX_FRAMES[b]", STF_TX_FRAMES(b), 2);
   expect("TX_FRAMES[a]", STF_TX_FRAMES(a), 0);
-  expect("SUP_SRC", STF_SUP_SRC, 3);
+  expect("SUP_SRC", STF_SUP_SRC, 2);
   expect("SUP_DIS", STF_SUP_DIS, 1);
-  expect("CPY_DROP", STF_CPY_DROP, 3);
+  expect("CPY_DROP", STF_CPY_DROP, 2);
   expect("ECC_CORR[NEXT]", STF_ECC_CORR(STF_MEM_NEXT), 3);
   expect("ECC_UNCORR[NEXT]", STF_ECC_UNCORR(STF_MEM_NEXT), 1);
   expect("ECC_ADDR[NEXT]", STF_ECC_ADDR(STF_MEM_NEXT), STF_ECC_ADDR_VALID | 0x123);
