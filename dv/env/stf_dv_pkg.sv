@@ -1,0 +1,20 @@
+// Top-level verification package of stf_top: frames, drivers, monitors, BFMs, the
+// reference model, the scoreboard, the environment and the tests.
+
+// Test-bench arithmetic mixes int, longint and field widths on purpose
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+package stf_dv_pkg;
+  import stf_pkg::*;
+
+  `include "stf_frame.svh"
+  `include "stf_ig_driver.svh"
+  `include "stf_monitors.svh"
+  `include "stf_port_bfm.svh"
+  `include "stf_ref_model.svh"
+  `include "stf_scoreboard.svh"
+  `include "stf_env.svh"
+  `include "stf_tests.svh"
+endpackage
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC

@@ -1,0 +1,386 @@
+// Top-level environment: builds the drivers, monitors, BFMs, model and scoreboard, runs
+// them in one fixed order each cycle, and offers the steps tests are made of.
+
+class stf_env;
+  localparam int PAUSE_BOUND = 50;
+
+  virtual stf_sys_if sys;
+  virtual stf_ig_if ig_vif[NUM_PIPES];
+  virtual stf_eg_if eg_vif[NUM_PIPES];
+  virtual stf_port_if port_vif;
+  virtual stf_apb_if apb_vif;
+
+  stf_ref_model model;
+  stf_scoreboard sb;
+  stf_pfc_peer peer;
+  stf_ig_driver igdrv[NUM_PIPES];
+  stf_ig_monitor igmon[NUM_PIPES];
+  stf_eg_monitor egmon[NUM_PIPES];
+  stf_mac_bfm mac;
+  stf_pause_driver pause;
+  stf_apb_driver apb;
+
+  longint max_cycles = 400000;  // hang watchdog
+  int unsigned next_id = 1;
+  int reset_left;
+  bit in_reset;
+  bit loopback;
+
+  // Credits as seen from the ports, and the pause-bound count per port and TC
+  int credit_view[NUM_PORTS];
+  logic [NUM_PORTS-1:0][NUM_TC-1:0] pause_seen;
+  int pause_count[NUM_PORTS][NUM_TC];
+  int pause_worst;
+  int pause_starts;  // frames that started while their TC was paused
+  bit check_xoff = 1;
+  int expect_credit_ovf;
+
+  function new(virtual stf_sys_if sys, virtual stf_ig_if ig0, virtual stf_ig_if ig1,
+               virtual stf_eg_if eg0, virtual stf_eg_if eg1, virtual stf_port_if port_vif,
+               virtual stf_apb_if apb_vif);
+    this.sys = sys;
+    ig_vif[0] = ig0;
+    ig_vif[1] = ig1;
+    eg_vif[0] = eg0;
+    eg_vif[1] = eg1;
+    this.port_vif = port_vif;
+    this.apb_vif = apb_vif;
+    model = new();
+    sb = new(model);
+    peer = new();
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      igdrv[p] = new(ig_vif[p], p, peer);
+      igmon[p] = new(ig_vif[p], p, model);
+      egmon[p] = new(eg_vif[p], p);
+    end
+    mac   = new(port_vif);
+    pause = new(port_vif);
+    apb   = new(apb_vif);
+    apb.idle();
+    reset_components();
+  endfunction
+
+  function void reset_components();
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      igdrv[p].abort();
+      igmon[p].reset();
+      egmon[p].reset();
+      eg_vif[p].tready = 0;
+    end
+    mac.reset();
+    pause.reset();
+    peer.reset();
+    model.reset();
+    foreach (credit_view[i]) credit_view[i] = model.credit_init[i];
+    pause_seen = '0;
+  endfunction
+
+  // ------------------------------------------------------------------ the cycle loop
+
+  task run();
+    forever begin
+      @(negedge sys.clk);
+      tick();
+    end
+  endtask
+
+  function void tick();
+    longint edge_cycle = sys.cycle + 1;  // the clock edge this half cycle leads to
+    // Drive phase
+    if (reset_left > 0) begin
+      sys.rst_n = 0;
+      reset_left--;
+      in_reset = 1;
+      reset_components();
+      return;
+    end
+    sys.rst_n = 1;
+    in_reset  = 0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      igdrv[p].drive();
+      egmon[p].drive();
+    end
+    mac.drive();
+    pause.drive();
+  endfunction
+
+  // Sample phase, 1 ps after the drive phase so that combinational paths have settled
+  task run_sample();
+    forever begin
+      @(negedge sys.clk);
+      #1;
+      if (!in_reset) sample (sys.cycle + 1);
+    end
+  endtask
+
+  function void sample (longint edge_cycle);
+    int gport, bytes;
+    bit last;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      igmon[p].sample(edge_cycle);
+      igdrv[p].sample();
+    end
+    // Model first: frames whose last beat was taken at an earlier edge are queued before
+    // the egress frames of this edge are matched; releases of this edge apply at the next
+    model.step(edge_cycle);
+    for (int i = 0; i < NUM_PORTS; i++)
+    if (port_vif.eg_credit[i] && credit_view[i] < model.credit_init[i]) credit_view[i]++;
+    count_pause(edge_cycle);
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      int new_offer = -1;
+      if (eg_vif[p].tvalid && egmon[p].cur[eg_vif[p].tdest] == null && !egmon[p].offered[eg_vif[p].tdest])
+        new_offer = p * PORTS_PER_PIPE + int'(eg_vif[p].tdest);
+      if (new_offer >= 0) check_pause_start(new_offer, eg_vif[p].tuser.tc);
+      if (egmon[p].sample(edge_cycle, gport, bytes, last)) begin
+        mac.push_cell(gport, bytes, last);
+        credit_view[gport]--;
+      end
+      while (egmon[p].done.size() > 0) sb.egress_frame(egmon[p].done.pop_front());
+    end
+    peer.sample(edge_cycle, port_vif.pfc_xoff);
+    if (check_xoff && !loopback) check_xoff_state(edge_cycle);
+    if (model.errors.size() > 0) stf_status::error(model.errors.pop_front());
+    if (mac.violations > 0) begin
+      mac.violations = 0;
+      stf_status::error(mac.first_violation);
+    end
+    if (sys.assert_errors + ig_vif[0].assert_errors + ig_vif[1].assert_errors +
+        eg_vif[0].assert_errors + eg_vif[1].assert_errors + port_vif.assert_errors +
+        apb_vif.assert_errors > 0)
+      stf_status::error("protocol assertion failed (see ASSERT line above)");
+    if (edge_cycle > max_cycles)
+      stf_status::fail($sformatf(
+                       "watchdog: %0d cycles; %0d frames still queued in the model",
+                       edge_cycle,
+                       model.queued_frames
+                       ));
+  endfunction
+
+  // A frame first offered on port p: its TC must not have been paused for longer than
+  // the bound (counting cycles with tready high and a credit held)
+  function void check_pause_start(int port, int tc);
+    if (!pause.level[port][tc]) return;
+    pause_starts++;
+    if (pause_count[port][tc] > pause_worst) pause_worst = pause_count[port][tc];
+    if (pause_count[port][tc] > PAUSE_BOUND)
+      stf_status::error($sformatf(
+                        "port %0d: frame of TC %0d started %0d counted cycles after its pause rose (bound %0d)",
+                        port,
+                        tc,
+                        pause_count[port][tc],
+                        PAUSE_BOUND
+                        ));
+  endfunction
+
+  function void count_pause(longint edge_cycle);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      bit ready = eg_vif[pipe_of(i)].tready && credit_view[i] > 0;
+      for (int g = 0; g < NUM_TC; g++) begin
+        if (pause.level[i][g] && !pause_seen[i][g]) pause_count[i][g] = 0;
+        else if (pause.level[i][g] && ready) pause_count[i][g]++;
+      end
+    end
+    pause_seen = pause.level;
+  endfunction
+
+  // o_pfc_xoff follows the model's XOFF within 4 cycles of the charge (one of slack)
+  function void check_xoff_state(longint edge_cycle);
+    for (int i = 0; i < NUM_PORTS; i++)
+    for (int g = 0; g < NUM_TC; g++)
+    if (edge_cycle - model.xoff_changed[i][g] > 5 && port_vif.pfc_xoff[i][g] !== model.xoff[i][g])
+      stf_status::error($sformatf(
+                        "o_pfc_xoff[%0d][%0d] = %0d, model XOFF %0d since cycle %0d",
+                        i,
+                        g,
+                        port_vif.pfc_xoff[i][g],
+                        model.xoff[i][g],
+                        model.xoff_changed[i][g]
+                        ));
+  endfunction
+
+  // ------------------------------------------------------------------ test steps
+
+  task start();
+    fork
+      run();
+      run_sample();
+    join_none
+  endtask
+
+  task wait_cycles(int n);
+    repeat (n) @(negedge sys.clk);
+  endtask
+
+  // Reset the block for n cycles, then wait for o_init_done
+  task reset_dut(int n = 8, bit wait_init = 1);
+    int limit = NUM_CELLS / NUM_BANKS + 2000;
+    reset_left = n;
+    while (reset_left > 0 || in_reset) @(negedge sys.clk);
+    if (!wait_init || stf_status::dev_run) return;
+    for (int c = 0; c < limit && sys.init_done !== 1'b1; c++) @(negedge sys.clk);
+    if (sys.init_done !== 1'b1)
+      stf_status::fail($sformatf("o_init_done not high %0d cycles after reset", limit));
+    for (int c = 0; c < 100 && (ig_vif[0].tready !== 1'b1 || ig_vif[1].tready !== 1'b1); c++)
+      @(negedge sys.clk);
+  endtask
+
+  task csr_write(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    bit [31:0] rdata;
+    bit err, ok;
+    if (stf_status::dev_run) begin
+      model.reg_write(addr, data, strb);
+      return;
+    end
+    apb.transfer(1, 16'(addr), data, strb, rdata, err, ok);
+    if (!ok) stf_status::fail($sformatf("APB write 0x%04h: no PREADY", addr));
+    model.reg_write(addr, data, strb);
+    if (addr == 'h0200 || (addr > 'h0200 && addr < 'h0200 + 4 * NUM_PORTS)) begin
+      foreach (credit_view[i])
+      if (credit_view[i] > model.credit_init[i]) credit_view[i] = model.credit_init[i];
+    end
+  endtask
+
+  task csr_read(int addr, output bit [31:0] data, output bit err);
+    bit ok;
+    if (stf_status::dev_run) begin
+      data = 0;
+      err  = 0;
+      return;
+    end
+    apb.transfer(0, 16'(addr), 0, 0, data, err, ok);
+    if (!ok) stf_status::fail($sformatf("APB read 0x%04h: no PREADY", addr));
+  endtask
+
+  function stf_frame new_frame(int src, int tc, port_map_t bitmap, int len,
+                               frame_kind_e kind = FK_GOOD);
+    return make_frame(next_id++, src, tc, bitmap, len, kind);
+  endfunction
+
+  function void send(stf_frame f, int src_port);
+    igdrv[pipe_of(src_port)].send(f, src_port % PORTS_PER_PIPE);
+  endfunction
+
+  function bit drivers_busy();
+    return igdrv[0].busy() || igdrv[1].busy();
+  endfunction
+
+  function bit monitors_busy();
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (igmon[p].cur != null) return 1;
+      foreach (egmon[p].cur[i]) if (egmon[p].cur[i] != null) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Wait until every frame sent has been delivered or dropped and the model is idle.
+  // No beat moving for stall_limit cycles while work is left is a hang.
+  task drain(int timeout = 300000, int stall_limit = 30000);
+    longint start = sys.cycle;
+    longint last_move = sys.cycle;
+    int beats = 0;
+    while (drivers_busy() || monitors_busy() || model.queued_frames > 0 ||
+           model.events_pending() || !mac.idle()) begin
+      int now_beats;
+      @(negedge sys.clk);
+      now_beats = egmon[0].beats_taken + egmon[1].beats_taken + igmon[0].beats_seen +
+                  igmon[1].beats_seen;
+      if (now_beats != beats) begin
+        beats = now_beats;
+        last_move = sys.cycle;
+      end
+      if (sys.cycle - start > timeout || sys.cycle - last_move > stall_limit) begin
+        string where = "";
+        for (int qq = 0; qq < NUM_QUEUES; qq++)
+        if (model.q[qq].size() > 0) begin
+          where = $sformatf(
+              "; queue %0d holds %0d, first id %0d to port %0d",
+              qq,
+              model.q[qq].size(),
+              model.q[qq][0].frame.id,
+              model.q[qq][0].port
+          );
+          break;
+        end
+        stf_status::fail($sformatf(
+                         "hang: %0d cycles without a beat (%0d since drain start): %0d frames queued, driver backlog %0d/%0d%s",
+                         sys.cycle - last_move,
+                         sys.cycle - start,
+                         model.queued_frames,
+                         igdrv[0].backlog(),
+                         igdrv[1].backlog(),
+                         where
+                         ));
+      end
+    end
+  endtask
+
+  task check_reg(int addr, bit [31:0] want, string name, bit [31:0] mask = '1);
+    bit [31:0] got;
+    bit err;
+    csr_read(addr, got, err);
+    if (err)
+      stf_status::soft_error($sformatf("%s (0x%04h): PSLVERR on a mapped register", name, addr));
+    else if ((got & mask) !== (want & mask))
+      stf_status::soft_error($sformatf(
+                             "%s (0x%04h) = %0d (0x%h), expected %0d (0x%h)",
+                             name,
+                             addr,
+                             got & mask,
+                             got & mask,
+                             want & mask,
+                             want & mask
+                             ));
+  endtask
+
+  // After the drain: every cell free, every tally zero, every counter as the model has it
+  task final_checks();
+    bit [31:0] v;
+    bit err;
+    string m = model.idle_error();
+    if (m != "") stf_status::soft_error({"model not idle after drain: ", m});
+    // multicast reclaim lags the last copy: wait for the free count to settle
+    for (int c = 0; c < 100; c++) begin
+      csr_read('h0094, v, err);
+      if (v[15:0] == NUM_CELLS[15:0]) break;
+      wait_cycles(100);
+    end
+    check_reg('h0094, NUM_CELLS, "FREE_CELLS", 32'hFFFF);
+    check_reg('h0084, 0, "SHARED_USED", 32'hFFFF);
+    check_reg('h0088, 0, "LL_USED", 32'hFFFF);
+    check_reg('h008C, 0, "HR_USED", 32'hFFFF);
+    check_reg('h0090, 0, "MC_USED", 32'hFFFF);
+    check_reg('h0080, model.shfree(), "SHFREE", 32'hFFFF);
+    for (int qq = 0; qq < NUM_QUEUES; qq++)
+      check_reg('h2000 + 4 * qq, 0, $sformatf("QDEPTH[%0d]", qq), 32'hFFFF);
+    check_counters();
+    stf_status::checkpoint();
+  endtask
+
+  task check_counters();
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      check_reg('h3000 + 'h10 * i, model.rx_frames[i], $sformatf("RX_FRAMES[%0d]", i));
+      check_reg('h3004 + 'h10 * i, model.tx_frames[i], $sformatf("TX_FRAMES[%0d]", i));
+      check_reg('h3008 + 'h10 * i, model.drop_frames[i], $sformatf("DROP_FRAMES[%0d]", i));
+    end
+    for (int r = 1; r < NUM_DROP_REASONS; r++)
+      check_reg('h3200 + 4 * r, model.drop_cnt[r], $sformatf("DROP[%0d]", r));
+    check_reg('h3350, model.sup_src, "SUP_SRC");
+    check_reg('h3354, model.sup_dis, "SUP_DIS");
+    check_reg('h3358, model.cpy_drop, "CPY_DROP");
+    check_reg('h335C, expect_credit_ovf, "CREDIT_OVF");
+    check_reg('h3340, 0, "DBL_FREE");
+    check_reg('h3344, 0, "DBL_ALLOC");
+    check_reg('h334C, 0, "AUDIT_ERR");
+    for (int mm = 0; mm < 4; mm++) check_reg('h3304 + 8 * mm, 0, $sformatf("ECC_UNCORR[%0d]", mm));
+    check_reg('h3360, 0, "Q_CUT");
+  endtask
+
+  function void print_drops();
+    string s = "";
+    for (int r = 1; r < NUM_DROP_REASONS; r++)
+    if (model.drop_cnt[r] > 0) s = {s, $sformatf(" %s=%0d", drop_e'(r), model.drop_cnt[r])};
+    $display("MODEL frames kept %0d, copies %0d, drops:%s, SUP_SRC %0d SUP_DIS %0d CPY_DROP %0d",
+             model.frames_kept, model.copies_planned, (s == "") ? " none" : s, model.sup_src,
+             model.sup_dis, model.cpy_drop);
+  endfunction
+endclass

@@ -1,0 +1,670 @@
+// Reference model of stf_top, from the interface specification: configuration mirror,
+// buffer accounting with the specified lags, admission and drop reasons, queue contents
+// (order, multicast copies, ECN marks) and the counters software reads.
+//
+// Time base: "adm cycle" a. A beat taken at edge x is charged at a = x + 5; an egress
+// release (last beat at edge y) applies at y + 1; an EOP rollback (edge z) at z + 6. The
+// SOP decision of a frame whose first beat was taken at t is made at a = t + 1 and sees
+// everything applied up to then; SHFREE is the value at the end of a = t - 1.
+
+class stf_event;
+  stf_frame frame;
+  stf_exp exp_entry;
+  int beat;
+  longint at;
+endclass
+
+class stf_ref_model;
+  localparam int SKID = 2 * (72 + 4 + 2) + 4 + 2 * 78;  // 316, per the accounting contract
+  localparam int HIST = 4;
+
+  // --- configuration mirror (register values as written) ---
+  bit [31:0] regs[int];
+
+  bit [NUM_PIPES-1:0] ig_en;
+  bit [NUM_PORTS-1:0] port_en;
+  bit [NUM_TC-1:0] lossless_tc;
+  int tc_qmap[NUM_TC];
+  bit tc_mcqmap[NUM_TC];
+  int alpha_mc;
+  int hr_limit, ll_pool, hr_pool, ll_floor;
+  int xoff_th[NUM_TC], xon_th[NUM_TC];
+  int qmin[NUM_QUEUES], alpha[NUM_QUEUES], ecn_th[NUM_QUEUES], quantum[NUM_QUEUES];
+  bit ecn_en[NUM_QUEUES], sp[NUM_QUEUES];
+  int credit_init[NUM_PORTS];
+
+  // --- accounting ---
+  int u[NUM_QUEUES];
+  int umin[NUM_QUEUES];
+  int reserve;
+  int shared_used, mc_used, ll_used, hr_used;
+  int pcnt[NUM_PORTS][NUM_TC];
+  int hr[NUM_PORTS][NUM_TC];
+  bit xoff[NUM_PORTS][NUM_TC];
+  bit xoff_hist[HIST][NUM_PORTS][NUM_TC];
+  longint xoff_changed[NUM_PORTS][NUM_TC];
+  int shfree_hist[HIST];
+  int mc_packets;  // multicast packets admitted, not yet released
+  bit dirty;
+  bit cfg_dirty;
+  int peak_hr[NUM_PORTS][NUM_TC];
+
+  // --- queues of expected egress frames ---
+  stf_exp q[NUM_QUEUES][$];
+  stf_exp by_key[longint];
+  int queued_frames;
+
+  // --- event queues, each in time order ---
+  stf_event sop_q[$], beat_q[$], eop_q[$], rel_q[$], rb_q[$];
+  longint adm_cycle;
+  int hr_new[NUM_PORTS][NUM_TC];  // HEADROOM cells charged in the current adm cycle
+
+  // --- counters as software reads them ---
+  int rx_frames[NUM_PORTS], tx_frames[NUM_PORTS], drop_frames[NUM_PORTS];
+  int drop_cnt[NUM_DROP_REASONS];
+  int sup_src, sup_dis, cpy_drop;
+  int frames_kept, copies_planned;
+
+  // --- errors found by the model itself ---
+  string errors[$];
+
+  function new();
+    reset();
+  endfunction
+
+  // ===================================================================== registers
+
+  // Kind of register at an address: 0 unmapped, 1 RW, 2 RO, 3 W1C, 4 reserved (reads 0).
+  // mask: bits that read back what was written; rst: reset value.
+  function int reg_info(int addr, output bit [31:0] mask, output bit [31:0] rst);
+    addr = addr & 'hFFFC;
+    mask = '0;
+    rst  = '0;
+    case (addr)
+      'h0000: begin
+        rst = 32'h5354_4D01;
+        return 2;
+      end
+      'h0004: begin
+        rst = build_id();
+        return 2;
+      end
+      'h0008: begin
+        mask = 32'h3;
+        rst  = 32'h3;
+        return 1;
+      end
+      'h000C: return 2;
+      'h0010: return 3;
+      'h0014: begin
+        mask = 32'hFF;
+        return 1;
+      end
+      'h0018: begin
+        mask = {NUM_PORTS{1'b1}};
+        rst  = mask;
+        return 1;
+      end
+      'h001C: begin
+        mask = 32'hFF;
+        rst  = DEF_LOSSLESS_TC;
+        return 1;
+      end
+      'h0020: begin
+        for (int k = 0; k < NUM_TC; k++) begin
+          mask |= ((1 << QPP_W) - 1) << (3 * k);
+          rst |= ((k * QUEUES_PER_PORT) / NUM_TC) << (3 * k);
+        end
+        return 1;
+      end
+      'h0024: begin
+        mask = 32'hFF;
+        rst  = 32'hF0;
+        return 1;
+      end
+      'h0028: begin
+        mask = 32'hF;
+        return 1;
+      end
+      'h002C: begin
+        mask = 32'h1FF;
+        rst  = 193;
+        return 1;
+      end
+      'h0030: begin
+        mask = 32'hFFFF;
+        rst  = NUM_CELLS / 8;
+        return 1;
+      end
+      'h0034: begin
+        mask = 32'hFFFF;
+        rst  = def_hr_pool();
+        return 1;
+      end
+      'h0038: begin
+        mask = 32'hFFFF;
+        rst  = NUM_CELLS / 64;
+        return 1;
+      end
+      'h0080: begin
+        rst = reset_shfree();
+        return 2;
+      end
+      'h0084, 'h0088, 'h008C, 'h0090, 'h0094: return 2;
+      'h00A0: begin
+        mask = 32'h0000_FF07;
+        return 1;
+      end
+      'h00B0: return 4;
+      'h3340, 'h3344, 'h3348, 'h334C, 'h3350, 'h3354, 'h3358, 'h335C, 'h3360: return 2;
+      default: ;
+    endcase
+    if (addr >= 'h0040 && addr < 'h0060) begin
+      mask = 32'hFFFF;
+      rst  = NUM_CELLS / 128;
+      return 1;
+    end
+    if (addr >= 'h0060 && addr < 'h0080) begin
+      mask = 32'hFFFF;
+      rst  = NUM_CELLS / 256;
+      return 1;
+    end
+    if (addr >= 'h0100 && addr < 'h0180) begin
+      int p = (addr - 'h0100) / 'h40;
+      int s = ((addr - 'h0100) % 'h40) / 4;
+      if (p < NUM_PIPES && s < 2 * PORTS_PER_PIPE) begin
+        mask = (1 << PPORT_W) - 1;
+        rst  = s % PORTS_PER_PIPE;
+        return 1;
+      end
+      return 0;
+    end
+    if (addr >= 'h0200 && addr < 'h0200 + 4 * NUM_PORTS) begin
+      mask = 32'hFF;
+      rst  = DEF_CREDIT;
+      return 1;
+    end
+    if (addr >= 'h0400 && addr < 'h0500) return 4;
+    if (addr >= 'h1000 && addr < 'h1000 + 'h10 * NUM_QUEUES) begin
+      int qq = (addr - 'h1000) / 'h10;
+      case (addr % 'h10)
+        0: mask = 32'h3F;
+        4: begin
+          mask = (qq < NUM_UC_QUEUES) ? 32'hFFFF : 32'h0;
+          rst  = (qq < NUM_UC_QUEUES) ? 8 : 0;
+        end
+        8: begin
+          mask = 32'hFFFF;
+          rst  = MAX_FRAME_BYTES;
+        end
+        default: begin
+          mask = 32'hFFFF;
+          rst  = 32'hFFFF;
+        end
+      endcase
+      return 1;
+    end
+    if (addr >= 'h2000 && addr < 'h2000 + 4 * NUM_QUEUES) return 2;
+    if (addr >= 'h2800 && addr < 'h2800 + 'h10 * NUM_QUEUES) return 4;
+    if (addr >= 'h3000 && addr < 'h3000 + 'h10 * NUM_PORTS && (addr % 'h10) < 'hC) return 2;
+    if (addr >= 'h3200 && addr < 'h3200 + 4 * NUM_DROP_REASONS) return 2;
+    if (addr >= 'h3300 && addr < 'h3320) return 2;
+    if (addr >= 'h3320 && addr < 'h3330) return 2;
+    return 0;
+  endfunction
+
+  function bit [31:0] build_id();
+    return 32'($clog2(PORTS_PER_PIPE)) | (32'(QUEUES_PER_PORT) << 4) | (32'(NUM_BANKS) << 8) |
+        (32'($clog2(NUM_CELLS)) << 12) | (32'(NUM_PIPES) << 17);
+  endfunction
+
+  function int def_hr_pool();
+    int full = NUM_PORTS * 2 * 193;
+    int cap = (2 * NUM_CELLS) / 5;
+    return (full < cap) ? full : cap;
+  endfunction
+
+  function int reset_shfree();
+    return NUM_CELLS - NUM_CELLS / 8 - def_hr_pool() - 8 * NUM_UC_QUEUES - SKID;
+  endfunction
+
+  function bit [31:0] reg_value(int addr);
+    bit [31:0] mask, rst;
+    addr = addr & 'hFFFC;
+    if (regs.exists(addr)) return regs[addr];
+    void'(reg_info(addr, mask, rst));
+    return rst;
+  endfunction
+
+  // A register write as the block sees it; updates the configuration the model uses
+  function void reg_write(int addr, bit [31:0] data, bit [3:0] strb);
+    bit [31:0] mask, rst, old, bytes;
+    int kind;
+    addr = addr & 'hFFFC;
+    kind = reg_info(addr, mask, rst);
+    if (kind != 1) return;
+    old = reg_value(addr);
+    for (int b = 0; b < 4; b++) bytes[b*8+:8] = strb[b] ? 8'hFF : 8'h00;
+    regs[addr] = ((old & ~bytes) | (data & bytes)) & mask;
+    apply_regs();
+  endfunction
+
+  function int signed4(bit [3:0] v);
+    return v[3] ? int'(v) - 16 : int'(v);
+  endfunction
+
+  function void apply_regs();
+    bit [31:0] v;
+    ig_en = reg_value('h0008);
+    port_en = reg_value('h0018);
+    lossless_tc = reg_value('h001C);
+    v = reg_value('h0020);
+    for (int k = 0; k < NUM_TC; k++) tc_qmap[k] = (v >> (3 * k)) & ((1 << QPP_W) - 1);
+    v = reg_value('h0024);
+    for (int k = 0; k < NUM_TC; k++) tc_mcqmap[k] = v[k];
+    alpha_mc = signed4(reg_value('h0028));
+    hr_limit = reg_value('h002C);
+    ll_pool  = reg_value('h0030);
+    hr_pool  = reg_value('h0034);
+    ll_floor = reg_value('h0038);
+    for (int g = 0; g < NUM_TC; g++) begin
+      xoff_th[g] = reg_value('h0040 + 4 * g);
+      xon_th[g]  = reg_value('h0060 + 4 * g);
+    end
+    for (int i = 0; i < NUM_PORTS; i++) credit_init[i] = reg_value('h0200 + 4 * i);
+    for (int qq = 0; qq < NUM_QUEUES; qq++) begin
+      v = reg_value('h1000 + 'h10 * qq);
+      alpha[qq] = signed4(v[3:0]);
+      sp[qq] = v[4];
+      ecn_en[qq] = v[5];
+      qmin[qq] = (qq < NUM_UC_QUEUES) ? reg_value('h1004 + 'h10 * qq) : 0;
+      quantum[qq] = reg_value('h1008 + 'h10 * qq);
+      ecn_th[qq] = reg_value('h100C + 'h10 * qq);
+    end
+    reserve = 0;
+    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) reserve += min_gap(qq);
+    cfg_dirty = 1;  // thresholds and pools also move XOFF
+  endfunction
+
+  // ===================================================================== accounting
+
+  function int min_gap(int qq);
+    return (qq < NUM_UC_QUEUES && qmin[qq] > umin[qq]) ? qmin[qq] - umin[qq] : 0;
+  endfunction
+
+  function int shfree();
+    int s = NUM_CELLS - ll_pool - hr_pool - reserve - shared_used - SKID;
+    return (s < 0) ? 0 : s;
+  endfunction
+
+  function int scaled(int k, int s);
+    return (k >= 0) ? (s << k) : (s >>> (-k));
+  endfunction
+
+  function int uc_queue(int port, int tc);
+    return port * QUEUES_PER_PORT + tc_qmap[tc];
+  endfunction
+
+  function int mc_queue(int port, int tc);
+    return NUM_PORTS * QUEUES_PER_PORT + port * 2 + tc_mcqmap[tc];
+  endfunction
+
+  function void add_umin(int qq, int n);
+    int gap_before = min_gap(qq);
+    umin[qq] += n;
+    reserve += min_gap(qq) - gap_before;
+  endfunction
+
+  // Release the tallies of a unicast frame (egress or rollback) or a multicast packet
+  function void release_frame(stf_frame f);
+    int src = f.sb.src;
+    int tc = f.sb.tc;
+    int n = f.charged;
+    dirty = 1;
+    pcnt[src][tc] -= n;
+    if (f.mc) begin
+      shared_used -= n;
+      mc_used -= n;
+      mc_packets--;
+    end else if (f.lossless) begin
+      int hr_old = hr[src][tc] - hr_new[src][tc];
+      int from_hr = (hr_old < n) ? hr_old : n;
+      u[f.queue] -= n;
+      hr[src][tc] -= from_hr;
+      hr_used -= from_hr;
+      ll_used -= n - from_hr;
+    end else begin
+      u[f.queue] -= n;
+      add_umin(f.queue, -f.cnt_a);
+      shared_used -= n - f.cnt_a;
+    end
+  endfunction
+
+  function void charge(stf_frame f, int beat);
+    int src = f.sb.src;
+    int tc = f.sb.tc;
+    if (!f.sop_admit) return;  // dropped at SOP: takes no cell
+    if (beat >= MAX_FRAME_CELLS) return;
+    dirty = 1;
+    f.charged++;
+    pcnt[src][tc]++;
+    if (f.mc) begin
+      shared_used++;
+      mc_used++;
+    end else if (f.lossless) begin
+      u[f.queue]++;
+      if (xoff_hist[(adm_cycle-2)%HIST][src][tc]) begin
+        hr[src][tc]++;
+        hr_new[src][tc]++;
+        hr_used++;
+        f.cnt_a++;
+        if (hr[src][tc] > peak_hr[src][tc]) peak_hr[src][tc] = hr[src][tc];
+      end else begin
+        ll_used++;
+      end
+    end else begin
+      u[f.queue]++;
+      if (umin[f.queue] < qmin[f.queue]) begin
+        add_umin(f.queue, 1);
+        f.cnt_a++;
+      end else begin
+        shared_used++;
+      end
+    end
+  endfunction
+
+  function void update_xoff();
+    bit floor_low = (ll_pool - ll_used) < ll_floor;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int g = 0; g < NUM_TC; g++) begin
+        bit nxt = xoff[i][g];
+        if (!lossless_tc[g]) nxt = 0;
+        else if (pcnt[i][g] - hr[i][g] >= xoff_th[g] || floor_low) nxt = 1;
+        else if (hr[i][g] == 0 && pcnt[i][g] <= xon_th[g]) nxt = 0;
+        if (nxt != xoff[i][g]) begin
+          xoff[i][g] = nxt;
+          // a register write reaches the XOFF logic after an unstated delay: give it 16
+          xoff_changed[i][g] = cfg_dirty ? adm_cycle + 16 : adm_cycle;
+        end
+      end
+    end
+  endfunction
+
+  // ===================================================================== admission
+
+  function void count_drop(stf_frame f, drop_e r);
+    f.reason = r;
+    drop_cnt[r]++;
+    drop_frames[f.sb.src]++;
+  endfunction
+
+  function void sop_decide(stf_frame f);
+    int src = f.sb.src;
+    int tc = f.sb.tc;
+    int nbits = $countones(f.sb.bitmap);
+    int sh = shfree_hist[(adm_cycle-2)%HIST];
+    int dest = -1;
+    f.sop_done = 1;
+    f.sop_admit = 0;
+    f.reason = DR_NONE;
+    f.lossless = lossless_tc[tc];
+    f.mc = (nbits >= 2);
+    f.queue = -1;
+    rx_frames[src]++;
+    for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;
+    if (pipe_of(src) != f.pipe || nbits == 0 || (f.lossless && nbits >= 2)) begin
+      f.mc = 0;
+      count_drop(f, DR_BAD_SIDEBAND);
+      return;
+    end
+    if (!f.mc) begin
+      f.queue = uc_queue(dest, tc);
+      if (!port_en[dest]) begin
+        count_drop(f, DR_PORT_DISABLED);
+        return;
+      end
+    end
+    if (f.lossless) begin
+      if (xoff[src][tc] && (hr[src][tc] >= hr_limit || hr_used >= hr_pool)) begin
+        count_drop(f, DR_HEADROOM);
+        return;
+      end
+    end else if (!f.mc) begin
+      if (umin[f.queue] >= qmin[f.queue] && u[f.queue] - umin[f.queue] >= scaled(
+              alpha[f.queue], sh
+          )) begin
+        count_drop(f, DR_DT_LIMIT);
+        return;
+      end
+    end else begin
+      if (mc_used >= scaled(alpha_mc, sh)) begin
+        count_drop(f, DR_DT_LIMIT);
+        return;
+      end
+    end
+    f.sop_admit = 1;
+    if (!f.mc) f.ecn = ecn_en[f.queue] && u[f.queue] >= ecn_th[f.queue];
+  endfunction
+
+  function void eop_decide(stf_frame f);
+    int len = f.length();
+    drop_e r = DR_NONE;
+    f.eop_done = 1;
+    if (f.reason != DR_NONE) return;  // dropped at SOP: no cell taken
+    if (f.malformed_keep()) r = DR_BAD_SIDEBAND;
+    else if (f.mc && mc_packets >= MC_PKTS) r = DR_MC_FULL;
+    else if (len > MAX_FRAME_BYTES) r = DR_GIANT;
+    else if (len < MIN_FRAME_BYTES) r = DR_RUNT;
+    else if (f.err) r = DR_ERROR;
+    if (r != DR_NONE) begin
+      stf_event ev = new();
+      count_drop(f, r);
+      ev.frame = f;
+      ev.at = adm_cycle + 5;  // z + 6, z = adm_cycle - 1
+      rb_q.push_back(ev);
+      return;
+    end
+    frames_kept++;
+    if (!f.mc) begin
+      int dest = 0;
+      for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;
+      enqueue(f, dest, f.queue, 0, f.ecn);
+    end else begin
+      int sh = shfree_hist[(adm_cycle-1)%HIST];
+      mc_packets++;
+      f.copies_left = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int qq;
+        if (!f.sb.bitmap[p]) continue;
+        qq = mc_queue(p, f.sb.tc);
+        if (p == f.sb.src) sup_src++;
+        else if (!port_en[p]) sup_dis++;
+        else if (!(u[qq] < scaled(alpha[qq], sh))) cpy_drop++;
+        else begin
+          bit mark = ecn_en[qq] && u[qq] >= ecn_th[qq];
+          u[qq] += f.cells_stored();
+          f.copies_left++;
+          copies_planned++;
+          enqueue(f, p, qq, 1, mark);
+        end
+      end
+      if (f.copies_left == 0) begin
+        // no copy left: the packet frees at once, after its last cells are charged
+        stf_event ev = new();
+        ev.frame = f;
+        ev.at = adm_cycle + 5;
+        rb_q.push_back(ev);
+      end
+    end
+  endfunction
+
+  function longint key(int port, int unsigned id);
+    return (longint'(port) << 32) | longint'(id);
+  endfunction
+
+  function void enqueue(stf_frame f, int port, int qq, bit copy, bit ecn);
+    stf_exp e = new();
+    e.frame = f;
+    e.port  = port;
+    e.queue = qq;
+    e.copy  = copy;
+    e.ecn   = ecn;
+    if (by_key.exists(key(port, f.id)))
+      errors.push_back($sformatf("test bench reused frame id %0d on port %0d", f.id, port));
+    by_key[key(port, f.id)] = e;
+    q[qq].push_back(e);
+    queued_frames++;
+  endfunction
+
+  // ===================================================================== events in
+
+  function void ig_sop(stf_frame f, longint edge_cycle);
+    stf_event ev = new();
+    ev.frame = f;
+    ev.at = edge_cycle;
+    sop_q.push_back(ev);
+  endfunction
+
+  function void ig_beat(stf_frame f, int beat, longint edge_cycle);
+    stf_event ev = new();
+    ev.frame = f;
+    ev.beat = beat;
+    ev.at = edge_cycle;
+    beat_q.push_back(ev);
+  endfunction
+
+  function void ig_eop(stf_frame f, longint edge_cycle);
+    stf_event ev = new();
+    ev.frame = f;
+    ev.at = edge_cycle;
+    eop_q.push_back(ev);
+  endfunction
+
+  // The expected frame a port's egress frame should be (null: none)
+  function stf_exp lookup(int port, int unsigned id);
+    if (!by_key.exists(key(port, id))) return null;
+    return by_key[key(port, id)];
+  endfunction
+
+  function bit at_head(stf_exp e);
+    return q[e.queue].size() > 0 && q[e.queue][0] == e;
+  endfunction
+
+  // Last beat of e taken at egress at edge_cycle
+  function void eg_done(stf_exp e, longint edge_cycle);
+    stf_event ev = new();
+    int idx[$];
+    idx = q[e.queue].find_first_index(x) with (x == e);
+    if (idx.size() > 0) q[e.queue].delete(idx[0]);
+    by_key.delete(key(e.port, e.frame.id));
+    queued_frames--;
+    tx_frames[e.port]++;
+    ev.exp_entry = e;
+    ev.at = edge_cycle;
+    rel_q.push_back(ev);
+  endfunction
+
+  // ===================================================================== time step
+
+  // Process adm cycle a; every event that applies at a is known by then
+  function void step(longint a);
+    adm_cycle = a;
+    dirty = 0;
+    // A charge's bucket sees the counters at the start of its cycle (not the cycle's
+    // releases), and a release takes HEADROOM as it stood then (not the cycle's charges).
+    hr_new = '{default: 0};
+    while (beat_q.size() > 0 && beat_q[0].at <= a - 5) begin
+      stf_event ev = beat_q.pop_front();
+      charge(ev.frame, ev.beat);
+    end
+    while (rel_q.size() > 0 && rel_q[0].at <= a - 1) begin
+      stf_exp e = rel_q.pop_front().exp_entry;
+      if (e.copy) begin
+        u[e.queue] -= e.frame.cells_stored();
+        dirty = 1;
+        if (--e.frame.copies_left == 0) release_frame(e.frame);
+      end else begin
+        release_frame(e.frame);
+      end
+    end
+    while (rb_q.size() > 0 && rb_q[0].at <= a) release_frame(rb_q.pop_front().frame);
+    if (dirty || cfg_dirty) update_xoff();
+    cfg_dirty = 0;
+    for (int i = 0; i < NUM_PORTS; i++)
+    for (int g = 0; g < NUM_TC; g++) xoff_hist[a%HIST][i][g] = xoff[i][g];
+    while (sop_q.size() > 0 && sop_q[0].at <= a - 1) sop_decide(sop_q.pop_front().frame);
+    while (eop_q.size() > 0 && eop_q[0].at <= a - 1) eop_decide(eop_q.pop_front().frame);
+    shfree_hist[a%HIST] = shfree();
+  endfunction
+
+  function bit events_pending();
+    return sop_q.size() + beat_q.size() + eop_q.size() + rel_q.size() + rb_q.size() > 0;
+  endfunction
+
+  // Everything admitted has left and every tally is back to zero
+  function string idle_error();
+    int want_reserve = 0;
+    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) want_reserve += qmin[qq];
+    for (int qq = 0; qq < NUM_QUEUES; qq++)
+    if (u[qq] != 0 || umin[qq] != 0)
+      return $sformatf("model U[%0d] = %0d, Umin %0d", qq, u[qq], umin[qq]);
+    foreach (pcnt[i, g])
+    if (pcnt[i][g] != 0 || hr[i][g] != 0)
+      return $sformatf("model P[%0d][%0d] = %0d, HR %0d", i, g, pcnt[i][g], hr[i][g]);
+    if (shared_used || mc_used || ll_used || hr_used || mc_packets)
+      return $sformatf(
+          "model SHARED %0d MC %0d LL %0d HR %0d packets %0d",
+          shared_used,
+          mc_used,
+          ll_used,
+          hr_used,
+          mc_packets
+      );
+    if (reserve != want_reserve)
+      return $sformatf("model reserve %0d, want %0d", reserve, want_reserve);
+    return "";
+  endfunction
+
+  // Block reset: control state, counters and configuration back to reset values
+  function void reset();
+    regs.delete();
+    foreach (u[i]) begin
+      u[i] = 0;
+      umin[i] = 0;
+      q[i].delete();
+    end
+    by_key.delete();
+    queued_frames = 0;
+    shared_used = 0;
+    mc_used = 0;
+    ll_used = 0;
+    hr_used = 0;
+    mc_packets = 0;
+    foreach (pcnt[i, g]) begin
+      pcnt[i][g] = 0;
+      hr[i][g] = 0;
+      xoff[i][g] = 0;
+      peak_hr[i][g] = 0;
+      xoff_changed[i][g] = 0;
+    end
+    foreach (xoff_hist[h, i, g]) xoff_hist[h][i][g] = 0;
+    sop_q.delete();
+    beat_q.delete();
+    eop_q.delete();
+    rel_q.delete();
+    rb_q.delete();
+    foreach (rx_frames[i]) begin
+      rx_frames[i]   = 0;
+      tx_frames[i]   = 0;
+      drop_frames[i] = 0;
+    end
+    foreach (drop_cnt[r]) drop_cnt[r] = 0;
+    sup_src = 0;
+    sup_dis = 0;
+    cpy_drop = 0;
+    frames_kept = 0;
+    copies_planned = 0;
+    apply_regs();
+    foreach (shfree_hist[h]) shfree_hist[h] = shfree();
+  endfunction
+endclass

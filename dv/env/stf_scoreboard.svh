@@ -1,0 +1,220 @@
+// Test status (one final line per test) and the scoreboard: every egress frame checked
+// against the model's queue heads, byte for byte; pause-bound and credit-view checks;
+// throughput, latency and DWRR records.
+
+class stf_status;
+  static string test_name = "none";
+  static int errors;
+  static string first_error;
+  static bit expect_errors;  // negative self-checks: count errors instead of stopping
+  static bit finished;
+  static bit dev_run;  // +LOOPBACK: a test run on the loopback, for test-bench debugging only
+
+  static function void error(string msg);
+    if (dev_run) begin
+      soft_error(msg);
+      return;
+    end
+    errors++;
+    if (errors <= 20) $display("ERROR @%0t: %s", $time, msg);
+    if (errors == 1) first_error = msg;
+    if (!expect_errors) finish();
+  endfunction
+
+  // Record an error and go on; finish() or checkpoint() ends the test
+  static function void soft_error(string msg);
+    errors++;
+    if (errors <= 40) $display("ERROR @%0t: %s", $time, msg);
+    if (errors == 1) first_error = msg;
+  endfunction
+
+  static function void checkpoint();
+    if (errors > 0 && !expect_errors) finish();
+  endfunction
+
+  static function void finish();
+    if (finished) return;
+    finished = 1;
+    if (dev_run) begin
+      $display("DEV RUN %s on the loopback, not a result: %0d errors, first: %s", test_name,
+               errors, first_error);
+      $fatal(1);
+    end
+    if (errors == 0) begin
+      $display("TEST PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAIL %s: %s", test_name, first_error);
+      $fatal(1);
+    end
+  endfunction
+
+  static function void fail(string msg);
+    expect_errors = 0;
+    soft_error(msg);
+    finish();
+  endfunction
+endclass
+
+class stf_scoreboard;
+  stf_ref_model model;
+  int frames_checked;
+  int beats_checked;
+
+  // throughput per egress port
+  longint end_cycle[NUM_PORTS][$];  // last beat of each frame
+  int frame_wire[NUM_PORTS][$];  // its bytes on the wire
+  int frames_out[NUM_PORTS];
+
+  // latency records: last ingress beat to first egress beat offered
+  bit record_latency;
+  int latency[$];
+
+  bit ecn_marks[$];  // expected mark of every frame checked
+
+  // DWRR record for one port
+  int dwrr_port = -1;
+  int dwrr_queues[$];
+  int dwrr_len[$];
+  int dwrr_queue_of[$];
+  bit dwrr_backlogged[$];  // all tracked queues still backlogged after this frame
+
+  function new(stf_ref_model model);
+    this.model = model;
+  endfunction
+
+  function void egress_frame(stf_eg_frame ef);
+    int unsigned id = ef.data[0][31:0];
+    stf_exp e = model.lookup(ef.port, id);
+    stf_frame f;
+    int n;
+    int len;
+    if (e == null) begin
+      stf_status::error($sformatf(
+                        "port %0d: unexpected frame, id %0d, %0d beats, src %0d tc %0d",
+                        ef.port,
+                        id,
+                        ef.data.size(),
+                        ef.user[0].src,
+                        ef.user[0].tc
+                        ));
+      return;
+    end
+    f = e.frame;
+    if (!model.at_head(e)) begin
+      stf_status::error($sformatf(
+                        "port %0d queue %0d: frame id %0d left before id %0d (order, loss or duplicate)",
+                        ef.port,
+                        e.queue,
+                        id,
+                        model.q[e.queue][0].frame.id
+                        ));
+    end
+    n   = f.nbeats();
+    len = f.length();
+    if (ef.data.size() != n) begin
+      stf_status::error($sformatf(
+                        "port %0d frame id %0d: %0d beats, expected %0d (%s)",
+                        ef.port,
+                        id,
+                        ef.data.size(),
+                        n,
+                        f.describe()
+                        ));
+      return;
+    end
+    for (int b = 0; b < n; b++) begin
+      logic [KEEP_W-1:0] k = (b == n - 1) ? keep_of(len - CELL_BYTES * (n - 1)) : '1;
+      logic [DATA_W-1:0] mask;
+      eg_tuser_t want;
+      want.err = 1'b0;
+      want.ecn_ce = e.ecn;
+      want.tc = f.sb.tc;
+      want.src = f.sb.src;
+      if (ef.keep[b] !== k)
+        stf_status::error(
+            $sformatf(
+            "port %0d frame id %0d beat %0d: tkeep %h, expected %h", ef.port, id, b, ef.keep[b], k
+            ));
+      if (ef.user[b] !== want)
+        stf_status::error($sformatf(
+                          "port %0d frame id %0d beat %0d: tuser err %0d ecn %0d tc %0d src %0d, expected %0d %0d %0d %0d",
+                          ef.port,
+                          id,
+                          b,
+                          ef.user[b].err,
+                          ef.user[b].ecn_ce,
+                          ef.user[b].tc,
+                          ef.user[b].src,
+                          want.err,
+                          want.ecn_ce,
+                          want.tc,
+                          want.src
+                          ));
+      if (b < n - 1) begin
+        if (ef.data[b] !== f.data[b])
+          stf_status::error($sformatf("port %0d frame id %0d beat %0d: data differs", ef.port, id, b
+                            ));
+      end else begin
+        for (int i = 0; i < KEEP_W; i++) mask[i*8+:8] = {8{k[i]}};
+        if ((ef.data[b] & mask) !== (f.data[b] & mask))
+          stf_status::error($sformatf(
+                            "port %0d frame id %0d last beat %0d: data differs", ef.port, id, b));
+      end
+    end
+    frames_checked++;
+    beats_checked += n;
+    end_cycle[ef.port].push_back(ef.last_taken);
+    frame_wire[ef.port].push_back(len + WIRE_OVERHEAD);
+    frames_out[ef.port]++;
+    ecn_marks.push_back(e.ecn);
+    if (record_latency) latency.push_back(int'(ef.first_valid - f.eop_cycle));
+    model.eg_done(e, ef.last_taken);
+    if (ef.port == dwrr_port) begin
+      bit all = 1;
+      foreach (dwrr_queues[i]) if (model.q[dwrr_queues[i]].size() == 0) all = 0;
+      dwrr_len.push_back(len);
+      dwrr_queue_of.push_back(e.queue);
+      dwrr_backlogged.push_back(all);
+    end
+  endfunction
+
+  function void reset();
+    foreach (frames_out[p]) begin
+      end_cycle[p].delete();
+      frame_wire[p].delete();
+      frames_out[p] = 0;
+    end
+  endfunction
+
+  // Delivered rate of each port, against 25 Gb/s
+  function void print_throughput(string label);
+    real total = 0;
+    int  n = 0;
+    real lo = 1e9;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      real gbps;
+      longint bytes = 0;
+      int n0;
+      // from the end of the first tenth of the frames, so that the MAC FIFO filling at
+      // the start (up to the port's credits) does not count
+      if (frames_out[p] < 2) continue;
+      n0 = frames_out[p] / 10;
+      for (int i = n0 + 1; i < frames_out[p]; i++) bytes += frame_wire[p][i];
+      gbps = real'(bytes) * 8.0 / (real'(end_cycle[p][frames_out[p]-1] - end_cycle[p][n0]) * 2.353);
+      $display("THROUGHPUT %s port %0d: %0d frames, %6.2f Gb/s of 25.00 (%5.1f %%)", label, p,
+               frames_out[p], gbps, gbps * 4.0);
+      total += gbps;
+      if (gbps < lo) lo = gbps;
+      n++;
+    end
+    if (n > 0)
+      $display(
+          "THROUGHPUT %s: %0d ports, total %7.2f Gb/s, lowest port %6.2f Gb/s (target 25.00)",
+          label,
+          n,
+          total,
+          lo
+      );
+  endfunction
+endclass

@@ -1,0 +1,766 @@
+// Top-level tests, selected by name. Each builds its traffic, runs it, drains, and
+// checks the block against the model; the scoreboard checks every frame on the way.
+
+class stf_tests;
+  stf_env env;
+  string  name;
+
+  function new(stf_env env);
+    this.env = env;
+  endfunction
+
+  // ------------------------------------------------------------------ helpers
+
+  function void shuffle(ref int a[NUM_PORTS]);
+    for (int i = NUM_PORTS - 1; i > 0; i--) begin
+      int j = urange(0, i);
+      int t = a[i];
+      a[i] = a[j];
+      a[j] = t;
+    end
+  endfunction
+
+  function bit has_text(string s, string sub);
+    for (int i = 0; i + sub.len() <= s.len(); i++)
+    if (s.substr(i, i + sub.len() - 1) == sub) return 1;
+    return 0;
+  endfunction
+
+  function void set_load(int port, int pct);
+    env.igdrv[pipe_of(port)].rate_tokens[port%PORTS_PER_PIPE] = (LINE_TOKENS * pct) / 100;
+  endfunction
+
+  function int lossy_tc();
+    int tc;
+    do tc = urange(0, NUM_TC - 1); while (env.model.lossless_tc[tc]);
+    return tc;
+  endfunction
+
+  function frame_kind_e bad_kind();
+    case (urange(
+        0, 3
+    ))
+      0: return FK_ERR;
+      1: return FK_TRUNC;
+      2: return FK_RUNT;
+      default: return FK_GIANT;
+    endcase
+  endfunction
+
+  // Unicast from every port to a permutation of the ports (no egress port oversubscribed),
+  // enough frames for `cycles` of line time at load_pct. size 0: uniform 64..9,216.
+  function void unicast_traffic(int size, int cycles, int load_pct, int bad_pct = 0,
+                                int first_port = 0, int nports = NUM_PORTS);
+    int perm[NUM_PORTS];
+    foreach (perm[i]) perm[i] = i;
+    shuffle(perm);
+    for (int src = first_port; src < first_port + nports; src++) begin
+      longint budget = (longint'(cycles) * LINE_TOKENS * load_pct) / (100 * BYTE_COST);
+      longint bytes = 0;
+      set_load(src, load_pct);
+      while (bytes < budget) begin
+        int len = (size > 0) ? size : urange(MIN_FRAME_BYTES, MAX_FRAME_BYTES);
+        frame_kind_e kind = (urange(0, 99) < bad_pct) ? bad_kind() : FK_GOOD;
+        stf_frame f = env.new_frame(
+            src, urange(0, NUM_TC - 1), port_map_t'(1) << perm[src], len, kind
+        );
+        env.send(f, src);
+        bytes += f.length() + WIRE_OVERHEAD;
+      end
+    end
+  endfunction
+
+  task run_traffic(int timeout = 300000);
+    env.drain(timeout);
+  endtask
+
+  // ------------------------------------------------------------------ dispatch
+
+  task run(string test);
+    name = test;
+    stf_status::test_name = test;
+    if (stf_status::dev_run) begin
+      env.mac.check_depth = 0;
+      env.check_xoff = 0;
+      env.peer.enabled = 0;
+    end
+    if (test.substr(0, 3) == "env_" || stf_status::dev_run) begin
+      env.loopback = 1;
+      env.reset_dut(8, 0);
+    end else begin
+      env.reset_dut(8);
+    end
+    case (test)
+      "smoke": smoke();
+      "unicast_all": unicast(0, 30000);
+      "unicast_64": unicast(64, 12000);
+      "unicast_129": unicast(129, 12000);
+      "unicast_9216": unicast(9216, 30000);
+      "latency": latency();
+      "bad_input": bad_input();
+      "multicast_basic": multicast_basic();
+      "mc_uc_order": mc_uc_order();
+      "backpressure": backpressure();
+      "reset_mid_traffic": reset_mid_traffic();
+      "csr_access": csr_access();
+      "pause_tc": pause_tc();
+      "dwrr_shares": dwrr_shares();
+      "bad_jumbo_b2b": bad_jumbo_b2b();
+      "ecn_mark": ecn_mark();
+      "env_loopback": env_loopback(0);
+      "env_loopback_neg": env_loopback(1);
+      "env_model": env_model();
+      default: stf_status::fail($sformatf("unknown test '%s'", test));
+    endcase
+    stf_status::finish();
+  endtask
+
+  // ------------------------------------------------------------------ tests
+
+  task smoke();
+    unicast_traffic(0, 4000, 30);
+    for (int k = 0; k < 6; k++) begin
+      int src = urange(0, NUM_PORTS - 1);
+      port_map_t bm = '0;
+      while ($countones(bm) < 2) bm[urange(0, NUM_PORTS-1)] = 1'b1;
+      env.send(env.new_frame(src, lossy_tc(), bm, urange(64, 2000)), src);
+    end
+    env.send(env.new_frame(0, 0, 1, 200, FK_ERR), 0);
+    env.send(env.new_frame(1, 0, 1, 200, FK_RUNT), 1);
+    run_traffic();
+    env.print_drops();
+    if (env.sb.frames_checked == 0) stf_status::soft_error("no frame reached egress");
+    env.final_checks();
+  endtask
+
+  task unicast(int size, int cycles);
+    unicast_traffic(size, cycles, 100);
+    run_traffic();
+    env.sb.print_throughput((size == 0) ? "uniform 64..9216" : $sformatf("%0d B", size));
+    env.print_drops();
+    for (int r = 1; r < NUM_DROP_REASONS; r++)
+      if (env.model.drop_cnt[r] > 0)
+        stf_status::soft_error(
+            $sformatf(
+            "admissible traffic: model predicts %0d drops (%s)", env.model.drop_cnt[r], drop_e'(r)
+            ));
+    if (env.sb.frames_checked < NUM_PORTS) stf_status::soft_error("too few frames delivered");
+    env.final_checks();
+  endtask
+
+  task latency();
+    int sizes[4] = '{64, 129, 1500, 9216};
+    int pairs[3][2] = '{'{0, 1}, '{PORTS_PER_PIPE, PORTS_PER_PIPE + 1}, '{0, PORTS_PER_PIPE}};
+    env.sb.record_latency = 1;
+    foreach (pairs[k]) begin
+      foreach (sizes[s]) begin
+        int lo = 1 << 30, hi = -(1 << 30), sum = 0;
+        env.sb.latency.delete();
+        for (int n = 0; n < 5; n++) begin
+          env.send(env.new_frame(pairs[k][0], lossy_tc(), port_map_t'(1) << pairs[k][1], sizes[s]),
+                   pairs[k][0]);
+          run_traffic(20000);
+          env.wait_cycles(50);
+        end
+        foreach (env.sb.latency[i]) begin
+          lo = (env.sb.latency[i] < lo) ? env.sb.latency[i] : lo;
+          hi = (env.sb.latency[i] > hi) ? env.sb.latency[i] : hi;
+          sum += env.sb.latency[i];
+        end
+        if (env.sb.latency.size() != 5)
+          stf_status::soft_error($sformatf(
+                                 "latency: %0d of 5 frames measured", env.sb.latency.size()));
+        else
+          $display(
+              "LATENCY port %0d -> %0d, %4d B: min %0d avg %0.1f max %0d cycles (target 40)%s",
+              pairs[k][0],
+              pairs[k][1],
+              sizes[s],
+              lo,
+              real'(sum) / 5.0,
+              hi,
+              (hi > 40) ? " -- target not met" : ""
+          );
+      end
+    end
+    env.final_checks();
+  endtask
+
+  task bad_input();
+    unicast_traffic(0, 30000, 100, 10);
+    // a few malformed tkeep and bad sideband frames as well
+    for (int k = 0; k < 6; k++) begin
+      int src = urange(0, NUM_PORTS - 1);
+      frame_kind_e kind = (k < 2) ? FK_BAD_KEEP : (k < 4) ? FK_BAD_SRC : FK_NO_DEST;
+      env.send(env.new_frame(
+               src, lossy_tc(), port_map_t'(1) << urange(0, NUM_PORTS - 1), urange(64, 4000), kind),
+               src);
+    end
+    run_traffic();
+    env.print_drops();
+    foreach (env.model.drop_cnt[r])
+      if (r inside {DR_ERROR, DR_RUNT, DR_GIANT, DR_BAD_SIDEBAND} && env.model.drop_cnt[r] == 0)
+        stf_status::soft_error($sformatf("traffic had no %s frame", drop_e'(r)));
+    env.final_checks();
+  endtask
+
+  task multicast_basic();
+    int disabled = NUM_PORTS - 1;
+    env.csr_write('h0018, ~(32'h1 << disabled) & ((32'h1 << NUM_PORTS) - 1));
+    for (int src = 0; src < NUM_PORTS - 1; src++) begin
+      set_load(src, 15);
+      for (int k = 0; k < 12; k++) begin
+        port_map_t bm = '0;
+        int ncopies = urange(2, 5);
+        while ($countones(bm) < ncopies) bm[urange(0, NUM_PORTS-1)] = 1'b1;
+        if (k % 4 == 0) bm[src] = 1'b1;  // source port in the bitmap: suppressed
+        if (k % 4 == 1) bm[disabled] = 1'b1;  // disabled port: suppressed
+        env.send(env.new_frame(src, lossy_tc(), bm, urange(64, 3000)), src);
+      end
+      // unicast to the disabled port and a lossless multicast: dropped at SOP
+      env.send(env.new_frame(src, 0, port_map_t'(1) << disabled, 300), src);
+      if (src % 4 == 0) env.send(env.new_frame(src, 3, 3 << 1, 300), src);
+    end
+    run_traffic();
+    env.print_drops();
+    if (env.model.sup_src == 0 || env.model.sup_dis == 0 || env.model.copies_planned == 0)
+      stf_status::soft_error("multicast traffic did not exercise copies and both suppressions");
+    env.final_checks();
+  endtask
+
+  task mc_uc_order();
+    int target = 1;
+    int tc = 0;
+    for (int k = 0; k < 4; k++) begin
+      int src = (k < 2) ? 2 + k : PORTS_PER_PIPE + k;
+      set_load(src, 20);
+      for (int n = 0; n < 40; n++) begin
+        port_map_t bm = port_map_t'(1) << target;
+        if (urange(0, 1)) bm[(target+urange(1, NUM_PORTS-1))%NUM_PORTS] = 1'b1;
+        env.send(env.new_frame(src, tc, bm, urange(64, 1500)), src);
+      end
+    end
+    run_traffic();
+    env.print_drops();
+    $display("port %0d: %0d frames checked in queue order (unicast and multicast queues)", target,
+             env.sb.frames_out[target]);
+    if (env.model.copies_planned == 0) stf_status::soft_error("no multicast copy");
+    env.final_checks();
+  endtask
+
+  task backpressure();
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      env.egmon[p].mode = TR_STALLS;
+      env.egmon[p].ready_pct = 75;
+      env.egmon[p].stall_min = 100;
+      env.egmon[p].stall_max = 1000;
+    end
+    unicast_traffic(0, 30000, 30);
+    run_traffic(400000);
+    $display("egress tready high %0d / %0d cycles (pipe 0 / 1 counts %0d %0d)",
+             env.egmon[0].ready_cycles + env.egmon[1].ready_cycles, 2 * env.sys.cycle,
+             env.egmon[0].ready_cycles, env.egmon[1].ready_cycles);
+    env.print_drops();
+    env.final_checks();
+  endtask
+
+  task reset_mid_traffic();
+    int seen;
+    unicast_traffic(2048, 12000, 60);
+    env.wait_cycles(3000 + urange(0, 1500));
+    $display("reset at cycle %0d with %0d frames queued in the model", env.sys.cycle,
+             env.model.queued_frames);
+    env.reset_dut(urange(1, 20));
+    env.sb.reset();
+    env.wait_cycles(1000);
+    // ingress enable of pipe 1 off, then on: no new frame starts while it is off
+    env.csr_write('h0008, 32'h1);
+    env.wait_cycles(300);  // the frame in progress is taken whole
+    seen = env.igmon[1].frames_seen;
+    env.wait_cycles(1500);
+    if (env.igmon[1].frames_seen != seen)
+      stf_status::soft_error(
+          $sformatf("pipe 1 took %0d frames with CTRL.IG_EN clear", env.igmon[1].frames_seen - seen
+          ));
+    env.csr_write('h0008, 32'h3);
+    run_traffic();
+    env.print_drops();
+    env.final_checks();
+  endtask
+
+  task expect_reg(int addr, bit [31:0] want, bit [31:0] mask, string what);
+    env.check_reg(addr, want, $sformatf("%s", what), mask);
+  endtask
+
+  task csr_access();
+    bit [31:0] v, mask, rst;
+    bit err;
+    int addrs[$];
+    int unmapped[$];
+    int reserved[$];
+    // Random pools and thresholds below move XOFF; that is not what this test checks
+    env.check_xoff = 0;
+    // Reset values (the block is out of reset and initialized)
+    addrs = '{
+        'h0000,
+        'h0004,
+        'h0008,
+        'h0010,
+        'h0014,
+        'h0018,
+        'h001C,
+        'h0020,
+        'h0024,
+        'h0028,
+        'h002C,
+        'h0030,
+        'h0034,
+        'h0038,
+        'h0080,
+        'h0084,
+        'h0088,
+        'h008C,
+        'h0090,
+        'h00A0
+    };
+    for (int g = 0; g < NUM_TC; g++) begin
+      addrs.push_back('h0040 + 4 * g);
+      addrs.push_back('h0060 + 4 * g);
+    end
+    for (int p = 0; p < NUM_PIPES; p++)
+      for (int s = 0; s < 2 * PORTS_PER_PIPE; s++) addrs.push_back('h0100 + 'h40 * p + 4 * s);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      addrs.push_back('h0200 + 4 * i);
+      addrs.push_back('h3000 + 'h10 * i);
+      addrs.push_back('h3004 + 'h10 * i);
+      addrs.push_back('h3008 + 'h10 * i);
+    end
+    foreach (addrs[i]) begin
+      void'(env.model.reg_info(addrs[i], mask, rst));
+      env.check_reg(addrs[i], rst, $sformatf("reset value"), '1);
+    end
+    env.check_reg('h000C, 1, "STATUS.init_done", 32'h1);
+    env.check_reg('h0094, NUM_CELLS, "FREE_CELLS", 32'hFFFF);
+    for (int qq = 0; qq < NUM_QUEUES; qq += (qq < NUM_UC_QUEUES - 2) ? 7 : 1) begin
+      for (int o = 0; o < 16; o += 4) begin
+        void'(env.model.reg_info('h1000 + 'h10 * qq + o, mask, rst));
+        env.check_reg('h1000 + 'h10 * qq + o, rst, $sformatf("QCFG block of queue %0d", qq), '1);
+      end
+      env.check_reg('h2000 + 4 * qq, 0, $sformatf("QDEPTH[%0d]", qq), '1);
+    end
+    for (int r = 0; r < NUM_DROP_REASONS; r++) env.check_reg('h3200 + 4 * r, 0, "DROP", '1);
+    for (int a = 'h3300; a < 'h3330; a += 4) env.check_reg(a, 0, "ECC", '1);
+    for (int a = 'h3340; a <= 'h3360; a += 4) env.check_reg(a, 0, "error counter", '1);
+    stf_status::checkpoint();
+
+    // Write and read back: random values within each field's legal range
+    addrs = '{
+        'h0014,
+        'h0018,
+        'h001C,
+        'h0020,
+        'h0024,
+        'h0028,
+        'h002C,
+        'h0030,
+        'h0034,
+        'h0038,
+        'h0040,
+        'h005C,
+        'h0060,
+        'h007C,
+        'h00A0,
+        'h0100,
+        'h0100 + 'h40 + 4,
+        'h0200,
+        'h0200 + 4 * (NUM_PORTS - 1),
+        'h1000,
+        'h1004,
+        'h1008,
+        'h100C,
+        'h1000 + 'h10 * (NUM_UC_QUEUES - 1) + 4,
+        'h1000 + 'h10 * NUM_UC_QUEUES,
+        'h1004 + 'h10 * NUM_UC_QUEUES,
+        'h1008 + 'h10 * (NUM_QUEUES - 1),
+        'h100C + 'h10 * (NUM_QUEUES - 1)
+    };
+    repeat (3) begin
+      foreach (addrs[i]) begin
+        bit [31:0] w;
+        void'(env.model.reg_info(addrs[i], mask, rst));
+        w = $urandom & mask;  // defined bits only
+        if (addrs[i] == 'h0028 || (addrs[i] >= 'h1000 && addrs[i] % 16 == 0))
+          w[3:0] = 4'(urange(-6, 3));  // alpha, -6 .. 3
+        if (addrs[i] == 'h00A0) w[31] = 1'b0;  // never arm the injector here
+        if (addrs[i] == 'h00A0) w[2:0] = 3'(urange(0, 3));
+        env.csr_write(addrs[i], w);
+        env.check_reg(addrs[i], env.model.reg_value(addrs[i]), $sformatf("read back"), '1);
+      end
+    end
+    // PSTRB: only byte 0 written
+    env.csr_write('h0030, 32'h0000_1234);
+    env.csr_write('h0030, 32'h0000_ABCD, 4'b0001);
+    env.check_reg('h0030, 32'h0000_12CD, "LL_POOL after a byte-0 write", '1);
+    env.csr_write('h0030, 32'h0000_ABCD, 4'b0010);
+    env.check_reg('h0030, 32'h0000_ABCD, "LL_POOL after a byte-1 write", '1);
+    // RO register keeps its value when written
+    env.csr_write('h0000, 32'h0);
+    env.check_reg('h0000, 32'h5354_4D01, "ID after a write", '1);
+    // Reserved addresses read 0 without PSLVERR; unmapped addresses set PSLVERR
+    reserved = '{'h00B0, 'h0400, 'h04FC, 'h4000, 'h5000};
+    foreach (reserved[i]) env.check_reg(reserved[i], 0, "reserved address", '1);
+    unmapped = '{
+        'h003C,
+        'h0098,
+        'h00A4,
+        'h0180,
+        'h0200 + 4 * NUM_PORTS,
+        'h0500,
+        'h0FFC,
+        'h300C,
+        'h3400,
+        'h6000,
+        'h8000,
+        'hFFFC
+    };
+    foreach (unmapped[i]) begin
+      env.csr_read(unmapped[i], v, err);
+      if (!err)
+        stf_status::soft_error($sformatf("read of unmapped 0x%04h: no PSLVERR", unmapped[i]));
+    end
+    begin
+      bit [31:0] rd;
+      bit ok;
+      env.apb.transfer(1, 16'h6000, 32'h1, 4'hF, rd, err, ok);
+      if (!err) stf_status::soft_error("write to unmapped 0x6000: no PSLVERR");
+      env.apb.transfer(0, 16'h0018, 0, 0, rd, err, ok);
+      if (err) stf_status::soft_error("PSLVERR stuck after an unmapped access");
+    end
+    stf_status::checkpoint();
+
+    // Credit overflow: one excess return on an idle port, IRQ bit 5, W1C
+    env.reset_dut(4);
+    env.check_xoff = 1;
+    env.csr_write('h0014, 32'h20);
+    env.mac.credit_due[0] = 1;
+    env.wait_cycles(10);
+    env.expect_credit_ovf = 1;
+    env.check_reg('h335C, 1, "CREDIT_OVF after one excess return", '1);
+    env.check_reg('h0010, 32'h20, "IRQ_STATUS after a credit overflow", '1);
+    if (env.sys.irq !== 1'b1) stf_status::soft_error("o_irq low with IRQ_STATUS[5] enabled");
+    env.csr_write('h0010, 32'h20);
+    env.check_reg('h0010, 0, "IRQ_STATUS after W1C", '1);
+    env.wait_cycles(2);
+    if (env.sys.irq !== 1'b0) stf_status::soft_error("o_irq high after W1C");
+    stf_status::checkpoint();
+    // A short traffic run from the new reset: counters counted from zero again
+    unicast_traffic(0, 2000, 30);
+    run_traffic();
+    env.final_checks();
+  endtask
+
+  task pause_tc();
+    int port_x = 0;
+    int port_y = PORTS_PER_PIPE;
+    int srcs[4] = '{1, 2, PORTS_PER_PIPE + 1, PORTS_PER_PIPE + 2};
+    int held = 0;
+    // Fast MACs on the paused ports keep credits coming back, so the checker's view of
+    // "the port holds a credit" stays close to the block's
+    env.mac.rate_tokens[port_x] = 4 * LINE_TOKENS;
+    env.mac.rate_tokens[port_y] = 4 * LINE_TOKENS;
+    foreach (srcs[k]) begin
+      set_load(srcs[k], 40);
+      for (int n = 0; n < 60; n++)
+      env.send(env.new_frame(
+               srcs[k],
+               urange(
+                   0, NUM_TC - 1
+               ),
+               port_map_t'(1) << ((k % 2) ? port_y : port_x),
+               urange(
+                   64, 2500)
+               ), srcs[k]);
+    end
+    env.pause.toggle(port_x, 1, 1500);
+    env.pause.toggle(port_y, 5, 700);
+    env.pause.toggle(port_y, 0, 3);  // toggling every few cycles
+    for (int c = 0; c < 12000; c += 10) begin
+      if (c == 2000) env.pause.set(port_x, 3, 1);
+      if (c == 6000) env.pause.set(port_x, 3, 0);
+      if (c == 3000) for (int g = 1; g < NUM_TC; g++) if (g != 5) env.pause.set(port_y, g, 1);
+      if (c == 3500) for (int g = 1; g < NUM_TC; g++) if (g != 5) env.pause.set(port_y, g, 0);
+      for (int g = 0; g < NUM_TC; g++) begin
+        if (env.pause.level[port_x][g] && env.model.q[env.model.uc_queue(port_x, g)].size() > 0)
+          held++;
+        if (env.pause.level[port_y][g] && env.model.q[env.model.uc_queue(port_y, g)].size() > 0)
+          held++;
+      end
+      env.wait_cycles(10);
+    end
+    env.pause.reset();
+    run_traffic();
+    $display(
+        "PAUSE %0d frames started while their TC was paused, worst %0d counted cycles (bound %0d); %0d samples with paused frames queued",
+        env.pause_starts, env.pause_worst, env.PAUSE_BOUND, held);
+    if (held == 0) stf_status::soft_error("no frame was ever queued behind a pause");
+    env.final_checks();
+  endtask
+
+  task dwrr_shares();
+    int port_x = 1;
+    int srcs[3] = '{2, PORTS_PER_PIPE, PORTS_PER_PIPE + 1};
+    int quanta[3] = '{256, 512, 768};
+    int qs[3];
+    int bytes[3];
+    int frames[3];
+    int n, i0, i1;
+    int  worst = 0;
+    real qsum = 0;
+    foreach (srcs[k]) begin
+      qs[k] = env.model.uc_queue(port_x, k);
+      env.csr_write('h1008 + 'h10 * qs[k], quanta[k]);
+      qsum += quanta[k];
+      set_load(srcs[k], 100);
+      for (int m = 0; m < 150; m++)
+      env.send(env.new_frame(srcs[k], k, port_map_t'(1) << port_x, urange(64, 512)), srcs[k]);
+      env.sb.dwrr_queues.push_back(qs[k]);
+    end
+    env.sb.dwrr_port = port_x;
+    run_traffic();
+    env.print_drops();
+    // Window: the frames that left while every queue stayed backlogged
+    n  = env.sb.dwrr_len.size();
+    i0 = -1;
+    for (int i = 0; i < n; i++)
+      if (env.sb.dwrr_backlogged[i]) begin
+        i0 = i + 1;
+        break;
+      end
+    i1 = i0;
+    while (i0 >= 0 && i1 < n && env.sb.dwrr_backlogged[i1-1]) i1++;
+    if (i0 < 0 || i1 - i0 < 60) begin
+      stf_status::soft_error($sformatf("backlogged window too short: %0d frames", i1 - i0));
+    end else begin
+      // every window inside it: bytes of each queue against its quantum share
+      for (int a = i0; a < i1; a++) begin
+        bytes = '{0, 0, 0};
+        for (int b = a; b < i1; b++) begin
+          int total = 0;
+          foreach (qs[k]) if (env.sb.dwrr_queue_of[b] == qs[k]) bytes[k] += env.sb.dwrr_len[b];
+          foreach (bytes[k]) total += bytes[k];
+          foreach (qs[k]) begin
+            int dev = bytes[k] - int'(real'(total) * quanta[k] / qsum);
+            if (dev < 0) dev = -dev;
+            if (dev > worst) worst = dev;
+          end
+        end
+      end
+      bytes  = '{0, 0, 0};
+      frames = '{0, 0, 0};
+      for (int b = i0; b < i1; b++) begin
+        foreach (qs[k]) begin
+          if (env.sb.dwrr_queue_of[b] == qs[k]) begin
+            bytes[k] += env.sb.dwrr_len[b];
+            frames[k]++;
+          end
+        end
+      end
+      $display("DWRR frames per queue %0d/%0d/%0d", frames[0], frames[1], frames[2]);
+      $display(
+          "DWRR port %0d, %0d frames backlogged: bytes %0d/%0d/%0d for quanta %0d/%0d/%0d, worst window deviation %0d (bound 9216)",
+          port_x, i1 - i0, bytes[0], bytes[1], bytes[2], quanta[0], quanta[1], quanta[2], worst);
+      if (worst > MAX_FRAME_BYTES)
+        stf_status::soft_error($sformatf("DWRR share off by %0d bytes (bound 9216)", worst));
+    end
+    env.final_checks();
+  endtask
+
+  // ECN: two ports at line rate into one port, so its queue builds past ECN_TH; each
+  // frame's mark is the model's (U[q] at SOP, with the admission lags)
+  task ecn_mark();
+    int port_x = 1;
+    int q = env.model.uc_queue(port_x, 0);
+    int marked = 0;
+    env.csr_write('h1000 + 'h10 * q, 32'h20);  // ECN enable
+    env.csr_write('h100C + 'h10 * q, 40);  // ECN_TH, cells
+    foreach (env.igdrv[p]) begin
+      int src = p * PORTS_PER_PIPE + 2;
+      set_load(src, 100);
+      for (int n = 0; n < 80; n++)
+      env.send(env.new_frame(src, 0, port_map_t'(1) << port_x, urange(64, 1500)), src);
+    end
+    run_traffic();
+    env.print_drops();
+    for (int i = 0; i < env.sb.ecn_marks.size(); i++) marked += env.sb.ecn_marks[i];
+    $display("ECN: %0d of %0d frames marked (ECN_TH 40 cells)", marked, env.sb.ecn_marks.size());
+    if (marked == 0 || marked == env.sb.ecn_marks.size())
+      stf_status::soft_error("ECN traffic did not see both marked and unmarked frames");
+    env.final_checks();
+  endtask
+
+  task bad_jumbo_b2b();
+    frame_kind_e kinds[6] = '{FK_GIANT, FK_ERR, FK_TRUNC, FK_BAD_KEEP, FK_GOOD, FK_GIANT};
+    int perm[NUM_PORTS];
+    foreach (perm[i]) perm[i] = i;
+    shuffle(perm);
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      set_load(src, 100);
+      foreach (kinds[k]) begin
+        int len = (kinds[k] == FK_TRUNC) ? urange(8000, 9216) : 9216;
+        env.send(env.new_frame(src, lossy_tc(), port_map_t'(1) << perm[src], len, kinds[k]), src);
+      end
+    end
+    run_traffic();
+    env.print_drops();
+    if (env.model.drop_cnt[DR_GIANT] != 2 * NUM_PORTS)
+      stf_status::soft_error(
+          $sformatf("model counts %0d giants, sent %0d", env.model.drop_cnt[DR_GIANT], 2 * NUM_PORTS
+          ));
+    env.final_checks();
+  endtask
+
+  // Self-check of the environment: the test bench's loopback stands in for the block
+  // (each pipe's ingress straight to its egress). Positive: every frame matched, the
+  // model's tallies return to zero. Negative: one corrupted beat must be caught.
+  task env_loopback(bit corrupt);
+    int sent;
+    stf_status::expect_errors = corrupt;
+    env.mac.check_depth = 0;  // the loopback ignores credits
+    env.check_xoff = 0;
+    env.peer.enabled = 0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      env.egmon[p].mode = TR_STALLS;
+      env.egmon[p].stall_max = 300;
+      env.igdrv[p].idle_pct = 20;
+    end
+    unicast_traffic(0, 6000, 100);
+    sent = 0;
+    foreach (env.igdrv[p]) sent += env.igdrv[p].backlog();
+    env.drain(100000);
+    if (!corrupt) begin
+      string m = env.model.idle_error();
+      if (m != "") stf_status::error(m);
+      if (env.sb.frames_checked != sent)
+        stf_status::error($sformatf("%0d frames checked, sent %0d", env.sb.frames_checked, sent));
+      env.sb.print_throughput("loopback");
+    end else begin
+      stf_status::expect_errors = 0;
+      if (stf_status::errors == 0) stf_status::fail("corrupted beat not detected");
+      $display("corrupted beat detected: %s", stf_status::first_error);
+      if (stf_status::errors != 1 || !has_text(stf_status::first_error, "data differs"))
+        stf_status::fail($sformatf("%0d errors for one corrupted beat", stf_status::errors));
+      stf_status::errors = 0;
+    end
+  endtask
+  // Self-check of the reference model against figures worked by hand from the
+  // specification: SHFREE from reset, the SOP lag of charges, the XOFF bucket lag and
+  // the headroom-first release.
+  // Feed frames to a model as the ingress monitor would: one beat a cycle from each
+  // frame's first cycle, all events in time order
+  function void feed_frames(stf_ref_model m, stf_frame f[$], longint first[$]);
+    longint last = 0;
+    foreach (f[i]) if (first[i] + f[i].nbeats() > last) last = first[i] + f[i].nbeats();
+    for (longint c = 0; c < last; c++) begin
+      foreach (f[i]) begin
+        longint b = c - first[i];
+        if (b < 0 || b >= f[i].nbeats()) continue;
+        if (b == 0) m.ig_sop(f[i], c);
+        m.ig_beat(f[i], int'(b), c);
+        if (b == f[i].nbeats() - 1) m.ig_eop(f[i], c);
+      end
+    end
+  endfunction
+
+  task env_model();
+    stf_ref_model m = new();
+    int doc_shfree;
+    int base;
+    int first_drop;
+    // SHFREE from reset, as the interface specification states it per build
+    if (PORTS_PER_PIPE == 8 && NUM_CELLS == 16384) doc_shfree = 6820;
+    else if (PORTS_PER_PIPE == 4 && NUM_CELLS == 4096) doc_shfree = 1374;
+    else if (PORTS_PER_PIPE == 8 && NUM_CELLS == 4096) doc_shfree = 1118;
+    else doc_shfree = 3252;
+    if (m.shfree() != doc_shfree)
+      stf_status::soft_error(
+          $sformatf("model SHFREE from reset %0d, specification %0d", m.shfree(), doc_shfree));
+    // DT_LIMIT with alpha 1/64 on queue of port 0, TC 0: frames of 72 and 50 cells from
+    // port 1 (beats at cycles 10..131), then a frame C whose SOP is at t. C is dropped iff
+    // the shared cells it sees (beats at <= t-4, less the 8 MIN cells) reach
+    // (SHFREE + 8 - shared cells at <= t-6) >> 6.
+    base = doc_shfree + 8;
+    first_drop = -1;
+    for (int t = 20; t < 150; t++) begin
+      stf_frame a1, a2, c;
+      int vis, old, want_drop;
+      m = new();
+      m.reg_write('h1000 + 'h10 * m.uc_queue(0, 0), 32'hA, 4'hF);  // alpha = 2^-6
+      a1 = make_frame(1, 1, 0, 1, 9216);
+      a2 = make_frame(2, 1, 0, 1, 50 * 128);
+      c  = make_frame(3, 2, 0, 1, 64);
+      feed_frames(m, '{a1, a2, c}, '{10, 82, t});
+      for (longint a = 0; a <= t + 2; a++) m.step(a);
+      vis = (t - 4 < 10) ? 0 : ((t - 4 > 131) ? 122 : t - 4 - 10 + 1);
+      old = (t - 6 < 10) ? 0 : ((t - 6 > 131) ? 122 : t - 6 - 10 + 1);
+      vis = (vis > 8) ? vis - 8 : 0;
+      old = (old > 8) ? old - 8 : 0;
+      want_drop = (vis >= ((base - old) >> 6));
+      if (want_drop && first_drop < 0) first_drop = t;
+      if (!c.sop_done || (c.reason == DR_DT_LIMIT) != want_drop)
+        stf_status::soft_error(
+            $sformatf(
+            "model DT_LIMIT at SOP %0d: reason %s, expected drop %0d", t, c.reason.name(), want_drop
+            ));
+    end
+    $display("model DT_LIMIT: first SOP dropped at cycle %0d", first_drop);
+    if (first_drop <= 20) stf_status::soft_error("DT_LIMIT check does not see both outcomes");
+    // XOFF: lossless TC 3 from port 2, 200 cells at cycles 10..209. The 128th cell
+    // (XOFF_TH) is charged at 142; cells charged from 144 on go to HEADROOM: 71.
+    begin
+      stf_frame f[3];
+      stf_exp e;
+      int th = NUM_CELLS / 128;
+      int n_hr = 200 - (th + 1);
+      int from_hr = (n_hr < 72) ? n_hr : 72;
+      m = new();
+      f[0] = make_frame(11, 2, 3, 1, 9216);
+      f[1] = make_frame(12, 2, 3, 1, 9216);
+      f[2] = make_frame(13, 2, 3, 1, 56 * 128);
+      feed_frames(m, '{f[0], f[1], f[2]}, '{10, 82, 154});
+      for (longint a = 0; a <= 220; a++) m.step(a);
+      if (m.xoff_changed[2][3] != 10 + th - 1 + 5 || !m.xoff[2][3])
+        stf_status::soft_error($sformatf(
+                               "model XOFF set at %0d (%0d), expected %0d",
+                               m.xoff_changed[2][3],
+                               m.xoff[2][3],
+                               10 + th - 1 + 5
+                               ));
+      if (m.hr[2][3] != n_hr || m.hr_used != n_hr || m.ll_used != 200 - n_hr)
+        stf_status::soft_error($sformatf(
+                               "model HR %0d HR_USED %0d LL_USED %0d, expected %0d %0d %0d",
+                               m.hr[2][3],
+                               m.hr_used,
+                               m.ll_used,
+                               n_hr,
+                               n_hr,
+                               200 - n_hr
+                               ));
+      // releasing the first frame takes headroom first
+      e = m.lookup(0, 11);
+      if (e == null) stf_status::soft_error("model did not queue a lossless frame");
+      else begin
+        m.eg_done(e, 300);
+        for (longint a = 221; a <= 302; a++) m.step(a);
+        if (m.hr[2][3] != n_hr - from_hr || m.ll_used != 200 - n_hr - (72 - from_hr))
+          stf_status::soft_error($sformatf(
+                                 "model after release: HR %0d LL_USED %0d, expected %0d %0d",
+                                 m.hr[2][3],
+                                 m.ll_used,
+                                 n_hr - from_hr,
+                                 200 - n_hr - (72 - from_hr)
+                                 ));
+      end
+    end
+    $display("model self-check done");
+  endtask
+endclass
