@@ -7,7 +7,7 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
                -CFLAGS -O1 --build-jobs 4
 B           := build
 
-.PHONY: all lint test elab clean sim $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab clean sim
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------

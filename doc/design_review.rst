@@ -1,0 +1,152 @@
+Design review findings
+======================
+
+Faults found when the plan was reviewed before design, each with its failing case, its
+severity, the fix taken into the architecture, and the test or run that covers it. A row
+whose covering test does not exist yet says so; the known-issues list carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Watchdog storm on a lossless queue of 400 cells behind a 32-cell MAC FIFO: drain
+       reads needing credits stop after 32 cells, the storm never ends and the port's
+       other queues stall; a disabled port's multicast copies never complete.
+     - serious
+     - Drain reads take no credit and no ROB slot; data dropped at the bank, cells freed
+       on return.
+     - Not yet: storm and port-disable tests with credits held at zero (watchdog not
+       built).
+   * - 2
+     - 4,096-cell build: a fully reserved headroom pool (6,176 cells) exceeds the
+       buffer, SHFREE < 0 from reset and every lossy frame past QMIN drops.
+     - serious
+     - Reset defaults derived from the parameters (interface specification, "Reset
+       defaults"); the small builds oversubscribe the pool and say so.
+     - ``smoke`` in every build; ``unicast_all`` on the reduced build. Incast from reset
+       defaults: not yet.
+   * - 3
+     - Pipe 1 takes one frame and idles holding two banks; in the 4-bank build pipe 0
+       reaches half the buffer while admission counts it free; lossless frames end as
+       ``NO_CELL``.
+     - serious
+     - An idle pipe returns its pre-allocated cells; steering balances free counts;
+       SKID covers the rest.
+     - ``tb_stf_fcm`` (hold low returns the cells, refill within 4 cycles). Top-level
+       4-bank fill with one pipe idle: not yet.
+   * - 4
+     - A peer pauses a lossy TC forever during a 64-byte multicast flood: that port's
+       copies take all 1,024 packet entries; multicast elsewhere drops ``MC_FULL``.
+     - serious
+     - Dynamic thresholds per multicast queue on copy nodes and packet entries as well
+       as cells.
+     - Not yet: paused-lossy-queue multicast test.
+   * - 5
+     - Double-bit error in NEXT cuts a lossless queue during 15-to-1 incast: the lost
+       frames' P and HR are never released, XOFF sticks on 15 ports.
+     - serious
+     - Per-queue cell sums and, per lossless queue, per-ingress-port sums; a cut
+       releases exactly.
+     - Not yet: injected NEXT/INFO double-bit error under incast.
+   * - 6
+     - TC-to-queue map changed while TC 3 is paused: frames queued under the old map
+       leave during the pause.
+     - serious
+     - The pause mask uses the TC in the cached head INFO.
+     - Not yet: map change during a pause.
+   * - 7
+     - Block reset while an upstream pipe is mid-frame: the frame's tail is taken as a
+       new frame.
+     - minor
+     - Integration rule (upstream restarts at a frame boundary) and a per-pipe ingress
+       enable.
+     - ``reset_mid_traffic``.
+   * - 8
+     - Multicast M (EOP t, ports 1-8) and unicast U (EOP t+1, port 8, same TC): U's
+       fixed-latency enqueue lands before M's seventh copy, reversing arrival order.
+     - serious
+     - Copies go to dedicated multicast queues per port; replication keeps job order.
+     - ``mc_uc_order``.
+   * - 9
+     - Queue {A}; enqueue B, dequeue A next cycle: NEXT[A] forwarded but INFO[B] read
+       from RAM before its posted write lands; B leaves with a stale length.
+     - serious
+     - Posted NEXT and INFO writes are both forwarded to reads.
+     - ``tb_stf_qm`` (1→2→1 and same-cycle cases under bank conflicts).
+   * - 10
+     - 15-to-1 incast with lossy DT drops: SHFREE from physical free cells depends on
+       read timing, so admission cannot be replayed by a model.
+     - serious
+     - SHFREE from accounted cells with fixed lags; releases at the last egress beat.
+     - Not yet: incast test with lossy drops against the model.
+   * - 11
+     - 72-cell multicast to 15 queues with QMIN 72: the reserve term falls by 1,080 for
+       72 cells; releases at dequeue free accounting 1,250 cycles before the cells.
+     - serious
+     - Reserve and bucket rule from MIN occupancy (Umin); release only after the cells
+       are read or freed; SKID formula.
+     - Not yet: multicast with a slow port plus lossless under XOFF at full buffer.
+   * - 12
+     - 129-byte frames at line rate: two dependent 8-cycle read loops per frame plus
+       waits exceed the 20.3 cycles a frame takes on the wire.
+     - serious
+     - Read loop 6 cycles; the next frame's head read may issue while the previous
+       frame's last read is in flight.
+     - ``unicast_129`` (all 16 ports at line rate, throughput printed).
+   * - 13
+     - Reads from five ports granted to a bank being written for 2-3 cycles overflow its
+       4-deep read queue.
+     - serious
+     - A grant needs room in the target bank's queue.
+     - Read-queue overflow assertion in ``stf_buf``, active in every test.
+   * - 14
+     - 15-to-1 incast at 129 B: XON fires while HR is still full; the next episode adds
+       ~157 more; peak HR 268 > 193.
+     - serious
+     - Releases take HEADROOM first; XON needs HR = 0.
+     - Not yet: incast over many pause episodes.
+   * - 15
+     - Full-rate multicast: a one-chain reclaim walker frees 0.2 cells a cycle against
+       0.79 needed; the backlog eats the shared pool.
+     - serious
+     - 16-context walker, up to 2 cells a cycle.
+     - Not yet: two-copy multicast at 129 B, full rate.
+   * - 16
+     - Pause arrives while the pipe is loaded: calendar, bank and ROB waits push the first
+       beat of a just-dequeued paused frame past the stated bound.
+     - serious
+     - Bound stated at dequeue (3 cycles) plus the derived worst-case read path.
+     - ``pause_tc`` pause-bound checker.
+   * - 17
+     - A jumbo admitted behind four one-cell frames not yet visible in SHFREE takes 160
+       cells against a skid of 148.
+     - minor
+     - SKID = 2 × (72 + A + lag) + 4 + ring cells.
+     - Not yet: admission at full buffer without ``NO_CELL``.
+   * - 18
+     - Bad jumbo frames back to back on both pipes: ring peak 78, and a refused free
+       grows it with nothing throttling ingress.
+     - minor
+     - Ring of 128 entries; ring level in the ``tready`` conditions.
+     - ``bad_jumbo_b2b``; ring-overflow assertion in ``stf_ing``.
+   * - 19
+     - Other ports of the pipe busy: calendar and ROB waits push latency past 40.
+     - minor
+     - Budget includes the waits (33 loaded); figure reported idle and loaded.
+     - ``latency`` (idle figure).
+   * - 20
+     - SHFREE's 128-input reserve sum does not fit one 2.35 ns cycle.
+     - minor
+     - Running counters.
+     - Not yet: synthesis timing report (``make synth`` not built).
+   * - 21
+     - The audit during traffic counts dequeued-but-unread cells as leaked.
+     - minor
+     - Every holder keeps a running count; the audit compares against their sum.
+     - ``AUDIT_ERR`` read as 0 at the end of every top-level test.

@@ -1,0 +1,58 @@
+Known issues
+============
+
+One line and its reason for each failing test, missed or unmeasured target, feature not
+yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list`` run in
+``make test`` and are reported, without failing it.
+
+Failing tests
+-------------
+
+KNOWN_TESTS
+
+Features not yet built
+----------------------
+
+* Token-bucket shapers per queue and per port (``stf_sch``): registers reserved.
+* WRED (``stf_cng`` returns no drop verdict; LFSRs not built) and the ``WRED`` reason.
+* PFC watchdog (storm detect, ``WATCHDOG`` drops, drain, restore) and the
+  ``DRAIN_WATCHDOG`` reason.
+* Port disable mid-frame: a frame already sending on a port that is disabled finishes on
+  the send path and needs credits (no switch to ``tuser.err`` plus drain). Queued frames
+  of a disabled port are drained, but ``DRAIN_DISABLED`` is not counted (the egress event
+  record has no drain field).
+* Per-PG headroom watermark registers.
+* Counter RAMs: the counters of ``stf_csr`` are flops.
+* ``make coverage``, ``make formal`` (SymbiYosys proofs of the free list and refcounts),
+  ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
+  Makefile yet.
+* Lossless incast test (15-to-1 with the PFC peer), memory-error injection tests,
+  port-disable and paused-multicast tests: not written yet (see the design review table).
+
+Targets not yet measured
+------------------------
+
+* 425 MHz in ASAP7: no synthesis or timing run yet. Unit designers' estimates name the
+  deepest paths: ``stf_adm`` LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank
+  schedule into the RAM address, the ``stf_csr`` counter add, ``stf_qm`` corrected node
+  data into the per-queue state without a register.
+* Lossless incast (peak headroom ≤ 193 per port and class): no test yet.
+
+Weaknesses
+----------
+
+* ``stf_ing`` skid FIFO is 8 beats but never holds more than one (the block never stalls
+  after it), so most of its flops are unused.
+* ``stf_qm`` write queues are 16 deep with near-full at 8 free; that this covers the
+  enqueues already inside the ingress pipelines when near-full rises is a rate argument,
+  not a proof; a test with all enqueues on one node bank is missing.
+* ``stf_qm`` tracks per-ingress-port cells for two lossless queues per port; a third
+  lossless queue on a port would leak P/HR on a cut.
+* ``stf_fcm`` reports one refusal a cycle: two refused frees or allocations in one cycle
+  are counted once. ECC events give the address of the lowest-bank error only.
+* ``stf_mcr`` stalls replication (instead of dropping copies) when copy nodes run out,
+  and keeps a copy-node-to-queue map because the copy completion record carries no queue.
+* The reference model does not predict ``NO_CELL`` or the job-FIFO part of ``MC_FULL``,
+  and replicates at the last ingress beat: multicast copy checks, copy ECN and multicast
+  ``DT_LIMIT`` are exact only away from their thresholds.
+* The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
