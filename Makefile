@@ -35,6 +35,7 @@ RTL_SRC := $(wildcard rtl/*.sv rtl/*.f rtl/common/*.sv rtl/units/*.sv)
 DV_SRC  := $(wildcard dv/dv_files.f dv/tb/*.sv dv/env/*.sv dv/env/*.svh)
 
 $(B)/dv/%/Vtb_top: $(RTL_SRC) $(DV_SRC)
+	@mkdir -p $(B)/dv/$*
 	$(VERILATOR) --binary $(VFLAGS) -f rtl/stf_$*.f -f dv/dv_files.f --top-module tb_top \
 	  -Mdir $(B)/dv/$* -o Vtb_top > $(B)/dv/$*.build.log 2>&1 || { tail -30 $(B)/dv/$*.build.log; exit 1; }
 

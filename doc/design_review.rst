@@ -104,7 +104,8 @@ whose covering test does not exist yet says so; the known-issues list carries it
        4-deep read queue.
      - serious
      - A grant needs room in the target bank's queue.
-     - Read-queue overflow assertion in ``stf_buf``, active in every test.
+     - Read-queue overflow assertion ``a_rq_no_overflow`` in ``stf_buf``, active in every
+       simulation; a stress with both pipes writing one bank: not yet.
    * - 14
      - 15-to-1 incast at 129 B: XON fires while HR is still full; the next episode adds
        ~157 more; peak HR 268 > 193.
@@ -134,7 +135,7 @@ whose covering test does not exist yet says so; the known-issues list carries it
        grows it with nothing throttling ingress.
      - minor
      - Ring of 128 entries; ring level in the ``tready`` conditions.
-     - ``bad_jumbo_b2b``; ring-overflow assertion in ``stf_ing``.
+     - ``bad_jumbo_b2b`` (default and mixed_a builds); ``a_ring_overflow`` in ``stf_ing``.
    * - 19
      - Other ports of the pipe busy: calendar and ROB waits push latency past 40.
      - minor

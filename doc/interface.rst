@@ -189,7 +189,8 @@ code  reason                  when   condition
 10    ``RUNT``                EOP    length < 64
 11    ``ERROR``               EOP    ``err`` on the last beat
 12    ``DRAIN_WATCHDOG``      —      frame drained by the watchdog (not yet built)
-13    ``DRAIN_DISABLED``      —      frame drained from a disabled port (not yet built)
+13    ``DRAIN_DISABLED``      —      unicast frame drained from a disabled port, counted
+                                     when its last cell is freed
 ====  ======================  =====  ==================================================
 
 SOP reasons are checked in code order 1 … 6; EOP reasons in the order of the table. A

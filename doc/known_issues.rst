@@ -23,6 +23,8 @@ Features not yet built
   record has no drain field).
 * Per-PG headroom watermark registers.
 * Counter RAMs: the counters of ``stf_csr`` are flops.
+* The RAM wrapper ``stf_ram_sp`` has its simulation model only; its mapping to the ASAP7
+  fakeram macros for synthesis is not written yet.
 * ``make coverage``, ``make formal`` (SymbiYosys proofs of the free list and refcounts),
   ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
   Makefile yet.

@@ -38,8 +38,8 @@ cycle   what happens
   the pipe's pre-allocated cells and must refill both entries within 4 cycles of it
   rising again.
 * ``o_tready`` falls when: not ``i_init_done``, ``IG_EN`` of the pipe clear (at a frame
-  boundary), skid FIFO has fewer than 3 free entries, rollback ring above
-  ``RING_DEPTH − 80``, or ``i_qm_near_full``.
+  boundary), skid FIFO (2 beats) full next cycle (this cycle's push and pop counted),
+  rollback ring above ``RING_DEPTH − 80``, or ``i_qm_near_full``.
 * ``o_held_cells``: cells written for the frame in progress plus cells in the rollback
   ring not yet freed. A handoff (enqueue, job, free) moves a count in the same cycle as
   the receiver's.

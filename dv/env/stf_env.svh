@@ -34,6 +34,11 @@ class stf_env;
   int pause_starts;  // frames that started while their TC was paused
   bit check_xoff = 1;
   int expect_credit_ovf;
+  // memory-error tests: cells leaked by a cut frame, uncorrectable errors per memory, and
+  // audit mismatches not predicted
+  int expect_leak;
+  int expect_uncorr[4];
+  bit audit_unchecked;
 
   function new(virtual stf_sys_if sys, virtual stf_ig_if ig0, virtual stf_ig_if ig1,
                virtual stf_eg_if eg0, virtual stf_eg_if eg1, virtual stf_port_if port_vif,
@@ -341,10 +346,10 @@ class stf_env;
     // multicast reclaim lags the last copy: wait for the free count to settle
     for (int c = 0; c < 100; c++) begin
       csr_read('h0094, v, err);
-      if (v[15:0] == NUM_CELLS[15:0]) break;
+      if (v[15:0] == 16'(NUM_CELLS - expect_leak)) break;
       wait_cycles(100);
     end
-    check_reg('h0094, NUM_CELLS, "FREE_CELLS", 32'hFFFF);
+    check_reg('h0094, NUM_CELLS - expect_leak, "FREE_CELLS", 32'hFFFF);
     check_reg('h0084, 0, "SHARED_USED", 32'hFFFF);
     check_reg('h0088, 0, "LL_USED", 32'hFFFF);
     check_reg('h008C, 0, "HR_USED", 32'hFFFF);
@@ -370,8 +375,9 @@ class stf_env;
     check_reg('h335C, expect_credit_ovf, "CREDIT_OVF");
     check_reg('h3340, 0, "DBL_FREE");
     check_reg('h3344, 0, "DBL_ALLOC");
-    check_reg('h334C, 0, "AUDIT_ERR");
-    for (int mm = 0; mm < 4; mm++) check_reg('h3304 + 8 * mm, 0, $sformatf("ECC_UNCORR[%0d]", mm));
+    if (!audit_unchecked) check_reg('h334C, 0, "AUDIT_ERR");
+    for (int mm = 0; mm < 4; mm++)
+      check_reg('h3304 + 8 * mm, expect_uncorr[mm], $sformatf("ECC_UNCORR[%0d]", mm));
     check_reg('h3360, 0, "Q_CUT");
   endtask
 

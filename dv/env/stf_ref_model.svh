@@ -64,6 +64,7 @@ class stf_ref_model;
   int drop_cnt[NUM_DROP_REASONS];
   int sup_src, sup_dis, cpy_drop;
   int frames_kept, copies_planned;
+  int frames_drained, copies_drained;
 
   // --- errors found by the model itself ---
   string errors[$];
@@ -247,6 +248,38 @@ class stf_ref_model;
     for (int b = 0; b < 4; b++) bytes[b*8+:8] = strb[b] ? 8'hFF : 8'h00;
     regs[addr] = ((old & ~bytes) | (data & bytes)) & mask;
     apply_regs();
+    if (addr == 'h0018) drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
+  endfunction
+
+  // Frames queued to a port that is disabled are drained, not sent, and released; a
+  // unicast frame counts as DRAIN_DISABLED, a multicast copy is not a frame drop
+  function void drain_disabled(bit [NUM_PORTS-1:0] ports);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int qs[$];
+      if (!ports[p]) continue;
+      for (int k = 0; k < QUEUES_PER_PORT; k++) qs.push_back(p * QUEUES_PER_PORT + k);
+      for (int k = 0; k < MC_QUEUES_PER_PORT; k++)
+        qs.push_back(NUM_UC_QUEUES + p * MC_QUEUES_PER_PORT + k);
+      foreach (qs[k]) begin
+        int qq = qs[k];
+        while (q[qq].size() > 0) begin
+          stf_exp e = q[qq].pop_front();
+          stf_event ev = new();
+          by_key.delete(key(e.port, e.frame.id));
+          queued_frames--;
+          if (e.copy) begin
+            copies_drained++;
+          end else begin
+            drop_cnt[DR_DRAIN_DISABLED]++;
+            drop_frames[e.frame.sb.src]++;
+            frames_drained++;
+          end
+          ev.exp_entry = e;
+          ev.at = adm_cycle;
+          rel_q.push_back(ev);
+        end
+      end
+    end
   endfunction
 
   function int signed4(bit [3:0] v);
@@ -664,6 +697,8 @@ class stf_ref_model;
     cpy_drop = 0;
     frames_kept = 0;
     copies_planned = 0;
+    frames_drained = 0;
+    copies_drained = 0;
     apply_regs();
     foreach (shfree_hist[h]) shfree_hist[h] = shfree();
   endfunction

@@ -65,12 +65,21 @@ class stf_scoreboard;
   longint end_cycle[NUM_PORTS][$];  // last beat of each frame
   int frame_wire[NUM_PORTS][$];  // its bytes on the wire
   int frames_out[NUM_PORTS];
+  int frames_out_tc[NUM_PORTS][NUM_TC];
 
   // latency records: last ingress beat to first egress beat offered
   bit record_latency;
   int latency[$];
 
   bit ecn_marks[$];  // expected mark of every frame checked
+
+  // Frames the block may cut short (uncorrectable link word): err on the last beat sent,
+  // the beats sent the frame's first cells
+  int cuts_allowed;
+  int cuts_seen;
+  int unsigned cut_id;
+  int cut_sent;  // beats sent
+  int cut_nbeats;  // beats of the whole frame
 
   // DWRR record for one port
   int dwrr_port = -1;
@@ -112,6 +121,10 @@ class stf_scoreboard;
     end
     n   = f.nbeats();
     len = f.length();
+    if (cuts_allowed > 0 && ef.data.size() <= n && ef.user[ef.data.size()-1].err === 1'b1) begin
+      check_cut(ef, e);
+      return;
+    end
     if (ef.data.size() != n) begin
       stf_status::error($sformatf(
                         "port %0d frame id %0d: %0d beats, expected %0d (%s)",
@@ -167,6 +180,7 @@ class stf_scoreboard;
     end_cycle[ef.port].push_back(ef.last_taken);
     frame_wire[ef.port].push_back(len + WIRE_OVERHEAD);
     frames_out[ef.port]++;
+    frames_out_tc[ef.port][f.sb.tc]++;
     ecn_marks.push_back(e.ecn);
     if (record_latency) latency.push_back(int'(ef.first_valid - f.eop_cycle));
     model.eg_done(e, ef.last_taken);
@@ -179,11 +193,47 @@ class stf_scoreboard;
     end
   endfunction
 
+  // A frame cut short: each beat sent must be the frame's, err only on the last one sent
+  function void check_cut(stf_eg_frame ef, stf_exp e);
+    stf_frame f = e.frame;
+    int n = f.nbeats();
+    int sent = ef.data.size();
+    for (int b = 0; b < sent; b++) begin
+      logic [KEEP_W-1:0] k = (b == n - 1) ? keep_of(f.length() - CELL_BYTES * (n - 1)) : '1;
+      logic [DATA_W-1:0] mask;
+      eg_tuser_t want;
+      want.err = (b == sent - 1);
+      want.ecn_ce = e.ecn;
+      want.tc = f.sb.tc;
+      want.src = f.sb.src;
+      for (int i = 0; i < KEEP_W; i++) mask[i*8+:8] = {8{k[i]}};
+      if (ef.keep[b] !== k || ef.user[b] !== want || (ef.data[b] & mask) !== (f.data[b] & mask))
+        stf_status::error($sformatf(
+                          "port %0d frame id %0d cut at %0d of %0d beats: beat %0d is not the frame's (tkeep, tuser or data)",
+                          ef.port,
+                          f.id,
+                          sent,
+                          n,
+                          b
+                          ));
+    end
+    cuts_allowed--;
+    cuts_seen++;
+    cut_id = f.id;
+    cut_sent = sent;
+    cut_nbeats = n;
+    frames_checked++;
+    frames_out[ef.port]++;
+    frames_out_tc[ef.port][f.sb.tc]++;
+    model.eg_done(e, ef.last_taken);
+  endfunction
+
   function void reset();
     foreach (frames_out[p]) begin
       end_cycle[p].delete();
       frame_wire[p].delete();
       frames_out[p] = 0;
+      foreach (frames_out_tc[p][g]) frames_out_tc[p][g] = 0;
     end
   endfunction
 

@@ -107,6 +107,12 @@ class stf_tests;
       "dwrr_shares": dwrr_shares();
       "bad_jumbo_b2b": bad_jumbo_b2b();
       "ecn_mark": ecn_mark();
+      "incast_lossless": incast_lossless();
+      "xoff_toggle": xoff_toggle();
+      "port_disable_mc": port_disable_mc();
+      "map_change_pause": map_change_pause();
+      "fill_one_pipe": fill_one_pipe();
+      "ecc_inject": ecc_inject();
       "env_loopback": env_loopback(0);
       "env_loopback_neg": env_loopback(1);
       "env_model": env_model();
@@ -595,6 +601,399 @@ class stf_tests;
     $display("ECN: %0d of %0d frames marked (ECN_TH 40 cells)", marked, env.sb.ecn_marks.size());
     if (marked == 0 || marked == env.sb.ecn_marks.size())
       stf_status::soft_error("ECN traffic did not see both marked and unmarked frames");
+    env.final_checks();
+  endtask
+
+  // Wait until the drivers have sent everything queued, then n more cycles
+  task wait_sent(int n);
+    for (int c = 0; c < 100000 && env.drivers_busy(); c++) env.wait_cycles(1);
+    env.wait_cycles(n);
+  endtask
+
+  function int drops_other_than(drop_e r);
+    int n = 0;
+    for (int k = 1; k < NUM_DROP_REASONS; k++) if (k != r) n += env.model.drop_cnt[k];
+    return n;
+  endfunction
+
+  // 15-to-1 incast on lossless TC 3, the PFC peer stopping each source 850 cycles after
+  // our XOFF, plus lossy TC 0 to the same port. Headroom per PG must stay within 193
+  // cells and only the lossy frames may be dropped (DT_LIMIT).
+  task incast_lossless();
+    int target = 0;
+    int lossy_q = env.model.uc_queue(target, 0);
+    int lossy_srcs[4] = '{1, 2, PORTS_PER_PIPE, PORTS_PER_PIPE + 1};
+    int ll_sent = 0;
+    int lossy_sent = 0;
+    int peak_model = 0, peak_port = 0;
+    int peak_read = 0, peak_model_total = 0;
+    bit [31:0] v;
+    bit err;
+    env.csr_write('h1000 + 'h10 * lossy_q, 32'hB);  // alpha 2^-5: the lossy queue fills
+    // a 3x MAC keeps the drain short; the port is still oversubscribed 5:1
+    env.mac.rate_tokens[target] = 3 * LINE_TOKENS;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      int cells = 0;
+      if (src == target) continue;
+      set_load(src, 100);
+      while (cells < 200) begin
+        stf_frame f = env.new_frame(src, 3, port_map_t'(1) << target, urange(1000, 9216));
+        env.send(f, src);
+        cells += f.nbeats();
+        ll_sent++;
+        if (src inside {lossy_srcs})
+          for (int n = 0; n < 6; n++) begin
+            env.send(env.new_frame(src, 0, port_map_t'(1) << target, urange(64, 3000)), src);
+            lossy_sent++;
+          end
+      end
+    end
+    // HR_USED read back while the incast lasts
+    for (int c = 0; c < 200000 && (env.drivers_busy() || env.model.hr_used > 0); c += 50) begin
+      env.csr_read('h008C, v, err);
+      if (int'(v[15:0]) > peak_read) peak_read = v[15:0];
+      if (env.model.hr_used > peak_model_total) peak_model_total = env.model.hr_used;
+      env.wait_cycles(50);
+    end
+    run_traffic();
+    env.print_drops();
+    for (int i = 0; i < NUM_PORTS; i++)
+    if (env.model.peak_hr[i][3] > peak_model) begin
+      peak_model = env.model.peak_hr[i][3];
+      peak_port  = i;
+    end
+    $display(
+        "INCAST peak headroom %0d cells (port %0d, TC 3) of HR_LIMIT 193; HR_USED peak read %0d, model %0d; XOFF rises %0d",
+        peak_model, peak_port, peak_read, peak_model_total, env.peer.xoff_rises);
+    $display("INCAST lossless %0d sent, %0d delivered; lossy %0d sent, %0d delivered, %0d DT_LIMIT",
+             ll_sent, env.sb.frames_out_tc[target][3], lossy_sent,
+             env.sb.frames_out_tc[target][0], env.model.drop_cnt[DR_DT_LIMIT]);
+    if (env.peer.xoff_rises == 0) stf_status::soft_error("incast never raised o_pfc_xoff");
+    if (peak_model == 0) stf_status::soft_error("incast never used headroom");
+    if (peak_model > HR_LIMIT_CELLS)
+      stf_status::soft_error($sformatf(
+                             "headroom of port %0d TC 3 peaked at %0d cells (limit 193)",
+                             peak_port,
+                             peak_model
+                             ));
+    if (peak_read > (NUM_PORTS - 1) * HR_LIMIT_CELLS)
+      stf_status::soft_error($sformatf("HR_USED read %0d, above 15 x 193", peak_read));
+    // reads are sampled every 50 cycles: the read peak cannot exceed the model's by more
+    // than the charge lag allows, nor miss most of it
+    if (peak_read > peak_model_total + 32 || peak_read < peak_model_total / 2)
+      stf_status::soft_error($sformatf(
+                             "HR_USED read peak %0d against model peak %0d",
+                             peak_read,
+                             peak_model_total
+                             ));
+    if (env.model.drop_cnt[DR_HEADROOM] != 0 || env.sb.frames_out_tc[target][3] != ll_sent)
+      stf_status::soft_error($sformatf(
+                             "lossless frames lost: %0d sent, %0d delivered, %0d HEADROOM drops",
+                             ll_sent,
+                             env.sb.frames_out_tc[target][3],
+                             env.model.drop_cnt[DR_HEADROOM]
+                             ));
+    if (env.model.drop_cnt[DR_DT_LIMIT] == 0)
+      stf_status::soft_error("lossy traffic to the incast port took no DT_LIMIT drop");
+    if (drops_other_than(DR_DT_LIMIT) != 0)
+      stf_status::soft_error("drops other than DT_LIMIT in the incast");
+    if (env.sb.frames_out_tc[target][0] + env.model.drop_cnt[DR_DT_LIMIT] != lossy_sent)
+      stf_status::soft_error("lossy frames neither delivered nor dropped");
+    env.final_checks();
+  endtask
+
+  // Received pause toggled every few cycles on busy ports: every frame intact and in
+  // order, and the pause bound held
+  task xoff_toggle();
+    int dests[4] = '{1, 3, PORTS_PER_PIPE + 1, PORTS_PER_PIPE + 4};
+    int srcs[4] = '{PORTS_PER_PIPE + 2, 2, 0, PORTS_PER_PIPE + 3};
+    int sent = 0;
+    foreach (dests[k]) begin
+      env.mac.rate_tokens[dests[k]] = 4 * LINE_TOKENS;  // credits come back quickly
+      set_load(srcs[k], 60);
+      for (int n = 0; n < 70; n++) begin
+        env.send(env.new_frame(srcs[k], urange(0, NUM_TC - 1), port_map_t'(1) << dests[k],
+                               urange(64, 2500)), srcs[k]);
+        sent++;
+      end
+    end
+    for (int g = 0; g < NUM_TC; g++) env.pause.toggle(dests[0], g, 2 + g);  // all TCs
+    for (int g = 0; g < 4; g++) env.pause.toggle(dests[1], g, 3);
+    env.pause.toggle(dests[2], 3, 2);  // lossless TC
+    env.pause.toggle(dests[2], 5, 4);
+    for (int g = 0; g < NUM_TC; g++) env.pause.toggle(dests[3], g, 5);  // whole port, in phase
+    wait_sent(2000);
+    env.pause.reset();
+    run_traffic();
+    env.print_drops();
+    $display("XOFF_TOGGLE %0d frames sent, %0d checked; %0d started while paused, worst %0d counted cycles (bound %0d)",
+             sent, env.sb.frames_checked, env.pause_starts, env.pause_worst, env.PAUSE_BOUND);
+    if (env.sb.frames_checked != sent)
+      stf_status::soft_error($sformatf("%0d frames sent, %0d delivered", sent,
+                                       env.sb.frames_checked));
+    if (env.pause_starts == 0) stf_status::soft_error("no frame started while its TC was paused");
+    env.final_checks();
+  endtask
+
+  // Port disabled with multicast copies and unicast queued to it (held by a pause): new
+  // copies suppressed, new unicast dropped at SOP, queued frames drained, others unaffected
+  task port_disable_mc();
+    int port_d = 5;
+    int srcs[4] = '{0, 1, PORTS_PER_PIPE + 1, PORTS_PER_PIPE + 2};
+    int others_sent = 0;
+    int uc_queued, copies_queued, sup_dis_before;
+    for (int g = 0; g < NUM_TC; g++) env.pause.set(port_d, g, 1);
+    for (int phase = 0; phase < 2; phase++) begin
+      foreach (srcs[k]) begin
+        set_load(srcs[k], 30);
+        for (int n = 0; n < 6; n++) begin
+          int other;
+          do other = urange(0, NUM_PORTS - 1); while (other == port_d || other == srcs[k]);
+          env.send(env.new_frame(srcs[k], lossy_tc(), port_map_t'(1) << port_d | port_map_t'(1) << other,
+                                 urange(64, 2000)), srcs[k]);
+          env.send(env.new_frame(srcs[k], lossy_tc(), port_map_t'(1) << port_d, urange(64, 2000)),
+                   srcs[k]);
+          env.send(env.new_frame(srcs[k], lossy_tc(), port_map_t'(1) << other, urange(64, 2000)),
+                   srcs[k]);
+          others_sent += 2;
+        end
+      end
+      // replication lags EOP by an unobservable time: let it settle before the write
+      wait_sent(3000);
+      if (phase == 0) begin
+        uc_queued = 0;
+        copies_queued = 0;
+        for (int qq = 0; qq < NUM_QUEUES; qq++)
+        foreach (env.model.q[qq][i])
+        if (env.model.q[qq][i].port == port_d) begin
+          if (env.model.q[qq][i].copy) copies_queued++;
+          else uc_queued++;
+        end
+        if (uc_queued == 0 || copies_queued == 0)
+          stf_status::fail("nothing queued to the port before it was disabled");
+        sup_dis_before = env.model.sup_dis;
+        env.csr_write('h0018, ~(32'h1 << port_d) & ((32'h1 << NUM_PORTS) - 1));
+        env.wait_cycles(100);
+      end
+    end
+    if (env.sb.frames_out[port_d] != 0)
+      stf_status::soft_error($sformatf("paused port %0d sent %0d frames", port_d,
+                                       env.sb.frames_out[port_d]));
+    env.pause.reset();
+    run_traffic();
+    env.print_drops();
+    $display(
+        "PORT_DISABLE port %0d: %0d unicast and %0d copies queued at the write, drained %0d/%0d; %0d sent after the pause, SUP_DIS %0d, PORT_DISABLED %0d",
+        port_d, uc_queued, copies_queued, env.model.frames_drained, env.model.copies_drained,
+        env.sb.frames_out[port_d], env.model.sup_dis, env.model.drop_cnt[DR_PORT_DISABLED]);
+    if (env.model.frames_drained != uc_queued || env.model.copies_drained != copies_queued)
+      stf_status::soft_error("model drained a different number of frames than were queued");
+    if (env.model.sup_dis - sup_dis_before != 6 * $size(srcs))
+      stf_status::soft_error($sformatf("%0d copies suppressed, expected %0d",
+                                       env.model.sup_dis - sup_dis_before, 6 * $size(srcs)));
+    if (env.model.drop_cnt[DR_PORT_DISABLED] != 6 * $size(srcs))
+      stf_status::soft_error("unicast to the disabled port not all dropped at SOP");
+    if (env.sb.frames_out[port_d] != 0)
+      stf_status::soft_error($sformatf("disabled port %0d sent %0d frames", port_d,
+                                       env.sb.frames_out[port_d]));
+    begin
+      int others_out = 0;
+      for (int i = 0; i < NUM_PORTS; i++) if (i != port_d) others_out += env.sb.frames_out[i];
+      if (others_out != others_sent)
+        stf_status::soft_error($sformatf("other ports delivered %0d frames, sent %0d", others_out,
+                                         others_sent));
+    end
+    env.final_checks();
+  endtask
+
+  // TC_QMAP changed while a TC is paused on a port with its frames queued: no frame of
+  // the paused TC leaves while paused (the head frame's TC decides); all leave after
+  task map_change_pause();
+    int port_p = 2;
+    int tc_p = 1;
+    int tc_o = 2;
+    int srcs[2] = '{4, PORTS_PER_PIPE + 1};
+    int sent_p = 0, sent_o1 = 0, sent_o = 0;
+    bit [31:0] qmap;
+    env.pause.set(port_p, tc_p, 1);
+    for (int phase = 0; phase < 2; phase++) begin
+      foreach (srcs[k]) begin
+        set_load(srcs[k], 40);
+        for (int n = 0; n < 10; n++) begin
+          // phase 1 starts with the paused TC: its frame heads the shared queue and holds it
+          int tc = ((n + phase) % 2) ? tc_p : tc_o;
+          env.send(env.new_frame(srcs[k], tc, port_map_t'(1) << port_p, urange(64, 2500)),
+                   srcs[k]);
+          if (tc == tc_p) sent_p++;
+          else sent_o++;
+        end
+        env.send(env.new_frame(srcs[k], 0, port_map_t'(1) << (port_p + 1), 500), srcs[k]);
+      end
+      wait_sent(1500);
+      if (env.sb.frames_out_tc[port_p][tc_p] != 0)
+        stf_status::soft_error($sformatf("phase %0d: %0d frames of paused TC %0d left port %0d",
+                                         phase, env.sb.frames_out_tc[port_p][tc_p], tc_p, port_p));
+      if (phase == 0) begin
+        sent_o1 = sent_o;
+        if (env.sb.frames_out_tc[port_p][tc_o] != sent_o1)
+          stf_status::soft_error($sformatf("TC %0d, not paused: %0d of %0d frames left", tc_o,
+                                           env.sb.frames_out_tc[port_p][tc_o], sent_o1));
+        // TC_QMAP: the paused TC now maps to the other TC's queue
+        qmap = env.model.reg_value('h0020);
+        qmap[3*tc_p+:3] = 3'(env.model.tc_qmap[tc_o]);
+        env.csr_write('h0020, qmap);
+        env.wait_cycles(100);
+      end
+    end
+    $display("MAP_CHANGE while paused: TC %0d %0d frames queued, none left; TC %0d %0d left",
+             tc_p, sent_p, tc_o, env.sb.frames_out_tc[port_p][tc_o]);
+    env.pause.reset();
+    run_traffic();
+    env.print_drops();
+    if (env.sb.frames_out_tc[port_p][tc_p] != sent_p || env.sb.frames_out_tc[port_p][tc_o] != sent_o)
+      stf_status::soft_error($sformatf("after the pause: TC %0d %0d of %0d, TC %0d %0d of %0d",
+                                       tc_p, env.sb.frames_out_tc[port_p][tc_p], sent_p, tc_o,
+                                       env.sb.frames_out_tc[port_p][tc_o], sent_o));
+    if (drops_other_than(DR_NONE) != 0) stf_status::soft_error("frames dropped");
+    env.final_checks();
+  endtask
+
+  // Pipe 1 sends one frame and idles; pipe 0 fills the buffer with lossy unicast to paused
+  // ports (pools 0, alpha 8). Admission must refuse (DT_LIMIT) before any cell runs out.
+  task fill_one_pipe();
+    int tcs[4] = '{0, 2, 5, 6};
+    int min_free = NUM_CELLS;
+    int peak_shared = 0;
+    bit [31:0] v;
+    bit err;
+    env.csr_write('h0038, 0);  // LL_FLOOR first, so an empty LL_POOL does not set XOFF
+    env.csr_write('h0030, 0);
+    env.csr_write('h0034, 0);
+    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) env.csr_write('h1000 + 'h10 * qq, 32'h3);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      env.mac.rate_tokens[i] = 4 * LINE_TOKENS;  // quick drain once the pauses clear
+      for (int g = 0; g < NUM_TC; g++) env.pause.set(i, g, 1);
+    end
+    env.send(env.new_frame(PORTS_PER_PIPE, 0, port_map_t'(1) << (PORTS_PER_PIPE + 1), 1000),
+             PORTS_PER_PIPE);
+    wait_sent(200);
+    for (int src = 0; src < PORTS_PER_PIPE; src++) begin
+      int cells = 0;
+      set_load(src, 400);
+      while (cells < (NUM_CELLS * 5 / 4) / PORTS_PER_PIPE) begin
+        stf_frame f = env.new_frame(src, tcs[urange(0, 3)], port_map_t'(1) << urange(0, NUM_PORTS - 1),
+                                    urange(1000, 9216));
+        env.send(f, src);
+        cells += f.nbeats();
+      end
+    end
+    while (env.drivers_busy()) begin
+      env.csr_read('h0094, v, err);
+      if (int'(v[15:0]) < min_free) min_free = v[15:0];
+      if (env.model.shared_used > peak_shared) peak_shared = env.model.shared_used;
+      env.csr_read('h3200 + 4 * DR_NO_CELL, v, err);
+      if (v != 0)
+        stf_status::fail($sformatf(
+                         "NO_CELL drop with FREE_CELLS %0d; model SHARED %0d SHFREE %0d, %0d DT_LIMIT so far",
+                         min_free,
+                         env.model.shared_used,
+                         env.model.shfree(),
+                         env.model.drop_cnt[DR_DT_LIMIT]
+                         ));
+      env.wait_cycles(20);
+    end
+    env.wait_cycles(200);
+    $display("FILL pipe 0 alone: FREE_CELLS low %0d of %0d, model SHARED peak %0d, %0d frames kept, %0d DT_LIMIT",
+             min_free, NUM_CELLS, peak_shared, env.model.frames_kept, env.model.drop_cnt[DR_DT_LIMIT]);
+    if (env.model.drop_cnt[DR_DT_LIMIT] == 0)
+      stf_status::soft_error("the buffer never filled to the DT limit");
+    if (drops_other_than(DR_DT_LIMIT) != 0) stf_status::soft_error("drops other than DT_LIMIT");
+    env.pause.reset();
+    run_traffic();
+    env.print_drops();
+    env.final_checks();
+  endtask
+
+  // Permutation unicast plus a burst from four ports into port 0, so that queues hold
+  // several frames (node links written and read)
+  function void ecc_traffic(int load_pct);
+    unicast_traffic(0, 2000, load_pct);
+    for (int k = 0; k < 4; k++) begin
+      int src = (k < 2) ? 1 + k : PORTS_PER_PIPE + k;
+      for (int n = 0; n < 8; n++)
+      env.send(env.new_frame(src, k % 2, port_map_t'(1), urange(64, 1500)), src);
+    end
+  endfunction
+
+  // INJ_CTRL: a single-bit flip in each memory under traffic (corrected, counted, logged,
+  // IRQ bit 0), then a double-bit flip in the link memory: one frame cut with err on its
+  // last beat, ECC_UNCORR[0], IRQ bit 1, the rest of its chain leaked
+  task ecc_inject();
+    string mem_name[4] = '{"link", "NEXT", "INFO", "free list"};
+    bit [31:0] v;
+    bit err;
+    env.csr_write('h0014, 32'h3);  // IRQ_ENABLE: corrected, uncorrectable
+    for (int m = 0; m < 4; m++) begin
+      int rounds = 0;
+      ecc_traffic(30);
+      env.wait_cycles(300);
+      env.csr_write('h00A0, 32'h8000_0100 | m);  // arm: flip code word bit 0
+      run_traffic();
+      // the flipped word is corrected when it is next read: the free list may need more
+      // allocations before it comes round again
+      env.csr_read('h3300 + 8 * m, v, err);
+      while (v == 0 && rounds < 8) begin
+        ecc_traffic(100);
+        run_traffic();
+        env.csr_read('h3300 + 8 * m, v, err);
+        rounds++;
+      end
+      begin
+        bit [31:0] irq;
+        env.csr_read('h0010, irq, err);
+        $display("ECC %s: single-bit flip, ECC_CORR %0d after %0d extra rounds, IRQ_STATUS 0x%02h",
+                 mem_name[m], v, rounds, irq);
+      end
+      if (v == 0)
+        stf_status::soft_error($sformatf("ECC_CORR[%0d] (%s) still 0 after the flip", m,
+                                         mem_name[m]));
+      env.csr_read('h3320 + 4 * m, v, err);
+      if (!v[31])
+        stf_status::soft_error($sformatf("ECC_ADDR[%0d] (%s) not valid: 0x%08h", m, mem_name[m], v));
+      env.csr_read('h0010, v, err);
+      if (!v[0] || v[1])
+        stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h after a corrected %s error", v,
+                                         mem_name[m]));
+      if (env.sys.irq !== 1'b1) stf_status::soft_error("o_irq low with IRQ_STATUS[0] enabled");
+      env.csr_write('h0010, 32'hFF);
+      env.wait_cycles(2);
+      if (env.sys.irq !== 1'b0) stf_status::soft_error("o_irq high after W1C");
+      env.check_counters();
+      stf_status::checkpoint();
+    end
+    // Double-bit flip in the link memory: exactly one frame may come out cut. It is
+    // matched by its frame id (bytes 0..3 of the first beat) at the head of its queue;
+    // every beat sent must equal the frame's own, with err on the last one only.
+    env.sb.cuts_allowed = 1;
+    ecc_traffic(30);
+    env.wait_cycles(300);
+    env.csr_write('h00A0, 32'h8000_0300);
+    run_traffic();
+    env.print_drops();
+    if (env.sb.cuts_seen != 1) begin
+      stf_status::fail($sformatf("double-bit link flip: %0d frames cut, expected 1",
+                                 env.sb.cuts_seen));
+    end
+    $display("ECC link double-bit flip: frame id %0d cut after %0d of %0d beats", env.sb.cut_id,
+             env.sb.cut_sent, env.sb.cut_nbeats);
+    env.csr_read('h0010, v, err);
+    if (!v[1]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h after an uncorrectable error", v));
+    if (env.sys.irq !== 1'b1) stf_status::soft_error("o_irq low with IRQ_STATUS[1] enabled");
+    env.csr_read('h334C, v, err);
+    $display("ECC AUDIT_ERR %0d", v);
+    env.expect_leak = env.sb.cut_nbeats - env.sb.cut_sent;
+    env.expect_uncorr[0] = 1;
+    env.audit_unchecked = 1;
     env.final_checks();
   endtask
 

@@ -52,7 +52,7 @@ package stf_pkg;
   // ---------------------------------------------------------------------------
   localparam int ADM_WAIT = 4;          // A: SOP request to decision at stf_ing
   localparam int SHFREE_LAG = 2;        // SHFREE register lag behind the counters
-  localparam int SKID_FIFO_DEPTH = 8;   // stf_ing skid FIFO beats
+  localparam int SKID_FIFO_DEPTH = 2;   // stf_ing skid FIFO beats
   localparam int RING_DEPTH = 128;      // stf_ing rollback ring entries
   localparam int ROB_SLOTS = 16;        // stf_rd reorder buffer per pipe
   localparam int RQ_DEPTH = 4;          // stf_buf read queue per bank (both pipes)
@@ -352,6 +352,8 @@ package stf_pkg;
   } ing_evt_t;
 
   typedef struct packed {
+    logic drain;       // a drained unicast frame's last cell freed
+    port_t drain_port;  // its ingress port
     logic tx;          // last beat of a frame accepted at egress
     port_t tx_port;
   } rd_evt_t;

@@ -1,5 +1,6 @@
 // Single-port RAM wrapper: one read or write per cycle, read data one cycle later.
-// Contents are not reset. Synthesis maps it to the ASAP7 fakeram macros (syn/).
+// Contents are not reset. This is the simulation model; the mapping to the ASAP7 fakeram
+// macros for synthesis is not written yet.
 
 module stf_ram_sp #(
   parameter int DEPTH = 1024,

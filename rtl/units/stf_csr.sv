@@ -130,6 +130,7 @@ module stf_csr
   localparam int ERR_CELL_W = 16;
   localparam int CTR_W = 32;
   localparam int PORT_INC_W = 2;  // events of both pipes in one cycle
+  localparam int DROP_INC_W = $clog2(2 * NUM_PIPES + 1);  // ingress drops and drains of both pipes
   localparam int COV_INC_W = $clog2(NUM_PIPES * NUM_PORTS + 1);
   localparam int CUT_GROUP = 16;  // q_cut popcount: groups, then their sum
   localparam int CUT_GROUPS = (NUM_QUEUES + CUT_GROUP - 1) / CUT_GROUP;
@@ -198,8 +199,8 @@ module stf_csr
   // Counter increments, one stage after the events
   logic      [       NUM_PORTS-1:0][PORT_INC_W-1:0]              rx_inc_r;
   logic      [       NUM_PORTS-1:0][PORT_INC_W-1:0]              tx_inc_r;
-  logic      [       NUM_PORTS-1:0][PORT_INC_W-1:0]              port_drop_inc_r;
-  logic      [NUM_DROP_REASONS-1:0][PORT_INC_W-1:0]              drop_inc_r;
+  logic      [       NUM_PORTS-1:0][DROP_INC_W-1:0]              port_drop_inc_r;
+  logic      [NUM_DROP_REASONS-1:0][DROP_INC_W-1:0]              drop_inc_r;
   logic      [       COV_INC_W-1:0]                              cov_inc_r;
   logic      [      CUT_GROUPS-1:0][ CUT_GRP_W-1:0]              cut_grp_r;
   logic      [       CUT_INC_W-1:0]                              cut_inc_r;
@@ -660,24 +661,26 @@ module stf_csr
       for (int i = 0; i < NUM_PORTS; i++) begin
         logic [PORT_INC_W-1:0] rx;
         logic [PORT_INC_W-1:0] tx;
-        logic [PORT_INC_W-1:0] dropped;
+        logic [DROP_INC_W-1:0] dropped;
         rx = '0;
         tx = '0;
         dropped = '0;
         for (int p = 0; p < NUM_PIPES; p++) begin
           rx = rx + PORT_INC_W'(ing_evt_r[p].rx && int'(ing_evt_r[p].rx_port) == i);
           tx = tx + PORT_INC_W'(rd_evt_r[p].tx && int'(rd_evt_r[p].tx_port) == i);
-          dropped = dropped + PORT_INC_W'(ing_evt_r[p].drop && int'(ing_evt_r[p].drop_port) == i);
+          dropped = dropped + DROP_INC_W'(ing_evt_r[p].drop && int'(ing_evt_r[p].drop_port) == i) +
+              DROP_INC_W'(rd_evt_r[p].drain && int'(rd_evt_r[p].drain_port) == i);
         end
         rx_inc_r[i] <= rx;
         tx_inc_r[i] <= tx;
         port_drop_inc_r[i] <= dropped;
       end
       for (int r = 0; r < NUM_DROP_REASONS; r++) begin
-        logic [PORT_INC_W-1:0] n;
+        logic [DROP_INC_W-1:0] n;
         n = '0;
         for (int p = 0; p < NUM_PIPES; p++) begin
-          n = n + PORT_INC_W'(ing_evt_r[p].drop && int'(ing_evt_r[p].reason) == r);
+          n = n + DROP_INC_W'(ing_evt_r[p].drop && int'(ing_evt_r[p].reason) == r);
+          if (r == int'(DR_DRAIN_DISABLED)) n = n + DROP_INC_W'(rd_evt_r[p].drain);
         end
         drop_inc_r[r] <= n;
       end

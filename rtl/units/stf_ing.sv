@@ -62,7 +62,6 @@ module stf_ing
   //   2 tkeep checks, popcount partials      5 write, charge, SOP answer
   //   3 popcount sum, beat count             6 bucket back, EOP fate, rollback
   localparam int SKID_CNT_W = $clog2(SKID_FIFO_DEPTH + 1);
-  localparam int SKID_MIN_FREE = 3;
   localparam int RING_IDX_W = $clog2(RING_DEPTH);
   localparam int RING_PTR_W = RING_IDX_W + 1;  // wrap bit
   // Ring room kept when tready falls: one stored frame plus the beats in flight
@@ -111,6 +110,7 @@ module stf_ing
   logic                       skid_valid;
   ing_beat_t                  skid_beat;
   logic      [SKID_CNT_W-1:0] skid_count;
+  logic      [SKID_CNT_W-1:0] skid_count_nxt;
   logic                       skid_room;
   logic                       ring_room;
 
@@ -147,7 +147,10 @@ module stf_ing
   assign unused_cfg = ^i_cfg;
 
   // IG_EN is looked at only between frames: a frame in progress is taken whole.
-  assign skid_room = (SKID_FIFO_DEPTH - int'(skid_count)) >= SKID_MIN_FREE;
+  // tready is registered: a beat taken in the cycle it falls must still fit, so the
+  // room test uses next cycle's occupancy (this cycle's push and pop applied).
+  assign skid_count_nxt = skid_count + SKID_CNT_W'(push) - SKID_CNT_W'(skid_valid);
+  assign skid_room = int'(skid_count_nxt) < SKID_FIFO_DEPTH;
   assign tready_nxt = i_init_done && (i_cfg.ig_en[PIPE] || port_in_frame_nxt) &&
       skid_room && ring_room && !i_qm_near_full;
 

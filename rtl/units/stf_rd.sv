@@ -482,6 +482,10 @@ module stf_rd
 
       evt_r.tx <= rel_hs_last;
       evt_r.tx_port <= global_port(eg_meta_r.port);
+      // A drained unicast frame is counted when its release leaves (last cell freed);
+      // a drained multicast copy is not a frame drop
+      evt_r.drain <= drel_pop && drel_out.wait_free;
+      evt_r.drain_port <= drel_out.rel.src;
 
       held_r <= free_hs ? held_base_m1 : held_base;
       unlock_r <= unlock_r + DREL_CNT_W'(free_hs && free_out.rel) -

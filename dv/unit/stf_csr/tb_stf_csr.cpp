@@ -27,7 +27,7 @@ constexpr int CELL_W = clog2(STF_NUM_CELLS);
 constexpr int CNT_W = CELL_W + 1;
 constexpr int NODE_W = clog2(STF_NUM_CELLS + STF_NUM_CELLS / 4);
 constexpr int ING_W = 6 + 2 * PORT_W;  // {rx, rx_port, drop, drop_port, reason[4]}
-constexpr int RD_W = 1 + PORT_W;       // {tx, tx_port}
+constexpr int RD_W = 2 + 2 * PORT_W;   // {drain, drain_port, tx, tx_port}
 constexpr int ECC_W = 8 + NODE_W;      // {corr[4], uncorr[4], addr}
 constexpr int CFG_INJ_MASK = 0;        // cfg_t ends {inj_arm, inj_mem[3], inj_mask[8]}
 constexpr int CFG_INJ_MEM = 8;
@@ -330,6 +330,12 @@ void test_counters() {
     set_bits(dut->i_rd_evt, RD_W + PORT_W, 1, 1);
     tick();
   }
+  // Drained frames from port a, one on each pipe in the same cycle
+  for (int p = 0; p < 2; p++) {
+    set_bits(dut->i_rd_evt, p * RD_W + PORT_W + 1, PORT_W, a);
+    set_bits(dut->i_rd_evt, p * RD_W + 2 * PORT_W + 1, 1, 1);
+  }
+  tick();
   // Multicast copy events: one bit per copy lane
   set_bits(dut->i_mcr_evt, 4, 2, 2);  // sup_src
   set_bits(dut->i_mcr_evt, 2, 2, 1);  // sup_dis
@@ -369,6 +375,8 @@ void test_counters() {
   expect("DROP[RUNT]", STF_DROP(STF_DR_RUNT), 2);
   expect("DROP[DT_LIMIT]", STF_DROP(STF_DR_DT_LIMIT), 1);
   expect("DROP[ERROR]", STF_DROP(STF_DR_ERROR), 0);
+  expect("DROP_FRAMES[a]", STF_DROP_FRAMES(a), 2);
+  expect("DROP[DRAIN_DISABLED]", STF_DROP(STF_DR_DRAIN_DISABLED), 2);
   expect("TX_FRAMES[b]", STF_TX_FRAMES(b), 2);
   expect("TX_FRAMES[a]", STF_TX_FRAMES(a), 0);
   expect("SUP_SRC", STF_SUP_SRC, 2);

@@ -44,7 +44,7 @@ clock, 425 MHz, ASAP7.
 
 ```
 make sim TEST=unicast_all SEED=1     # the main simulation: default build, one test
-make lint test elab                  # all checks, as CI runs them (.ci/run)
+make lint test elab                  # all checks, as CI runs them (.ci/run adds -j)
 ```
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3, GNU make.
@@ -54,11 +54,40 @@ not in the Makefile yet (see the known issues).
 
 ## Features
 
-FEATURES_TABLE
+| feature | state |
+|---|---|
+| Two ingress pipes: skid FIFO, SOP admission, a cell per beat with its link word, EOP checks (error, runt, giant, malformed sideband and `tkeep`), rollback of cells and tallies | built, tested |
+| Free-cell manager: per-bank free lists behind prefetch caches, 2 allocations and 4 frees a cycle, bank steering, ownership bitmap, audit | built, unit testbench |
+| Cell buffer: single-port bank RAMs, per-bank read queues, bank schedule | built, tested |
+| SECDED on link, NEXT, INFO and free-list words; counts, first-error logs, error injector | built; injection tests not yet |
+| Buffer accounting: queue MIN, shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools, SHFREE with fixed lags, one drop reason per frame | built, tested away from the lossless limits |
+| PFC: XOFF/XON per port and lossless class, pause mask by the head frame's TC | built; pause tested, lossless incast not yet |
+| Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes with forwarding | built, unit testbench |
+| Scheduler: strict priority over DWRR per port, port calendar, credits | built, tested |
+| Token-bucket shapers per queue and port | not built |
+| Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports | built, tested (drain: not yet by a top-level test) |
+| Multicast: replication two copies a cycle, suppression, refcounts, 16-context reclaim walker | built, tested |
+| ECN marking on queue depth | built, tested |
+| WRED, PFC watchdog | not built |
+| Registers (APB4), counters, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
 
 ## Measured results
 
-RESULTS_TABLE
+Simulation figures, default build unless named. Each names the make target and test that
+measured it (`make test` runs them all; logs in `build/logs/`).
+
+| target | requirement | measured | by |
+|---|---|---|---|
+| throughput, 64 B, all 16 ports | line rate, no drop | 400.02 Gb/s, lowest port 25.00, no drop | `make test`: `unicast_64` |
+| throughput, 129 B | line rate, no drop | 400.05 Gb/s, lowest port 25.00, no drop | `make test`: `unicast_129` |
+| throughput, 9,216 B | line rate, no drop | 400.01 Gb/s, lowest port 25.00, no drop | `make test`: `unicast_9216` |
+| throughput, uniform 64 … 9,216 B | line rate, no drop | 399.10 Gb/s, lowest port 24.74 (98.9 %), no drop | `make test`: `unicast_all` |
+| throughput, uniform, reduced build (8 ports) | reported | 199.92 Gb/s, lowest port 24.94 | `make test`: `unicast_all` (reduced) |
+| latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 18 … 19 cycles | `make test`: `latency` |
+| pause bound | ≤ 50 counted cycles | worst 2 | `make test`: `pause_tc` |
+| bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts equal the model's, all cells free after the drain | met | `make test`: `bad_input` |
+| lossless incast, headroom ≤ 193 cells | — | not yet measured | — |
+| 425 MHz, ASAP7 | no negative slack | not yet measured (no synthesis run) | — |
 
 ## Known issues
 
