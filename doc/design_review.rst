@@ -21,7 +21,8 @@ whose covering test does not exist yet says so; the known-issues list carries it
      - serious
      - Drain reads take no credit and no ROB slot; data dropped at the bank, cells freed
        on return.
-     - Not yet: storm and port-disable tests with credits held at zero (watchdog not
+     - ``port_disable_mc`` (queued frames and copies of a disabled port drained, cells
+       freed). With credits held at zero, and the storm case: not yet (watchdog not
        built).
    * - 2
      - 4,096-cell build: a fully reserved headroom pool (6,176 cells) exceeds the
@@ -38,8 +39,9 @@ whose covering test does not exist yet says so; the known-issues list carries it
      - serious
      - An idle pipe returns its pre-allocated cells; steering balances free counts;
        SKID covers the rest.
-     - ``tb_stf_fcm`` (hold low returns the cells, refill within 4 cycles). Top-level
-       4-bank fill with one pipe idle: not yet.
+     - ``tb_stf_fcm`` (hold low returns the cells, refill within 4 cycles);
+       ``fill_one_pipe`` (reduced build: pipe 1 idle, pipe 0 fills the buffer, no
+       ``NO_CELL``, drops as the model predicts).
    * - 4
      - A peer pauses a lossy TC forever during a 64-byte multicast flood: that port's
        copies take all 1,024 packet entries; multicast elsewhere drops ``MC_FULL``.
@@ -53,13 +55,14 @@ whose covering test does not exist yet says so; the known-issues list carries it
      - serious
      - Per-queue cell sums and, per lossless queue, per-ingress-port sums; a cut
        releases exactly.
-     - Not yet: injected NEXT/INFO double-bit error under incast.
+     - Not yet: injected NEXT/INFO double-bit error under incast (``ecc_inject`` covers
+       single-bit errors in every memory and a double-bit link error).
    * - 6
      - TC-to-queue map changed while TC 3 is paused: frames queued under the old map
        leave during the pause.
      - serious
      - The pause mask uses the TC in the cached head INFO.
-     - Not yet: map change during a pause.
+     - ``map_change_pause``.
    * - 7
      - Block reset while an upstream pipe is mid-frame: the frame's tail is taken as a
        new frame.
@@ -84,7 +87,8 @@ whose covering test does not exist yet says so; the known-issues list carries it
        read timing, so admission cannot be replayed by a model.
      - serious
      - SHFREE from accounted cells with fixed lags; releases at the last egress beat.
-     - Not yet: incast test with lossy drops against the model.
+     - ``incast_lossless`` (lossy ``DT_LIMIT`` drops on the incast port equal the
+       model's).
    * - 11
      - 72-cell multicast to 15 queues with QMIN 72: the reserve term falls by 1,080 for
        72 cells; releases at dequeue free accounting 1,250 cycles before the cells.
@@ -111,7 +115,8 @@ whose covering test does not exist yet says so; the known-issues list carries it
        ~157 more; peak HR 268 > 193.
      - serious
      - Releases take HEADROOM first; XON needs HR = 0.
-     - Not yet: incast over many pause episodes.
+     - ``incast_lossless`` (peak headroom printed against 193 per port and class);
+       ``xoff_toggle``. A 129-byte incast over many episodes: not yet.
    * - 15
      - Full-rate multicast: a one-chain reclaim walker frees 0.2 cells a cycle against
        0.79 needed; the backlog eats the shared pool.
@@ -123,7 +128,7 @@ whose covering test does not exist yet says so; the known-issues list carries it
        beat of a just-dequeued paused frame past the stated bound.
      - serious
      - Bound stated at dequeue (3 cycles) plus the derived worst-case read path.
-     - ``pause_tc`` pause-bound checker.
+     - Pause-bound checker in every test; ``pause_tc``, ``xoff_toggle``.
    * - 17
      - A jumbo admitted behind four one-cell frames not yet visible in SHFREE takes 160
        cells against a skid of 148.

@@ -115,7 +115,8 @@ Egress AXI4-Stream
 * ``tuser`` = ``{err, ecn_ce, tc[3], src[PORT_W]}``, valid on every beat of the frame.
   ``ecn_ce`` requests the CE mark (the egress pipeline applies it to ECN-capable
   packets). ``err`` is set only on a last beat, when the frame was cut short inside the
-  block (uncorrectable link word): the beats sent are the frame's first cells.
+  block (uncorrectable link word, or its port disabled while it was being sent; the rest
+  of it is then drained without credits): the beats sent are the frame's first cells.
 * ``tvalid`` does not wait for ``tready``; payload and sideband are held while ``tvalid``
   and not ``tready``.
 
@@ -189,8 +190,9 @@ code  reason                  when   condition
 10    ``RUNT``                EOP    length < 64
 11    ``ERROR``               EOP    ``err`` on the last beat
 12    ``DRAIN_WATCHDOG``      —      frame drained by the watchdog (not yet built)
-13    ``DRAIN_DISABLED``      —      unicast frame drained from a disabled port, counted
-                                     when its last cell is freed
+13    ``DRAIN_DISABLED``      —      unicast frame drained from a disabled port, or cut
+                                     by the disable while being sent (not in
+                                     ``TX_FRAMES``); counted when its last cell is freed
 ====  ======================  =====  ==================================================
 
 SOP reasons are checked in code order 1 … 6; EOP reasons in the order of the table. A
@@ -258,6 +260,8 @@ multicast copy          last egress beat     U[q] by the packet's cells
 multicast packet        as each cell is      SHARED, P and MC_USED by 1 a cell
                         reclaimed
 dropped at EOP          last ingress beat    its tallies, as for its kind
+drained (port disabled  last cell freed      as for its kind; a frame cut by the disable
+or cut by it)           (copy: last read)    is not released by its last sent beat
 ======================  ===================  ============================================
 
 Lags

@@ -8,7 +8,7 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-KNOWN_TESTS
+None: every test in ``dv/tests/tests.list`` is listed as ``pass``.
 
 Features not yet built
 ----------------------
@@ -17,10 +17,6 @@ Features not yet built
 * WRED (``stf_cng`` returns no drop verdict; LFSRs not built) and the ``WRED`` reason.
 * PFC watchdog (storm detect, ``WATCHDOG`` drops, drain, restore) and the
   ``DRAIN_WATCHDOG`` reason.
-* Port disable mid-frame: a frame already sending on a port that is disabled finishes on
-  the send path and needs credits (no switch to ``tuser.err`` plus drain). Queued frames
-  of a disabled port are drained, but ``DRAIN_DISABLED`` is not counted (the egress event
-  record has no drain field).
 * Per-PG headroom watermark registers.
 * Counter RAMs: the counters of ``stf_csr`` are flops.
 * The RAM wrapper ``stf_ram_sp`` has its simulation model only; its mapping to the ASAP7
@@ -28,8 +24,12 @@ Features not yet built
 * ``make coverage``, ``make formal`` (SymbiYosys proofs of the free list and refcounts),
   ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
   Makefile yet.
-* Lossless incast test (15-to-1 with the PFC peer), memory-error injection tests,
-  port-disable and paused-multicast tests: not written yet (see the design review table).
+* Port disabled while a frame is being sent (the frame ends with ``tuser.err`` and the rest
+  is drain-read): built, but no top-level test yet; the reference model drains only the
+  frames queued at the ``PORT_EN`` write, not those enqueued just after it.
+* Tests not written yet: paused-lossy-queue multicast, NEXT/INFO double-bit errors (queue
+  cut) under incast, drain with credits held at zero, full-rate two-copy multicast (see
+  the design review table).
 
 Targets not yet measured
 ------------------------
@@ -38,13 +38,12 @@ Targets not yet measured
   deepest paths: ``stf_adm`` LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank
   schedule into the RAM address, the ``stf_csr`` counter add, ``stf_qm`` corrected node
   data into the per-queue state without a register.
-* Lossless incast (peak headroom ≤ 193 per port and class): no test yet.
+* Lossless incast is measured with the incast port's MAC draining at three times line
+  rate to keep the run short (still 5:1 oversubscribed).
 
 Weaknesses
 ----------
 
-* ``stf_ing`` skid FIFO is 8 beats but never holds more than one (the block never stalls
-  after it), so most of its flops are unused.
 * ``stf_qm`` write queues are 16 deep with near-full at 8 free; that this covers the
   enqueues already inside the ingress pipelines when near-full rises is a rate argument,
   not a proof; a test with all enqueues on one node bank is missing.
@@ -58,3 +57,8 @@ Weaknesses
   and replicates at the last ingress beat: multicast copy checks, copy ECN and multicast
   ``DT_LIMIT`` are exact only away from their thresholds.
 * The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
+* After a leak (an uncorrectable link word), ``AUDIT_ERR`` counts once per audit pass, so
+  it grows by thousands; ``ecc_inject`` prints it and does not check it.
+* Throughput with uniform 64 … 9,216 B frames: lowest port 24.74 Gb/s (98.9 %) over a
+  window of about 47 frames a port; not yet shown whether the shortfall is the block's
+  or the window's.

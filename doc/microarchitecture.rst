@@ -97,6 +97,12 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
 * ``stf_rd`` frees a unicast cell when its read returns (valid/ready to stf_fcm port p),
   raises ``o_rel_valid`` the cycle after the last egress beat's handshake, and
   ``o_cpy_done_valid`` when a multicast copy's last read returns.
+* Port disabled while a frame is being sent (``PORT_EN`` seen by stf_rd, one port a cycle,
+  with drain FIFO room): the frame's newest ROB slot, if not yet in the egress register,
+  becomes its last sent beat (``tlast``, ``tuser.err``, full ``tkeep``, no release);
+  otherwise its next cell is read on the send path (credit, ROB slot) as that beat, or,
+  when that cell is its last, the frame finishes whole. The rest are drain reads; the
+  release goes out after the last cell's free. A frame with no cell read drains whole.
 
 Bank schedule (stf_buf, stf_lnk)
 --------------------------------

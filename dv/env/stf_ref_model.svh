@@ -259,11 +259,11 @@ class stf_ref_model;
       if (!ports[p]) continue;
       for (int k = 0; k < QUEUES_PER_PORT; k++) qs.push_back(p * QUEUES_PER_PORT + k);
       for (int k = 0; k < MC_QUEUES_PER_PORT; k++)
-        qs.push_back(NUM_UC_QUEUES + p * MC_QUEUES_PER_PORT + k);
+      qs.push_back(NUM_UC_QUEUES + p * MC_QUEUES_PER_PORT + k);
       foreach (qs[k]) begin
         int qq = qs[k];
         while (q[qq].size() > 0) begin
-          stf_exp e = q[qq].pop_front();
+          stf_exp   e = q[qq].pop_front();
           stf_event ev = new();
           by_key.delete(key(e.port, e.frame.id));
           queued_frames--;

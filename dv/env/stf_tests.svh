@@ -658,34 +658,29 @@ class stf_tests;
     run_traffic();
     env.print_drops();
     for (int i = 0; i < NUM_PORTS; i++)
-    if (env.model.peak_hr[i][3] > peak_model) begin
-      peak_model = env.model.peak_hr[i][3];
-      peak_port  = i;
-    end
+      if (env.model.peak_hr[i][3] > peak_model) begin
+        peak_model = env.model.peak_hr[i][3];
+        peak_port  = i;
+      end
     $display(
         "INCAST peak headroom %0d cells (port %0d, TC 3) of HR_LIMIT 193; HR_USED peak read %0d, model %0d; XOFF rises %0d",
         peak_model, peak_port, peak_read, peak_model_total, env.peer.xoff_rises);
     $display("INCAST lossless %0d sent, %0d delivered; lossy %0d sent, %0d delivered, %0d DT_LIMIT",
-             ll_sent, env.sb.frames_out_tc[target][3], lossy_sent,
-             env.sb.frames_out_tc[target][0], env.model.drop_cnt[DR_DT_LIMIT]);
+             ll_sent, env.sb.frames_out_tc[target][3], lossy_sent, env.sb.frames_out_tc[target][0],
+             env.model.drop_cnt[DR_DT_LIMIT]);
     if (env.peer.xoff_rises == 0) stf_status::soft_error("incast never raised o_pfc_xoff");
     if (peak_model == 0) stf_status::soft_error("incast never used headroom");
     if (peak_model > HR_LIMIT_CELLS)
-      stf_status::soft_error($sformatf(
-                             "headroom of port %0d TC 3 peaked at %0d cells (limit 193)",
-                             peak_port,
-                             peak_model
-                             ));
+      stf_status::soft_error(
+          $sformatf(
+          "headroom of port %0d TC 3 peaked at %0d cells (limit 193)", peak_port, peak_model));
     if (peak_read > (NUM_PORTS - 1) * HR_LIMIT_CELLS)
       stf_status::soft_error($sformatf("HR_USED read %0d, above 15 x 193", peak_read));
     // reads are sampled every 50 cycles: the read peak cannot exceed the model's by more
     // than the charge lag allows, nor miss most of it
     if (peak_read > peak_model_total + 32 || peak_read < peak_model_total / 2)
-      stf_status::soft_error($sformatf(
-                             "HR_USED read peak %0d against model peak %0d",
-                             peak_read,
-                             peak_model_total
-                             ));
+      stf_status::soft_error(
+          $sformatf("HR_USED read peak %0d against model peak %0d", peak_read, peak_model_total));
     if (env.model.drop_cnt[DR_HEADROOM] != 0 || env.sb.frames_out_tc[target][3] != ll_sent)
       stf_status::soft_error($sformatf(
                              "lossless frames lost: %0d sent, %0d delivered, %0d HEADROOM drops",
@@ -712,8 +707,9 @@ class stf_tests;
       env.mac.rate_tokens[dests[k]] = 4 * LINE_TOKENS;  // credits come back quickly
       set_load(srcs[k], 60);
       for (int n = 0; n < 70; n++) begin
-        env.send(env.new_frame(srcs[k], urange(0, NUM_TC - 1), port_map_t'(1) << dests[k],
-                               urange(64, 2500)), srcs[k]);
+        env.send(env.new_frame(
+                 srcs[k], urange(0, NUM_TC - 1), port_map_t'(1) << dests[k], urange(64, 2500)),
+                 srcs[k]);
         sent++;
       end
     end
@@ -726,11 +722,12 @@ class stf_tests;
     env.pause.reset();
     run_traffic();
     env.print_drops();
-    $display("XOFF_TOGGLE %0d frames sent, %0d checked; %0d started while paused, worst %0d counted cycles (bound %0d)",
-             sent, env.sb.frames_checked, env.pause_starts, env.pause_worst, env.PAUSE_BOUND);
+    $display(
+        "XOFF_TOGGLE %0d frames sent, %0d checked; %0d started while paused, worst %0d counted cycles (bound %0d)",
+        sent, env.sb.frames_checked, env.pause_starts, env.pause_worst, env.PAUSE_BOUND);
     if (env.sb.frames_checked != sent)
-      stf_status::soft_error($sformatf("%0d frames sent, %0d delivered", sent,
-                                       env.sb.frames_checked));
+      stf_status::soft_error($sformatf("%0d frames sent, %0d delivered", sent, env.sb.frames_checked
+                             ));
     if (env.pause_starts == 0) stf_status::soft_error("no frame started while its TC was paused");
     env.final_checks();
   endtask
@@ -749,8 +746,13 @@ class stf_tests;
         for (int n = 0; n < 6; n++) begin
           int other;
           do other = urange(0, NUM_PORTS - 1); while (other == port_d || other == srcs[k]);
-          env.send(env.new_frame(srcs[k], lossy_tc(), port_map_t'(1) << port_d | port_map_t'(1) << other,
-                                 urange(64, 2000)), srcs[k]);
+          env.send(env.new_frame(
+                   srcs[k],
+                   lossy_tc(),
+                   port_map_t'(1) << port_d | port_map_t'(1) << other,
+                   urange(
+                       64, 2000)
+                   ), srcs[k]);
           env.send(env.new_frame(srcs[k], lossy_tc(), port_map_t'(1) << port_d, urange(64, 2000)),
                    srcs[k]);
           env.send(env.new_frame(srcs[k], lossy_tc(), port_map_t'(1) << other, urange(64, 2000)),
@@ -777,8 +779,8 @@ class stf_tests;
       end
     end
     if (env.sb.frames_out[port_d] != 0)
-      stf_status::soft_error($sformatf("paused port %0d sent %0d frames", port_d,
-                                       env.sb.frames_out[port_d]));
+      stf_status::soft_error($sformatf(
+                             "paused port %0d sent %0d frames", port_d, env.sb.frames_out[port_d]));
     env.pause.reset();
     run_traffic();
     env.print_drops();
@@ -789,19 +791,21 @@ class stf_tests;
     if (env.model.frames_drained != uc_queued || env.model.copies_drained != copies_queued)
       stf_status::soft_error("model drained a different number of frames than were queued");
     if (env.model.sup_dis - sup_dis_before != 6 * $size(srcs))
-      stf_status::soft_error($sformatf("%0d copies suppressed, expected %0d",
-                                       env.model.sup_dis - sup_dis_before, 6 * $size(srcs)));
+      stf_status::soft_error(
+          $sformatf(
+          "%0d copies suppressed, expected %0d", env.model.sup_dis - sup_dis_before, 6 * $size(srcs)
+          ));
     if (env.model.drop_cnt[DR_PORT_DISABLED] != 6 * $size(srcs))
       stf_status::soft_error("unicast to the disabled port not all dropped at SOP");
     if (env.sb.frames_out[port_d] != 0)
-      stf_status::soft_error($sformatf("disabled port %0d sent %0d frames", port_d,
-                                       env.sb.frames_out[port_d]));
+      stf_status::soft_error(
+          $sformatf("disabled port %0d sent %0d frames", port_d, env.sb.frames_out[port_d]));
     begin
       int others_out = 0;
       for (int i = 0; i < NUM_PORTS; i++) if (i != port_d) others_out += env.sb.frames_out[i];
       if (others_out != others_sent)
-        stf_status::soft_error($sformatf("other ports delivered %0d frames, sent %0d", others_out,
-                                         others_sent));
+        stf_status::soft_error(
+            $sformatf("other ports delivered %0d frames, sent %0d", others_out, others_sent));
     end
     env.final_checks();
   endtask
@@ -822,8 +826,7 @@ class stf_tests;
         for (int n = 0; n < 10; n++) begin
           // phase 1 starts with the paused TC: its frame heads the shared queue and holds it
           int tc = ((n + phase) % 2) ? tc_p : tc_o;
-          env.send(env.new_frame(srcs[k], tc, port_map_t'(1) << port_p, urange(64, 2500)),
-                   srcs[k]);
+          env.send(env.new_frame(srcs[k], tc, port_map_t'(1) << port_p, urange(64, 2500)), srcs[k]);
           if (tc == tc_p) sent_p++;
           else sent_o++;
         end
@@ -831,13 +834,22 @@ class stf_tests;
       end
       wait_sent(1500);
       if (env.sb.frames_out_tc[port_p][tc_p] != 0)
-        stf_status::soft_error($sformatf("phase %0d: %0d frames of paused TC %0d left port %0d",
-                                         phase, env.sb.frames_out_tc[port_p][tc_p], tc_p, port_p));
+        stf_status::soft_error($sformatf(
+                               "phase %0d: %0d frames of paused TC %0d left port %0d",
+                               phase,
+                               env.sb.frames_out_tc[port_p][tc_p],
+                               tc_p,
+                               port_p
+                               ));
       if (phase == 0) begin
         sent_o1 = sent_o;
         if (env.sb.frames_out_tc[port_p][tc_o] != sent_o1)
-          stf_status::soft_error($sformatf("TC %0d, not paused: %0d of %0d frames left", tc_o,
-                                           env.sb.frames_out_tc[port_p][tc_o], sent_o1));
+          stf_status::soft_error($sformatf(
+                                 "TC %0d, not paused: %0d of %0d frames left",
+                                 tc_o,
+                                 env.sb.frames_out_tc[port_p][tc_o],
+                                 sent_o1
+                                 ));
         // TC_QMAP: the paused TC now maps to the other TC's queue
         qmap = env.model.reg_value('h0020);
         qmap[3*tc_p+:3] = 3'(env.model.tc_qmap[tc_o]);
@@ -845,15 +857,21 @@ class stf_tests;
         env.wait_cycles(100);
       end
     end
-    $display("MAP_CHANGE while paused: TC %0d %0d frames queued, none left; TC %0d %0d left",
-             tc_p, sent_p, tc_o, env.sb.frames_out_tc[port_p][tc_o]);
+    $display("MAP_CHANGE while paused: TC %0d %0d frames queued, none left; TC %0d %0d left", tc_p,
+             sent_p, tc_o, env.sb.frames_out_tc[port_p][tc_o]);
     env.pause.reset();
     run_traffic();
     env.print_drops();
     if (env.sb.frames_out_tc[port_p][tc_p] != sent_p || env.sb.frames_out_tc[port_p][tc_o] != sent_o)
-      stf_status::soft_error($sformatf("after the pause: TC %0d %0d of %0d, TC %0d %0d of %0d",
-                                       tc_p, env.sb.frames_out_tc[port_p][tc_p], sent_p, tc_o,
-                                       env.sb.frames_out_tc[port_p][tc_o], sent_o));
+      stf_status::soft_error($sformatf(
+                             "after the pause: TC %0d %0d of %0d, TC %0d %0d of %0d",
+                             tc_p,
+                             env.sb.frames_out_tc[port_p][tc_p],
+                             sent_p,
+                             tc_o,
+                             env.sb.frames_out_tc[port_p][tc_o],
+                             sent_o
+                             ));
     if (drops_other_than(DR_NONE) != 0) stf_status::soft_error("frames dropped");
     env.final_checks();
   endtask
@@ -881,8 +899,9 @@ class stf_tests;
       int cells = 0;
       set_load(src, 400);
       while (cells < (NUM_CELLS * 5 / 4) / PORTS_PER_PIPE) begin
-        stf_frame f = env.new_frame(src, tcs[urange(0, 3)], port_map_t'(1) << urange(0, NUM_PORTS - 1),
-                                    urange(1000, 9216));
+        stf_frame f = env.new_frame(
+            src, tcs[urange(0, 3)], port_map_t'(1) << urange(0, NUM_PORTS - 1), urange(1000, 9216)
+        );
         env.send(f, src);
         cells += f.nbeats();
       end
@@ -903,8 +922,9 @@ class stf_tests;
       env.wait_cycles(20);
     end
     env.wait_cycles(200);
-    $display("FILL pipe 0 alone: FREE_CELLS low %0d of %0d, model SHARED peak %0d, %0d frames kept, %0d DT_LIMIT",
-             min_free, NUM_CELLS, peak_shared, env.model.frames_kept, env.model.drop_cnt[DR_DT_LIMIT]);
+    $display(
+        "FILL pipe 0 alone: FREE_CELLS low %0d of %0d, model SHARED peak %0d, %0d frames kept, %0d DT_LIMIT",
+        min_free, NUM_CELLS, peak_shared, env.model.frames_kept, env.model.drop_cnt[DR_DT_LIMIT]);
     if (env.model.drop_cnt[DR_DT_LIMIT] == 0)
       stf_status::soft_error("the buffer never filled to the DT limit");
     if (drops_other_than(DR_DT_LIMIT) != 0) stf_status::soft_error("drops other than DT_LIMIT");
@@ -914,15 +934,15 @@ class stf_tests;
     env.final_checks();
   endtask
 
-  // Permutation unicast plus a burst from four ports into port 0, so that queues hold
-  // several frames (node links written and read)
+  // A burst from four ports into port 0, so that its queue holds several frames (node
+  // links written and read), then permutation unicast
   function void ecc_traffic(int load_pct);
+    int srcs[4] = '{1, 2, PORTS_PER_PIPE, PORTS_PER_PIPE + 1};
+    foreach (srcs[k])
+    for (int n = 0; n < 8; n++)
+    env.send(env.new_frame(srcs[k], k % 2, port_map_t'(1), urange(64, 1500)), srcs[k]);
     unicast_traffic(0, 2000, load_pct);
-    for (int k = 0; k < 4; k++) begin
-      int src = (k < 2) ? 1 + k : PORTS_PER_PIPE + k;
-      for (int n = 0; n < 8; n++)
-      env.send(env.new_frame(src, k % 2, port_map_t'(1), urange(64, 1500)), src);
-    end
+    foreach (srcs[k]) set_load(srcs[k], 100);
   endfunction
 
   // INJ_CTRL: a single-bit flip in each memory under traffic (corrected, counted, logged,
@@ -935,15 +955,15 @@ class stf_tests;
     env.csr_write('h0014, 32'h3);  // IRQ_ENABLE: corrected, uncorrectable
     for (int m = 0; m < 4; m++) begin
       int rounds = 0;
-      ecc_traffic(30);
-      env.wait_cycles(300);
-      env.csr_write('h00A0, 32'h8000_0100 | m);  // arm: flip code word bit 0
-      run_traffic();
-      // the flipped word is corrected when it is next read: the free list may need more
-      // allocations before it comes round again
-      env.csr_read('h3300 + 8 * m, v, err);
+      v = 0;
+      // A flipped word that is rewritten before it is read is never seen: arm while port 0
+      // has frames queued, and arm again (every other round) until a correction is counted.
+      // The free list may need many allocations before the word comes round.
       while (v == 0 && rounds < 8) begin
-        ecc_traffic(100);
+        ecc_traffic((rounds == 0) ? 30 : 100);
+        for (int c = 0; c < 3000 && env.model.q[env.model.uc_queue(0, 0)].size() < 3; c += 10)
+        env.wait_cycles(10);
+        if (rounds % 2 == 0) env.csr_write('h00A0, 32'h8000_0100 | m);  // flip code word bit 0
         run_traffic();
         env.csr_read('h3300 + 8 * m, v, err);
         rounds++;
@@ -951,19 +971,20 @@ class stf_tests;
       begin
         bit [31:0] irq;
         env.csr_read('h0010, irq, err);
-        $display("ECC %s: single-bit flip, ECC_CORR %0d after %0d extra rounds, IRQ_STATUS 0x%02h",
+        $display("ECC %s: single-bit flip, ECC_CORR %0d after %0d rounds, IRQ_STATUS 0x%02h",
                  mem_name[m], v, rounds, irq);
       end
       if (v == 0)
-        stf_status::soft_error($sformatf("ECC_CORR[%0d] (%s) still 0 after the flip", m,
-                                         mem_name[m]));
+        stf_status::soft_error($sformatf("ECC_CORR[%0d] (%s) still 0 after the flip", m, mem_name[m]
+                               ));
       env.csr_read('h3320 + 4 * m, v, err);
       if (!v[31])
-        stf_status::soft_error($sformatf("ECC_ADDR[%0d] (%s) not valid: 0x%08h", m, mem_name[m], v));
+        stf_status::soft_error($sformatf("ECC_ADDR[%0d] (%s) not valid: 0x%08h", m, mem_name[m], v
+                               ));
       env.csr_read('h0010, v, err);
       if (!v[0] || v[1])
-        stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h after a corrected %s error", v,
-                                         mem_name[m]));
+        stf_status::soft_error($sformatf(
+                               "IRQ_STATUS 0x%02h after a corrected %s error", v, mem_name[m]));
       if (env.sys.irq !== 1'b1) stf_status::soft_error("o_irq low with IRQ_STATUS[0] enabled");
       env.csr_write('h0010, 32'hFF);
       env.wait_cycles(2);
@@ -976,18 +997,20 @@ class stf_tests;
     // every beat sent must equal the frame's own, with err on the last one only.
     env.sb.cuts_allowed = 1;
     ecc_traffic(30);
-    env.wait_cycles(300);
+    for (int c = 0; c < 3000 && env.model.q[env.model.uc_queue(0, 0)].size() < 3; c += 10)
+      env.wait_cycles(10);
     env.csr_write('h00A0, 32'h8000_0300);
     run_traffic();
     env.print_drops();
     if (env.sb.cuts_seen != 1) begin
-      stf_status::fail($sformatf("double-bit link flip: %0d frames cut, expected 1",
-                                 env.sb.cuts_seen));
+      stf_status::fail($sformatf(
+                       "double-bit link flip: %0d frames cut, expected 1", env.sb.cuts_seen));
     end
     $display("ECC link double-bit flip: frame id %0d cut after %0d of %0d beats", env.sb.cut_id,
              env.sb.cut_sent, env.sb.cut_nbeats);
     env.csr_read('h0010, v, err);
-    if (!v[1]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h after an uncorrectable error", v));
+    if (!v[1])
+      stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h after an uncorrectable error", v));
     if (env.sys.irq !== 1'b1) stf_status::soft_error("o_irq low with IRQ_STATUS[1] enabled");
     env.csr_read('h334C, v, err);
     $display("ECC AUDIT_ERR %0d", v);

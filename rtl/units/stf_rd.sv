@@ -105,6 +105,10 @@ module stf_rd
   rd_frame_t [PORTS_PER_PIPE-1:0] prev_r;
   rd_frame_t [PORTS_PER_PIPE-1:0] prev_nxt;
 
+  // Port disabled mid-frame: the next read is the frame's last sent beat
+  logic      [PORTS_PER_PIPE-1:0] stop_pend_r;
+  logic      [PORTS_PER_PIPE-1:0] stop_pend_nxt;
+
   // Job
   pport_t                         job_port;
   rd_frame_t                      job_frame;
@@ -121,23 +125,29 @@ module stf_rd
   rd_frame_t grant_frame;
   logic      grant_last;
   logic      grant_drain;
+  logic      grant_stop;
   logic      rob_alloc;
   assign grant_frame = cur_r[i_grant_port];
   assign grant_last  = left_one_r[i_grant_port];
   assign grant_drain = grant_frame.drain;
+  assign grant_stop  = i_grant_valid && stop_pend_r[i_grant_port];
   assign rob_alloc   = i_grant_valid && !grant_drain;
 
   // ROB
   logic      [ROB_SLOTS-1:0] rob_busy_r;
   logic      [ROB_SLOTS-1:0] rob_filled_r;
   logic      [ROB_SLOTS-1:0] rob_cut_r;  // uncorrectable link: the frame ends here
+  logic      [ROB_SLOTS-1:0] rob_stop_r;  // port disabled: the frame's last sent beat
   rob_meta_t [ROB_SLOTS-1:0] rob_meta_r;
-  logic      [   DATA_W-1:0] rob_data_r                                            [ROB_SLOTS];
+  logic      [   DATA_W-1:0] rob_data_r                                                [ROB_SLOTS];
   rob_tag_t                  rob_head_r;
   rob_tag_t                  rob_tail_r;
   logic      [      ROB_W:0] rob_count_r;
   logic                      rob_pop;
   rob_meta_t                 alloc_meta;
+  rob_meta_t                 head_meta;
+  logic                      eg_load;  // ROB head into the egress register
+  logic                      eg_rel;  // last beat of a sent frame accepted: release it
 
   always_comb begin
     alloc_meta.port = i_grant_port;
@@ -158,23 +168,74 @@ module stf_rd
   logic      rsp_last;
   logic      rsp_cut;
   logic      rsp_ends;
+  logic      rsp_dframe;  // the frame releases through the drain path
+  logic      mark_in_flight;  // the switched frame's newest read has not returned
   rd_frame_t rsp_frame;
-  assign rsp_port  = i_rsp.drain ? i_rsp.tag[PPORT_W-1:0] : rob_meta_r[i_rsp.tag].port;
-  assign rsp_last  = i_rsp.drain ? i_rsp.tag[ROB_W-1] : rob_meta_r[i_rsp.tag].last;
+  assign rsp_port = i_rsp.drain ? i_rsp.tag[PPORT_W-1:0] : rob_meta_r[i_rsp.tag].port;
+  assign rsp_last = i_rsp.drain ? i_rsp.tag[ROB_W-1] : rob_meta_r[i_rsp.tag].last;
   // A bad link on a last cell is never followed, so it cuts nothing
-  assign rsp_cut   = i_rsp.link_err && !rsp_last;
-  assign rsp_ends  = rsp_last || rsp_cut;
+  assign rsp_cut = i_rsp.link_err && !rsp_last;
+  assign rsp_ends = rsp_last || rsp_cut;
   assign rsp_frame = rsp_last ? prev_r[rsp_port] : cur_r[rsp_port];
+  // A drained frame's reads and a cut frame's last sent beat (its newest read at the switch)
+  assign rsp_dframe = rsp_frame.drain && (i_rsp.drain || rob_stop_r[i_rsp.tag]);
+
+  // Port disabled mid-frame: the frame ends on a sent beat and the rest is drained
+  logic [PORTS_PER_PIPE-1:0] port_dis;
+  logic [PORTS_PER_PIPE-1:0] sw_req;  // send frame of a disabled port, switchable now
+  logic [PORTS_PER_PIPE-1:0] sw_cand;  // the lowest one: one switch a cycle
+  logic [PORTS_PER_PIPE-1:0] sw_drain;  // switches to drain this cycle
+  logic [PORTS_PER_PIPE-1:0] sw_mark;  // its newest ROB slot becomes the last sent beat
+  logic [PORTS_PER_PIPE-1:0] sw_pend;  // that slot has left the ROB: one more sent read
+  logic [PORTS_PER_PIPE-1:0] port_loading;  // the port's oldest slot loads into egress
+  rob_tag_t [PORTS_PER_PIPE-1:0] newest_tag_r;  // the port's last allocated ROB slot
+  logic [PORTS_PER_PIPE-1:0][ROB_W:0] port_rob_r;  // the port's slots not yet in egress
+  logic drel_room;  // drained-frame release FIFO has room
+
+  // A send frame on a disabled port switches to drain in a cycle with no grant or
+  // return for the port. Its newest slot, while still in the ROB, becomes its last
+  // sent beat; once that slot has left, one more cell is read on the send path for it.
+  // With nothing issued the frame drains whole; with only its last cell left it ends.
+  // A switch takes drain FIFO room like a drain grant, so it waits for one.
+  always_comb begin
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      port_dis[p] = !i_cfg.port_en[global_port(pport_t'(p))];
+      port_loading[p] = eg_load && (head_meta.port == pport_t'(p));
+      sw_req[p] = cur_valid_r[p] && !cur_r[p].drain && !stop_pend_r[p] && port_dis[p] &&
+          drel_room && !(i_grant_valid && (grant_drain || grant_stop)) &&
+          !(i_grant_valid && (i_grant_port == pport_t'(p))) &&
+          !(i_rsp_valid && (rsp_port == pport_t'(p)));
+    end
+    sw_cand = sw_req & (~sw_req + 1'b1);
+    mark_in_flight = 1'b0;
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      if (left_r[p] == cur_r[p].ncells) begin
+        sw_mark[p]  = 1'b0;
+        sw_pend[p]  = 1'b0;
+        sw_drain[p] = sw_cand[p];
+      end else begin
+        sw_mark[p]  = sw_cand[p] && (port_rob_r[p] > (ROB_W + 1)'(port_loading[p]));
+        sw_pend[p]  = sw_cand[p] && !sw_mark[p] && !left_one_r[p];
+        sw_drain[p] = sw_mark[p];
+      end
+      mark_in_flight = mark_in_flight || (sw_mark[p] && !ptr_valid_r[p]);
+    end
+  end
 
   always_comb begin
     cur_valid_nxt = cur_valid_r;
     cur_nxt = cur_r;
+    stop_pend_nxt = stop_pend_r;
     ptr_nxt = ptr_r;
     ptr_valid_nxt = ptr_valid_r;
     left_nxt = left_r;
     left_one_nxt = left_one_r;
     prev_busy_nxt = prev_busy_r;
     prev_nxt = prev_r;
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      if (sw_drain[p]) cur_nxt[p].drain = 1'b1;
+      if (sw_pend[p]) stop_pend_nxt[p] = 1'b1;
+    end
     if (i_job_valid) begin
       cur_valid_nxt[job_port] = 1'b1;
       cur_nxt[job_port] = job_frame;
@@ -182,6 +243,12 @@ module stf_rd
       ptr_valid_nxt[job_port] = 1'b1;
       left_nxt[job_port] = job_frame.ncells;
       left_one_nxt[job_port] = (job_frame.ncells == ccnt_t'(1));
+      stop_pend_nxt[job_port] = 1'b0;
+    end
+    if (grant_stop) begin
+      // The last sent beat is issued: the rest of the frame drains
+      cur_nxt[i_grant_port].drain = 1'b1;
+      stop_pend_nxt[i_grant_port] = 1'b0;
     end
     if (i_grant_valid) begin
       left_nxt[i_grant_port] = left_r[i_grant_port] - 1'b1;
@@ -199,6 +266,7 @@ module stf_rd
         prev_busy_nxt[rsp_port] = 1'b0;
       end else if (rsp_cut) begin
         cur_valid_nxt[rsp_port] = 1'b0;
+        stop_pend_nxt[rsp_port] = 1'b0;
       end else begin
         ptr_nxt[rsp_port] = i_rsp.link;
         ptr_valid_nxt[rsp_port] = 1'b1;
@@ -227,11 +295,9 @@ module stf_rd
   logic     [     OUT_W-1:0] out_r;  // reads in flight
   logic     [     OUT_W-1:0] drain_out_r;  // drain reads in flight
   logic                      free_room;
-  logic                      drel_room;
-  logic                      rel_hs_last;
 
   assign free_push = i_rsp_valid && !rsp_frame.info.mc;
-  assign free_in.rel = rsp_frame.drain && rsp_ends;
+  assign free_in.rel = rsp_dframe && rsp_ends;
   assign free_in.ptr = i_rsp.ptr;
   assign free_hs = free_out_valid && i_free_ready;
 
@@ -253,7 +319,7 @@ module stf_rd
   assign o_free_valid = free_out_valid;
   assign o_free_cell = free_out.ptr;
 
-  assign drel_push = i_rsp_valid && rsp_frame.drain && rsp_ends;
+  assign drel_push = i_rsp_valid && rsp_dframe && rsp_ends;
   assign drel_in.wait_free = !rsp_frame.info.mc;
   assign drel_in.rel = frame_release(
       rsp_frame.info.mc,
@@ -265,7 +331,7 @@ module stf_rd
       rsp_frame.info.cnt_a
   );
   // Egress releases keep their fixed lag; a drained frame's release takes a free cycle
-  assign drel_pop = drel_out_valid && !rel_hs_last && (!drel_out.wait_free || (unlock_r != '0));
+  assign drel_pop = drel_out_valid && !eg_rel && (!drel_out.wait_free || (unlock_r != '0));
 
   stf_fifo #(
       .WIDTH($bits(rd_drel_t)),
@@ -299,7 +365,7 @@ module stf_rd
       o_need_job[p] = !cur_valid_r[p];
       o_can_issue[p] = cur_valid_r[p] && ptr_valid_r[p] &&
           !(left_one_r[p] && prev_busy_r[p]) && free_room &&
-          (!cur_r[p].drain || drel_room);
+          (!(cur_r[p].drain || stop_pend_r[p]) || drel_room);
       o_bank[p] = ptr_r[p].bank;
       o_drain[p] = cur_valid_r[p] && cur_r[p].drain;  // known from reset
     end
@@ -331,23 +397,24 @@ module stf_rd
   logic      [KEEP_W-1:0] eg_keep_r;
   logic                   eg_last_r;
   logic                   eg_err_r;
+  logic                   eg_stop_r;  // last sent beat of a frame cut by a port disable
   rob_meta_t              eg_meta_r;
-  logic                   eg_load;
   logic                   eg_hs;
-  rob_meta_t              head_meta;
   logic                   head_cut;
+  logic                   head_stop;
   logic      [KEEP_W-1:0] head_keep;
 
   assign head_meta = rob_meta_r[rob_head_r];
   assign head_cut = rob_cut_r[rob_head_r];
+  assign head_stop = rob_stop_r[rob_head_r];
   assign rob_pop = rob_busy_r[rob_head_r] && rob_filled_r[rob_head_r];
   assign eg_hs = eg_valid_r && i_tready;
   assign eg_load = rob_pop && (!eg_valid_r || i_tready);
-  assign rel_hs_last = eg_hs && eg_last_r;
+  assign eg_rel = eg_hs && eg_last_r && !eg_stop_r;
 
   always_comb begin
     for (int i = 0; i < KEEP_W; i++) begin
-      head_keep[i] = !head_meta.last || head_cut || (head_meta.tail == '0) ||
+      head_keep[i] = !head_meta.last || head_cut || head_stop || (head_meta.tail == '0) ||
           (TAIL_W'(i) < head_meta.tail);
     end
   end
@@ -357,13 +424,18 @@ module stf_rd
       rob_busy_r <= '0;
       rob_filled_r <= '0;
       rob_cut_r <= '0;
+      rob_stop_r <= '0;
       rob_head_r <= '0;
       rob_tail_r <= '0;
       rob_count_r <= '0;
     end else begin
       if (rob_alloc) begin
         rob_busy_r[rob_tail_r] <= 1'b1;
+        rob_stop_r[rob_tail_r] <= grant_stop;
         rob_tail_r <= rob_tail_r + 1'b1;
+      end
+      for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+        if (sw_mark[p]) rob_stop_r[newest_tag_r[p]] <= 1'b1;
       end
       if (i_rsp_valid && !i_rsp.drain) begin
         rob_filled_r[i_rsp.tag] <= 1'b1;
@@ -391,12 +463,14 @@ module stf_rd
       eg_keep_r  <= '0;
       eg_last_r  <= 1'b0;
       eg_err_r   <= 1'b0;
+      eg_stop_r  <= 1'b0;
       eg_meta_r  <= '0;
     end else if (eg_load) begin
       eg_valid_r <= 1'b1;
       eg_keep_r  <= head_keep;
-      eg_last_r  <= head_meta.last || head_cut;
-      eg_err_r   <= head_cut;
+      eg_last_r  <= head_meta.last || head_cut || head_stop;
+      eg_err_r   <= head_cut || head_stop;
+      eg_stop_r  <= head_stop;
       eg_meta_r  <= head_meta;
     end else if (eg_hs) begin
       eg_valid_r <= 1'b0;
@@ -433,6 +507,9 @@ module stf_rd
       left_one_r <= '0;
       leak_r <= '0;
       prev_busy_r <= '0;
+      stop_pend_r <= '0;
+      newest_tag_r <= '0;
+      port_rob_r <= '0;
       rd_valid_r <= 1'b0;
       rd_r <= '0;
       rel_valid_r <= 1'b0;
@@ -451,6 +528,13 @@ module stf_rd
       left_one_r <= left_one_nxt;
       leak_r <= (i_rsp_valid && rsp_cut && !rsp_frame.info.mc) ? cnt_t'(left_r[rsp_port]) : '0;
       prev_busy_r <= prev_busy_nxt;
+      stop_pend_r <= stop_pend_nxt;
+      for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+        if (rob_alloc && (i_grant_port == pport_t'(p))) newest_tag_r[p] <= rob_tail_r;
+        port_rob_r[p] <= port_rob_r[p] +
+            (ROB_W + 1)'(rob_alloc && (i_grant_port == pport_t'(p))) -
+            (ROB_W + 1)'(port_loading[p]);
+      end
 
       rd_valid_r <= i_grant_valid;
       if (i_grant_valid) begin
@@ -459,8 +543,8 @@ module stf_rd
         rd_r.drain <= grant_drain;
       end
 
-      rel_valid_r <= rel_hs_last || drel_pop;
-      if (rel_hs_last) begin
+      rel_valid_r <= eg_rel || drel_pop;
+      if (eg_rel) begin
         rel_r <= frame_release(
             eg_meta_r.mc,
             eg_meta_r.queue,
@@ -480,7 +564,7 @@ module stf_rd
         cpy_r.node <= rsp_frame.node;
       end
 
-      evt_r.tx <= rel_hs_last;
+      evt_r.tx <= eg_rel;
       evt_r.tx_port <= global_port(eg_meta_r.port);
       // A drained unicast frame is counted when its release leaves (last cell freed);
       // a drained multicast copy is not a frame drop
@@ -491,8 +575,9 @@ module stf_rd
       unlock_r <= unlock_r + DREL_CNT_W'(free_hs && free_out.rel) -
           DREL_CNT_W'(drel_pop && drel_out.wait_free);
       out_r <= out_r + OUT_W'(i_grant_valid) - OUT_W'(i_rsp_valid);
-      drain_out_r <= drain_out_r + OUT_W'(i_grant_valid && grant_drain) -
-          OUT_W'(i_rsp_valid && i_rsp.drain);
+      // Reads in flight whose frame releases through the drain FIFO (a cut stop read too)
+      drain_out_r <= drain_out_r + OUT_W'(i_grant_valid && (grant_drain || grant_stop)) +
+          OUT_W'(mark_in_flight) - OUT_W'(i_rsp_valid && rsp_dframe);
     end
   end
 
@@ -511,8 +596,8 @@ module stf_rd
   assign o_cpy_done = cpy_r;
   assign o_evt = evt_r;
 
-  // Port disable reaches stf_rd as the job's drain flag; the egress register keeps
-  // last and tkeep decoded
+  // Only PORT_EN is used (frames cut by a disable); the egress register keeps last and
+  // tkeep decoded
   logic unused_in;
   assign unused_in = ^{i_cfg, eg_meta_r.last, eg_meta_r.tail};
 
@@ -595,6 +680,28 @@ module stf_rd
     o_free_valid && !i_free_ready |=> o_free_valid && $stable(
       o_free_cell
   ));
+  // Port disabled mid-frame: one last sent beat per cut frame, never its real last cell
+  int port_rob_sum;
+  always_comb begin
+    port_rob_sum = 0;
+    for (int p = 0; p < PORTS_PER_PIPE; p++) port_rob_sum += int'(port_rob_r[p]);
+  end
+  a_port_rob_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_rob_sum == int'(rob_count_r));
+  a_stop_not_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rob_pop && head_stop |-> !head_meta.last);
+  a_one_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(eg_rel && drel_pop));
+  for (genvar p = 0; p < PORTS_PER_PIPE; p++) begin : g_stop_chk
+    a_stop_mark_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sw_mark[p] |-> rob_busy_r[newest_tag_r[p]] && !rob_meta_r[newest_tag_r[p]].last &&
+        (rob_meta_r[newest_tag_r[p]].port == pport_t'(p)));
+    a_stop_pend_frame :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_pend_r[p] |-> cur_valid_r[p] && !cur_r[p].drain && !left_one_r[p]);
+  end
   for (genvar p = 0; p < PORTS_PER_PIPE; p++) begin : g_port_chk
     a_port_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) port_out_r[p] <= 2'd2);

@@ -59,13 +59,13 @@ not in the Makefile yet (see the known issues).
 | Two ingress pipes: skid FIFO, SOP admission, a cell per beat with its link word, EOP checks (error, runt, giant, malformed sideband and `tkeep`), rollback of cells and tallies | built, tested |
 | Free-cell manager: per-bank free lists behind prefetch caches, 2 allocations and 4 frees a cycle, bank steering, ownership bitmap, audit | built, unit testbench |
 | Cell buffer: single-port bank RAMs, per-bank read queues, bank schedule | built, tested |
-| SECDED on link, NEXT, INFO and free-list words; counts, first-error logs, error injector | built; injection tests not yet |
+| SECDED on link, NEXT, INFO and free-list words; counts, first-error logs, error injector | built, tested (single-bit in every memory, double-bit link word) |
 | Buffer accounting: queue MIN, shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools, SHFREE with fixed lags, one drop reason per frame | built, tested away from the lossless limits |
-| PFC: XOFF/XON per port and lossless class, pause mask by the head frame's TC | built; pause tested, lossless incast not yet |
+| PFC: XOFF/XON per port and lossless class, pause mask by the head frame's TC | built, tested |
 | Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes with forwarding | built, unit testbench |
 | Scheduler: strict priority over DWRR per port, port calendar, credits | built, tested |
 | Token-bucket shapers per queue and port | not built |
-| Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports | built, tested (drain: not yet by a top-level test) |
+| Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports | built, tested |
 | Multicast: replication two copies a cycle, suppression, refcounts, 16-context reclaim walker | built, tested |
 | ECN marking on queue depth | built, tested |
 | WRED, PFC watchdog | not built |
@@ -86,7 +86,7 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 18 … 19 cycles | `make test`: `latency` |
 | pause bound | ≤ 50 counted cycles | worst 2 | `make test`: `pause_tc` |
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts equal the model's, all cells free after the drain | met | `make test`: `bad_input` |
-| lossless incast, headroom ≤ 193 cells | — | not yet measured | — |
+| lossless incast 15-to-1, headroom ≤ 193 cells per port and class, no lossless drop | ≤ 193, no drop | peak 76 cells, no lossless drop (incast MAC drains at 3× line rate) | `make test`: `incast_lossless` |
 | 425 MHz, ASAP7 | no negative slack | not yet measured (no synthesis run) | — |
 
 ## Known issues
