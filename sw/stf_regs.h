@@ -1,5 +1,5 @@
 /* Stonefish-TM register map for software: offsets, fields, reset values
- * (doc/interface.rst, "Register map"). Build parameters default to the default
+ * (interface specification, "Register map"). Build parameters default to the default
  * build; define STF_PORTS_PER_PIPE, STF_NUM_CELLS, STF_QUEUES_PER_PORT, STF_NUM_BANKS for others. */
 #ifndef STF_REGS_H
 #define STF_REGS_H

@@ -48,7 +48,7 @@ package stf_pkg;
   localparam int MAX_FRAME_CELLS = MAX_FRAME_BYTES / CELL_BYTES;  // 72: storing stops here
 
   // ---------------------------------------------------------------------------
-  // Pipeline constants (doc/interface.rst, "Accounting contract")
+  // Pipeline constants (interface specification, "Accounting contract")
   // ---------------------------------------------------------------------------
   localparam int ADM_WAIT = 4;          // A: SOP request to decision at stf_ing
   localparam int SHFREE_LAG = 2;        // SHFREE register lag behind the counters
@@ -302,7 +302,7 @@ package stf_pkg;
   } link_rsp_t;
 
   // ---------------------------------------------------------------------------
-  // Configuration, stf_csr -> units (register map in doc/interface.rst)
+  // Configuration, stf_csr -> units (interface specification, "Register map")
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
     MEM_LINK = 3'd0,
@@ -412,7 +412,7 @@ package stf_pkg;
     return PIPE_W'(port >> PPORT_W);
   endfunction
 
-  // Reset defaults of the accounting (doc/interface.rst, "Reset defaults")
+  // Reset defaults of the accounting (interface specification, "Reset defaults")
   localparam int DEF_LL_POOL = NUM_CELLS / 8;
   localparam int DEF_HR_POOL_FULL = NUM_PORTS * 2 * HR_LIMIT_CELLS;
   localparam int DEF_HR_POOL_CAP = (2 * NUM_CELLS) / 5;

@@ -1,6 +1,6 @@
 // Buffer accounting and admission: per-cell bucket charging, running counters,
 // SHFREE, dynamic thresholds, drop reasons, releases, XOFF/XON per lossless PG.
-// Timing contract: doc/microarchitecture.rst, "stf_adm timing".
+// Timing contract: unit contracts, "stf_adm timing".
 
 module stf_adm
   import stf_pkg::*;

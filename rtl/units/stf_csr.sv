@@ -1,5 +1,5 @@
 // Registers: APB4 slave, configuration to every unit, status, counters, error
-// logs and interrupts. Register map: doc/interface.rst, "Register map".
+// logs and interrupts. Register map: interface specification, "Register map".
 // Address decode and read data are registered in the setup phase; no wait states.
 
 module stf_csr

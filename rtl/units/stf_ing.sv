@@ -1,6 +1,6 @@
 // Ingress cell writer, one per pipe: skid FIFO, SOP admission, cell writes with
 // link words, per-frame tallies, EOP checks, enqueue or multicast job, rollback.
-// Timing contract: doc/microarchitecture.rst, "stf_ing".
+// Timing contract: unit contracts, "Ingress pipeline".
 
 module stf_ing
   import stf_pkg::*;
@@ -422,7 +422,7 @@ module stf_ing
     bucket_a = s6_charged_r && (i_chg_bucket == BKT_MIN || i_chg_bucket == BKT_HEADROOM);
     cnt_a_frame = (s6_sop_r ? '0 : cnt_a_r) + ccnt_t'(bucket_a);
     eop_now = s6_valid_r && s6_eop_r && s6_admit_r;
-    // First reason that applies, in the order of doc/interface.rst
+    // First reason that applies, in the order of the interface specification
     if (s6_chk_r.keep_bad) eop_reason = DR_BAD_SIDEBAND;
     else if (s6_no_cell_r) eop_reason = DR_NO_CELL;
     else if (frame_r.mc && !i_mc_job_room) eop_reason = DR_MC_FULL;
