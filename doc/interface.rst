@@ -97,7 +97,7 @@ One beat is one 128-byte cell; a frame is the beats up to and including ``tlast`
   registered and does not depend on ``tvalid`` in the same cycle. It is low during reset
   and until ``o_init_done``, while ``CTRL.IG_EN`` of the pipe is clear, and while the
   block's internal limits need it (skid FIFO or rollback ring near full, queue manager
-  write queues near full).
+  write queues near full, multicast reclaim backlog at ``RECLAIM_HOLD``).
 * Length = 128 × (beats − 1) + popcount(last ``tkeep``). Runt: < 64 bytes. Giant: > 9,216
   bytes; storing stops at 72 cells and the rest of the frame is discarded.
 * Integration rule: after ``i_rst_n`` the upstream pipeline starts at a frame boundary.
@@ -125,8 +125,12 @@ Credits
 
 Each port starts with ``CREDIT_INIT[port]`` cell credits (reset 8). A cell read for a
 port takes one credit; a pulse on ``i_eg_credit[port]`` returns one. Returns that would
-exceed ``CREDIT_INIT`` are dropped and counted (``CREDIT_OVF``). The documented minimum
-``CREDIT_INIT`` for line rate is 4. A write to ``CREDIT_INIT`` changes the limit at once;
+exceed ``CREDIT_INIT`` are dropped and counted (``CREDIT_OVF``). One credit per port is
+kept for ending a frame cut by a port disable: a read of a frame being sent is granted
+only while two or more credits are left, and the cut frame's last sent beat takes the
+kept one, so a port whose MAC has stopped returning credits still ends its frame. Drain
+reads take no credit. The documented minimum ``CREDIT_INIT`` for line rate is 5 (4 for
+the credit loop and the kept one). A write to ``CREDIT_INIT`` changes the limit at once;
 credits in use are kept. The MACs are reset with the block (their FIFOs empty).
 
 PFC
@@ -184,6 +188,8 @@ code  reason                  when   condition
                                      MC_USED ≥ alpha_mc × SHFREE
 6     ``WRED``                SOP    WRED drop verdict (not yet built)
 1     ``BAD_SIDEBAND``        EOP    malformed tkeep on any beat
+5     ``DT_LIMIT``            EOP    admitted only by its MIN and reached SHARED
+                                     (Buckets); storing stopped after that cell
 7     ``NO_CELL``             EOP    no cell could be allocated for a beat
 8     ``MC_FULL``             EOP    multicast job FIFO or packet table full
 9     ``GIANT``               EOP    length > 9,216
@@ -216,16 +222,31 @@ U[q]              cells queued for queue q (frames not yet released; copies
                   count their packet's cells)
 Umin[q]           cells of unicast queue q charged to its MIN bucket
 SHARED_USED       cells in the shared pool (lossy unicast past MIN, multicast)
-MC_USED           cells of multicast packets not yet reclaimed
+MC_USED           cells of multicast packets not yet released
 P[i][g]           cells from ingress port i and PG g not yet released
 HR[i][g]          of those, cells in HEADROOM (lossless PGs)
 LL_USED           cells in the LOSSLESS pool
 HR_USED           cells in HEADROOM, all PGs
-reserve           Σ over unicast queues of max(0, QMIN[q] − Umin[q])
+MIN_RSV           Σ over unicast queues of max(QMIN[q], Umin[q]): MIN space,
+                  used or not
+LEAKED            cells lost to an uncorrectable memory error whose accounting
+                  is released or was never charged (error containment);
+                  cleared only by reset
 ================  ==========================================================
 
-``SHFREE = NC − LL_POOL − HR_POOL − reserve − SHARED_USED − SKID``, taken as 0 when
-negative, with ``SKID = 2 × (72 + 4 + 2) + 4 + 2 × 78 = 316`` cells.
+``SHFREE = NC − max(LL_POOL, LL_USED) − max(HR_POOL, HR_USED) − MIN_RSV − SHARED_USED −
+LEAKED − SKID``, taken as 0 when negative, with ``SKID = 2 × (72 + 4 + 2) + 4 + 2 × 78 +
+RECLAIM_HOLD + 3 × 72`` cells: frames in progress, pre-allocated cells, rollback rings and
+the multicast reclaim backlog. ``RECLAIM_HOLD = NC / 32``; SKID is 1,044 in the default
+build, 660 in reduced and mixed_a, 788 in mixed_b.
+
+* A cell that moves a queue's MIN from unused to used leaves SHFREE unchanged: lossy
+  unicast holds at most MIN_RSV + SHARED_USED cells.
+* A lossless pool used past its size (frames in progress when XOFF is set, a peer that
+  ignores XOFF) is taken from the shared pool, not from the physical free cells.
+* LEAKED takes lost cells out of the shared pool in the cycle the loss is found, which is
+  at or before the release of their accounting, so accounting never falls below physical
+  use.
 
 Buckets
 ~~~~~~~
@@ -236,9 +257,21 @@ Each stored cell is charged to one bucket when it is written:
 frame               bucket
 ==================  =========================================================
 lossy unicast       MIN while Umin[q] < QMIN[q], else SHARED
-lossless unicast    LOSSLESS while the PG is not in XOFF, else HEADROOM
+lossless unicast    per frame: LOSSLESS when its PG was not in XOFF at the
+                    frame's SOP decision, else HEADROOM
 multicast           SHARED
 ==================  =========================================================
+
+* A lossless frame keeps its SOP bucket for all its cells. The frame in progress when
+  XOFF is set therefore lands in LOSSLESS (P − HR may pass XOFF_TH by up to 71 cells), and
+  HEADROOM holds only frames that start after XOFF: at most the 850-cycle peer response
+  (84 cells of 129-byte frames) plus the one frame the peer finishes (72), about 157 of
+  the 193 cells.
+* A lossy unicast frame is *MIN-only* when its SOP decision admitted it by the MIN test
+  alone (Umin[q] < QMIN[q] and U[q] − Umin[q] ≥ alpha[q] × SHFREE). Its cells go to MIN
+  as usual; its first cell charged to SHARED is its last stored cell: storing stops, the
+  frame is dropped at EOP with ``DT_LIMIT`` and rolled back (that cell included). So a
+  queue below its MIN cannot take a jumbo from an exhausted shared pool.
 
 Every cell also adds 1 to U[q] (unicast) and P[src][tc]; multicast cells add 1 to
 MC_USED. Two charges in one cycle to the same queue: pipe 0's is counted first.
@@ -257,8 +290,8 @@ lossy unicast           last egress beat     U and P by all cells, Umin by its M
 lossless unicast        last egress beat     U, P by all cells; HR of the PG first (down
                         accepted             to 0), LL_USED by the rest; HR_USED likewise
 multicast copy          last egress beat     U[q] by the packet's cells
-multicast packet        as each cell is      SHARED, P and MC_USED by 1 a cell
-                        reclaimed
+multicast packet        its completion,      SHARED, P and MC_USED by all its cells, at
+                        fixed lag            once (below)
 dropped at EOP          last ingress beat    its tallies, as for its kind
 drained (port disabled  last cell freed      as for its kind; a frame cut by the disable
 or cut by it)           (copy: last read)    is not released by its last sent beat
@@ -274,13 +307,26 @@ decision sees:
   or before ``t − 4``; every egress release whose last beat was accepted at or before
   ``t``; every EOP rollback of a frame whose last beat was accepted at or before ``t − 5``.
 * SHFREE: the same events two cycles older (``t − 6``, ``t − 2``, ``t − 7``).
-* Multicast packet releases (reclaim) are not observable at the ports; they lag the last
-  copy's last egress beat by a variable time, bounded in the tests' drains.
+* A multicast packet completes when its last copy does and its replication has ended. A
+  sent copy completes at its last egress beat; a packet's release applies 5 cycles after
+  the release of that copy's U[q] (so the SOP decision at ``t`` sees packets whose last
+  copy's last beat was accepted at or before ``t − 5``; SHFREE ``t − 7``). A packet with no
+  copy enqueued (all suppressed or refused) completes when replication of its job ends:
+  ``MC_NOCOPY_LAG`` cycles after its last ingress beat when no other multicast job is
+  waiting (unit contracts give the value), later behind other jobs. Replication takes a
+  job's bitmap two ports a cycle in port order; each copy's check uses U[q] and SHFREE as
+  replication reaches it.
+* The reclaim walker frees a released packet's cells afterwards. While the cells of
+  released packets not yet freed reach ``RECLAIM_HOLD = NC / 32``, ingress ``tready`` is
+  low on both pipes; SKID holds ``RECLAIM_HOLD + 3 × 72`` for this backlog (below).
+* A drained copy completes at its last drain read, which the ports do not show:
+  admission that depends on SHFREE while a port is draining multicast copies is not
+  predicted exactly.
 
 A beat's charge happens 5 cycles after it is accepted; its bucket uses the counters as
 they stand at the start of that cycle (including the same frame's earlier cells, and pipe
-0's charge of the same cycle for pipe 1), not releases of the same cycle. The XOFF decision for the bucket of
-a lossless cell uses XOFF as computed from the counters two cycles before its charge.
+0's charge of the same cycle for pipe 1), not releases of the same cycle. A lossless
+frame's bucket is fixed by the XOFF state its SOP decision sees.
 These lags hold when the skid FIFO is empty at the beat's arrival, which is the case
 whenever ``tready`` has been high.
 
@@ -288,7 +334,7 @@ whenever ``tready`` has been high.
   HEADROOM as HR stood at the start of that cycle; a HEADROOM cell charged in the same
   cycle stays in HR.
 * A QMIN write: a lowered QMIN applies at once to the MIN bucket and the SOP test; a
-  raised one, and the reserve for either change, 3 cycles after the register write takes
+  raised one, and MIN_RSV for either change, 3 cycles after the register write takes
   effect (one more per further queue changed at once). Tests that check SHFREE exactly
   leave QMIN at its value from reset.
 
@@ -315,9 +361,9 @@ SP[q]           0 (all DWRR)                       0          0          0      
 CAL[p][s]       s mod PPP                          …          …          …          …
 ==============  =================================  =========  =========  =========  =========
 
-SHFREE from reset (reserve = unicast queues × 8): default 16,384 − 2,048 − 6,176 − 1,024 −
-316 = 6,820; reduced 4,096 − 512 − 1,638 − 256 − 316 = 1,374; mixed_a 4,096 − 512 − 1,638 −
-512 − 316 = 1,118; mixed_b 8,192 − 1,024 − 3,088 − 512 − 316 = 3,252. The small builds oversubscribe the
+SHFREE from reset (MIN_RSV = unicast queues × 8): default 16,384 − 2,048 − 6,176 − 1,024 −
+1,044 = 6,092; reduced 4,096 − 512 − 1,638 − 256 − 660 = 1,030; mixed_a 4,096 − 512 − 1,638 −
+512 − 660 = 774; mixed_b 8,192 − 1,024 − 3,088 − 512 − 788 = 2,780. The small builds oversubscribe the
 headroom pool: they guarantee 193 cells of headroom to as many PGs at once as HR_POOL / 193.
 
 Scheduling
@@ -353,6 +399,11 @@ uncorrectable NEXT or INFO word            the queue is cut: its frames are lost
                                            lossless queue per ingress port, so XOFF
                                            clears); ``Q_CUT`` counted; IRQ bit 6
 uncorrectable free-list word               that cell is lost (leak), counted, IRQ bit 1
+any leak above                             its cells are added to ``LEAKED`` when found:
+                                           a cut queue's cells, a frame's unread cells
+                                           after a bad link word, a multicast packet's
+                                           cells not yet reclaimed, a discarded free
+                                           cell
 double free or double allocation           refused, counted, cell logged, IRQ bits 2/3
 credit overflow                            saturated, counted, IRQ bit 5
 audit mismatch                             counted, IRQ bit 4
@@ -410,6 +461,7 @@ address                  type   fields                                  reset
 0x008C HR_USED           RO     [15:0]                                  0
 0x0090 MC_USED           RO     [15:0]                                  0
 0x0094 FREE_CELLS        RO     [15:0] cells on the free lists          0 until init
+0x0098 LEAKED            RO     [15:0] LEAKED (accounting section)      0
 0x00A0 INJ_CTRL          RW     [2:0] memory (0 link, 1 NEXT, 2 INFO,   0
                                 3 free list), [15:8] bit mask of code
                                 word bits 0 … 7, [31] arm (reads 0;

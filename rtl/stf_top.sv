@@ -144,8 +144,9 @@ module stf_top
   logic        [1:0]           mcr_free_valid;
   cell_ptr_t   [1:0]           mcr_free;
   logic        [1:0]           mcr_free_ready;
-  logic        [1:0]           rel_mcr_valid;
-  release_t    [1:0]           rel_mcr;
+  logic        [MC_REL_LANES-1:0] rel_mcr_valid;
+  release_t    [MC_REL_LANES-1:0] rel_mcr;
+  logic                        reclaim_hold;
 
   // stf_buf <-> stf_lnk
   logic        [NUM_BANKS-1:0] lk_en;
@@ -176,6 +177,10 @@ module stf_top
   ecc_evt_t    [2:0]           lnk_ecc_evt;
   logic                        inj_done;
   adm_status_t                 adm_status;
+  // Leaks reported to stf_adm: qm, rd 0/1, mcr, fcm
+  logic        [ADM_NUM_LEAK-1:0] leak_valid;
+  cnt_t        [ADM_NUM_LEAK-1:0] leak_cells;
+  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0] rd_stop;
   cnt_t        [NUM_QUEUES-1:0] qdepth;
 
   // ---------------------------------------------------------------------------
@@ -218,6 +223,7 @@ module stf_top
       .o_enq_valid    (enq_valid[p]),
       .o_enq          (enq[p]),
       .i_qm_near_full (qm_near_full),
+      .i_reclaim_hold (reclaim_hold),
       .o_mc_job_valid (mc_job_valid[p]),
       .o_mc_job       (mc_job[p]),
       .i_mc_job_room  (mc_job_room),
@@ -242,6 +248,7 @@ module stf_top
       .i_rd_can_issue(rd_can_issue[p]),
       .i_rd_bank     (rd_bank[p]),
       .i_rd_drain    (rd_drain[p]),
+      .i_rd_stop     (rd_stop[p]),
       .i_rob_free    (rob_free[p]),
       .i_rq_used     (rq_used[p]),
       .o_grant_valid (grant_valid[p]),
@@ -263,6 +270,7 @@ module stf_top
       .o_can_issue     (rd_can_issue[p]),
       .o_bank          (rd_bank[p]),
       .o_drain         (rd_drain[p]),
+      .o_stop          (rd_stop[p]),
       .o_rob_free      (rob_free[p]),
       .i_grant_valid   (grant_valid[p]),
       .i_grant_port    (grant_port[p]),
@@ -285,6 +293,8 @@ module stf_top
       .o_cpy_done_valid(cpy_done_valid[p]),
       .o_cpy_done      (cpy_done[p]),
       .o_held_cells    (held_rd[p]),
+      .o_leak_valid    (leak_valid[1+p]),
+      .o_leak_cells    (leak_cells[1+p]),
       .o_evt           (rd_evt[p])
     );
   end
@@ -318,7 +328,9 @@ module stf_top
     .i_held_rd       (held_rd),
     .i_held_mcr      (held_mcr),
     .o_evt           (fcm_evt),
-    .o_ecc_evt       (fcm_ecc_evt)
+    .o_ecc_evt       (fcm_ecc_evt),
+    .o_leak_valid    (leak_valid[4]),
+    .o_leak_cells    (leak_cells[4])
   );
 
   stf_buf u_buf (
@@ -388,6 +400,8 @@ module stf_top
     .i_rel_rd       (rel_rd),
     .i_rel_mcr_valid(rel_mcr_valid),
     .i_rel_mcr      (rel_mcr),
+    .i_leak_valid   (leak_valid),
+    .i_leak_cells   (leak_cells),
     .i_rel_qm_valid (rel_qm_valid),
     .i_rel_qm       (rel_qm),
     .i_cpy_valid    (chk_valid),
@@ -446,6 +460,8 @@ module stf_top
     .o_rel_valid (rel_qm_valid),
     .o_rel       (rel_qm),
     .o_held_cells(held_qm),
+    .o_leak_valid(leak_valid[0]),
+    .o_leak_cells(leak_cells[0]),
     .o_q_cut     (q_cut)
   );
 
@@ -475,6 +491,9 @@ module stf_top
     .o_rel_valid   (rel_mcr_valid),
     .o_rel         (rel_mcr),
     .o_held_cells  (held_mcr),
+    .o_reclaim_hold(reclaim_hold),
+    .o_leak_valid  (leak_valid[3]),
+    .o_leak_cells  (leak_cells[3]),
     .o_evt         (mcr_evt)
   );
 

@@ -136,6 +136,7 @@
 #define STF_HR_USED             0x008Cu
 #define STF_MC_USED             0x0090u
 #define STF_FREE_CELLS          0x0094u
+#define STF_LEAKED              0x0098u  /* cells lost to memory errors, accounting out */
 
 /* Error injector: arm flips MASK in the next write to memory MEM */
 #define STF_INJ_CTRL            0x00A0u

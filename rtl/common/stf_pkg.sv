@@ -64,8 +64,15 @@ package stf_pkg;
   localparam int HR_LIMIT_CELLS = 193;  // headroom per lossless port and class
   localparam int CAL_SLOTS = 2 * PORTS_PER_PIPE;
 
+  // Multicast packets released but not yet freed by the reclaim walker: ingress holds
+  // at this backlog, which can pass it by three packets released in one cycle
+  localparam int RECLAIM_HOLD = NUM_CELLS / 32;
+  localparam int MC_REL_LANES = NUM_PIPES + 1;  // packet releases a cycle: replication, rd x2
+
   // SKID = 2 x (72 + A + lag) + 4 pre-allocated + 2 x 78 rollback ring cells
-  localparam int SKID_CELLS = 2 * (MAX_FRAME_CELLS + ADM_WAIT + SHFREE_LAG) + 4 + 2 * 78;
+  //        + the reclaim backlog
+  localparam int SKID_CELLS = 2 * (MAX_FRAME_CELLS + ADM_WAIT + SHFREE_LAG) + 4 + 2 * 78 +
+      RECLAIM_HOLD + MC_REL_LANES * MAX_FRAME_CELLS;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -212,6 +219,8 @@ package stf_pkg;
     logic lossless;
     logic mc;
     logic ecn;
+    logic headroom;   // lossless frame admitted in XOFF: all its cells to HEADROOM
+    logic min_only;   // lossy unicast admitted by its MIN alone: stops at a SHARED cell
   } adm_rsp_t;
 
   // Per-cell charge, stf_ing -> stf_adm
@@ -221,6 +230,7 @@ package stf_pkg;
     tc_t tc;
     logic lossless;
     logic mc;
+    logic headroom;   // the frame's bucket, fixed at SOP (lossless only)
   } charge_t;
 
   typedef enum logic [1:0] {
@@ -389,6 +399,7 @@ package stf_pkg;
     cnt_t ll_used;
     cnt_t hr_used;
     cnt_t mc_used;
+    cnt_t leaked;
   } adm_status_t;
 
   // ---------------------------------------------------------------------------
@@ -461,6 +472,8 @@ package stf_pkg;
     logic lossless;
     logic mc;
     logic ecn;
+    logic headroom;   // lossless in XOFF at SOP: every cell to HEADROOM
+    logic min_only;   // admitted by MIN alone: storing stops at its first SHARED cell
     port_t src;
     tc_t tc;
     port_map_t bitmap;
@@ -566,7 +579,8 @@ package stf_pkg;
   // ---------------------------------------------------------------------------
   // stf_adm internals
   // ---------------------------------------------------------------------------
-  localparam int ADM_NUM_REL = 7;   // release ports: ing 0/1, rd 0/1, qm, mcr 0/1
+  localparam int ADM_NUM_REL = 5 + MC_REL_LANES;  // release ports: ing 0/1, rd 0/1, qm, mcr
+  localparam int ADM_NUM_LEAK = 5;  // leak reports: qm, rd 0/1, mcr, fcm
   localparam int ADM_NUM_QREL = 5;  // the first five can release queue and lossless cells
   localparam int NUM_PG = NUM_PORTS * NUM_TC;
   localparam int PG_W = PORT_W + TC_W;
@@ -575,7 +589,7 @@ package stf_pkg;
   localparam int ALPHA_MAX = 3;
   localparam int THR_W = CNT_W + ALPHA_MAX;  // alpha x SHFREE
   localparam int UMC_W = CNT_W + ALPHA_MAX;  // U of a multicast queue (copies count packet cells)
-  localparam int RSV_W = CNT_W + UCQ_W;      // unused MIN reserve
+  localparam int RSV_W = CNT_W + UCQ_W;      // MIN_RSV: MIN space of all queues
 
   typedef logic [PG_W-1:0] pg_t;  // {ingress port, TC}
 
@@ -598,7 +612,8 @@ package stf_pkg;
   // A charge as seen by the per-PG counters
   typedef struct packed {
     logic valid;     // P[pg] += 1
-    logic lossless;  // LOSSLESS or HEADROOM by XOFF[pg]
+    logic lossless;  // lossless unicast cell
+    logic headroom;  // to HEADROOM (the frame's SOP bucket), else LOSSLESS
     pg_t pg;
   } adm_pg_chg_t;
 

@@ -23,10 +23,13 @@ module stf_adm
     input  release_t    [ NUM_PIPES-1:0]             i_rel_ing,
     input  logic        [ NUM_PIPES-1:0]             i_rel_rd_valid,
     input  release_t    [ NUM_PIPES-1:0]             i_rel_rd,
-    input  logic        [           1:0]             i_rel_mcr_valid,
-    input  release_t    [           1:0]             i_rel_mcr,
+    input  logic        [MC_REL_LANES-1:0]           i_rel_mcr_valid,
+    input  release_t    [MC_REL_LANES-1:0]           i_rel_mcr,
     input  logic                                     i_rel_qm_valid,
     input  release_t                                 i_rel_qm,
+    // Cells lost to memory errors (qm, rd 0/1, mcr, fcm): LEAKED
+    input  logic        [ADM_NUM_LEAK-1:0]           i_leak_valid,
+    input  cnt_t        [ADM_NUM_LEAK-1:0]           i_leak_cells,
     // Per-copy checks of stf_mcr, answered one cycle later
     input  logic        [           1:0]             i_cpy_valid,
     input  copy_req_t   [           1:0]             i_cpy,
@@ -66,7 +69,7 @@ module stf_adm
   logic [NUM_MC_QUEUES-1:0][UMC_W-1:0] u_mc;
   cnt_t [NUM_UC_QUEUES-1:0] umin;
   logic [NUM_UC_QUEUES-1:0] min_open;
-  logic [RSV_W-1:0] reserve;
+  logic [RSV_W-1:0] min_rsv;
   logic [NUM_PG-1:0] xoff;
   cnt_t [NUM_PG-1:0] hr;
   cnt_t ll_used;
@@ -134,9 +137,12 @@ module stf_adm
       q_chg[p].queue = i_chg[p].queue;
       pg_chg[p].valid = i_chg_valid[p];
       pg_chg[p].lossless = i_chg[p].lossless && !i_chg[p].mc;
+      pg_chg[p].headroom = i_chg[p].headroom;
       pg_chg[p].pg = {i_chg[p].src, i_chg[p].tc};
+      // A lossless frame's bucket is fixed at SOP, so the frame in progress when XOFF
+      // rises stays in LOSSLESS and HEADROOM holds only frames started after it
       if (i_chg[p].mc) chg_bucket[p] = BKT_SHARED;
-      else if (i_chg[p].lossless) chg_bucket[p] = xoff[pg_chg[p].pg] ? BKT_HEADROOM : BKT_LOSSLESS;
+      else if (i_chg[p].lossless) chg_bucket[p] = i_chg[p].headroom ? BKT_HEADROOM : BKT_LOSSLESS;
       else chg_bucket[p] = chg_min[p] ? BKT_MIN : BKT_SHARED;
     end
   end
@@ -187,7 +193,7 @@ module stf_adm
       .o_u_mc         (u_mc),
       .o_umin         (umin),
       .o_min_open     (min_open),
-      .o_reserve      (reserve)
+      .o_min_rsv      (min_rsv)
   );
 
   stf_adm_pg u_pg (
@@ -217,6 +223,10 @@ module stf_adm
   logic signed [REL_SUM_W+1:0] shared_sum;
   logic signed [REL_SUM_W+1:0] mc_sum;
   logic signed [SHF_W-1:0] shfree_sum;
+  cnt_t ll_take;  // max(LL_POOL, LL_USED): a pool used past its size comes from SHARED
+  cnt_t hr_take;
+  cnt_t leaked_r;
+  logic [CNT_W+2:0] leak_sum;
 
   always_comb begin
     shared_sum = (REL_SUM_W + 2)'(shared_used_r) - (REL_SUM_W + 2)'(shared_rel_r);
@@ -225,8 +235,14 @@ module stf_adm
       shared_sum = shared_sum + (REL_SUM_W + 2)'(chg_valid_r[p] && chg_bucket_r[p] == BKT_SHARED);
       mc_sum = mc_sum + (REL_SUM_W + 2)'(chg_valid_r[p] && chg_mc_r[p]);
     end
-    shfree_sum = SHF_W'(SHFREE_BASE) - SHF_W'(i_cfg.ll_pool) - SHF_W'(i_cfg.hr_pool)
-               - SHF_W'(reserve) - SHF_W'(shared_used_r);
+    ll_take = (ll_used > i_cfg.ll_pool) ? ll_used : i_cfg.ll_pool;
+    hr_take = (hr_used > i_cfg.hr_pool) ? hr_used : i_cfg.hr_pool;
+    shfree_sum = SHF_W'(SHFREE_BASE) - SHF_W'(ll_take) - SHF_W'(hr_take)
+               - SHF_W'(min_rsv) - SHF_W'(shared_used_r) - SHF_W'(leaked_r);
+    leak_sum = '0;
+    for (int k = 0; k < ADM_NUM_LEAK; k++) begin
+      if (i_leak_valid[k]) leak_sum = leak_sum + (CNT_W + 3)'(i_leak_cells[k]);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -263,6 +279,8 @@ module stf_adm
   logic [NUM_PIPES-1:0] s4_dt_r;
   logic [NUM_PIPES-1:0] s4_wred_r;
   logic [NUM_PIPES-1:0] s4_mark_r;
+  logic [NUM_PIPES-1:0] s4_headroom_bkt_r;
+  logic [NUM_PIPES-1:0] s4_min_only_r;
   logic [NUM_PIPES-1:0] rsp_valid_r;
   adm_rsp_t [NUM_PIPES-1:0] rsp_r;
 
@@ -270,6 +288,7 @@ module stf_adm
   cnt_t [NUM_PIPES-1:0] s2_u;
   logic [NUM_PIPES-1:0] s3_headroom;
   logic [NUM_PIPES-1:0] s3_dt;
+  logic [NUM_PIPES-1:0] s3_min_only;  // lossy unicast over its DT limit, admitted by MIN
   adm_rsp_t [NUM_PIPES-1:0] s4_rsp;
 
   // Cycle 1
@@ -317,10 +336,13 @@ module stf_adm
       excess = {1'b0, s3_u_r[p]} - {1'b0, s3_umin_r[p]};
       hr_full = ({1'b0, s3_hr_r[p]} >= (CNT_W + 1)'(i_cfg.hr_limit)) || (hr_used >= i_cfg.hr_pool);
       s3_headroom[p] = s3_r[p].lossless && s3_xoff_r[p] && hr_full;
+      s3_min_only[p] = 1'b0;
       if (s3_r[p].mc) begin
         s3_dt[p] = THR_W'(mc_used_r) >= alpha_scale(s3_shfree_r[p], i_cfg.alpha_mc);
       end else begin
         s3_dt[p] = !s3_r[p].lossless && s3_min_full_r[p] &&
+            (THR_W'(excess) >= alpha_scale(s3_shfree_r[p], s3_alpha_r[p]));
+        s3_min_only[p] = !s3_r[p].lossless && !s3_min_full_r[p] &&
             (THR_W'(excess) >= alpha_scale(s3_shfree_r[p], s3_alpha_r[p]));
       end
     end
@@ -340,6 +362,8 @@ module stf_adm
       s4_rsp[p].lossless = s4_r[p].lossless && !s4_r[p].mc;
       s4_rsp[p].mc = s4_r[p].mc;
       s4_rsp[p].ecn = s4_mark_r[p];
+      s4_rsp[p].headroom = s4_headroom_bkt_r[p];
+      s4_rsp[p].min_only = s4_min_only_r[p];
     end
   end
 
@@ -376,6 +400,9 @@ module stf_adm
       s4_dt_r <= '0;
       s4_wred_r <= '0;
       s4_mark_r <= '0;
+      s4_headroom_bkt_r <= '0;
+      s4_min_only_r <= '0;
+      leaked_r <= '0;
       rsp_valid_r <= '0;
       rsp_r <= '0;
     end else begin
@@ -389,6 +416,7 @@ module stf_adm
       shared_rel_r <= shared_rel;
       mc_rel_r <= mc_rel;
       shfree_r <= (shfree_sum < 0) ? '0 : cnt_t'(shfree_sum);
+      leaked_r <= leaked_r + cnt_t'(leak_sum);
       s2_valid_r <= i_req_valid;
       s2_r <= s1;
       s3_valid_r <= s2_valid_r;
@@ -408,6 +436,8 @@ module stf_adm
         s4_dt_r[p] <= s3_dt[p];
         s4_wred_r[p] <= i_cng_drop[p] && !s3_r[p].mc && !s3_r[p].lossless;
         s4_mark_r[p] <= i_cng_mark[p] && !s3_r[p].mc;
+        s4_headroom_bkt_r[p] <= s3_r[p].lossless && !s3_r[p].mc && s3_xoff_r[p];
+        s4_min_only_r[p] <= s3_min_only[p];
       end
       rsp_valid_r <= s4_valid_r;
       rsp_r <= s4_rsp;
@@ -434,6 +464,7 @@ module stf_adm
   assign o_status.ll_used = ll_used;
   assign o_status.hr_used = hr_used;
   assign o_status.mc_used = mc_used_r;
+  assign o_status.leaked = leaked_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

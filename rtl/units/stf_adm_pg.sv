@@ -52,7 +52,7 @@ module stf_adm_pg
       for (int p = 0; p < NUM_PIPES; p++) begin
         chg_hit[p][g] = i_chg[p].valid && (i_chg[p].pg == pg_t'(g));
         p_sum[g] = p_sum[g] + sum_t'(chg_hit[p][g]);
-        hr_inc[g] = hr_inc[g] + 2'(chg_hit[p][g] && i_chg[p].lossless && xoff_r[g]);
+        hr_inc[g] = hr_inc[g] + 2'(chg_hit[p][g] && i_chg[p].lossless && i_chg[p].headroom);
       end
       for (int r = 0; r < ADM_NUM_REL; r++) begin
         if (i_rel[r].p_valid && i_rel[r].pg == pg_t'(g)) begin
@@ -97,8 +97,8 @@ module stf_adm_pg
       if (i_rel[k].hr_valid) ll_rel = ll_rel + (CNT_W + 3)'(i_rel[k].n);
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
-      chg_hr[p] = i_chg[p].valid && i_chg[p].lossless && xoff_r[i_chg[p].pg];
-      chg_ll[p] = i_chg[p].valid && i_chg[p].lossless && !xoff_r[i_chg[p].pg];
+      chg_hr[p] = i_chg[p].valid && i_chg[p].lossless && i_chg[p].headroom;
+      chg_ll[p] = i_chg[p].valid && i_chg[p].lossless && !i_chg[p].headroom;
     end
   end
 

@@ -1,5 +1,5 @@
-// Per-queue counters of stf_adm: U, Umin, the QMIN shadow and the unused-MIN
-// reserve, and the MIN/SHARED choice of each pipe's lossy unicast charge.
+// Per-queue counters of stf_adm: U, Umin, the QMIN shadow and MIN_RSV (the MIN space
+// of all queues, used or not), and the MIN/SHARED choice of each lossy unicast charge.
 
 module stf_adm_q
   import stf_pkg::*;
@@ -20,8 +20,8 @@ module stf_adm_q
     output logic       [NUM_MC_QUEUES-1:0][UMC_W-1:0] o_u_mc,
     output cnt_t       [NUM_UC_QUEUES-1:0]            o_umin,
     output logic       [NUM_UC_QUEUES-1:0]            o_min_open,       // Umin < QMIN
-    // Reserve as of the previous cycle's counters
-    output logic       [        RSV_W-1:0]            o_reserve
+    // MIN_RSV = sum of max(QMIN, Umin), as of the previous cycle's counters
+    output logic       [        RSV_W-1:0]            o_min_rsv
 );
 
   localparam int SUM_W = UMC_W + 4;  // signed per-counter sum of this cycle's updates
@@ -35,7 +35,7 @@ module stf_adm_q
   logic [NUM_MC_QUEUES-1:0][UMC_W-1:0] u_mc_r;
   cnt_t [NUM_UC_QUEUES-1:0] umin_r;
   cnt_t [NUM_UC_QUEUES-1:0] qmin_shadow_r;  // QMIN as the accounting uses it
-  logic [RSV_W-1:0] reserve_r;
+  logic [RSV_W-1:0] min_rsv_r;
 
   sum_t [NUM_UC_QUEUES-1:0] u_uc_sum;
   sum_t [NUM_MC_QUEUES-1:0] u_mc_sum;
@@ -52,7 +52,7 @@ module stf_adm_q
   cnt_t [NUM_UC_QUEUES-1:0] shadow_gap;
 
   // MIN needs room under both QMIN and its shadow: exact to QMIN at once when
-  // it is lowered, and the shadow (so the reserve) never goes negative when raised.
+  // it is lowered, and the shadow never falls below Umin when raised.
   always_comb begin
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
       shadow_gap[q] = qmin_shadow_r[q] - umin_r[q];  // >= 0: Umin never passes the shadow
@@ -107,9 +107,9 @@ module stf_adm_q
   end
 
   // ---------------------------------------------------------------------------
-  // QMIN shadow: follows max(QMIN, Umin), one queue a cycle. Keeping the shadow
-  // at or above Umin makes reserve = sum(shadow - Umin) = sum max(0, QMIN - Umin)
-  // with plain +/- updates. Lag: a QMIN change reaches the shadow in 3 cycles.
+  // QMIN shadow: follows max(QMIN, Umin), one queue a cycle, so MIN_RSV = sum of
+  // the shadows changes only by shadow updates: a cell moving a queue's MIN from
+  // unused to used leaves it alone. Lag: a QMIN change reaches the shadow in 3 cycles.
   // ---------------------------------------------------------------------------
   logic [NUM_UC_QUEUES-1:0] adj_need;
   logic [NUM_UC_QUEUES-1:0] adj_need_r;
@@ -161,25 +161,11 @@ module stf_adm_q
   end
 
   // ---------------------------------------------------------------------------
-  // Reserve, one cycle behind the counters: +shadow change, -MIN cells,
-  // +MIN cells released
+  // MIN_RSV, one cycle behind the shadows
   // ---------------------------------------------------------------------------
-  logic [NUM_PIPES-1:0] min_chg_r;
-  logic [CNT_W+2:0] umin_rel_sum;
-  logic [CNT_W+2:0] umin_rel_sum_r;
-  logic signed [RSV_W+1:0] reserve_sum;
+  logic signed [RSV_W+1:0] min_rsv_sum;
 
-  always_comb begin
-    umin_rel_sum = '0;
-    for (int r = 0; r < ADM_NUM_QREL; r++) begin
-      if (i_rel[r].umin_valid) umin_rel_sum = umin_rel_sum + (CNT_W + 3)'(i_rel[r].a);
-    end
-    reserve_sum = $signed({2'b00, reserve_r}) + (RSV_W + 2)'(adj_delta_r) +
-        $signed((RSV_W + 2)'(umin_rel_sum_r));
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      reserve_sum = reserve_sum - (RSV_W + 2)'(min_chg_r[p]);
-    end
-  end
+  assign min_rsv_sum = $signed({2'b00, min_rsv_r}) + (RSV_W + 2)'(adj_delta_r);
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -190,13 +176,11 @@ module stf_adm_q
       u_mc_r <= '0;
       umin_r <= '0;
       for (int q = 0; q < NUM_UC_QUEUES; q++) qmin_shadow_r[q] <= cnt_t'(DEF_QMIN);
-      reserve_r <= RSV_W'(RSV_RESET);
+      min_rsv_r <= RSV_W'(RSV_RESET);
       adj_need_r <= '0;
       adj_valid_r <= 1'b0;
       adj_q_r <= '0;
       adj_delta_r <= '0;
-      min_chg_r <= '0;
-      umin_rel_sum_r <= '0;
     end else begin
       for (int q = 0; q < NUM_UC_QUEUES; q++) begin
         u_uc_r[q] <= cnt_t'(u_uc_sum[q]);
@@ -204,20 +188,18 @@ module stf_adm_q
       end
       for (int m = 0; m < NUM_MC_QUEUES; m++) u_mc_r[m] <= UMC_W'(u_mc_sum[m]);
       if (adj_apply) qmin_shadow_r[adj_q_r] <= adj_target;
-      reserve_r <= RSV_W'(reserve_sum);
+      min_rsv_r <= RSV_W'(min_rsv_sum);
       adj_need_r <= adj_need;
       adj_valid_r <= adj_gnt_valid;
       adj_q_r <= adj_gnt_idx;
       adj_delta_r <= adj_delta;
-      min_chg_r <= o_chg_min;
-      umin_rel_sum_r <= umin_rel_sum;
     end
   end
 
   assign o_u_uc = u_uc_r;
   assign o_u_mc = u_mc_r;
   assign o_umin = umin_r;
-  assign o_reserve = reserve_r;
+  assign o_min_rsv = min_rsv_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -242,11 +224,11 @@ module stf_adm_q
     end
   end
 
-  // Reference for the reserve: the sum over all queues, one cycle late like it.
-  // Against QMIN itself once no shadow differs from max(QMIN, Umin).
-  logic [RSV_W-1:0] reserve_ref_r;
-  logic [RSV_W-1:0] reserve_qmin_ref_r;
-  logic reserve_ref_valid_r;
+  // Reference for MIN_RSV: the sum of the shadows, one cycle late like it; and
+  // the sum of max(QMIN, Umin) once no shadow differs from it.
+  logic [RSV_W-1:0] min_rsv_ref_r;
+  logic [RSV_W-1:0] min_rsv_qmin_ref_r;
+  logic min_rsv_ref_valid_r;
   logic shadow_settled_r;
   always_ff @(posedge i_clk) begin
     logic [RSV_W-1:0] sum;
@@ -254,21 +236,21 @@ module stf_adm_q
     sum = '0;
     sum_qmin = '0;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      if (qmin_shadow_r[q] > umin_r[q]) sum = sum + RSV_W'(qmin_shadow_r[q] - umin_r[q]);
-      if (i_qmin[q] > umin_r[q]) sum_qmin = sum_qmin + RSV_W'(i_qmin[q] - umin_r[q]);
+      sum = sum + RSV_W'(qmin_shadow_r[q]);
+      sum_qmin = sum_qmin + RSV_W'((i_qmin[q] > umin_r[q]) ? i_qmin[q] : umin_r[q]);
     end
-    reserve_ref_r <= sum;
-    reserve_qmin_ref_r <= sum_qmin;
-    reserve_ref_valid_r <= i_rst_n;
+    min_rsv_ref_r <= sum;
+    min_rsv_qmin_ref_r <= sum_qmin;
+    min_rsv_ref_valid_r <= i_rst_n;
     shadow_settled_r <= (adj_need == '0);
-    if (i_rst_n && reserve_ref_valid_r) begin
-      a_reserve :
-      assert (reserve_r == reserve_ref_r)
-      else $error("reserve %0d, sum over queues %0d", reserve_r, reserve_ref_r);
+    if (i_rst_n && min_rsv_ref_valid_r) begin
+      a_min_rsv :
+      assert (min_rsv_r == min_rsv_ref_r)
+      else $error("MIN_RSV %0d, sum of shadows %0d", min_rsv_r, min_rsv_ref_r);
       if (shadow_settled_r) begin
-        a_reserve_qmin :
-        assert (reserve_r == reserve_qmin_ref_r)
-        else $error("reserve %0d, sum of max(0, QMIN - Umin) %0d", reserve_r, reserve_qmin_ref_r);
+        a_min_rsv_qmin :
+        assert (min_rsv_r == min_rsv_qmin_ref_r)
+        else $error("MIN_RSV %0d, sum of max(QMIN, Umin) %0d", min_rsv_r, min_rsv_qmin_ref_r);
       end
     end
   end
@@ -281,9 +263,9 @@ module stf_adm_q
   assert property (@(posedge i_clk) disable iff (!i_rst_n) umin_bad == '0);
   a_umin_le_shadow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_bad == '0);
-  a_reserve_range :
+  a_min_rsv_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reserve_sum >= 0 && reserve_sum < (RSV_W + 2)'(1 << RSV_W));
+    min_rsv_sum >= 0 && min_rsv_sum < (RSV_W + 2)'(1 << RSV_W));
   a_chg_uc_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_chg[0].valid |-> int'(i_chg[0].queue) < NUM_UC_QUEUES);

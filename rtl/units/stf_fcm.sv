@@ -34,7 +34,10 @@ module stf_fcm
     input  cnt_t      [NUM_PIPES-1:0] i_held_rd,
     input  cnt_t                      i_held_mcr,
     output fcm_evt_t                  o_evt,
-    output ecc_evt_t                  o_ecc_evt
+    output ecc_evt_t                  o_ecc_evt,
+    // Free cells discarded for an uncorrectable free-list word (to LEAKED)
+    output logic                      o_leak_valid,
+    output cnt_t                      o_leak_cells
 );
 
   // Timing at the ports (cycle c):
@@ -570,6 +573,20 @@ module stf_fcm
     o_evt.free_cells = free_total_r;
   end
   assign o_ecc_evt = ecc_evt_r;
+
+  logic leak_valid_r;
+  cnt_t leak_cells_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leak_valid_r <= 1'b0;
+      leak_cells_r <= '0;
+    end else begin
+      leak_valid_r <= (n_uncorr != '0);
+      leak_cells_r <= cnt_t'(n_uncorr);
+    end
+  end
+  assign o_leak_valid = leak_valid_r;
+  assign o_leak_cells = leak_cells_r;
 
 `ifndef SYNTHESIS
   cnt_t lost_r;  // pointers dropped: uncorrectable words and refused duplicates

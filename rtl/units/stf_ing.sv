@@ -48,6 +48,8 @@ module stf_ing
     output logic                   o_enq_valid,
     output qentry_t                o_enq,
     input  logic                   i_qm_near_full,
+    // Multicast reclaim backlog at its limit (stf_mcr)
+    input  logic                   i_reclaim_hold,
     // Multicast job to stf_mcr
     output logic                   o_mc_job_valid,
     output mc_job_t                o_mc_job,
@@ -152,7 +154,7 @@ module stf_ing
   assign skid_count_nxt = skid_count + SKID_CNT_W'(push) - SKID_CNT_W'(skid_valid);
   assign skid_room = int'(skid_count_nxt) < SKID_FIFO_DEPTH;
   assign tready_nxt = i_init_done && (i_cfg.ig_en[PIPE] || port_in_frame_nxt) &&
-      skid_room && ring_room && !i_qm_near_full;
+      skid_room && ring_room && !i_qm_near_full && !i_reclaim_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -310,6 +312,9 @@ module stf_ing
   cell_ptr_t  head_r;
   ccnt_t      wr_cnt_r;  // cells written for the frame in stage 5
   logic       trunc_r;  // frame ran out of pre-allocated cells
+  logic       dt_cut_r;  // MIN-only frame reached SHARED: nothing more is stored
+  logic       dt_hit;  // stage 6: the MIN-only frame's first SHARED cell
+  logic       dt_before;
   ccnt_t      cells_before;
   logic       trunc_before;
   logic       want_cell;
@@ -324,6 +329,8 @@ module stf_ing
       frame_cur.lossless = i_adm_rsp.lossless;
       frame_cur.mc = i_adm_rsp.mc;
       frame_cur.ecn = i_adm_rsp.ecn;
+      frame_cur.headroom = i_adm_rsp.headroom;
+      frame_cur.min_only = i_adm_rsp.min_only;
       frame_cur.src = s5_side_r.tuser.src;
       frame_cur.tc = s5_side_r.tuser.tc;
       frame_cur.bitmap = s5_side_r.tuser.bitmap;
@@ -332,8 +339,11 @@ module stf_ing
     end
     cells_before = s5_side_r.sop ? '0 : wr_cnt_r;
     trunc_before = !s5_side_r.sop && trunc_r;
+    // A non-first beat in stage 5 belongs to the frame of the beat in stage 6, so a
+    // SHARED answer for a MIN-only frame stops the very next cell.
+    dt_before = !s5_side_r.sop && (dt_cut_r || dt_hit);
     // Storing stops at MAX_FRAME_CELLS; a giant runs on to its last beat unstored.
-    want_cell = s5_valid_r && frame_cur.admit && !trunc_before &&
+    want_cell = s5_valid_r && frame_cur.admit && !trunc_before && !dt_before &&
         (cells_before < ccnt_t'(MAX_FRAME_CELLS));
     // A non-last cell also needs the next cell for its link word.
     pa_ok = i_pa_head_valid && (s5_side_r.eop || i_pa_next_valid);
@@ -347,11 +357,17 @@ module stf_ing
       head_r   <= '0;
       wr_cnt_r <= '0;
       trunc_r  <= 1'b0;
-    end else if (s5_valid_r) begin
-      frame_r <= frame_cur;
-      if (s5_wr && s5_side_r.sop) head_r <= i_pa_head;
-      wr_cnt_r <= cells_before + ccnt_t'(s5_wr);
-      trunc_r  <= s5_trunc;
+      dt_cut_r <= 1'b0;
+    end else begin
+      if (s5_valid_r) begin
+        frame_r <= frame_cur;
+        if (s5_wr && s5_side_r.sop) head_r <= i_pa_head;
+        wr_cnt_r <= cells_before + ccnt_t'(s5_wr);
+        trunc_r  <= s5_trunc;
+      end
+      // Kept across idle cycles; a first beat in stage 5 starts a new frame
+      if (s5_valid_r && s5_side_r.sop) dt_cut_r <= 1'b0;
+      else dt_cut_r <= dt_cut_r || dt_hit;
     end
   end
 
@@ -367,6 +383,7 @@ module stf_ing
   assign o_chg.tc = frame_cur.tc;
   assign o_chg.lossless = frame_cur.lossless;
   assign o_chg.mc = frame_cur.mc;
+  assign o_chg.headroom = frame_cur.headroom;
 
   // ---------------------------------------------------------------------------
   // Cycle 6: bucket tally, EOP fate
@@ -377,6 +394,7 @@ module stf_ing
   logic     s6_admit_r;
   logic     s6_charged_r;
   logic     s6_no_cell_r;
+  logic     s6_dt_cut_r;
   ing_eop_t s6_chk_r;
   drop_e    s6_sop_reason_r;
   ccnt_t    s6_ncells_r;
@@ -398,6 +416,7 @@ module stf_ing
       s6_admit_r <= 1'b0;
       s6_charged_r <= 1'b0;
       s6_no_cell_r <= 1'b0;
+      s6_dt_cut_r <= 1'b0;
       s6_chk_r <= '0;
       s6_sop_reason_r <= DR_NONE;
       s6_ncells_r <= '0;
@@ -410,6 +429,7 @@ module stf_ing
         s6_eop_r <= s5_side_r.eop;
         s6_admit_r <= frame_cur.admit;
         s6_no_cell_r <= s5_trunc;
+        s6_dt_cut_r <= dt_before;
         s6_chk_r <= s5_chk_r;
         s6_sop_reason_r <= i_adm_rsp.reason;
         s6_ncells_r <= cells_before + ccnt_t'(s5_wr);
@@ -420,10 +440,12 @@ module stf_ing
 
   always_comb begin
     bucket_a = s6_charged_r && (i_chg_bucket == BKT_MIN || i_chg_bucket == BKT_HEADROOM);
+    dt_hit = s6_charged_r && frame_r.min_only && (i_chg_bucket == BKT_SHARED);
     cnt_a_frame = (s6_sop_r ? '0 : cnt_a_r) + ccnt_t'(bucket_a);
     eop_now = s6_valid_r && s6_eop_r && s6_admit_r;
     // First reason that applies, in the order of the interface specification
     if (s6_chk_r.keep_bad) eop_reason = DR_BAD_SIDEBAND;
+    else if (s6_dt_cut_r || dt_hit) eop_reason = DR_DT_LIMIT;
     else if (s6_no_cell_r) eop_reason = DR_NO_CELL;
     else if (frame_r.mc && !i_mc_job_room) eop_reason = DR_MC_FULL;
     else if (s6_chk_r.giant) eop_reason = DR_GIANT;
@@ -602,6 +624,9 @@ module stf_ing
   a_chg_per_wr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_chg_valid == o_wr_valid) && (o_pa_pop == o_wr_valid));
+  a_min_only_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s5_valid_r && !s5_side_r.sop && dt_cut_r |-> !o_wr_valid);
   a_frame_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wr_cnt_r) <= MAX_FRAME_CELLS);
 

@@ -31,9 +31,14 @@ module stf_mcr
     output logic      [          1:0] o_free_valid,
     output cell_ptr_t [          1:0] o_free_cell,
     input  logic      [          1:0] i_free_ready,
-    output logic      [          1:0] o_rel_valid,
-    output release_t  [          1:0] o_rel,
+    output logic      [MC_REL_LANES-1:0] o_rel_valid,
+    output release_t  [MC_REL_LANES-1:0] o_rel,
     output cnt_t                      o_held_cells,
+    // Reclaim backlog at RECLAIM_HOLD: ingress holds
+    output logic                      o_reclaim_hold,
+    // Cells of a packet left unreclaimed by a bad link word (to LEAKED)
+    output logic                      o_leak_valid,
+    output cnt_t                      o_leak_cells,
     output mcr_evt_t                  o_evt
 );
 
@@ -642,8 +647,8 @@ module stf_mcr
       .o_free_valid  (o_free_valid),
       .o_free_cell   (o_free_cell),
       .i_free_ready  (i_free_ready),
-      .o_rel_valid   (o_rel_valid),
-      .o_rel         (o_rel),
+      .o_rel_valid   (o_rel_valid[1:0]),
+      .o_rel         (o_rel[1:0]),
       .o_held_dec    (held_dec)
   );
 
@@ -670,6 +675,11 @@ module stf_mcr
   assign o_job_room   = room_r;
   assign unused_cfg   = ^i_cfg;  // cfg_t is broadcast; this unit reads a few fields
   assign o_held_cells = held_r;
+  assign o_rel_valid[2] = 1'b0;
+  assign o_rel[2] = '0;
+  assign o_reclaim_hold = 1'b0;
+  assign o_leak_valid = 1'b0;
+  assign o_leak_cells = '0;
 
   // ---------------------------------------------------------------------------
   // Assertions

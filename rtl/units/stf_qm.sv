@@ -42,6 +42,9 @@ module stf_qm
     output logic                                      o_rel_valid,
     output release_t                                  o_rel,
     output cnt_t                                      o_held_cells,
+    // Cells of a cut unicast queue (to LEAKED, with the cut's release)
+    output logic                                      o_leak_valid,
+    output cnt_t                                      o_leak_cells,
     output logic     [NUM_QUEUES-1:0]                 o_q_cut
 );
 
@@ -697,6 +700,8 @@ module stf_qm
   end
 
   assign o_held_cells = held_r;
+  assign o_leak_valid = cut_leak_valid;
+  assign o_leak_cells = cut_leak_cells;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_assert_pipe

@@ -18,6 +18,7 @@ module stf_rd
     output logic      [PORTS_PER_PIPE-1:0]             o_can_issue,
     output logic      [PORTS_PER_PIPE-1:0][BANK_W-1:0] o_bank,
     output logic      [PORTS_PER_PIPE-1:0]             o_drain,
+    output logic      [PORTS_PER_PIPE-1:0]             o_stop,
     output logic      [           ROB_W:0]             o_rob_free,
     input  logic                                       i_grant_valid,
     input  pport_t                                     i_grant_port,
@@ -43,6 +44,9 @@ module stf_rd
     output logic                                       o_cpy_done_valid,
     output cpy_done_t                                  o_cpy_done,
     output cnt_t                                       o_held_cells,
+    // Unread cells of a unicast frame cut by a bad link word (to LEAKED)
+    output logic                                       o_leak_valid,
+    output cnt_t                                       o_leak_cells,
     output rd_evt_t                                    o_evt
 );
 
@@ -388,6 +392,9 @@ module stf_rd
   assign held_base = held_r + held_add - held_sub;
   assign held_base_m1 = held_base - 1'b1;
   assign o_held_cells = held_r;
+  assign o_leak_valid = (leak_r != '0);
+  assign o_leak_cells = leak_r;
+  assign o_stop = stop_pend_r;
 
   // ---------------------------------------------------------------------------
   // ROB and egress register

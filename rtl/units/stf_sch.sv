@@ -23,6 +23,8 @@ module stf_sch
     input  logic     [PORTS_PER_PIPE-1:0]             i_rd_can_issue,
     input  logic     [PORTS_PER_PIPE-1:0][BANK_W-1:0] i_rd_bank,
     input  logic     [PORTS_PER_PIPE-1:0]             i_rd_drain,
+    // The port's next read ends a frame cut by a disable: it may take the kept credit
+    input  logic     [PORTS_PER_PIPE-1:0]             i_rd_stop,
     input  logic     [           ROB_W:0]             i_rob_free,
     input  logic     [     NUM_BANKS-1:0][ RQC_W-1:0] i_rq_used,
     output logic                                      o_grant_valid,
@@ -292,6 +294,9 @@ module stf_sch
   credit_t  [PORTS_PER_PIPE-1:0] credit_used_nxt;
   logic     [PORTS_PER_PIPE-1:0] credit_ok_r;  // a credit left: used < CREDIT_INIT
   logic     [PORTS_PER_PIPE-1:0] credit_ok_nxt;
+  // Two credits left: one is kept for the last sent beat of a frame cut by a disable
+  logic     [PORTS_PER_PIPE-1:0] credit_two_r;
+  logic     [PORTS_PER_PIPE-1:0] credit_two_nxt;
   logic     [PORTS_PER_PIPE-1:0] credit_take;
   logic     [PORTS_PER_PIPE-1:0] credit_ovf;
   sch_evt_t                      evt_r;
@@ -313,7 +318,7 @@ module stf_sch
     end
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
       grant_elig[p] = i_rd_can_issue[p] && bank_room[i_rd_bank[p]] &&
-          (i_rd_drain[p] || (credit_ok_r[p] && rob_ok));
+          (i_rd_drain[p] || ((i_rd_stop[p] ? credit_ok_r[p] : credit_two_r[p]) && rob_ok));
     end
     // The slot's port if eligible, else the next eligible port after it
     grant_upper  = grant_elig & cal_upper_r;
@@ -337,22 +342,29 @@ module stf_sch
     credit_t used_inc;
     credit_t used_dec;
     credit_t init;
+    logic [CREDIT_W:0] used_r_p1;  // used + 1, compared for two credits left
+    logic [CREDIT_W:0] used_inc_p1;
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
       init = i_cfg.credit_init[global_port(p)];
       used_inc = credit_used_r[p] + 1'b1;
       used_dec = credit_used_r[p] - 1'b1;
+      used_r_p1 = {1'b0, credit_used_r[p]} + 1'b1;
+      used_inc_p1 = {1'b0, credit_used_r[p]} + (CREDIT_W + 1)'(2);
       credit_take[p] = grant_onehot[p] && !i_rd_drain[p];
       // A return with every credit home is an excess: dropped and counted
       credit_ovf[p] = i_credit[p] && (credit_used_r[p] == '0) && !credit_take[p];
       if (credit_take[p] && !i_credit[p]) begin
         credit_used_nxt[p] = used_inc;
         credit_ok_nxt[p]   = used_inc < init;
+        credit_two_nxt[p]  = used_inc_p1 < {1'b0, init};
       end else if (!credit_take[p] && i_credit[p] && !credit_ovf[p]) begin
         credit_used_nxt[p] = used_dec;
         credit_ok_nxt[p]   = used_dec < init;
+        credit_two_nxt[p]  = credit_used_r[p] < init;
       end else begin
         credit_used_nxt[p] = credit_used_r[p];
         credit_ok_nxt[p]   = credit_used_r[p] < init;
+        credit_two_nxt[p]  = used_r_p1 < {1'b0, init};
       end
     end
   end
@@ -365,6 +377,7 @@ module stf_sch
       grant_bank_r <= '0;
       credit_used_r <= '0;
       credit_ok_r <= '0;
+      credit_two_r <= '0;
       evt_r <= '0;
     end else begin
       slot_r <= slot_next;
@@ -373,6 +386,7 @@ module stf_sch
       grant_bank_r <= grant_bank;
       credit_used_r <= credit_used_nxt;
       credit_ok_r <= credit_ok_nxt;
+      credit_two_r <= credit_two_nxt;
       evt_r <= '0;
       for (int p = 0; p < PORTS_PER_PIPE; p++) begin
         evt_r.credit_ovf[global_port(p)] <= credit_ovf[p];
@@ -426,6 +440,11 @@ module stf_sch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_grant_valid && !i_rd_drain[o_grant_port] |->
       credit_ok_r[o_grant_port] && (i_rob_free != '0));
+  // Only the read ending a cut frame may take the kept credit
+  a_grant_kept_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_grant_valid && !i_rd_drain[o_grant_port] && !i_rd_stop[o_grant_port] |->
+      credit_two_r[o_grant_port]);
   for (genvar p = 0; p < PORTS_PER_PIPE; p++) begin : g_credit_chk
     a_credit_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
