@@ -97,7 +97,7 @@ One beat is one 128-byte cell; a frame is the beats up to and including ``tlast`
   registered and does not depend on ``tvalid`` in the same cycle. It is low during reset
   and until ``o_init_done``, while ``CTRL.IG_EN`` of the pipe is clear, and while the
   block's internal limits need it (skid FIFO or rollback ring near full, queue manager
-  write queues near full, multicast reclaim backlog at ``RECLAIM_HOLD``).
+  write queues near full).
 * Length = 128 × (beats − 1) + popcount(last ``tkeep``). Runt: < 64 bytes. Giant: > 9,216
   bytes; storing stops at 72 cells and the rest of the frame is discarded.
 * Integration rule: after ``i_rst_n`` the upstream pipeline starts at a frame boundary.
@@ -232,16 +232,21 @@ MIN_RSV           Σ over unicast queues of max(QMIN[q], Umin[q]): MIN space,
 LEAKED            cells lost to an uncorrectable memory error whose accounting
                   is released or was never charged (error containment);
                   cleared only by reset
+RECLAIM           cells of released multicast packets that the reclaim walker
+                  has not freed yet
 ================  ==========================================================
 
 ``SHFREE = NC − max(LL_POOL, LL_USED) − max(HR_POOL, HR_USED) − MIN_RSV − SHARED_USED −
-LEAKED − SKID``, taken as 0 when negative, with ``SKID = 2 × (72 + 4 + 2) + 4 + 2 × 78 +
-RECLAIM_HOLD + 3 × 72`` cells: frames in progress, pre-allocated cells, rollback rings and
-the multicast reclaim backlog. ``RECLAIM_HOLD = NC / 32``; SKID is 1,044 in the default
-build, 660 in reduced and mixed_a, 788 in mixed_b.
+LEAKED − max(0, RECLAIM − RECLAIM_ALLOW) − SKID``, taken as 0 when negative, with ``SKID =
+2 × (72 + 4 + 2) + 4 + 2 × 78 + RECLAIM_ALLOW`` cells: frames in progress, pre-allocated
+cells, rollback rings and the multicast reclaim backlog. ``RECLAIM_ALLOW = NC / 32``; SKID
+is 828 in the default build, 444 in reduced and mixed_a, 572 in mixed_b.
 
 * A cell that moves a queue's MIN from unused to used leaves SHFREE unchanged: lossy
   unicast holds at most MIN_RSV + SHARED_USED cells.
+* While RECLAIM stays within RECLAIM_ALLOW (register ``RECLAIM`` shows it and its peak)
+  SHFREE does not depend on the walker; past it, the excess is taken from the shared
+  pool, so admission stays safe but is no longer predicted exactly.
 * A lossless pool used past its size (frames in progress when XOFF is set, a peer that
   ignores XOFF) is taken from the shared pool, not from the physical free cells.
 * LEAKED takes lost cells out of the shared pool in the cycle the loss is found, which is
@@ -316,9 +321,7 @@ decision sees:
   waiting (unit contracts give the value), later behind other jobs. Replication takes a
   job's bitmap two ports a cycle in port order; each copy's check uses U[q] and SHFREE as
   replication reaches it.
-* The reclaim walker frees a released packet's cells afterwards. While the cells of
-  released packets not yet freed reach ``RECLAIM_HOLD = NC / 32``, ingress ``tready`` is
-  low on both pipes; SKID holds ``RECLAIM_HOLD + 3 × 72`` for this backlog (below).
+* The reclaim walker frees a released packet's cells afterwards (RECLAIM above).
 * A drained copy completes at its last drain read, which the ports do not show:
   admission that depends on SHFREE while a port is draining multicast copies is not
   predicted exactly.
@@ -362,8 +365,8 @@ CAL[p][s]       s mod PPP                          …          …          …
 ==============  =================================  =========  =========  =========  =========
 
 SHFREE from reset (MIN_RSV = unicast queues × 8): default 16,384 − 2,048 − 6,176 − 1,024 −
-1,044 = 6,092; reduced 4,096 − 512 − 1,638 − 256 − 660 = 1,030; mixed_a 4,096 − 512 − 1,638 −
-512 − 660 = 774; mixed_b 8,192 − 1,024 − 3,088 − 512 − 788 = 2,780. The small builds oversubscribe the
+828 = 6,308; reduced 4,096 − 512 − 1,638 − 256 − 444 = 1,246; mixed_a 4,096 − 512 − 1,638 −
+512 − 444 = 990; mixed_b 8,192 − 1,024 − 3,088 − 512 − 572 = 2,996. The small builds oversubscribe the
 headroom pool: they guarantee 193 cells of headroom to as many PGs at once as HR_POOL / 193.
 
 Scheduling
@@ -462,6 +465,8 @@ address                  type   fields                                  reset
 0x0090 MC_USED           RO     [15:0]                                  0
 0x0094 FREE_CELLS        RO     [15:0] cells on the free lists          0 until init
 0x0098 LEAKED            RO     [15:0] LEAKED (accounting section)      0
+0x009C RECLAIM           RO     [15:0] RECLAIM, [31:16] its highest     0
+                                value since reset
 0x00A0 INJ_CTRL          RW     [2:0] memory (0 link, 1 NEXT, 2 INFO,   0
                                 3 free list), [15:8] bit mask of code
                                 word bits 0 … 7, [31] arm (reads 0;

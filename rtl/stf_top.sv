@@ -146,7 +146,7 @@ module stf_top
   logic        [1:0]           mcr_free_ready;
   logic        [MC_REL_LANES-1:0] rel_mcr_valid;
   release_t    [MC_REL_LANES-1:0] rel_mcr;
-  logic                        reclaim_hold;
+  cnt_t                        reclaim_cells;
 
   // stf_buf <-> stf_lnk
   logic        [NUM_BANKS-1:0] lk_en;
@@ -223,7 +223,6 @@ module stf_top
       .o_enq_valid    (enq_valid[p]),
       .o_enq          (enq[p]),
       .i_qm_near_full (qm_near_full),
-      .i_reclaim_hold (reclaim_hold),
       .o_mc_job_valid (mc_job_valid[p]),
       .o_mc_job       (mc_job[p]),
       .i_mc_job_room  (mc_job_room),
@@ -401,6 +400,7 @@ module stf_top
     .i_rel_mcr_valid(rel_mcr_valid),
     .i_rel_mcr      (rel_mcr),
     .i_leak_valid   (leak_valid),
+    .i_reclaim_cells(reclaim_cells),
     .i_leak_cells   (leak_cells),
     .i_rel_qm_valid (rel_qm_valid),
     .i_rel_qm       (rel_qm),
@@ -491,7 +491,7 @@ module stf_top
     .o_rel_valid   (rel_mcr_valid),
     .o_rel         (rel_mcr),
     .o_held_cells  (held_mcr),
-    .o_reclaim_hold(reclaim_hold),
+    .o_reclaim_cells(reclaim_cells),
     .o_leak_valid  (leak_valid[3]),
     .o_leak_cells  (leak_cells[3]),
     .o_evt         (mcr_evt)

@@ -137,6 +137,7 @@
 #define STF_MC_USED             0x0090u
 #define STF_FREE_CELLS          0x0094u
 #define STF_LEAKED              0x0098u  /* cells lost to memory errors, accounting out */
+#define STF_RECLAIM             0x009Cu  /* [15:0] released mc cells not yet freed, [31:16] peak */
 
 /* Error injector: arm flips MASK in the next write to memory MEM */
 #define STF_INJ_CTRL            0x00A0u

@@ -64,15 +64,15 @@ package stf_pkg;
   localparam int HR_LIMIT_CELLS = 193;  // headroom per lossless port and class
   localparam int CAL_SLOTS = 2 * PORTS_PER_PIPE;
 
-  // Multicast packets released but not yet freed by the reclaim walker: ingress holds
-  // at this backlog, which can pass it by three packets released in one cycle
-  localparam int RECLAIM_HOLD = NUM_CELLS / 32;
+  // Cells of released multicast packets not yet freed by the reclaim walker that SKID
+  // holds; SHFREE takes any backlog past it
+  localparam int RECLAIM_ALLOW = NUM_CELLS / 32;
   localparam int MC_REL_LANES = NUM_PIPES + 1;  // packet releases a cycle: replication, rd x2
 
   // SKID = 2 x (72 + A + lag) + 4 pre-allocated + 2 x 78 rollback ring cells
-  //        + the reclaim backlog
+  //        + the reclaim allowance
   localparam int SKID_CELLS = 2 * (MAX_FRAME_CELLS + ADM_WAIT + SHFREE_LAG) + 4 + 2 * 78 +
-      RECLAIM_HOLD + MC_REL_LANES * MAX_FRAME_CELLS;
+      RECLAIM_ALLOW;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -400,6 +400,8 @@ package stf_pkg;
     cnt_t hr_used;
     cnt_t mc_used;
     cnt_t leaked;
+    cnt_t reclaim;       // released multicast cells not yet freed
+    cnt_t reclaim_peak;  // highest reclaim since reset
   } adm_status_t;
 
   // ---------------------------------------------------------------------------

@@ -30,6 +30,8 @@ module stf_adm
     // Cells lost to memory errors (qm, rd 0/1, mcr, fcm): LEAKED
     input  logic        [ADM_NUM_LEAK-1:0]           i_leak_valid,
     input  cnt_t        [ADM_NUM_LEAK-1:0]           i_leak_cells,
+    // Released multicast cells the reclaim walker has not freed yet
+    input  cnt_t                                     i_reclaim_cells,
     // Per-copy checks of stf_mcr, answered one cycle later
     input  logic        [           1:0]             i_cpy_valid,
     input  copy_req_t   [           1:0]             i_cpy,
@@ -226,6 +228,9 @@ module stf_adm
   cnt_t ll_take;  // max(LL_POOL, LL_USED): a pool used past its size comes from SHARED
   cnt_t hr_take;
   cnt_t leaked_r;
+  cnt_t reclaim_r;
+  cnt_t reclaim_peak_r;
+  cnt_t reclaim_over_r;  // max(0, reclaim - RECLAIM_ALLOW)
   logic [CNT_W+2:0] leak_sum;
 
   always_comb begin
@@ -238,7 +243,8 @@ module stf_adm
     ll_take = (ll_used > i_cfg.ll_pool) ? ll_used : i_cfg.ll_pool;
     hr_take = (hr_used > i_cfg.hr_pool) ? hr_used : i_cfg.hr_pool;
     shfree_sum = SHF_W'(SHFREE_BASE) - SHF_W'(ll_take) - SHF_W'(hr_take)
-               - SHF_W'(min_rsv) - SHF_W'(shared_used_r) - SHF_W'(leaked_r);
+               - SHF_W'(min_rsv) - SHF_W'(shared_used_r) - SHF_W'(leaked_r)
+               - SHF_W'(reclaim_over_r);
     leak_sum = '0;
     for (int k = 0; k < ADM_NUM_LEAK; k++) begin
       if (i_leak_valid[k]) leak_sum = leak_sum + (CNT_W + 3)'(i_leak_cells[k]);
@@ -403,6 +409,9 @@ module stf_adm
       s4_headroom_bkt_r <= '0;
       s4_min_only_r <= '0;
       leaked_r <= '0;
+      reclaim_r <= '0;
+      reclaim_peak_r <= '0;
+      reclaim_over_r <= '0;
       rsp_valid_r <= '0;
       rsp_r <= '0;
     end else begin
@@ -417,6 +426,9 @@ module stf_adm
       mc_rel_r <= mc_rel;
       shfree_r <= (shfree_sum < 0) ? '0 : cnt_t'(shfree_sum);
       leaked_r <= leaked_r + cnt_t'(leak_sum);
+      reclaim_r <= i_reclaim_cells;
+      if (reclaim_r > reclaim_peak_r) reclaim_peak_r <= reclaim_r;
+      reclaim_over_r <= (reclaim_r > cnt_t'(RECLAIM_ALLOW)) ? reclaim_r - cnt_t'(RECLAIM_ALLOW) : '0;
       s2_valid_r <= i_req_valid;
       s2_r <= s1;
       s3_valid_r <= s2_valid_r;
@@ -465,6 +477,8 @@ module stf_adm
   assign o_status.hr_used = hr_used;
   assign o_status.mc_used = mc_used_r;
   assign o_status.leaked = leaked_r;
+  assign o_status.reclaim = reclaim_r;
+  assign o_status.reclaim_peak = reclaim_peak_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -71,6 +71,7 @@ module stf_csr
   localparam logic [7:0] A_MC_USED = 8'h90;
   localparam logic [7:0] A_FREE_CELLS = 8'h94;
   localparam logic [7:0] A_LEAKED = 8'h98;
+  localparam logic [7:0] A_RECLAIM = 8'h9C;
   localparam logic [7:0] A_INJ_CTRL = 8'hA0;
   localparam logic [7:0] A_DBL_FREE = 8'h40;  // error page 0x33xx
   localparam logic [7:0] A_DBL_ALLOC = 8'h44;
@@ -319,6 +320,7 @@ module stf_csr
             A_MC_USED: dec_rdata = 32'(i_adm_status.mc_used);
             A_FREE_CELLS: dec_rdata = 32'(i_fcm_evt.free_cells);
             A_LEAKED: dec_rdata = 32'(i_adm_status.leaked);
+            A_RECLAIM: dec_rdata = {16'(i_adm_status.reclaim_peak), 16'(i_adm_status.reclaim)};
             A_INJ_CTRL: begin
               dec_wsel  = W_INJ_CTRL;
               dec_rdata = {16'd0, inj_mask_r, 5'd0, inj_mem_r};  // arm reads 0

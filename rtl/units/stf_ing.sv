@@ -48,8 +48,6 @@ module stf_ing
     output logic                   o_enq_valid,
     output qentry_t                o_enq,
     input  logic                   i_qm_near_full,
-    // Multicast reclaim backlog at its limit (stf_mcr)
-    input  logic                   i_reclaim_hold,
     // Multicast job to stf_mcr
     output logic                   o_mc_job_valid,
     output mc_job_t                o_mc_job,
@@ -154,7 +152,7 @@ module stf_ing
   assign skid_count_nxt = skid_count + SKID_CNT_W'(push) - SKID_CNT_W'(skid_valid);
   assign skid_room = int'(skid_count_nxt) < SKID_FIFO_DEPTH;
   assign tready_nxt = i_init_done && (i_cfg.ig_en[PIPE] || port_in_frame_nxt) &&
-      skid_room && ring_room && !i_qm_near_full && !i_reclaim_hold;
+      skid_room && ring_room && !i_qm_near_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -34,8 +34,8 @@ module stf_mcr
     output logic      [MC_REL_LANES-1:0] o_rel_valid,
     output release_t  [MC_REL_LANES-1:0] o_rel,
     output cnt_t                      o_held_cells,
-    // Reclaim backlog at RECLAIM_HOLD: ingress holds
-    output logic                      o_reclaim_hold,
+    // Cells of released packets not yet freed (SHFREE takes the part past RECLAIM_ALLOW)
+    output cnt_t                      o_reclaim_cells,
     // Cells of a packet left unreclaimed by a bad link word (to LEAKED)
     output logic                      o_leak_valid,
     output cnt_t                      o_leak_cells,
@@ -677,7 +677,7 @@ module stf_mcr
   assign o_held_cells = held_r;
   assign o_rel_valid[2] = 1'b0;
   assign o_rel[2] = '0;
-  assign o_reclaim_hold = 1'b0;
+  assign o_reclaim_cells = '0;
   assign o_leak_valid = 1'b0;
   assign o_leak_cells = '0;
 

@@ -172,6 +172,7 @@ void build_table() {
   add("MC_USED", STF_MC_USED, 0, 0, RO);
   add("FREE_CELLS", STF_FREE_CELLS, 0, 0, RO);
   add("LEAKED", STF_LEAKED, 0, 0, RO);
+  add("RECLAIM", STF_RECLAIM, 0, 0, RO);
   add("INJ_CTRL", STF_INJ_CTRL, STF_INJ_CTRL_RESET, STF_INJ_CTRL_MASK, RW);
   for (int p = 0; p < STF_NUM_PIPES; p++) {
     for (int s = 0; s < STF_CAL_SLOTS; s++) {
@@ -425,10 +426,10 @@ void test_irq() {
 
 void test_status() {
   const uint32_t cmask = (1u << CNT_W) - 1;
-  uint32_t v[6];
-  for (int k = 0; k < 6; k++) {
+  uint32_t v[8];
+  for (int k = 0; k < 8; k++) {
     v[k] = rng() & cmask;
-    set_bits(dut->i_adm_status, k * CNT_W, CNT_W, v[k]);  // leaked first (LSB)
+    set_bits(dut->i_adm_status, k * CNT_W, CNT_W, v[k]);  // reclaim_peak first (LSB)
   }
   uint32_t free_cells = rng() & cmask;
   set_bits(dut->i_fcm_evt, 0, CNT_W, free_cells);
@@ -437,12 +438,13 @@ void test_status() {
   }
   dut->i_fcm_init_done = 1;
   settle();
-  expect("LEAKED", STF_LEAKED, v[0]);
-  expect("MC_USED", STF_MC_USED, v[1]);
-  expect("HR_USED", STF_HR_USED, v[2]);
-  expect("LL_USED", STF_LL_USED, v[3]);
-  expect("SHARED_USED", STF_SHARED_USED, v[4]);
-  expect("SHFREE", STF_SHFREE, v[5]);
+  expect("RECLAIM", STF_RECLAIM, (v[0] << 16) | v[1]);
+  expect("LEAKED", STF_LEAKED, v[2]);
+  expect("MC_USED", STF_MC_USED, v[3]);
+  expect("HR_USED", STF_HR_USED, v[4]);
+  expect("LL_USED", STF_LL_USED, v[5]);
+  expect("SHARED_USED", STF_SHARED_USED, v[6]);
+  expect("SHFREE", STF_SHFREE, v[7]);
   expect("FREE_CELLS", STF_FREE_CELLS, free_cells);
   for (int q = 0; q < STF_NUM_QUEUES; q++) {
     expect(idx("QDEPTH", q).c_str(), STF_QDEPTH(q), (q * 37u + 5u) & cmask);
