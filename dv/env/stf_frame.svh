@@ -36,6 +36,9 @@ class stf_frame;
   bit ecn;
   int charged;  // cells charged so far
   int cnt_a;  // MIN cells (lossy) or HEADROOM cells (lossless)
+  bit hr_bucket;  // lossless: PG in XOFF at the SOP decision, every cell to HEADROOM
+  bit min_only;  // lossy unicast admitted by its MIN alone
+  bit dt_cut;  // MIN-only frame reached SHARED: nothing more stored, DT_LIMIT at EOP
   int copies_left;  // multicast copies not yet sent
 
   function int nbeats();

@@ -15,7 +15,10 @@ class stf_event;
 endclass
 
 class stf_ref_model;
-  localparam int SKID = 2 * (72 + 4 + 2) + 4 + 2 * 78;  // 316, per the accounting contract
+  // Per the accounting contract: frames in progress, pre-allocated cells, rollback rings,
+  // and the reclaim allowance RECLAIM_ALLOW = NC / 32
+  localparam int RECLAIM_ALLOW = NUM_CELLS / 32;
+  localparam int SKID = 2 * (72 + 4 + 2) + 4 + 2 * 78 + RECLAIM_ALLOW;
   localparam int HIST = 4;
 
   // --- configuration mirror (register values as written) ---
@@ -36,7 +39,8 @@ class stf_ref_model;
   // --- accounting ---
   int u[NUM_QUEUES];
   int umin[NUM_QUEUES];
-  int reserve;
+  int min_rsv;  // sum over unicast queues of max(QMIN, Umin)
+  int leaked;  // LEAKED: cells lost to memory errors, told to the model by the test
   int shared_used, mc_used, ll_used, hr_used;
   int pcnt[NUM_PORTS][NUM_TC];
   int hr[NUM_PORTS][NUM_TC];
@@ -55,7 +59,7 @@ class stf_ref_model;
   int queued_frames;
 
   // --- event queues, each in time order ---
-  stf_event sop_q[$], beat_q[$], eop_q[$], rel_q[$], rb_q[$];
+  stf_event sop_q[$], beat_q[$], eop_q[$], rel_q[$], rb_q[$], pkt_q[$];
   longint adm_cycle;
   int hr_new[NUM_PORTS][NUM_TC];  // HEADROOM cells charged in the current adm cycle
 
@@ -151,7 +155,7 @@ class stf_ref_model;
         rst = reset_shfree();
         return 2;
       end
-      'h0084, 'h0088, 'h008C, 'h0090, 'h0094: return 2;
+      'h0084, 'h0088, 'h008C, 'h0090, 'h0094, 'h0098, 'h009C: return 2;
       'h00A0: begin
         mask = 32'h0000_FF07;
         return 1;
@@ -314,19 +318,28 @@ class stf_ref_model;
       quantum[qq] = reg_value('h1008 + 'h10 * qq);
       ecn_th[qq] = reg_value('h100C + 'h10 * qq);
     end
-    reserve = 0;
-    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) reserve += min_gap(qq);
+    min_rsv = 0;
+    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) min_rsv += min_space(qq);
     cfg_dirty = 1;  // thresholds and pools also move XOFF
   endfunction
 
   // ===================================================================== accounting
 
-  function int min_gap(int qq);
-    return (qq < NUM_UC_QUEUES && qmin[qq] > umin[qq]) ? qmin[qq] - umin[qq] : 0;
+  // MIN space of a queue, used or not
+  function int min_space(int qq);
+    if (qq >= NUM_UC_QUEUES) return 0;
+    return (qmin[qq] > umin[qq]) ? qmin[qq] : umin[qq];
   endfunction
 
+  function int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // A lossless pool used past its size is taken from the shared pool. RECLAIM is assumed
+  // within RECLAIM_ALLOW (tests check the RECLAIM register's peak).
   function int shfree();
-    int s = NUM_CELLS - ll_pool - hr_pool - reserve - shared_used - SKID;
+    int s = NUM_CELLS - max2(ll_pool, ll_used) - max2(hr_pool, hr_used) - min_rsv -
+        shared_used - leaked - SKID;
     return (s < 0) ? 0 : s;
   endfunction
 
@@ -343,9 +356,9 @@ class stf_ref_model;
   endfunction
 
   function void add_umin(int qq, int n);
-    int gap_before = min_gap(qq);
+    int space_before = min_space(qq);
     umin[qq] += n;
-    reserve += min_gap(qq) - gap_before;
+    min_rsv += min_space(qq) - space_before;
   endfunction
 
   // Release the tallies of a unicast frame (egress or rollback) or a multicast packet
@@ -378,6 +391,7 @@ class stf_ref_model;
     int tc = f.sb.tc;
     if (!f.sop_admit) return;  // dropped at SOP: takes no cell
     if (beat >= MAX_FRAME_CELLS) return;
+    if (f.dt_cut) return;  // MIN-only frame past its first SHARED cell
     dirty = 1;
     f.charged++;
     pcnt[src][tc]++;
@@ -386,7 +400,7 @@ class stf_ref_model;
       mc_used++;
     end else if (f.lossless) begin
       u[f.queue]++;
-      if (xoff_hist[(adm_cycle-2)%HIST][src][tc]) begin
+      if (f.hr_bucket) begin
         hr[src][tc]++;
         hr_new[src][tc]++;
         hr_used++;
@@ -402,6 +416,7 @@ class stf_ref_model;
         f.cnt_a++;
       end else begin
         shared_used++;
+        if (f.min_only) f.dt_cut = 1;
       end
     end
   endfunction
@@ -462,13 +477,14 @@ class stf_ref_model;
         count_drop(f, DR_HEADROOM);
         return;
       end
+      f.hr_bucket = xoff[src][tc];  // the frame's bucket for all its cells
     end else if (!f.mc) begin
-      if (umin[f.queue] >= qmin[f.queue] && u[f.queue] - umin[f.queue] >= scaled(
-              alpha[f.queue], sh
-          )) begin
+      bit over_dt = u[f.queue] - umin[f.queue] >= scaled(alpha[f.queue], sh);
+      if (umin[f.queue] >= qmin[f.queue] && over_dt) begin
         count_drop(f, DR_DT_LIMIT);
         return;
       end
+      f.min_only = over_dt;  // admitted by its MIN alone
     end else begin
       if (mc_used >= scaled(alpha_mc, sh)) begin
         count_drop(f, DR_DT_LIMIT);
@@ -485,6 +501,7 @@ class stf_ref_model;
     f.eop_done = 1;
     if (f.reason != DR_NONE) return;  // dropped at SOP: no cell taken
     if (f.malformed_keep()) r = DR_BAD_SIDEBAND;
+    else if (f.dt_cut) r = DR_DT_LIMIT;
     else if (f.mc && mc_packets >= MC_PKTS) r = DR_MC_FULL;
     else if (len > MAX_FRAME_BYTES) r = DR_GIANT;
     else if (len < MIN_FRAME_BYTES) r = DR_RUNT;
@@ -615,12 +632,19 @@ class stf_ref_model;
       if (e.copy) begin
         u[e.queue] -= e.frame.cells_stored();
         dirty = 1;
-        if (--e.frame.copies_left == 0) release_frame(e.frame);
+        if (--e.frame.copies_left == 0) begin
+          // the packet's release applies 5 cycles after its last copy's
+          stf_event pev = new();
+          pev.frame = e.frame;
+          pev.at = a + 5;
+          pkt_q.push_back(pev);
+        end
       end else begin
         release_frame(e.frame);
       end
     end
     while (rb_q.size() > 0 && rb_q[0].at <= a) release_frame(rb_q.pop_front().frame);
+    while (pkt_q.size() > 0 && pkt_q[0].at <= a) release_frame(pkt_q.pop_front().frame);
     if (dirty || cfg_dirty) update_xoff();
     cfg_dirty = 0;
     for (int i = 0; i < NUM_PORTS; i++)
@@ -631,13 +655,14 @@ class stf_ref_model;
   endfunction
 
   function bit events_pending();
-    return sop_q.size() + beat_q.size() + eop_q.size() + rel_q.size() + rb_q.size() > 0;
+    return sop_q.size() + beat_q.size() + eop_q.size() + rel_q.size() + rb_q.size() +
+        pkt_q.size() > 0;
   endfunction
 
   // Everything admitted has left and every tally is back to zero
   function string idle_error();
-    int want_reserve = 0;
-    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) want_reserve += qmin[qq];
+    int want_min_rsv = 0;
+    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) want_min_rsv += qmin[qq];
     for (int qq = 0; qq < NUM_QUEUES; qq++)
     if (u[qq] != 0 || umin[qq] != 0)
       return $sformatf("model U[%0d] = %0d, Umin %0d", qq, u[qq], umin[qq]);
@@ -653,8 +678,8 @@ class stf_ref_model;
           hr_used,
           mc_packets
       );
-    if (reserve != want_reserve)
-      return $sformatf("model reserve %0d, want %0d", reserve, want_reserve);
+    if (min_rsv != want_min_rsv)
+      return $sformatf("model MIN_RSV %0d, want %0d", min_rsv, want_min_rsv);
     return "";
   endfunction
 
@@ -673,6 +698,7 @@ class stf_ref_model;
     ll_used = 0;
     hr_used = 0;
     mc_packets = 0;
+    leaked = 0;
     foreach (pcnt[i, g]) begin
       pcnt[i][g] = 0;
       hr[i][g] = 0;
@@ -686,6 +712,7 @@ class stf_ref_model;
     eop_q.delete();
     rel_q.delete();
     rb_q.delete();
+    pkt_q.delete();
     foreach (rx_frames[i]) begin
       rx_frames[i]   = 0;
       tx_frames[i]   = 0;
