@@ -39,6 +39,10 @@ class stf_env;
   int expect_leak;
   int expect_uncorr[4];
   bit audit_unchecked;
+  // kept credit: the most cells of normal traffic (not a cut frame's last beat) one port
+  // had outstanding, as the credits seen at the ports count them
+  int credit_track_port = -1;
+  int peak_outstanding;
 
   function new(virtual stf_sys_if sys, virtual stf_ig_if ig0, virtual stf_ig_if ig1,
                virtual stf_eg_if eg0, virtual stf_eg_if eg1, virtual stf_port_if port_vif,
@@ -102,6 +106,7 @@ class stf_env;
     sys.rst_n = 1;
     in_reset  = 0;
     for (int p = 0; p < NUM_PIPES; p++) begin
+      igdrv[p].now = edge_cycle;
       igdrv[p].drive();
       egmon[p].drive();
     end
@@ -139,6 +144,9 @@ class stf_env;
       if (egmon[p].sample(edge_cycle, gport, bytes, last)) begin
         mac.push_cell(gport, bytes, last);
         credit_view[gport]--;
+        if (gport == credit_track_port && !(last && eg_vif[p].tuser.err === 1'b1) &&
+            model.credit_init[gport] - credit_view[gport] > peak_outstanding)
+          peak_outstanding = model.credit_init[gport] - credit_view[gport];
       end
       while (egmon[p].done.size() > 0) sb.egress_frame(egmon[p].done.pop_front());
     end
@@ -355,10 +363,28 @@ class stf_env;
     check_reg('h008C, 0, "HR_USED", 32'hFFFF);
     check_reg('h0090, 0, "MC_USED", 32'hFFFF);
     check_reg('h0080, model.shfree(), "SHFREE", 32'hFFFF);
+    check_reg('h0098, model.leaked, "LEAKED", 32'hFFFF);
+    check_reg('h009C, 0, "RECLAIM", 32'hFFFF);
     for (int qq = 0; qq < NUM_QUEUES; qq++)
       check_reg('h2000 + 4 * qq, 0, $sformatf("QDEPTH[%0d]", qq), 32'hFFFF);
     check_counters();
+    check_reclaim_peak();
     stf_status::checkpoint();
+  endtask
+
+  // The model takes RECLAIM as within RECLAIM_ALLOW (no SHFREE term): a run whose reclaim
+  // backlog passed it was not predicted, whatever else matched
+  task check_reclaim_peak();
+    bit [31:0] v;
+    bit err;
+    csr_read('h009C, v, err);
+    $display("RECLAIM peak %0d cells (RECLAIM_ALLOW %0d)", v[31:16], model.RECLAIM_ALLOW);
+    if (int'(v[31:16]) > model.RECLAIM_ALLOW)
+      stf_status::soft_error($sformatf(
+                             "RECLAIM peak %0d passed RECLAIM_ALLOW %0d: SHFREE not predicted",
+                             v[31:16],
+                             model.RECLAIM_ALLOW
+                             ));
   endtask
 
   task check_counters();
@@ -378,7 +404,7 @@ class stf_env;
     if (!audit_unchecked) check_reg('h334C, 0, "AUDIT_ERR");
     for (int mm = 0; mm < 4; mm++)
       check_reg('h3304 + 8 * mm, expect_uncorr[mm], $sformatf("ECC_UNCORR[%0d]", mm));
-    check_reg('h3360, 0, "Q_CUT");
+    check_reg('h3360, model.frames_cut, "Q_CUT");
   endtask
 
   function void print_drops();

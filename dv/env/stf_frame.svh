@@ -40,6 +40,9 @@ class stf_frame;
   bit min_only;  // lossy unicast admitted by its MIN alone
   bit dt_cut;  // MIN-only frame reached SHARED: nothing more stored, DT_LIMIT at EOP
   int copies_left;  // multicast copies not yet sent
+  int beats_charged;  // beats whose charge time has passed
+  longint eop_adm;  // model cycle of its EOP decision
+  longint wire_start;  // store-and-forward peer: cycle its wire time started (-1: none)
 
   function int nbeats();
     return data.size();
@@ -128,6 +131,7 @@ function automatic stf_frame make_frame(int unsigned id, int src, int tc, port_m
   f.sb.tc = tc_t'(tc);
   f.sb.bitmap = bitmap;
   f.sb.err = 1'b0;
+  f.wire_start = -1;
   case (kind)
     FK_RUNT: len = urange(1, MIN_FRAME_BYTES - 1);
     FK_GIANT: if (len <= MAX_FRAME_BYTES) len = urange(MAX_FRAME_BYTES + 1, MAX_FRAME_BYTES + 1024);

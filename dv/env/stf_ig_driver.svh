@@ -1,5 +1,6 @@
 // Ingress driver for one pipe: per-port frame queues, per-port 25 Gb/s token buckets
-// (frame bytes + 20 of preamble and gap), random idle beats, PFC peer stop per TC.
+// (frame bytes + 20 of preamble and gap), random idle beats, PFC peer stop per TC, and
+// per port a store-and-forward peer (whole frame on its wire first, then delivered).
 
 // Line rate in integer units: one byte costs 34, a cycle earns 250 (7.353 B/cycle = 25 Gb/s)
 localparam int BYTE_COST = 34;
@@ -56,6 +57,15 @@ class stf_ig_driver;
   int rate_tokens[PORTS_PER_PIPE];  // per-cycle earn; LINE_TOKENS = 25 Gb/s
   int idle_pct = 0;  // chance of an idle beat each cycle
   int last_port;
+  longint now;  // the clock edge this drive phase leads to (set by the environment)
+
+  // Store-and-forward peer per port: a frame takes the peer's wire for its wire time
+  // (bytes + 20 at the port's rate), chosen at its start (the PFC peer stops only frames
+  // not yet started), and only then is offered to the block at one beat a cycle
+  bit store_fwd[PORTS_PER_PIPE];
+  stf_frame wire_frame[PORTS_PER_PIPE];  // on the peer's wire
+  int wire_due[PORTS_PER_PIPE];  // tokens of wire time still to pass
+  stf_frame wired[PORTS_PER_PIPE][$];  // wire time done, waiting to be offered
 
   stf_frame cur;
   int cur_port;
@@ -81,14 +91,46 @@ class stf_ig_driver;
 
   function bit busy();
     if (cur != null) return 1;
-    foreach (pending[i]) if (pending[i].size() > 0) return 1;
+    foreach (pending[i])
+    if (pending[i].size() > 0 || wire_frame[i] != null || wired[i].size() > 0) return 1;
     return 0;
   endfunction
 
   function int backlog();
     int n = (cur != null);
-    foreach (pending[i]) n += pending[i].size();
+    foreach (pending[i]) n += pending[i].size() + wired[i].size() + (wire_frame[i] != null);
     return n;
+  endfunction
+
+  // Cycle at which the frame on port lport's peer wire finishes its wire time (now if idle)
+  function longint wire_end(int lport);
+    if (wire_frame[lport] == null) return now;
+    return now + (wire_due[lport] + rate_tokens[lport] - 1) / rate_tokens[lport];
+  endfunction
+
+  // Store-and-forward ports: wire time passes; a frame whose wire time is over waits to
+  // be offered and the next one (if the peer allows it) starts on the wire
+  function void advance_wires();
+    for (int i = 0; i < PORTS_PER_PIPE; i++) begin
+      int carry = 0;
+      if (!store_fwd[i]) continue;
+      if (wire_frame[i] != null) begin
+        wire_due[i] -= rate_tokens[i];
+        if (wire_due[i] > 0) continue;
+        carry = -wire_due[i];
+        wired[i].push_back(wire_frame[i]);
+        wire_frame[i] = null;
+      end
+      if (pending[i].size() > 0) begin
+        int idx = pick_frame(i);
+        if (idx < 0) continue;
+        wire_frame[i] = pending[i][idx];
+        pending[i].delete(idx);
+        wire_frame[i].wire_start = now;
+        wire_due[i] = (wire_frame[i].length() + WIRE_OVERHEAD) * BYTE_COST - carry;
+        bytes_offered[i] += wire_frame[i].length() + WIRE_OVERHEAD;
+      end
+    end
   endfunction
 
   // First frame of a port whose TC the peer has not stopped
@@ -114,10 +156,19 @@ class stf_ig_driver;
       end
     end
     taken = 0;
+    advance_wires();
     if (cur == null) begin
       for (int k = 1; k <= PORTS_PER_PIPE; k++) begin
         int lport = (last_port + k) % PORTS_PER_PIPE;
         int idx;
+        if (store_fwd[lport]) begin
+          if (wired[lport].size() == 0) continue;
+          cur = wired[lport].pop_front();
+          cur_port = lport;
+          last_port = lport;
+          beat = 0;
+          break;
+        end
         if (pending[lport].size() == 0 || tokens[lport] < 0) continue;
         idx = pick_frame(lport);
         if (idx < 0) continue;
@@ -160,6 +211,10 @@ class stf_ig_driver;
 
   function void flush();
     abort();
-    foreach (pending[i]) pending[i].delete();
+    foreach (pending[i]) begin
+      pending[i].delete();
+      wired[i].delete();
+      wire_frame[i] = null;
+    end
   endfunction
 endclass

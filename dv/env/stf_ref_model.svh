@@ -5,7 +5,9 @@
 // Time base: "adm cycle" a. A beat taken at edge x is charged at a = x + 5; an egress
 // release (last beat at edge y) applies at y + 1; an EOP rollback (edge z) at z + 6. The
 // SOP decision of a frame whose first beat was taken at t is made at a = t + 1 and sees
-// everything applied up to then; SHFREE is the value at the end of a = t - 1.
+// everything applied up to then; SHFREE is the value at the end of a = t - 1. A multicast
+// packet that completes at cycle c (its last copy's last egress beat, or MC_NOCOPY_LAG
+// after its last ingress beat when no copy was enqueued) is released at c + 6.
 
 class stf_event;
   stf_frame frame;
@@ -19,6 +21,9 @@ class stf_ref_model;
   // and the reclaim allowance RECLAIM_ALLOW = NC / 32
   localparam int RECLAIM_ALLOW = NUM_CELLS / 32;
   localparam int SKID = 2 * (72 + 4 + 2) + 4 + 2 * 78 + RECLAIM_ALLOW;
+  // A packet with no copy enqueued completes this many cycles after its last ingress
+  // beat (the unit contracts give the value; 6 until they do)
+  localparam int MC_NOCOPY_LAG = 6;
   localparam int HIST = 4;
 
   // --- configuration mirror (register values as written) ---
@@ -45,17 +50,25 @@ class stf_ref_model;
   int pcnt[NUM_PORTS][NUM_TC];
   int hr[NUM_PORTS][NUM_TC];
   bit xoff[NUM_PORTS][NUM_TC];
-  bit xoff_hist[HIST][NUM_PORTS][NUM_TC];
   longint xoff_changed[NUM_PORTS][NUM_TC];
   int shfree_hist[HIST];
   int mc_packets;  // multicast packets admitted, not yet released
   bit dirty;
   bit cfg_dirty;
   int peak_hr[NUM_PORTS][NUM_TC];
+  // MIN-only frames past their EOP decision with cells still to be charged: a SHARED
+  // charge among those cuts the frame after all
+  stf_frame cut_watch[$];
+  // Admission sensitivity to packet releases: lossy unicast SOP decisions taken within 8
+  // cycles of a packet release, with a DT margin no larger than that packet's cells
+  longint last_pkt_at;
+  int last_pkt_cells;
+  int release_close_calls;
 
   // --- queues of expected egress frames ---
   stf_exp q[NUM_QUEUES][$];
   stf_exp by_key[longint];
+  stf_exp drained_key[longint];  // frames drained by a port disable (one may leave cut)
   int queued_frames;
 
   // --- event queues, each in time order ---
@@ -69,6 +82,7 @@ class stf_ref_model;
   int sup_src, sup_dis, cpy_drop;
   int frames_kept, copies_planned;
   int frames_drained, copies_drained;
+  int frames_cut;  // queue cuts told to the model
 
   // --- errors found by the model itself ---
   string errors[$];
@@ -270,6 +284,7 @@ class stf_ref_model;
           stf_exp   e = q[qq].pop_front();
           stf_event ev = new();
           by_key.delete(key(e.port, e.frame.id));
+          drained_key[key(e.port, e.frame.id)] = e;
           queued_frames--;
           if (e.copy) begin
             copies_drained++;
@@ -336,7 +351,7 @@ class stf_ref_model;
   endfunction
 
   // A lossless pool used past its size is taken from the shared pool. RECLAIM is assumed
-  // within RECLAIM_ALLOW (tests check the RECLAIM register's peak).
+  // within RECLAIM_ALLOW, so its term is 0 (final checks fail on a RECLAIM peak past it).
   function int shfree();
     int s = NUM_CELLS - max2(ll_pool, ll_used) - max2(hr_pool, hr_used) - min_rsv -
         shared_used - leaked - SKID;
@@ -390,6 +405,7 @@ class stf_ref_model;
     int src = f.sb.src;
     int tc = f.sb.tc;
     if (!f.sop_admit) return;  // dropped at SOP: takes no cell
+    f.beats_charged++;
     if (beat >= MAX_FRAME_CELLS) return;
     if (f.dt_cut) return;  // MIN-only frame past its first SHARED cell
     dirty = 1;
@@ -479,7 +495,11 @@ class stf_ref_model;
       end
       f.hr_bucket = xoff[src][tc];  // the frame's bucket for all its cells
     end else if (!f.mc) begin
-      bit over_dt = u[f.queue] - umin[f.queue] >= scaled(alpha[f.queue], sh);
+      int margin = scaled(alpha[f.queue], sh) - (u[f.queue] - umin[f.queue]);
+      bit over_dt = margin <= 0;
+      if (umin[f.queue] >= qmin[f.queue] && adm_cycle - last_pkt_at <= 8 &&
+          margin > -last_pkt_cells && margin <= last_pkt_cells)
+        release_close_calls++;
       if (umin[f.queue] >= qmin[f.queue] && over_dt) begin
         count_drop(f, DR_DT_LIMIT);
         return;
@@ -511,7 +531,7 @@ class stf_ref_model;
       count_drop(f, r);
       ev.frame = f;
       ev.at = adm_cycle + 5;  // z + 6, z = adm_cycle - 1
-      rb_q.push_back(ev);
+      insert_event(rb_q, ev);
       return;
     end
     frames_kept++;
@@ -519,6 +539,11 @@ class stf_ref_model;
       int dest = 0;
       for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;
       enqueue(f, dest, f.queue, 0, f.ecn);
+      // its last cells are charged up to 5 cycles from now: one may still cut it
+      if (f.min_only && f.beats_charged < f.nbeats()) begin
+        f.eop_adm = adm_cycle;
+        cut_watch.push_back(f);
+      end
     end else begin
       int sh = shfree_hist[(adm_cycle-1)%HIST];
       mc_packets++;
@@ -539,13 +564,69 @@ class stf_ref_model;
         end
       end
       if (f.copies_left == 0) begin
-        // no copy left: the packet frees at once, after its last cells are charged
+        // no copy enqueued: the packet completes when its replication ends
         stf_event ev = new();
         ev.frame = f;
-        ev.at = adm_cycle + 5;
-        rb_q.push_back(ev);
+        ev.at = adm_cycle - 1 + MC_NOCOPY_LAG + 6;
+        insert_event(pkt_q, ev);
       end
     end
+  endfunction
+
+  // Events applied by time: keep each queue sorted by its cycle
+  function void insert_event(ref stf_event evq[$], input stf_event ev);
+    int i = evq.size();
+    while (i > 0 && evq[i-1].at > ev.at) i--;
+    evq.insert(i, ev);
+  endfunction
+
+  // A MIN-only frame kept at its EOP decision whose later cell went to SHARED: it is
+  // dropped with DT_LIMIT after all, rolled back as at its EOP
+  function void check_cut_watch();
+    for (int i = cut_watch.size() - 1; i >= 0; i--) begin
+      stf_frame f = cut_watch[i];
+      int dest = 0;
+      if (f.dt_cut) begin
+        stf_event ev = new();
+        int idx[$];
+        for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;
+        idx = q[f.queue].find_first_index(x) with (x.frame == f);
+        if (idx.size() > 0) q[f.queue].delete(idx[0]);
+        else errors.push_back($sformatf("model: MIN-only frame id %0d left its queue", f.id));
+        by_key.delete(key(dest, f.id));
+        queued_frames--;
+        frames_kept--;
+        count_drop(f, DR_DT_LIMIT);
+        ev.frame = f;
+        ev.at = f.eop_adm + 5;
+        insert_event(rb_q, ev);
+        cut_watch.delete(i);
+      end else if (f.beats_charged >= f.nbeats()) begin
+        cut_watch.delete(i);
+      end
+    end
+  endfunction
+
+  // An uncorrectable NEXT or INFO word cut queue qq: its frames still queued are lost,
+  // their accounting released, their cells leaked. Returns the cells lost.
+  function int cut_queue(int qq);
+    int lost = 0;
+    while (q[qq].size() > 0) begin
+      stf_exp e = q[qq].pop_front();
+      by_key.delete(key(e.port, e.frame.id));
+      queued_frames--;
+      lost += e.frame.charged;
+      if (e.copy) begin
+        u[qq] -= e.frame.cells_stored();
+        if (--e.frame.copies_left == 0) release_frame(e.frame);
+      end else begin
+        release_frame(e.frame);
+      end
+    end
+    leaked += lost;
+    frames_cut += 1;
+    if (dirty) update_xoff();
+    return lost;
   endfunction
 
   function longint key(int port, int unsigned id);
@@ -637,18 +718,22 @@ class stf_ref_model;
           stf_event pev = new();
           pev.frame = e.frame;
           pev.at = a + 5;
-          pkt_q.push_back(pev);
+          insert_event(pkt_q, pev);
         end
       end else begin
         release_frame(e.frame);
       end
     end
     while (rb_q.size() > 0 && rb_q[0].at <= a) release_frame(rb_q.pop_front().frame);
-    while (pkt_q.size() > 0 && pkt_q[0].at <= a) release_frame(pkt_q.pop_front().frame);
+    while (pkt_q.size() > 0 && pkt_q[0].at <= a) begin
+      stf_frame pf = pkt_q.pop_front().frame;
+      last_pkt_at = a;
+      last_pkt_cells = pf.charged;
+      release_frame(pf);
+    end
+    if (cut_watch.size() > 0) check_cut_watch();
     if (dirty || cfg_dirty) update_xoff();
     cfg_dirty = 0;
-    for (int i = 0; i < NUM_PORTS; i++)
-    for (int g = 0; g < NUM_TC; g++) xoff_hist[a%HIST][i][g] = xoff[i][g];
     while (sop_q.size() > 0 && sop_q[0].at <= a - 1) sop_decide(sop_q.pop_front().frame);
     while (eop_q.size() > 0 && eop_q[0].at <= a - 1) eop_decide(eop_q.pop_front().frame);
     shfree_hist[a%HIST] = shfree();
@@ -656,7 +741,7 @@ class stf_ref_model;
 
   function bit events_pending();
     return sop_q.size() + beat_q.size() + eop_q.size() + rel_q.size() + rb_q.size() +
-        pkt_q.size() > 0;
+        pkt_q.size() + cut_watch.size() > 0;
   endfunction
 
   // Everything admitted has left and every tally is back to zero
@@ -692,7 +777,13 @@ class stf_ref_model;
       q[i].delete();
     end
     by_key.delete();
+    drained_key.delete();
+    cut_watch.delete();
     queued_frames = 0;
+    last_pkt_at = -100;
+    last_pkt_cells = 0;
+    release_close_calls = 0;
+    frames_cut = 0;
     shared_used = 0;
     mc_used = 0;
     ll_used = 0;
@@ -706,7 +797,6 @@ class stf_ref_model;
       peak_hr[i][g] = 0;
       xoff_changed[i][g] = 0;
     end
-    foreach (xoff_hist[h, i, g]) xoff_hist[h][i][g] = 0;
     sop_q.delete();
     beat_q.delete();
     eop_q.delete();

@@ -72,6 +72,7 @@ class stf_scoreboard;
   int latency[$];
 
   bit ecn_marks[$];  // expected mark of every frame checked
+  bit delivered[int unsigned];  // ids of frames delivered whole
 
   // Frames the block may cut short (uncorrectable link word): err on the last beat sent,
   // the beats sent the frame's first cells
@@ -80,6 +81,9 @@ class stf_scoreboard;
   int unsigned cut_id;
   int cut_sent;  // beats sent
   int cut_nbeats;  // beats of the whole frame
+  // Frames cut by a port disable while being sent (the model drained them at the write)
+  int disable_cuts;
+  int disable_cut_port[$];
 
   // DWRR record for one port
   int dwrr_port = -1;
@@ -98,6 +102,11 @@ class stf_scoreboard;
     stf_frame f;
     int n;
     int len;
+    if (e == null && model.drained_key.exists(model.key(ef.port, id)) &&
+        ef.user[ef.data.size()-1].err === 1'b1) begin
+      check_disable_cut(ef, model.drained_key[model.key(ef.port, id)]);
+      return;
+    end
     if (e == null) begin
       stf_status::error($sformatf(
                         "port %0d: unexpected frame, id %0d, %0d beats, src %0d tc %0d",
@@ -177,6 +186,7 @@ class stf_scoreboard;
     end
     frames_checked++;
     beats_checked += n;
+    delivered[id] = 1;
     end_cycle[ef.port].push_back(ef.last_taken);
     frame_wire[ef.port].push_back(len + WIRE_OVERHEAD);
     frames_out[ef.port]++;
@@ -226,6 +236,51 @@ class stf_scoreboard;
     frames_out[ef.port]++;
     frames_out_tc[ef.port][f.sb.tc]++;
     model.eg_done(e, ef.last_taken);
+  endfunction
+
+  // A frame in progress when its port was disabled: its beats sent are its first cells,
+  // err on the last; one such frame per port and disable; not a TX frame
+  function void check_disable_cut(stf_eg_frame ef, stf_exp e);
+    stf_frame f = e.frame;
+    int n = f.nbeats();
+    int sent = ef.data.size();
+    if (sent > n)
+      stf_status::error($sformatf(
+                        "port %0d frame id %0d cut by the disable: %0d beats of %0d",
+                        ef.port,
+                        f.id,
+                        sent,
+                        n
+                        ));
+    for (int b = 0; b < sent && b < n; b++) begin
+      logic [KEEP_W-1:0] k = (b == n - 1) ? keep_of(f.length() - CELL_BYTES * (n - 1)) : '1;
+      logic [DATA_W-1:0] mask;
+      eg_tuser_t want;
+      want.err = (b == sent - 1);
+      want.ecn_ce = e.ecn;
+      want.tc = f.sb.tc;
+      want.src = f.sb.src;
+      for (int i = 0; i < KEEP_W; i++) mask[i*8+:8] = {8{k[i]}};
+      if (ef.keep[b] !== k || ef.user[b] !== want || (ef.data[b] & mask) !== (f.data[b] & mask))
+        stf_status::error($sformatf(
+                          "port %0d frame id %0d cut by the disable at %0d of %0d beats: beat %0d is not the frame's",
+                          ef.port,
+                          f.id,
+                          sent,
+                          n,
+                          b
+                          ));
+    end
+    foreach (disable_cut_port[i])
+    if (disable_cut_port[i] == ef.port)
+      stf_status::error($sformatf("port %0d: a second frame cut by one disable (id %0d)", ef.port,
+                                  f.id));
+    disable_cut_port.push_back(ef.port);
+    model.drained_key.delete(model.key(ef.port, f.id));
+    disable_cuts++;
+    cut_id = f.id;
+    cut_sent = sent;
+    cut_nbeats = n;
   endfunction
 
   function void reset();

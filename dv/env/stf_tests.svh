@@ -113,6 +113,12 @@ class stf_tests;
       "map_change_pause": map_change_pause();
       "fill_one_pipe": fill_one_pipe();
       "ecc_inject": ecc_inject();
+      "hr_two_jumbo": hr_two_jumbo();
+      "min_only_jumbo": min_only_jumbo();
+      "min_rsv_fill": min_rsv_fill();
+      "cut_leak": cut_leak();
+      "disable_zero_credit": disable_zero_credit();
+      "mc_release_dt": mc_release_dt();
       "env_loopback": env_loopback(0);
       "env_loopback_neg": env_loopback(1);
       "env_model": env_model();
@@ -327,6 +333,8 @@ class stf_tests;
         'h0088,
         'h008C,
         'h0090,
+        'h0098,
+        'h009C,
         'h00A0
     };
     for (int g = 0; g < NUM_TC; g++) begin
@@ -417,7 +425,6 @@ class stf_tests;
     foreach (reserved[i]) env.check_reg(reserved[i], 0, "reserved address", '1);
     unmapped = '{
         'h003C,
-        'h0098,
         'h00A4,
         'h0180,
         'h0200 + 4 * NUM_PORTS,
@@ -1015,6 +1022,7 @@ class stf_tests;
     env.csr_read('h334C, v, err);
     $display("ECC AUDIT_ERR %0d", v);
     env.expect_leak = env.sb.cut_nbeats - env.sb.cut_sent;
+    env.model.leaked = env.expect_leak;  // the frame's unread cells, taken from the pool
     env.expect_uncorr[0] = 1;
     env.audit_unchecked = 1;
     env.final_checks();
@@ -1099,18 +1107,18 @@ class stf_tests;
     int base;
     int first_drop;
     // SHFREE from reset, as the interface specification states it per build
-    if (PORTS_PER_PIPE == 8 && NUM_CELLS == 16384) doc_shfree = 6820;
-    else if (PORTS_PER_PIPE == 4 && NUM_CELLS == 4096) doc_shfree = 1374;
-    else if (PORTS_PER_PIPE == 8 && NUM_CELLS == 4096) doc_shfree = 1118;
-    else doc_shfree = 3252;
+    if (PORTS_PER_PIPE == 8 && NUM_CELLS == 16384) doc_shfree = 6308;
+    else if (PORTS_PER_PIPE == 4 && NUM_CELLS == 4096) doc_shfree = 1246;
+    else if (PORTS_PER_PIPE == 8 && NUM_CELLS == 4096) doc_shfree = 990;
+    else doc_shfree = 2996;
     if (m.shfree() != doc_shfree)
       stf_status::soft_error(
           $sformatf("model SHFREE from reset %0d, specification %0d", m.shfree(), doc_shfree));
     // DT_LIMIT with alpha 1/64 on queue of port 0, TC 0: frames of 72 and 50 cells from
     // port 1 (beats at cycles 10..131), then a frame C whose SOP is at t. C is dropped iff
     // the shared cells it sees (beats at <= t-4, less the 8 MIN cells) reach
-    // (SHFREE + 8 - shared cells at <= t-6) >> 6.
-    base = doc_shfree + 8;
+    // (SHFREE - shared cells at <= t-6) >> 6; using the MIN leaves SHFREE as it was.
+    base = doc_shfree;
     first_drop = -1;
     for (int t = 20; t < 150; t++) begin
       stf_frame a1, a2, c;
@@ -1136,14 +1144,20 @@ class stf_tests;
     end
     $display("model DT_LIMIT: first SOP dropped at cycle %0d", first_drop);
     if (first_drop <= 20) stf_status::soft_error("DT_LIMIT check does not see both outcomes");
-    // XOFF: lossless TC 3 from port 2, 200 cells at cycles 10..209. The 128th cell
-    // (XOFF_TH) is charged at 142; cells charged from 144 on go to HEADROOM: 71.
+    // XOFF: lossless TC 3 from port 2, frames of 72, 72 and 56 cells from cycles 10, 82
+    // and 154. The XOFF_TH-th cell is charged at 10 + XOFF_TH - 1 + 5; a frame goes to
+    // HEADROOM whole when its SOP decision (first beat + 1) is at or after that.
     begin
       stf_frame f[3];
       stf_exp e;
       int th = NUM_CELLS / 128;
-      int n_hr = 200 - (th + 1);
-      int from_hr = (n_hr < 72) ? n_hr : 72;
+      int xoff_at = 10 + th - 1 + 5;
+      int starts[3] = '{10, 82, 154};
+      int sizes[3] = '{72, 72, 56};
+      int n_hr = 0;
+      int from_hr;
+      foreach (starts[k]) if (starts[k] + 1 >= xoff_at) n_hr += sizes[k];
+      from_hr = (n_hr < 72) ? n_hr : 72;
       m = new();
       f[0] = make_frame(11, 2, 3, 1, 9216);
       f[1] = make_frame(12, 2, 3, 1, 9216);
@@ -1183,6 +1197,582 @@ class stf_tests;
                                  ));
       end
     end
+    // MIN-only frames: HR_POOL = NC leaves SHFREE 0, so a lossy frame to an empty queue is
+    // admitted by its MIN alone; its 9th cell (first SHARED) is its last stored one and it
+    // is dropped with DT_LIMIT at EOP, also when that cell is its last beat. 8 cells: kept.
+    begin
+      stf_frame x, y, z;
+      m = new();
+      m.reg_write('h0034, NUM_CELLS, 4'hF);
+      x = make_frame(21, 2, 0, 2, 9 * 128);
+      y = make_frame(22, 2, 0, 4, 8 * 128);
+      z = make_frame(23, 2, 0, 8, 30 * 128);
+      feed_frames(m, '{x, y, z}, '{10, 30, 50});
+      for (longint a = 0; a <= 120; a++) m.step(a);
+      if (m.shfree() != 0) stf_status::soft_error($sformatf("model SHFREE %0d, not 0", m.shfree()));
+      if (x.reason != DR_DT_LIMIT || x.charged != 9 || m.lookup(1, 21) != null)
+        stf_status::soft_error($sformatf(
+                               "model MIN-only 9-cell frame: %s, %0d cells charged",
+                               x.reason.name(),
+                               x.charged
+                               ));
+      if (y.reason != DR_NONE || m.lookup(2, 22) == null)
+        stf_status::soft_error($sformatf("model MIN-only 8-cell frame: %s", y.reason.name()));
+      if (z.reason != DR_DT_LIMIT || z.charged != 9)
+        stf_status::soft_error($sformatf(
+                               "model MIN-only 30-cell frame: %s, %0d cells charged",
+                               z.reason.name(),
+                               z.charged
+                               ));
+      if (m.shared_used != 0 || m.u[m.uc_queue(1, 0)] != 0 || m.u[m.uc_queue(3, 0)] != 0 ||
+          m.u[m.uc_queue(2, 0)] != 8 || m.drop_cnt[DR_DT_LIMIT] != 2)
+        stf_status::soft_error($sformatf(
+                               "model after MIN-only rollbacks: SHARED %0d, U %0d/%0d/%0d, DT_LIMIT %0d",
+                               m.shared_used,
+                               m.u[m.uc_queue(1, 0)],
+                               m.u[m.uc_queue(2, 0)],
+                               m.u[m.uc_queue(3, 0)],
+                               m.drop_cnt[DR_DT_LIMIT]
+                               ));
+    end
     $display("model self-check done");
+  endtask
+  // ------------------------------------------------------------------ accounting cases
+
+  function void pause_tc_on(int port, int tc);
+    env.pause.set(port, tc, 1);
+  endfunction
+
+  // Cells of frames the model holds in queues (all unicast here): what the buffer holds
+  // once nothing is in progress
+  function int cells_held();
+    int n = 0;
+    for (int qq = 0; qq < NUM_QUEUES; qq++) foreach (env.model.q[qq][i]) n += env.model.q[qq][i].frame.charged;
+    return n;
+  endfunction
+
+  task read_reg(int addr, output int value);
+    bit [31:0] v;
+    bit err;
+    env.csr_read(addr, v, err);
+    value = v[15:0];
+  endtask
+
+  // Lossy cells never take the lossless pools: the free cells cover both pools' unused
+  // space plus what SKID holds beyond the frames in progress (RECLAIM_ALLOW)
+  task check_margin(string when);
+    int free_cells;
+    int need;
+    read_reg('h0094, free_cells);
+    need = env.model.ll_pool + env.model.hr_pool - env.model.ll_used - env.model.hr_used +
+        env.model.RECLAIM_ALLOW;
+    if (free_cells < need)
+      stf_status::soft_error($sformatf(
+                             "%s: FREE_CELLS %0d below the lossless pools' unused space + RECLAIM_ALLOW %0d",
+                             when,
+                             free_cells,
+                             need
+                             ));
+  endtask
+
+  // Fill the shared pool: jumbo lossy frames from srcs[k] to (ports[k], tc), egress paused,
+  // alpha 8, until each queue refuses; with to_zero, then one jumbo at a time to fresh
+  // queues until SHFREE reads 0. Checks NO_CELL and the physical margin on the way.
+  task fill_shared(int ports[$], int srcs[$], int tc, bit to_zero, output int fresh_used);
+    int rounds = 0;
+    int shfree_reg;
+    int no_cell;
+    fresh_used = 0;
+    foreach (ports[k]) begin
+      env.csr_write('h1000 + 'h10 * env.model.uc_queue(ports[k], tc), 32'h3);  // alpha 8
+      pause_tc_on(ports[k], tc);
+    end
+    forever begin
+      int dt_before = env.model.drop_cnt[DR_DT_LIMIT];
+      foreach (ports[k]) begin
+        set_load(srcs[k], 400);
+        for (int n = 0; n < 4; n++)
+        env.send(env.new_frame(srcs[k], tc, port_map_t'(1) << ports[k], 9216), srcs[k]);
+      end
+      while (env.drivers_busy()) begin
+        read_reg('h3200 + 4 * DR_NO_CELL, no_cell);
+        if (no_cell != 0) stf_status::fail("NO_CELL drop while filling the shared pool");
+        check_margin("shared fill");
+        env.wait_cycles(10);
+      end
+      env.wait_cycles(100);
+      rounds++;
+      // every frame of the round refused: each queue at its DT limit
+      if (env.model.drop_cnt[DR_DT_LIMIT] - dt_before == 4 * ports.size() || rounds > 60) break;
+    end
+    read_reg('h0080, shfree_reg);
+    $display("FILL %0d rounds to %0d queues: SHARED_USED model %0d, SHFREE model %0d register %0d",
+             rounds, ports.size(), env.model.shared_used, env.model.shfree(), shfree_reg);
+    if (rounds > 60) stf_status::fail("shared pool never reached its DT limit");
+    if (!to_zero) return;
+    // SHFREE left above 0 only when each queue's limit (8 x SHFREE) is below its depth: a
+    // fresh queue at alpha 8 still takes a jumbo
+    for (int p = 0; p < NUM_PORTS && env.model.shfree() > 0; p++) begin
+      bit used = 0;
+      foreach (ports[k]) if (ports[k] == p) used = 1;
+      if (used) continue;
+      env.csr_write('h1000 + 'h10 * env.model.uc_queue(p, tc), 32'h3);
+      pause_tc_on(p, tc);
+      env.send(env.new_frame(srcs[0], tc, port_map_t'(1) << p, 9216), srcs[0]);
+      wait_sent(100);
+      fresh_used++;
+    end
+    read_reg('h0080, shfree_reg);
+    if (shfree_reg != 0 || env.model.shfree() != 0)
+      stf_status::fail($sformatf(
+                       "SHFREE register %0d, model %0d after the fill: not 0",
+                       shfree_reg,
+                       env.model.shfree()
+                       ));
+  endtask
+
+  // Quiet buffer: SHFREE, SHARED_USED and FREE_CELLS against the model and the cells it
+  // holds in queues
+  task check_quiet_pool(string when);
+    int shfree_reg, shared_reg, free_reg;
+    env.wait_cycles(200);
+    read_reg('h0080, shfree_reg);
+    read_reg('h0084, shared_reg);
+    read_reg('h0094, free_reg);
+    $display("%s: SHFREE %0d (model %0d), SHARED_USED %0d (model %0d), FREE_CELLS %0d (cells %0d - held %0d - leaked %0d)",
+             when, shfree_reg, env.model.shfree(), shared_reg, env.model.shared_used, free_reg,
+             NUM_CELLS, cells_held(), env.expect_leak);
+    if (shfree_reg != env.model.shfree())
+      stf_status::soft_error($sformatf("%s: SHFREE %0d, model %0d", when, shfree_reg, env.model.shfree()));
+    if (shared_reg != env.model.shared_used)
+      stf_status::soft_error($sformatf("%s: SHARED_USED %0d, model %0d", when, shared_reg,
+                                       env.model.shared_used));
+    if (free_reg != NUM_CELLS - cells_held() - env.expect_leak)
+      stf_status::soft_error($sformatf("%s: FREE_CELLS %0d, expected %0d", when, free_reg,
+                                       NUM_CELLS - cells_held() - env.expect_leak));
+  endtask
+
+  // Lossless incast on TC 3 to target from every other port, 200 cells each, while the
+  // lossy pool stays full: no NO_CELL, no lossless drop, headroom used. The target drains.
+  task lossless_burst(int target, string when);
+    int ll_sent = 0;
+    int no_cell;
+    int peak = 0;
+    int out_before = env.sb.frames_out_tc[target][3];
+    env.mac.rate_tokens[target] = 3 * LINE_TOKENS;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      int cells = 0;
+      if (src == target) continue;
+      set_load(src, 100);
+      while (cells < 200) begin
+        stf_frame f = env.new_frame(src, 3, port_map_t'(1) << target, urange(1000, 9216));
+        env.send(f, src);
+        cells += f.nbeats();
+        ll_sent++;
+      end
+    end
+    for (int c = 0; c < 300000 && env.sb.frames_out_tc[target][3] - out_before < ll_sent &&
+         env.model.drop_cnt[DR_HEADROOM] == 0; c += 20) begin
+      read_reg('h3200 + 4 * DR_NO_CELL, no_cell);
+      if (no_cell != 0) stf_status::fail($sformatf("%s: NO_CELL drop in the lossless burst", when));
+      check_margin(when);
+      env.wait_cycles(20);
+    end
+    for (int i = 0; i < NUM_PORTS; i++) if (env.model.peak_hr[i][3] > peak) peak = env.model.peak_hr[i][3];
+    $display("%s: lossless burst %0d frames, %0d delivered, peak headroom %0d cells, HEADROOM drops %0d",
+             when, ll_sent, env.sb.frames_out_tc[target][3] - out_before, peak,
+             env.model.drop_cnt[DR_HEADROOM]);
+    if (env.model.drop_cnt[DR_HEADROOM] != 0 || env.sb.frames_out_tc[target][3] - out_before != ll_sent)
+      stf_status::soft_error($sformatf("%s: lossless frames lost (%0d sent, %0d delivered)", when,
+                                       ll_sent, env.sb.frames_out_tc[target][3] - out_before));
+    if (peak == 0) stf_status::soft_error($sformatf("%s: the burst never used headroom", when));
+    env.mac.rate_tokens[target] = LINE_TOKENS;
+  endtask
+
+  function void release_pauses();
+    env.pause.reset();
+    for (int i = 0; i < NUM_PORTS; i++) env.mac.rate_tokens[i] = 4 * LINE_TOKENS;
+  endfunction
+
+  // 1. Per-frame lossless bucket with a store-and-forward peer: 127 cells, a jumbo whose
+  // first cell sets XOFF (LOSSLESS bucket), 129-byte frames, and a second jumbo whose wire
+  // time starts just before the peer stops. Headroom holds only frames started after XOFF.
+  task hr_two_jumbo();
+    int src = 2;
+    int dst = PORTS_PER_PIPE + 1;
+    int lport = src % PORTS_PER_PIPE;
+    stf_ig_driver drv = env.igdrv[pipe_of(src)];
+    int th = env.model.xoff_th[3];
+    int w129 = ((129 + WIRE_OVERHEAD) * BYTE_COST + LINE_TOKENS - 1) / LINE_TOKENS;
+    int sent = 0;
+    int cells = 0;
+    longint rise = -1, stop = -1;
+    stf_frame j1, j2;
+    int peak;
+    stf_exp e1;
+    pause_tc_on(dst, 3);
+    drv.store_fwd[lport] = 1;
+    // P - HR to XOFF_TH - 1: 129-byte frames (2 cells), a 64-byte one if odd
+    while (cells + 2 <= th - 1) begin
+      env.send(env.new_frame(src, 3, port_map_t'(1) << dst, 129), src);
+      cells += 2;
+      sent++;
+    end
+    if (cells < th - 1) begin
+      env.send(env.new_frame(src, 3, port_map_t'(1) << dst, 64), src);
+      cells++;
+      sent++;
+    end
+    j1 = env.new_frame(src, 3, port_map_t'(1) << dst, 9216);
+    env.send(j1, src);
+    sent++;
+    // 129-byte frames back to back; J2 when one more 129-byte frame would start past the stop
+    for (int c = 0; c < 20000 && j2 == null; c++) begin
+      if (rise < 0 && env.port_vif.pfc_xoff[src][3] === 1'b1) begin
+        rise = env.sys.cycle + 1;
+        stop = rise + env.peer.delay;
+      end
+      if (drv.pending[lport].size() == 0) begin
+        longint s = drv.wire_end(lport);
+        if (stop >= 0 && s <= stop && s + w129 > stop) begin
+          j2 = env.new_frame(src, 3, port_map_t'(1) << dst, 9216);
+          env.send(j2, src);
+          sent++;
+        end else if (stop < 0 || s <= stop) begin
+          env.send(env.new_frame(src, 3, port_map_t'(1) << dst, 129), src);
+          sent++;
+        end
+      end
+      env.wait_cycles(1);
+    end
+    if (j2 == null) stf_status::fail("o_pfc_xoff never rose, or the second jumbo found no slot");
+    wait_sent(300);
+    e1 = env.model.lookup(dst, j1.id);
+    peak = env.model.peak_hr[src][3];
+    $display("HR_TWO_JUMBO XOFF seen at %0d, peer stop %0d; J2 wire time from %0d (%0d before the stop); %0d frames, peak HR %0d cells (limit 193), HR_USED model %0d, DROP HEADROOM %0d",
+             rise, stop, j2.wire_start, stop - j2.wire_start, sent, peak, env.model.hr_used,
+             env.model.drop_cnt[DR_HEADROOM]);
+    if (e1 == null) stf_status::soft_error("first jumbo not queued");
+    else if (env.model.xoff_changed[src][3] != e1.frame.sop_cycle + 5)
+      stf_status::soft_error($sformatf("XOFF set at %0d, not at the first jumbo's first cell (%0d)",
+                                       env.model.xoff_changed[src][3], e1.frame.sop_cycle + 5));
+    if (j2.wire_start < 0 || j2.wire_start > stop || j2.wire_start < stop - 2 * w129)
+      stf_status::soft_error($sformatf("second jumbo's wire time started at %0d, stop %0d",
+                                       j2.wire_start, stop));
+    if (peak > HR_LIMIT_CELLS)
+      stf_status::soft_error($sformatf("headroom peak %0d cells, above 193", peak));
+    if (env.model.hr_used == 0) stf_status::soft_error("no headroom used");
+    release_pauses();
+    run_traffic();
+    env.print_drops();
+    if (drops_other_than(DR_NONE) != 0 || env.sb.frames_out_tc[dst][3] != sent)
+      stf_status::soft_error($sformatf("lossless frames: %0d sent, %0d delivered", sent,
+                                       env.sb.frames_out_tc[dst][3]));
+    env.final_checks();
+  endtask
+
+  // 2. SHFREE 0, then one jumbo to each of many empty lossy queues: each is MIN-only,
+  // stores its MIN cells and one SHARED cell and is dropped (DT_LIMIT) at EOP
+  task min_only_jumbo();
+    int fill_ports[$] = '{0, 1, PORTS_PER_PIPE, PORTS_PER_PIPE + 1};
+    int fill_srcs[$] = '{2, 3, PORTS_PER_PIPE + 2, PORTS_PER_PIPE + 3};
+    int tc_j[2] = '{1, 2};
+    int fresh;
+    int base_free, low_free, v, dt0;
+    int n_jumbo = 0;
+    stf_frame jumbos[$];
+    fill_shared(fill_ports, fill_srcs, 0, 1, fresh);
+    check_quiet_pool("MIN_ONLY after the fill");
+    read_reg('h0094, base_free);
+    low_free = base_free;
+    dt0 = env.model.drop_cnt[DR_DT_LIMIT];
+    // jumbos one at a time from port 4 to empty queues of lossy TCs 1, 2 (paused), on
+    // ports the fill left alone
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit used = 0;
+      foreach (fill_ports[k]) if (fill_ports[k] == p) used = 1;
+      if (used || p == 4) continue;
+      foreach (tc_j[k]) begin
+        if (env.model.lossless_tc[tc_j[k]]) continue;
+        pause_tc_on(p, tc_j[k]);
+        if (env.model.u[env.model.uc_queue(p, tc_j[k])] != 0) continue;
+        jumbos.push_back(env.new_frame(4, tc_j[k], port_map_t'(1) << p, 9216));
+      end
+    end
+    foreach (jumbos[i]) begin
+      env.send(jumbos[i], 4);
+      while (env.drivers_busy()) begin
+        read_reg('h0094, v);
+        if (v < low_free) low_free = v;
+        env.wait_cycles(1);
+      end
+    end
+    check_quiet_pool("MIN_ONLY after the jumbos");
+    $display("MIN_ONLY %0d jumbos to empty queues: %0d DT_LIMIT, FREE_CELLS lowest %0d, %0d below its level before (MIN %0d + 1 SHARED + pre-allocated)",
+             jumbos.size(), env.model.drop_cnt[DR_DT_LIMIT] - dt0, low_free, base_free - low_free,
+             env.model.qmin[0]);
+    foreach (jumbos[i]) begin
+      stf_exp e = env.model.lookup($clog2(jumbos[i].sb.bitmap), jumbos[i].id);  // one-hot
+      if (e != null) stf_status::soft_error($sformatf("jumbo id %0d kept by the model", jumbos[i].id));
+    end
+    if (env.model.drop_cnt[DR_DT_LIMIT] - dt0 != jumbos.size())
+      stf_status::soft_error($sformatf("model: %0d of %0d MIN-only jumbos dropped",
+                                       env.model.drop_cnt[DR_DT_LIMIT] - dt0, jumbos.size()));
+    // storing stopped at the first SHARED cell: the free count never fell by a jumbo
+    if (base_free - low_free > env.model.qmin[0] + 1 + 6)
+      stf_status::soft_error($sformatf("FREE_CELLS fell by %0d while a MIN-only jumbo was stored",
+                                       base_free - low_free));
+    read_reg('h3200 + 4 * DR_DT_LIMIT, v);
+    if (v != env.model.drop_cnt[DR_DT_LIMIT])
+      stf_status::soft_error($sformatf("DROP[DT_LIMIT] %0d, model %0d", v, env.model.drop_cnt[DR_DT_LIMIT]));
+    lossless_burst(NUM_PORTS - 1, "MIN_ONLY");
+    release_pauses();
+    run_traffic();
+    env.print_drops();
+    env.final_checks();
+  endtask
+
+  // 3. Every lossy unicast queue's MIN filled and the shared pool at its DT limit: the
+  // pool registers as the model has them, the lossless pools untouched, then an incast
+  task min_rsv_fill();
+    int fill_ports[$] = '{0, 1, PORTS_PER_PIPE, PORTS_PER_PIPE + 1};
+    int fill_srcs[$] = '{2, 3, PORTS_PER_PIPE + 2, PORTS_PER_PIPE + 3};
+    int fresh;
+    int nq = 0;
+    bit seen[int];
+    for (int p = 0; p < NUM_PORTS; p++)
+    for (int tc = 0; tc < NUM_TC; tc++) if (!env.model.lossless_tc[tc]) pause_tc_on(p, tc);
+    // one frame of QMIN cells to each queue that only lossy TCs map to
+    for (int p = 0; p < NUM_PORTS; p++)
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      int qq = env.model.uc_queue(p, tc);
+      bit mixed = 0;
+      for (int g = 0; g < NUM_TC; g++) if (env.model.uc_queue(p, g) == qq && env.model.lossless_tc[g]) mixed = 1;
+      if (mixed || seen.exists(qq)) continue;
+      seen[qq] = 1;
+      env.send(env.new_frame((p + 3) % NUM_PORTS, tc, port_map_t'(1) << p, 8 * CELL_BYTES),
+               (p + 3) % NUM_PORTS);
+      nq++;
+    end
+    wait_sent(200);
+    check_margin("MIN fill");
+    fill_shared(fill_ports, fill_srcs, 0, 0, fresh);
+    check_quiet_pool("MIN_RSV after the fill");
+    check_margin("MIN_RSV quiet");
+    begin
+      int free_reg;
+      read_reg('h0094, free_reg);
+      $display("MIN_RSV %0d lossy queues at MIN, MIN_RSV model %0d, FREE_CELLS %0d against LL_POOL + HR_POOL + SKID %0d",
+               nq, env.model.min_rsv, free_reg, env.model.ll_pool + env.model.hr_pool + env.model.SKID);
+      // quiet, and no admitted frame took the pool past 0: the whole SKID is spare
+      if (env.model.shfree() > 0 && free_reg < env.model.ll_pool + env.model.hr_pool + env.model.SKID)
+        stf_status::soft_error($sformatf("quiet FREE_CELLS %0d below LL_POOL + HR_POOL + SKID", free_reg));
+    end
+    if (env.model.drop_cnt[DR_DT_LIMIT] == 0) stf_status::soft_error("the fill took no DT_LIMIT drop");
+    lossless_burst(NUM_PORTS - 1, "MIN_RSV");
+    release_pauses();
+    run_traffic();
+    env.print_drops();
+    env.final_checks();
+  endtask
+
+  // 4. Double-bit error in a NEXT word of a congested lossy queue: the queue is cut when
+  // read; its lost cells are LEAKED, taken from the shared pool; lossless still fits
+  task cut_leak();
+    int port_q = 1;
+    int tc = 0;
+    int qq = env.model.uc_queue(port_q, tc);
+    int srcs[2] = '{2, PORTS_PER_PIPE + 1};
+    stf_frame sent_q[$];
+    int cells = 0;
+    int lost = 0, model_lost, v, fresh;
+    int out_seen;
+    longint quiet_since;
+    pause_tc_on(port_q, tc);
+    while (cells < 300) begin
+      int src = srcs[sent_q.size() % 2];
+      stf_frame f = env.new_frame(src, tc, port_map_t'(1) << port_q, urange(1000, 3000));
+      env.send(f, src);
+      sent_q.push_back(f);
+      cells += f.nbeats();
+    end
+    wait_sent(300);
+    // the next NEXT write is the enqueue behind the queue's tail
+    env.csr_write('h0014, 32'h40);  // IRQ_ENABLE: queue cut
+    env.csr_write('h00A0, 32'h8000_0300 | 1);
+    env.wait_cycles(20);
+    for (int n = 0; n < 5; n++) begin
+      stf_frame f = env.new_frame(srcs[0], tc, port_map_t'(1) << port_q, 1500);
+      env.send(f, srcs[0]);
+      sent_q.push_back(f);
+    end
+    wait_sent(300);
+    if (drops_other_than(DR_NONE) != 0) stf_status::fail("frames to the queue dropped before the cut");
+    $display("CUT_LEAK queue %0d holds %0d frames, %0d cells (model)", qq, env.model.q[qq].size(), env.model.u[qq]);
+    env.pause.set(port_q, tc, 0);
+    // the queue is read until the bad word; then nothing more leaves it
+    for (int c = 0; c < 40000; c += 20) begin
+      read_reg('h3360, v);
+      if (v != 0) break;
+      env.wait_cycles(20);
+    end
+    if (v != 1) stf_status::fail($sformatf("Q_CUT %0d after the queue was read", v));
+    out_seen = env.sb.frames_out[port_q];
+    quiet_since = env.sys.cycle;
+    while (env.sys.cycle - quiet_since < 3000) begin
+      if (env.sb.frames_out[port_q] != out_seen || env.monitors_busy()) begin
+        out_seen = env.sb.frames_out[port_q];
+        quiet_since = env.sys.cycle;
+      end
+      env.wait_cycles(10);
+    end
+    foreach (sent_q[i]) if (!env.sb.delivered.exists(sent_q[i].id)) lost += sent_q[i].cells_stored();
+    model_lost = env.model.cut_queue(qq);
+    env.model.leaked = lost;
+    env.expect_leak = lost;
+    env.expect_uncorr[1] = 1;
+    env.audit_unchecked = 1;
+    $display("CUT_LEAK %0d of %0d frames delivered, %0d cells lost (model queue held %0d)",
+             env.sb.frames_out[port_q], sent_q.size(), lost, model_lost);
+    if (lost == 0) stf_status::soft_error("no frame lost to the cut");
+    if (model_lost != lost)
+      stf_status::soft_error($sformatf("model's queue held %0d cells, %0d never arrived", model_lost, lost));
+    read_reg('h0098, v);
+    if (v != lost) stf_status::soft_error($sformatf("LEAKED %0d, cells lost %0d", v, lost));
+    read_reg('h0010, v);
+    if (!v[6]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h: queue cut bit clear", v));
+    check_quiet_pool("CUT_LEAK after the drain");
+    read_reg('h334C, v);
+    $display("CUT_LEAK AUDIT_ERR %0d", v);
+    if (v == 0) stf_status::soft_error("the audit did not report the leak");
+    // the lossy pool filled to its limit, then lossless traffic needing headroom
+    begin
+      int fill_ports[$] = '{2, 3, PORTS_PER_PIPE + 2, PORTS_PER_PIPE + 3};
+      int fill_srcs[$] = '{0, 1, PORTS_PER_PIPE, PORTS_PER_PIPE + 1};
+      fill_shared(fill_ports, fill_srcs, 0, 0, fresh);
+      check_quiet_pool("CUT_LEAK after the fill");
+      lossless_burst(NUM_PORTS - 1, "CUT_LEAK");
+    end
+    release_pauses();
+    run_traffic();
+    env.print_drops();
+    env.final_checks();
+  endtask
+
+  // 5. Port disabled with its MAC's credits stopped mid-frame: the frame in progress ends
+  // with err (kept credit), the queued frames drain with no credit, the port works after
+  task disable_zero_credit();
+    int port_d = 5;
+    int src = PORTS_PER_PIPE + 2;
+    int lp = port_d % PORTS_PER_PIPE;
+    int pipe = pipe_of(port_d);
+    int returned, v, queued;
+    int new_sent = 0;
+    env.credit_track_port = port_d;
+    set_load(src, 100);
+    for (int n = 0; n < 6; n++) env.send(env.new_frame(src, 0, port_map_t'(1) << port_d, 9216), src);
+    for (int c = 0; c < 20000; c++) begin
+      if (env.egmon[pipe].cur[lp] != null && env.egmon[pipe].cur[lp].data.size() >= 12) break;
+      env.wait_cycles(1);
+    end
+    env.mac.hold_credits[port_d] = 1;
+    returned = env.mac.credits_returned[port_d];
+    wait_sent(1500);
+    queued = 0;
+    foreach (env.model.q[qq]) foreach (env.model.q[qq][i]) if (env.model.q[qq][i].port == port_d) queued++;
+    if (env.egmon[pipe].cur[lp] == null)
+      stf_status::fail("no frame in progress on the port with its credits held");
+    $display("DISABLE_ZERO_CREDIT frame in progress: %0d of 72 beats sent, %0d frames queued to the port, credits seen %0d",
+             env.egmon[pipe].cur[lp].data.size(), queued, env.credit_view[port_d]);
+    if (queued < 2) stf_status::fail("fewer than two frames queued to the port");
+    env.csr_write('h0018, ~(32'h1 << port_d) & ((32'h1 << NUM_PORTS) - 1));
+    for (int c = 0; c < 20000 && env.sb.disable_cuts == 0; c++) env.wait_cycles(1);
+    if (env.sb.disable_cuts != 1) stf_status::fail("the frame in progress did not end (tlast with err)");
+    $display("DISABLE_ZERO_CREDIT frame id %0d ended after %0d of %0d beats with err", env.sb.cut_id,
+             env.sb.cut_sent, env.sb.cut_nbeats);
+    for (int c = 0; c < 200; c++) begin
+      read_reg('h0094, v);
+      if (v == NUM_CELLS) break;
+      env.wait_cycles(100);
+    end
+    if (v != NUM_CELLS) stf_status::soft_error($sformatf("FREE_CELLS %0d after the drain with credits held", v));
+    read_reg('h3200 + 4 * DR_DRAIN_DISABLED, v);
+    if (v != env.model.drop_cnt[DR_DRAIN_DISABLED] || v != queued)
+      stf_status::soft_error($sformatf("DROP[DRAIN_DISABLED] %0d, model %0d, frames at the write %0d", v,
+                                       env.model.drop_cnt[DR_DRAIN_DISABLED], queued));
+    read_reg('h334C, v);
+    if (v != 0) stf_status::soft_error($sformatf("AUDIT_ERR %0d after the drain", v));
+    if (env.mac.credits_returned[port_d] != returned)
+      stf_status::soft_error("credits returned while held");
+    $display("DISABLE_ZERO_CREDIT outstanding cells of normal traffic at most %0d (CREDIT_INIT %0d)",
+             env.peak_outstanding, env.model.credit_init[port_d]);
+    if (env.peak_outstanding > env.model.credit_init[port_d] - 1)
+      stf_status::soft_error($sformatf("%0d cells of normal traffic outstanding, the kept credit allows %0d",
+                                       env.peak_outstanding, env.model.credit_init[port_d] - 1));
+    stf_status::checkpoint();
+    // credits back, port on, new frames whole and separate
+    env.mac.hold_credits[port_d] = 0;
+    env.wait_cycles(2000);
+    env.csr_write('h0018, (32'h1 << NUM_PORTS) - 1);
+    env.sb.disable_cut_port.delete();
+    for (int n = 0; n < 6; n++) begin
+      env.send(env.new_frame(src, 0, port_map_t'(1) << port_d, (n % 2) ? 300 : 9216), src);
+      new_sent++;
+    end
+    run_traffic();
+    env.print_drops();
+    if (env.sb.frames_out[port_d] != new_sent)
+      stf_status::soft_error($sformatf("port %0d delivered %0d frames after re-enable, sent %0d", port_d,
+                                       env.sb.frames_out[port_d], new_sent));
+    env.final_checks();
+  endtask
+
+  // 6. Multicast packets to three ports while lossy unicast to another port sits at its DT
+  // limit: its admissions depend on when packets release their shared cells
+  task mc_release_dt();
+    int port_u = 3;
+    int qq = env.model.uc_queue(port_u, 0);
+    int uc_srcs[2] = '{6, PORTS_PER_PIPE + 5};
+    int mc_src = PORTS_PER_PIPE + 1;
+    port_map_t bm = (port_map_t'(1) << (PORTS_PER_PIPE + 2)) | (port_map_t'(1) << (PORTS_PER_PIPE + 3)) |
+        (port_map_t'(1) << (PORTS_PER_PIPE + 4));
+    int base = 200;
+    int v;
+    int peak_u = 0;
+    int low_shfree = NUM_CELLS;
+    int base_model;
+    // SHFREE from reset cut to 200 cells by a larger HR_POOL (no lossless traffic here)
+    env.csr_write('h0034, env.model.hr_pool + (env.model.reset_shfree() - base));
+    base_model = env.model.shfree();
+    env.csr_write('h0028, 32'h3);  // ALPHA_MC 8: multicast SOP checks far from their limit
+    for (int p = 0; p < NUM_PORTS; p++)
+    for (int k = 0; k < MC_QUEUES_PER_PORT; k++)
+    env.csr_write('h1000 + 'h10 * (NUM_UC_QUEUES + p * MC_QUEUES_PER_PORT + k), 32'h3);
+    env.wait_cycles(50);
+    foreach (uc_srcs[k]) begin
+      set_load(uc_srcs[k], 100);
+      for (int n = 0; n < 900; n++)
+      env.send(env.new_frame(uc_srcs[k], 0, port_map_t'(1) << port_u, urange(64, 300)), uc_srcs[k]);
+    end
+    set_load(mc_src, 100);
+    for (int n = 0; n < 300; n++) env.send(env.new_frame(mc_src, 1, bm, urange(200, 1000)), mc_src);
+    while (env.drivers_busy()) begin
+      if (env.model.u[qq] > peak_u) peak_u = env.model.u[qq];
+      if (env.model.shfree() < low_shfree) low_shfree = env.model.shfree();
+      env.wait_cycles(10);
+    end
+    run_traffic();
+    env.print_drops();
+    $display("MC_RELEASE_DT SHFREE base %0d (model %0d after the write), lowest %0d; queue %0d peak U %0d, %0d DT_LIMIT; %0d SOP decisions within 8 cycles of a packet release and within its cells of the limit; %0d copies",
+             base, base_model,
+             low_shfree, qq, peak_u, env.model.drop_cnt[DR_DT_LIMIT],
+             env.model.release_close_calls, env.model.copies_planned);
+    if (env.model.drop_cnt[DR_DT_LIMIT] == 0) stf_status::soft_error("no DT_LIMIT drop");
+    if (env.model.release_close_calls < 20)
+      stf_status::soft_error($sformatf("only %0d admissions near a packet release and the limit",
+                                       env.model.release_close_calls));
+    read_reg('h3200 + 4 * DR_DT_LIMIT, v);
+    $display("MC_RELEASE_DT DROP[DT_LIMIT] register %0d, model %0d", v, env.model.drop_cnt[DR_DT_LIMIT]);
+    env.final_checks();
   endtask
 endclass
