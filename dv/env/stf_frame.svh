@@ -42,7 +42,8 @@ class stf_frame;
   int copies_left;  // multicast copies not yet sent
   int beats_charged;  // beats whose charge time has passed
   longint eop_adm;  // model cycle of its EOP decision
-  longint wire_start;  // store-and-forward peer: cycle its wire time started (-1: none)
+  longint wire_start;
+  int sop_u, sop_umin, sop_shfree;  // what its SOP decision saw (lossy unicast)  // store-and-forward peer: cycle its wire time started (-1: none)
 
   function int nbeats();
     return data.size();

@@ -69,6 +69,7 @@ class stf_ref_model;
   stf_exp q[NUM_QUEUES][$];
   stf_exp by_key[longint];
   stf_exp drained_key[longint];  // frames drained by a port disable (one may leave cut)
+  stf_frame dropped[int unsigned];  // frames the model dropped, by id (diagnostics)
   int queued_frames;
 
   // --- event queues, each in time order ---
@@ -87,8 +88,24 @@ class stf_ref_model;
   // --- errors found by the model itself ---
   string errors[$];
 
+  // +MODEL_TRACE=<from>:<to> prints the model's events of those adm cycles (debug)
+  longint trace_from = -1, trace_to = -1;
+
   function new();
+    string arg;
     reset();
+    if ($value$plusargs("MODEL_TRACE=%s", arg)) begin
+      int colon = -1;
+      for (int i = 0; i < arg.len(); i++) if (arg[i] == ":") colon = i;
+      if (colon > 0) begin
+        trace_from = arg.substr(0, colon - 1).atoi();
+        trace_to = arg.substr(colon + 1, arg.len() - 1).atoi();
+      end
+    end
+  endfunction
+
+  function bit tracing();
+    return adm_cycle >= trace_from && adm_cycle <= trace_to;
   endfunction
 
   // ===================================================================== registers
@@ -382,6 +399,9 @@ class stf_ref_model;
     int tc = f.sb.tc;
     int n = f.charged;
     dirty = 1;
+    if (tracing())
+      $display("MT %0d release id %0d mc %0d queue %0d cells %0d (MIN %0d)", adm_cycle, f.id, f.mc,
+               f.queue, n, f.cnt_a);
     pcnt[src][tc] -= n;
     if (f.mc) begin
       shared_used -= n;
@@ -408,6 +428,7 @@ class stf_ref_model;
     f.beats_charged++;
     if (beat >= MAX_FRAME_CELLS) return;
     if (f.dt_cut) return;  // MIN-only frame past its first SHARED cell
+    if (tracing()) $display("MT %0d charge id %0d beat %0d pipe %0d", adm_cycle, f.id, beat, f.pipe);
     dirty = 1;
     f.charged++;
     pcnt[src][tc]++;
@@ -458,6 +479,7 @@ class stf_ref_model;
 
   function void count_drop(stf_frame f, drop_e r);
     f.reason = r;
+    dropped[f.id] = f;
     drop_cnt[r]++;
     drop_frames[f.sb.src]++;
   endfunction
@@ -497,6 +519,12 @@ class stf_ref_model;
     end else if (!f.mc) begin
       int margin = scaled(alpha[f.queue], sh) - (u[f.queue] - umin[f.queue]);
       bit over_dt = margin <= 0;
+      if (tracing())
+        $display("MT %0d SOP id %0d queue %0d U %0d Umin %0d SHFREE(a-2) %0d margin %0d", adm_cycle,
+                 f.id, f.queue, u[f.queue], umin[f.queue], sh, margin);
+      f.sop_u = u[f.queue];
+      f.sop_umin = umin[f.queue];
+      f.sop_shfree = sh;
       if (umin[f.queue] >= qmin[f.queue] && adm_cycle - last_pkt_at <= 8 &&
           margin > -last_pkt_cells && margin <= last_pkt_cells)
         release_close_calls++;
@@ -737,6 +765,9 @@ class stf_ref_model;
     while (sop_q.size() > 0 && sop_q[0].at <= a - 1) sop_decide(sop_q.pop_front().frame);
     while (eop_q.size() > 0 && eop_q[0].at <= a - 1) eop_decide(eop_q.pop_front().frame);
     shfree_hist[a%HIST] = shfree();
+    if (tracing())
+      $display("MT %0d end: SHFREE %0d SHARED %0d MC_USED %0d", a, shfree_hist[a%HIST], shared_used,
+               mc_used);
   endfunction
 
   function bit events_pending();
@@ -778,6 +809,7 @@ class stf_ref_model;
     end
     by_key.delete();
     drained_key.delete();
+    dropped.delete();
     cut_watch.delete();
     queued_frames = 0;
     last_pkt_at = -100;

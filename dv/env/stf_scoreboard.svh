@@ -108,13 +108,29 @@ class stf_scoreboard;
       return;
     end
     if (e == null) begin
+      string fate = "";
+      if (model.dropped.exists(id)) begin
+        stf_frame d = model.dropped[id];
+        fate = $sformatf(
+            "; model dropped it (%s): SOP at %0d saw U %0d Umin %0d SHFREE %0d, MIN-only %0d, %0d cells charged, EOP at %0d",
+            d.reason.name(),
+            d.sop_cycle,
+            d.sop_u,
+            d.sop_umin,
+            d.sop_shfree,
+            d.min_only,
+            d.charged,
+            d.eop_cycle
+        );
+      end
       stf_status::error($sformatf(
-                        "port %0d: unexpected frame, id %0d, %0d beats, src %0d tc %0d",
+                        "port %0d: unexpected frame, id %0d, %0d beats, src %0d tc %0d%s",
                         ef.port,
                         id,
                         ef.data.size(),
                         ef.user[0].src,
-                        ef.user[0].tc
+                        ef.user[0].tc,
+                        fate
                         ));
       return;
     end

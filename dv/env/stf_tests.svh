@@ -1741,6 +1741,7 @@ class stf_tests;
     int peak_u = 0;
     int low_shfree = NUM_CELLS;
     int base_model;
+    int n_mc = 300;
     // SHFREE from reset cut to 200 cells by a larger HR_POOL (no lossless traffic here)
     env.csr_write('h0034, env.model.hr_pool + (env.model.reset_shfree() - base));
     base_model = env.model.shfree();
@@ -1749,14 +1750,23 @@ class stf_tests;
     for (int k = 0; k < MC_QUEUES_PER_PORT; k++)
     env.csr_write('h1000 + 'h10 * (NUM_UC_QUEUES + p * MC_QUEUES_PER_PORT + k), 32'h3);
     env.wait_cycles(50);
+    read_reg('h0080, v);
+    if (v != base_model) stf_status::soft_error($sformatf("SHFREE %0d after the HR_POOL write, model %0d", v, base_model));
     foreach (uc_srcs[k]) begin
       set_load(uc_srcs[k], 100);
       for (int n = 0; n < 900; n++)
       env.send(env.new_frame(uc_srcs[k], 0, port_map_t'(1) << port_u, urange(64, 300)), uc_srcs[k]);
     end
     set_load(mc_src, 100);
-    for (int n = 0; n < 300; n++) env.send(env.new_frame(mc_src, 1, bm, urange(200, 1000)), mc_src);
+    for (int n = 0; n < n_mc; n++) env.send(env.new_frame(mc_src, 1, bm, urange(200, 1000)), mc_src);
     while (env.drivers_busy()) begin
+      if ($test$plusargs("POOL_DIAG")) begin
+        int sh_reg, qd_reg;
+        read_reg('h0084, sh_reg);
+        read_reg('h2000 + 4 * qq, qd_reg);
+        $display("DIAG %0d SHARED_USED %0d model %0d, QDEPTH %0d model %0d, Umin model %0d", env.sys.cycle,
+                 sh_reg, env.model.shared_used, qd_reg, env.model.u[qq], env.model.umin[qq]);
+      end
       if (env.model.u[qq] > peak_u) peak_u = env.model.u[qq];
       if (env.model.shfree() < low_shfree) low_shfree = env.model.shfree();
       env.wait_cycles(10);
@@ -1773,6 +1783,15 @@ class stf_tests;
                                        env.model.release_close_calls));
     read_reg('h3200 + 4 * DR_DT_LIMIT, v);
     $display("MC_RELEASE_DT DROP[DT_LIMIT] register %0d, model %0d", v, env.model.drop_cnt[DR_DT_LIMIT]);
+    // every packet of 2..8 cells is released before the walker frees its cells: the
+    // RECLAIM peak cannot stay 0, or the peak check in the final checks proves nothing
+    begin
+      bit [31:0] r;
+      bit err;
+      env.csr_read('h009C, r, err);
+      if (r[31:16] == 0)
+        stf_status::soft_error($sformatf("RECLAIM peak 0 after %0d multicast packets", n_mc));
+    end
     env.final_checks();
   endtask
 endclass
