@@ -136,12 +136,21 @@ class stf_scoreboard;
     end
     f = e.frame;
     if (!model.at_head(e)) begin
+      stf_frame h = model.q[e.queue][0].frame;
       stf_status::error($sformatf(
-                        "port %0d queue %0d: frame id %0d left before id %0d (order, loss or duplicate)",
+                        "port %0d queue %0d: frame id %0d left before id %0d (order, loss or duplicate); model kept id %0d: SOP at %0d saw U %0d Umin %0d SHFREE %0d, MIN-only %0d, %0d of %0d cells charged",
                         ef.port,
                         e.queue,
                         id,
-                        model.q[e.queue][0].frame.id
+                        h.id,
+                        h.id,
+                        h.sop_cycle,
+                        h.sop_u,
+                        h.sop_umin,
+                        h.sop_shfree,
+                        h.min_only,
+                        h.charged,
+                        h.nbeats()
                         ));
     end
     n   = f.nbeats();

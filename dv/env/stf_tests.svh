@@ -1461,6 +1461,17 @@ class stf_tests;
                                        j2.wire_start, stop));
     if (peak > HR_LIMIT_CELLS)
       stf_status::soft_error($sformatf("headroom peak %0d cells, above 193", peak));
+    // egress paused, the source stopped: the pools stand still
+    begin
+      int hr_reg, ll_reg;
+      read_reg('h008C, hr_reg);
+      read_reg('h0088, ll_reg);
+      $display("HR_TWO_JUMBO HR_USED %0d (model %0d), LL_USED %0d (model %0d)", hr_reg,
+               env.model.hr_used, ll_reg, env.model.ll_used);
+      if (hr_reg != env.model.hr_used || ll_reg != env.model.ll_used)
+        stf_status::soft_error($sformatf("HR_USED %0d LL_USED %0d, model %0d %0d", hr_reg, ll_reg,
+                                         env.model.hr_used, env.model.ll_used));
+    end
     if (env.model.hr_used == 0) stf_status::soft_error("no headroom used");
     release_pauses();
     run_traffic();
