@@ -1235,6 +1235,35 @@ class stf_tests;
                                m.drop_cnt[DR_DT_LIMIT]
                                ));
     end
+    // Packet release lag: SHFREE 20 from reset; A (17 cells: 8 MIN, 9 SHARED) to queue q,
+    // then a 4-cell multicast packet P to ports 1 and 2, copies done at 100 and 200. A frame
+    // C to q (U - Umin = 9) is admitted only once P's release shows in SHFREE (11 against
+    // 7), which is for SOP t >= 200 + 7.
+    for (int t = 204; t <= 210; t++) begin
+      stf_frame a_f, p_f, c_f;
+      stf_exp c1, c2;
+      m = new();
+      m.reg_write('h0034, m.def_hr_pool() + m.reset_shfree() - 20, 4'hF);
+      a_f = make_frame(31, 4, 0, port_map_t'(1) << 5, 17 * 128);
+      p_f = make_frame(32, 3, 0, port_map_t'(6), 4 * 128);
+      c_f = make_frame(33, 4, 0, port_map_t'(1) << 5, 64);
+      feed_frames(m, '{a_f, p_f, c_f}, '{10, 30, t});
+      for (longint a = 0; a <= t + 2; a++) begin
+        m.step(a);
+        if (a == 100 || a == 200) begin
+          stf_exp e = m.lookup((a == 100) ? 1 : 2, 32);
+          if (e == null) stf_status::soft_error("model: multicast copy not queued");
+          else m.eg_done(e, a);
+        end
+      end
+      if ((c_f.reason == DR_DT_LIMIT) != (t < 207))
+        stf_status::soft_error($sformatf(
+                               "model packet release lag: SOP at %0d %s, expected %s",
+                               t,
+                               c_f.reason.name(),
+                               (t < 207) ? "DT_LIMIT" : "admitted"
+                               ));
+    end
     $display("model self-check done");
   endtask
   // ------------------------------------------------------------------ accounting cases
