@@ -156,3 +156,73 @@ whose covering test does not exist yet says so; the known-issues list carries it
      - minor
      - Every holder keeps a running count; the audit compares against their sum.
      - ``AUDIT_ERR`` read as 0 at the end of every top-level test.
+
+Second review of the plan
+-------------------------
+
+Cases worked through the plan and the requirements after the first integration. Each held
+for the plan; the fix is in the interface specification and the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 22
+     - Upstream carries whole frames, so a jumbo arrives complete. Its first cell sets
+       XOFF and, with the bucket chosen per cell, its other 71 cells go to HEADROOM;
+       850 cycles of 129-byte frames add 84 and the jumbo the peer finishes adds 72:
+       227 > 193, a lossless drop with an obedient peer.
+     - serious
+     - A lossless frame's bucket is fixed at its SOP decision: the frame in progress
+       when XOFF rises stays in LOSSLESS. A pool used past its size (LOSSLESS or
+       HEADROOM) is taken out of SHFREE.
+     - ``hr_two_jumbo`` (store-and-forward peer; peak HR printed against 193).
+   * - 23
+     - Shared pool exhausted; fifty paused, empty lossy queues each take a jumbo admitted
+       by the MIN test: 8 cells to MIN and 64 to SHARED each, 3,200 SHARED cells that do
+       not exist, taken from the lossless pools' physical cells.
+     - serious
+     - A frame admitted by its MIN alone stops at its first SHARED cell and is dropped at
+       EOP with ``DT_LIMIT`` (rolled back).
+     - ``min_only_jumbo``.
+   * - 24
+     - SHFREE subtracts the unused MIN reserve but not the MIN cells in use: filling 96
+       MINs raises SHFREE by 768 while 768 more cells are held; lossy traffic ends about
+       450 cells inside the lossless pools.
+     - serious
+     - SHFREE subtracts MIN_RSV = Σ max(QMIN, Umin), which a cell moving from unused to
+       used MIN leaves unchanged.
+     - ``min_rsv_fill``; assertion ``a_min_rsv`` in ``stf_adm_q``.
+   * - 25
+     - A queue cut by an uncorrectable NEXT word releases U, Umin and SHARED of, say,
+       3,500 cells that leak: SHFREE counts them free and lossy queues then fill cells
+       reserved for the lossless pools until reset.
+     - serious
+     - LEAKED counts every cell lost with its accounting released (cut queue, frame
+       after a bad link word, unreclaimed multicast rest, discarded free cell) and is
+       subtracted from SHFREE from the cycle the loss is found; register ``LEAKED``.
+     - ``cut_leak``.
+   * - 26
+     - A port's MAC stalls mid-jumbo with its credits spent and nothing in flight;
+       software disables the port. The frame's last sent beat has already left without
+       ``tlast``; the rest drains silently; after re-enable the next frame continues the
+       old one at the MAC.
+     - serious
+     - One credit per port is kept for ending a cut frame: normal reads need two credits
+       left, the cut frame's last sent beat takes the kept one.
+     - ``disable_zero_credit`` (credits held at zero throughout); assertion
+       ``a_grant_kept_credit`` in ``stf_sch``.
+   * - 27
+     - A multicast packet's SHARED, P and MC_USED fall cell by cell as the reclaim walker
+       frees them, at times no port shows; near a threshold the model cannot predict a
+       unicast frame's fate.
+     - serious
+     - The packet's whole charge is released 5 cycles after its last copy's U[q]
+       (copy complete at its last egress beat); the walker only frees. RECLAIM (released,
+       not yet freed) is covered by RECLAIM_ALLOW in SKID, and SHFREE takes any excess.
+     - ``mc_release_dt`` (drops equal the model's; RECLAIM peak within its allowance).

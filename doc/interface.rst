@@ -126,9 +126,10 @@ Credits
 Each port starts with ``CREDIT_INIT[port]`` cell credits (reset 8). A cell read for a
 port takes one credit; a pulse on ``i_eg_credit[port]`` returns one. Returns that would
 exceed ``CREDIT_INIT`` are dropped and counted (``CREDIT_OVF``). One credit per port is
-kept for ending a frame cut by a port disable: a read of a frame being sent is granted
-only while two or more credits are left, and the cut frame's last sent beat takes the
-kept one, so a port whose MAC has stopped returning credits still ends its frame. Drain
+kept for ending a frame on a disabled port: a read of a frame being sent is granted
+only while two or more credits are left, and the read that ends the frame on a disabled
+port (its cut last sent beat, or its last cell) may take the kept one, so a port whose
+MAC has stopped returning credits still ends its frame. Drain
 reads take no credit. The documented minimum ``CREDIT_INIT`` for line rate is 5 (4 for
 the credit loop and the kept one). A write to ``CREDIT_INIT`` changes the limit at once;
 credits in use are kept. The MACs are reset with the block (their FIFOs empty).

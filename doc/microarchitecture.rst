@@ -33,6 +33,12 @@ cycle   what happens
 * A non-last beat needs both pre-allocation entries valid; a last beat needs the head.
   Otherwise the frame is truncated there (no more writes) and dropped ``NO_CELL`` at EOP.
 * A giant frame stops writing after 72 cells.
+* A MIN-only frame (``adm_rsp_t.min_only``) whose cell is answered ``BKT_SHARED`` at
+  cycle 6 writes nothing more: the next beat, in stage 5 in that same cycle, is already
+  refused, so the frame stores exactly one SHARED cell; ``DT_LIMIT`` at EOP (after a
+  malformed ``tkeep``, before ``NO_CELL``).
+* ``charge_t.headroom`` carries ``adm_rsp_t.headroom`` (lossless frame admitted in XOFF)
+  on every cell of the frame.
 * ``o_pa_hold`` is high while the pipe has a frame in progress or a beat in the skid FIFO
   or the admission wait, and for 8 cycles after; when it is low ``stf_fcm`` may return
   the pipe's pre-allocated cells and must refill both entries within 4 cycles of it
@@ -54,26 +60,38 @@ stf_adm timing
   sees pipe 0's charge when both go to the same queue or PG).
 * ``o_chg_bucket[p]`` is registered, valid the cycle after ``i_chg_valid[p]``.
 * XOFF(i,g) is a register computed from the counters of the previous cycle;
-  ``o_pfc_xoff`` is that register. The bucket of a lossless cell charged in cycle c uses
-  XOFF in cycle c.
+  ``o_pfc_xoff`` is that register. A lossless frame's bucket is the XOFF that its SOP
+  decision samples in cycle 2 (the same sample as the ``HEADROOM`` test), returned as
+  ``adm_rsp_t.headroom`` and carried on each charge.
+* ``adm_rsp_t.min_only``: a lossy unicast frame admitted with U − Umin ≥ alpha × SHFREE
+  because Umin < QMIN.
 * Releases (``release_t``) arrive from stf_ing (rollback, at cycle 6 after the last beat),
-  stf_rd (the cycle after the last egress beat's handshake), stf_mcr (per reclaimed cell),
-  stf_qm (queue cut). All are applied in the cycle they arrive.
+  stf_rd (the cycle after the last egress beat's handshake), stf_mcr (a whole packet, on
+  ``MC_REL_LANES`` lanes), stf_qm (queue cut). All are applied in the cycle they arrive.
+* Leaks (``i_leak_valid``/``i_leak_cells`` from stf_qm, stf_rd ×2, stf_mcr, stf_fcm) add
+  to LEAKED in the cycle they arrive; stf_qm reports a cut's cells the cycle before its
+  release, stf_rd a cut frame's unread cells the cycle after the bad link returns (before
+  its release at the last sent beat), stf_fcm a discarded free cell a cycle after the
+  uncorrectable read.
+* ``i_reclaim_cells`` (RECLAIM from stf_mcr) is registered; the part above
+  ``RECLAIM_ALLOW`` enters SHFREE a cycle later. ``o_status`` carries RECLAIM and its
+  peak.
 * Copy checks: ``i_cpy_valid`` at cycle c → ``o_cpy`` at c+1; an ``ok`` copy adds its
   ``ncells`` to U[q] at c+1 (visible at c+2; a check at c+1 does not see it). ``o_cpy.ecn``
   is stf_cng's mark for the same check.
 * A lossless release takes HEADROOM of its PG as it stood at the start of the cycle: a
   HEADROOM cell charged in the same cycle stays in HR. Releases of one cycle to one PG
   together take min(HR, their cells).
-* SHARED_USED, MC_USED, LL_USED, HR_USED and the reserve are totals kept one cycle behind
+* SHARED_USED, MC_USED, LL_USED, HR_USED and MIN_RSV are totals kept one cycle behind
   the per-queue and per-PG counters. The SOP decision reads HR_USED and MC_USED in cycle 3,
   where they hold the cycle-2 values; the LL_FLOOR term of XOFF adds the pending cycle, so
   the lags above hold. ``o_status`` shows the totals one cycle after the counters.
 * QMIN: the accounting uses a shadow copy, max(QMIN, Umin), updated one queue a cycle. A
   lowered QMIN applies at once to the MIN bucket and the SOP test; a raised one applies,
-  and the reserve follows either change, 3 cycles after ``cfg_t`` changes (one cycle more
-  per further queue changed at once). For a queue above a lowered QMIN, the reserve
-  follows each MIN release 3 cycles late, so SHFREE is briefly low by up to those cells.
+  and MIN_RSV (the sum of the shadows) follows either change, 3 cycles after ``cfg_t``
+  changes (one cycle more per further queue changed at once). For a queue above a lowered
+  QMIN, the shadow follows each MIN release 3 cycles late, so SHFREE is briefly low by up
+  to those cells.
 * U of a multicast queue is kept wider than ``cnt_t`` (alpha up to 8 lets copies pass
   NUM_CELLS); ``o_qdepth`` and the stf_cng depth saturate.
 
@@ -88,7 +106,8 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
 * ``stf_sch`` dequeues for a port only when ``i_rd_need_job`` is high for it (the
   port has no frame, or its current frame has issued its last cell read).
 * Grants: ``o_grant_valid``/``o_grant_port`` to stf_rd. A grant needs ``i_rd_can_issue``,
-  a credit (except drain), a ROB slot (except drain), and room: the pipe may hold at most
+  two credits left, or one for the read that ends a frame cut by a disable
+  (``i_rd_stop``), none for a drain read; a ROB slot (except drain); and room: the pipe may hold at most
   ``RQ_PER_PIPE`` reads in bank b's queue counting those in transit; ``i_rq_used`` is the
   pipe's entries queued in each bank at the start of the cycle.
 * ``stf_buf`` accepts every read; per pipe it issues at most one cell read a cycle (oldest

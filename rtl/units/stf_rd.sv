@@ -394,7 +394,14 @@ module stf_rd
   assign o_held_cells = held_r;
   assign o_leak_valid = (leak_r != '0);
   assign o_leak_cells = leak_r;
-  assign o_stop = stop_pend_r;
+  // Reads that end a send frame on a disabled port may take the kept credit: the cut
+  // frame's last sent beat, or the last cell of a frame that finishes whole
+  always_comb begin
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      o_stop[p] = stop_pend_r[p] ||
+          (port_dis[p] && cur_valid_r[p] && !cur_r[p].drain && left_one_r[p]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ROB and egress register
