@@ -318,9 +318,9 @@ decision sees:
   copy's last beat was accepted at or before ``t − 5``; SHFREE ``t − 7``). A packet with no
   copy enqueued (all suppressed or refused) completes when replication of its job ends:
   ``MC_NOCOPY_LAG`` cycles after its last ingress beat when no other multicast job is
-  waiting (unit contracts give the value), later behind other jobs. Replication takes a
-  job's bitmap two ports a cycle in port order; each copy's check uses U[q] and SHFREE as
-  replication reaches it.
+  waiting (``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` for a bitmap of n ports: 12 for two, 19 for
+  sixteen), later behind other jobs. Replication takes a job's bitmap two ports a cycle
+  in port order; each copy's check uses U[q] and SHFREE as replication reaches it.
 * The reclaim walker frees a released packet's cells afterwards (RECLAIM above).
 * A drained copy completes at its last drain read, which the ports do not show:
   admission that depends on SHFREE while a port is draining multicast copies is not

@@ -94,9 +94,13 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
 * ``stf_buf`` accepts every read; per pipe it issues at most one cell read a cycle (oldest
   first among banks not being written) so ``o_rsp_valid[p]`` is at most one a cycle.
   Read data and corrected link return ``LINK_RD_LAT + 1`` cycles after the bank op.
-* ``stf_rd`` frees a unicast cell when its read returns (valid/ready to stf_fcm port p),
-  raises ``o_rel_valid`` the cycle after the last egress beat's handshake, and
-  ``o_cpy_done_valid`` when a multicast copy's last read returns.
+* ``stf_rd`` frees a unicast cell when its read returns (valid/ready to stf_fcm port p) and
+  raises ``o_rel_valid`` the cycle after the last egress beat's handshake.
+  ``o_cpy_done_valid`` (with the copy's ``pkt`` and node, kept in the ROB slot) is high in
+  the same cycle as the copy's ``REL_COPY`` on ``o_rel``: the cycle after the last sent
+  beat's handshake (a copy cut by a bad link word ends at its cut beat), or, for a
+  drained copy, when its release leaves the drain FIFO. Every read of the copy is back by
+  then, so stf_mcr may free its cells.
 * Port disabled while a frame is being sent (``PORT_EN`` seen by stf_rd, one port a cycle,
   with drain FIFO room): the frame's newest ROB slot, if not yet in the egress register,
   becomes its last sent beat (``tlast``, ``tuser.err``, full ``tkeep``, no release);
@@ -140,8 +144,41 @@ Multicast (stf_mcr)
   packet table. stf_ing checks it at EOP.
 * Copy enqueues (``o_cpy_valid``, ``i_cpy_ready``) carry a copy node id
   ``NUM_CELLS + k`` and the packet's ``info_t`` with ``mc`` set and ``pkt`` = table index.
-* The packet's cells are freed through free ports 2/3 and released by ``REL_MC`` one a
-  cell.
+* Refcount = copies that pass + 1; the extra reference is dropped at the job's last pair
+  in S3. A packet whose count reaches zero releases its whole charge at once: ``REL_MC``
+  with its cells, ``src`` and ``tc``, on a fixed lane of ``o_rel`` per source, so no
+  arbitration moves it: lane 0 replication, lane 1 + p completions from stf_rd p. When a
+  completion and the end of replication meet on one packet, the completion's lane takes
+  it. Completions read the packet's release from a release table (one copy per lane,
+  written at job start) in the cycle of their refcount update.
+
+  ======  ===============================================  ==============================
+  cycle   completion, lane 1 + p (c: ``i_done_valid[p]``,   replication end, lane 0 (c: S3
+          the copy's ``REL_COPY`` at stf_adm)               of the job's last pair)
+  ======  ===============================================  ==============================
+  c       completion registered                            refcount update, zero
+  c + 1   refcount update, zero; release table read        release staged, RECLAIM +=
+  c + 2   table data                                       ``REL_MC`` at stf_adm
+  c + 3   padding
+  c + 4   release staged, RECLAIM += cells
+  c + 5   ``REL_MC`` at stf_adm (``MC_REL_LAG``)
+  ======  ===============================================  ==============================
+
+* No-copy packet (every copy suppressed or refused), with an empty job FIFO and no stall,
+  counted from its last ingress beat accepted at cycle 0: job at stf_mcr 6, job start 7,
+  first pair in S0 8, last pair in S0 7 + k (k = ⌈n/2⌉ pairs for n bitmap ports), its S3
+  10 + k, ``REL_MC`` at stf_adm 12 + k, counted by the counters from 13 + k. A SOP decision
+  samples at t + 2 for a first beat at t, so it sees the release when 13 + k ≤ t + 2:
+  ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` (12 for two ports, 19 for sixteen). Stalls (output queue
+  full, copy nodes, posted-write queues) and jobs ahead in the FIFO make it later.
+* The released packet then goes to the reclaim walker, which only frees cells (free ports
+  2/3) and moves no accounting. A walk stopped by an uncorrectable link word reports the
+  unread rest on ``o_leak_valid``/``o_leak_cells`` (to LEAKED) the cycle after it is seen.
+* ``o_reclaim_cells`` (RECLAIM, a register): + a packet's cells in the cycle its
+  ``REL_MC`` reaches stf_adm, − 1 per walker free accepted by stf_fcm, − a leak report's
+  cells. stf_adm's RECLAIM term then follows the release by as many cycles as its
+  SHARED_USED. ``o_held_cells``: cells of every job taken and not yet freed or leaked, so
+  RECLAIM ≤ ``o_held_cells``.
 
 Configuration and events (stf_csr)
 ----------------------------------

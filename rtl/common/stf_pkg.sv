@@ -508,6 +508,8 @@ package stf_pkg;
     logic lossless;
     ccnt_t ncells;
     ccnt_t cnt_a;
+    pkt_t pkt;                   // multicast: completed at the last beat's egress
+    node_t node;
   } rob_meta_t;
 
   // Free FIFO entry: a drained frame's release waits for its last cell's free
@@ -520,6 +522,7 @@ package stf_pkg;
   typedef struct packed {
     logic wait_free;  // unicast: after the flagged free has gone to stf_fcm
     release_t rel;
+    cpy_done_t cpy;   // multicast: the copy completes when its release leaves
   } rd_drel_t;
 
   // Global egress port of a queue
@@ -642,6 +645,9 @@ package stf_pkg;
   localparam int MC_MAP_BANKS = 4;            // copy-node queue map banks, by node low bits
   localparam int MC_MAP_WB_DEPTH = 16;        // posted writes per map bank
   localparam int MC_MAP_WB_MARK = 8;          // replication pauses at this fill
+  localparam int MC_REL_BANKS = 2;            // release table banks, by packet low bit
+  // Copy completion at stf_mcr (with its REL_COPY at stf_adm) to the packet's REL_MC
+  localparam int MC_REL_LAG = 5;
 
   typedef logic [MCN_W-1:0] mc_node_t;        // copy node k (node id = NUM_CELLS + k)
   typedef logic [MCQ_W-1:0] mcq_t;            // multicast queue within the MC queues
@@ -652,9 +658,14 @@ package stf_pkg;
   typedef struct packed {
     cell_ptr_t head;
     ccnt_t cells;
+  } mc_pkt_t;
+
+  // What a packet's REL_MC carries; one release table copy per completion lane
+  typedef struct packed {
+    ccnt_t cells;
     port_t src;
     tc_t tc;
-  } mc_pkt_t;
+  } mc_rel_t;
 
   // One copy lane of a replication pair
   typedef struct packed {

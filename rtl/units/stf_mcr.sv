@@ -1,45 +1,46 @@
 // Multicast replication: job FIFO in EOP order, packet table with refcounts, two
-// copies a cycle into multicast queues, suppression, reclaim walker.
+// copies a cycle into multicast queues, suppression, packet release, reclaim walker.
 
 module stf_mcr
   import stf_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  cfg_t                      i_cfg,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  cfg_t                         i_cfg,
     // Jobs from stf_ing at EOP
-    input  logic      [NUM_PIPES-1:0] i_job_valid,
-    input  mc_job_t   [NUM_PIPES-1:0] i_job,
-    output logic                      o_job_room,
+    input  logic      [   NUM_PIPES-1:0] i_job_valid,
+    input  mc_job_t   [   NUM_PIPES-1:0] i_job,
+    output logic                         o_job_room,
     // Copy enqueues to stf_qm
-    output logic      [          1:0] o_cpy_valid,
-    output qentry_t   [          1:0] o_cpy,
-    input  logic      [          1:0] i_cpy_ready,
+    output logic      [             1:0] o_cpy_valid,
+    output qentry_t   [             1:0] o_cpy,
+    input  logic      [             1:0] i_cpy_ready,
     // Per-copy checks in stf_adm, answered one cycle later
-    output logic      [          1:0] o_chk_valid,
-    output copy_req_t [          1:0] o_chk,
-    input  copy_rsp_t [          1:0] i_chk,
+    output logic      [             1:0] o_chk_valid,
+    output copy_req_t [             1:0] o_chk,
+    input  copy_rsp_t [             1:0] i_chk,
     // Copy completions from stf_rd
-    input  logic      [NUM_PIPES-1:0] i_done_valid,
-    input  cpy_done_t [NUM_PIPES-1:0] i_done,
-    // Reclaim walker: link-only reads (stf_buf), frees (stf_fcm), releases (stf_adm)
-    output logic      [          1:0] o_lr_valid,
-    output link_rd_t  [          1:0] o_lr,
-    input  logic      [          1:0] i_lr_ready,
-    input  logic      [          1:0] i_lr_rsp_valid,
-    input  link_rsp_t [          1:0] i_lr_rsp,
-    output logic      [          1:0] o_free_valid,
-    output cell_ptr_t [          1:0] o_free_cell,
-    input  logic      [          1:0] i_free_ready,
+    input  logic      [   NUM_PIPES-1:0] i_done_valid,
+    input  cpy_done_t [   NUM_PIPES-1:0] i_done,
+    // Reclaim walker: link-only reads (stf_buf), frees (stf_fcm)
+    output logic      [             1:0] o_lr_valid,
+    output link_rd_t  [             1:0] o_lr,
+    input  logic      [             1:0] i_lr_ready,
+    input  logic      [             1:0] i_lr_rsp_valid,
+    input  link_rsp_t [             1:0] i_lr_rsp,
+    output logic      [             1:0] o_free_valid,
+    output cell_ptr_t [             1:0] o_free_cell,
+    input  logic      [             1:0] i_free_ready,
+    // Packet releases to stf_adm: lane 0 replication end, lane 1 + p completions of stf_rd p
     output logic      [MC_REL_LANES-1:0] o_rel_valid,
     output release_t  [MC_REL_LANES-1:0] o_rel,
-    output cnt_t                      o_held_cells,
+    output cnt_t                         o_held_cells,
     // Cells of released packets not yet freed (SHFREE takes the part past RECLAIM_ALLOW)
-    output cnt_t                      o_reclaim_cells,
+    output cnt_t                         o_reclaim_cells,
     // Cells of a packet left unreclaimed by a bad link word (to LEAKED)
-    output logic                      o_leak_valid,
-    output cnt_t                      o_leak_cells,
-    output mcr_evt_t                  o_evt
+    output logic                         o_leak_valid,
+    output cnt_t                         o_leak_cells,
+    output mcr_evt_t                     o_evt
 );
 
   localparam int JPTR_W = $clog2(MC_JOB_DEPTH);
@@ -48,7 +49,7 @@ module stf_mcr
   localparam int OCNT_W = $clog2(MC_OUT_DEPTH + 1);
   localparam int TBL_ROWS = MC_PKTS / MC_TBL_BANKS;
   localparam int TBL_ROW_W = $clog2(TBL_ROWS);
-  localparam int NSRC = 1 + NUM_PIPES;  // refcount updaters: replication, completions
+  localparam int NSRC = MC_REL_LANES;  // refcount updaters: replication, completions
 
 
   // ---------------------------------------------------------------------------
@@ -68,7 +69,10 @@ module stf_mcr
   logic [MC_FREEP_W-1:0] pkt_credit_nxt;
   cnt_t held_r;
   cnt_t held_in;
-  cnt_t held_dec;
+  cnt_t held_dec;  // freed or leaked by the walker
+  cnt_t reclaim_r;  // cells of released packets not yet freed or leaked
+  cnt_t rel_next_cells;
+  logic rel_tbl_busy;
   logic unused_cfg;
 
   function automatic logic [JPTR_W-1:0] job_ptr_add(input logic [JPTR_W-1:0] ptr,
@@ -219,7 +223,8 @@ module stf_mcr
   assign stall = (int'(credits_r) >= MC_OUT_DEPTH) || map_busy || !node_avail[3];
   assign advance = cur_valid_r && !stall;
   assign job_ready = (job_cnt_r != '0) && (!cur_valid_r || (advance && sel_last));
-  assign job_load = job_ready && pkt_avail[wr_bank];
+  // The release table takes the packet's entry at job start
+  assign job_load = job_ready && pkt_avail[wr_bank] && !rel_tbl_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -414,15 +419,21 @@ module stf_mcr
     done2_node_r <= done_node;
   end
 
-  stf_mcr_map u_map (
+  stf_mcr_map #(
+      .ENTRIES(MC_NODES),
+      .WIDTH  (MCQ_W),
+      .BANKS  (MC_MAP_BANKS),
+      .WR_N   (2),
+      .RD_N   (NUM_PIPES)
+  ) u_map (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_wr_valid(s3_ok),
-      .i_wr_node ({s3_r.lane[1].node, s3_r.lane[0].node}),
-      .i_wr_mcq  ({s3_r.lane[1].mcq, s3_r.lane[0].mcq}),
+      .i_wr_addr ({s3_r.lane[1].node, s3_r.lane[0].node}),
+      .i_wr_data ({s3_r.lane[1].mcq, s3_r.lane[0].mcq}),
       .i_rd_valid(done_valid_r),
-      .i_rd_node (done_node),
-      .o_rd_mcq  (done2_mcq),
+      .i_rd_addr (done_node),
+      .o_rd_data (done2_mcq),
       .o_busy    (map_busy)
   );
 
@@ -492,13 +503,15 @@ module stf_mcr
 
   // ---------------------------------------------------------------------------
   // Refcounts: +1 per passing copy, +1 at the first pair and -1 at the last pair of
-  // a job, -1 per completion; zero sends the packet to the reclaim walker
+  // a job, -1 per completion; zero releases the packet on its source's lane and then
+  // sends it to the reclaim walker
   // ---------------------------------------------------------------------------
   logic         [NSRC-1:0]            rc_act;
   pkt_t         [NSRC-1:0]            rc_pkt;
   mc_rc_delta_t [NSRC-1:0]            rc_d;
   logic         [NSRC-1:0]            rc_cand;  // may reach zero here
-  logic         [NSRC-1:0]            zero_push;
+  mc_rel_t                            rep_rel;
+  mc_rel_t                            job_rel;
   logic         [NSRC-1:0][PKT_W-1:0] zero_id;
   logic         [     0:0]            zero_avail;
   logic         [     0:0][PKT_W-1:0] zero_head;
@@ -516,23 +529,35 @@ module stf_mcr
       rc_d[1+p] = -mc_rc_delta_t'(1);
       rc_cand[1+p] = 1'b1;
     end
+    rep_rel.cells = frame_cells(s3_r.info.len);
+    rep_rel.src = s3_r.info.src;
+    rep_rel.tc = s3_r.info.tc;
+    job_rel.cells = frame_cells(job_head.info.len);
+    job_rel.src = job_head.info.src;
+    job_rel.tc = job_head.info.tc;
   end
 
-  stf_mcr_rc #(
-      .NSRC(NSRC)
-  ) u_rc (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (rc_act),
-      .i_pkt       (rc_pkt),
-      .i_delta     (rc_d),
-      .i_cand      (rc_cand),
-      .o_zero_valid(zero_push),
-      .o_zero_pkt  (zero_id),
-      .i_walk_valid(zero_pop[0]),
-      .i_walk_pkt  (pkt_t'(zero_head[0]))
+  stf_mcr_rc u_rc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (rc_act),
+      .i_pkt           (rc_pkt),
+      .i_delta         (rc_d),
+      .i_cand          (rc_cand),
+      .i_rep_rel       (rep_rel),
+      .i_tbl_valid     (job_load),
+      .i_tbl_pkt       (new_pkt),
+      .i_tbl_rel       (job_rel),
+      .o_tbl_busy      (rel_tbl_busy),
+      .o_rel_valid     (o_rel_valid),
+      .o_rel           (o_rel),
+      .o_rel_pkt       (zero_id),
+      .o_rel_next_cells(rel_next_cells),
+      .i_walk_valid    (zero_pop[0]),
+      .i_walk_pkt      (pkt_t'(zero_head[0]))
   );
 
+  // Released packets wait here for a walker context
   stf_mcr_pool #(
       .ENTRIES(MC_PKTS),
       .FRESH  (1'b0),
@@ -541,7 +566,7 @@ module stf_mcr
   ) u_zero_pool (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(zero_push),
+      .i_push_valid(o_rel_valid),
       .i_push_id   (zero_id),
       .o_avail     (zero_avail),
       .o_id        (zero_head),
@@ -575,10 +600,8 @@ module stf_mcr
   end
 
   always_comb begin
-    tbl_wdata.head = job_head.info.head;
+    tbl_wdata.head  = job_head.info.head;
     tbl_wdata.cells = frame_cells(job_head.info.len);
-    tbl_wdata.src = job_head.info.src;
-    tbl_wdata.tc = job_head.info.tc;
     for (int b = 0; b < MC_TBL_BANKS; b++) begin
       tbl_we[b]   = job_load && (wr_bank == 1'(b));
       tbl_en[b]   = tbl_we[b] || (zero_pop[0] && (rd_bank == 1'(b)));
@@ -647,13 +670,14 @@ module stf_mcr
       .o_free_valid  (o_free_valid),
       .o_free_cell   (o_free_cell),
       .i_free_ready  (i_free_ready),
-      .o_rel_valid   (o_rel_valid[1:0]),
-      .o_rel         (o_rel[1:0]),
+      .o_leak_valid  (o_leak_valid),
+      .o_leak_cells  (o_leak_cells),
       .o_held_dec    (held_dec)
   );
 
   // ---------------------------------------------------------------------------
-  // Free packet entries, job room, held cells
+  // Free packet entries, job room, held cells, RECLAIM. RECLAIM takes a packet's cells
+  // in the cycle its release reaches stf_adm, so SHFREE sees both at once.
   // ---------------------------------------------------------------------------
   assign pkt_credit_nxt = pkt_credit_r - MC_FREEP_W'(job_push_n) + MC_FREEP_W'(start_pend_r);
 
@@ -663,23 +687,21 @@ module stf_mcr
       pkt_credit_r <= MC_FREEP_W'(MC_PKTS);
       room_r <= 1'b0;
       held_r <= '0;
+      reclaim_r <= '0;
     end else begin
       free_pkts_r <= free_pkts_r - MC_FREEP_W'(job_load) + MC_FREEP_W'(start_pend_r);
       pkt_credit_r <= pkt_credit_nxt;
       room_r <= (int'(job_cnt_nxt) <= MC_JOB_DEPTH - NUM_PIPES) &&
                 (pkt_credit_nxt >= MC_FREEP_W'(NUM_PIPES));
       held_r <= held_r + held_in - held_dec;
+      reclaim_r <= reclaim_r + rel_next_cells - held_dec;
     end
   end
 
-  assign o_job_room   = room_r;
-  assign unused_cfg   = ^i_cfg;  // cfg_t is broadcast; this unit reads a few fields
+  assign o_job_room = room_r;
+  assign unused_cfg = ^i_cfg;  // cfg_t is broadcast; this unit reads a few fields
   assign o_held_cells = held_r;
-  assign o_rel_valid[2] = 1'b0;
-  assign o_rel[2] = '0;
-  assign o_reclaim_cells = '0;
-  assign o_leak_valid = 1'b0;
-  assign o_leak_cells = '0;
+  assign o_reclaim_cells = reclaim_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -710,6 +732,67 @@ module stf_mcr
     !(out_push && !out_retire && (int'(out_cnt_r) == MC_OUT_DEPTH)));
   a_held_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_dec <= held_r + held_in);
+  // RECLAIM: never negative, and only cells this unit holds
+  a_reclaim_not_negative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (SCNT_W'(reclaim_r) + SCNT_W'(rel_next_cells)) >= SCNT_W'(held_dec));
+  a_reclaim_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reclaim_r <= held_r);
+
+  // Each packet entry: taken at job start, released once, then walked
+  logic [MC_PKTS-1:0] chk_used_r;
+  logic [MC_PKTS-1:0] chk_released_r;
+  ccnt_t chk_cells_r[MC_PKTS];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_used_r <= '0;
+      chk_released_r <= '0;
+    end else begin
+      if (job_load) chk_used_r[new_pkt] <= 1'b1;
+      for (int l = 0; l < NSRC; l++) begin
+        if (o_rel_valid[l]) chk_released_r[zero_id[l]] <= 1'b1;
+      end
+      if (start_pend_r) begin
+        chk_used_r[start_pkt_r] <= 1'b0;
+        chk_released_r[start_pkt_r] <= 1'b0;
+      end
+    end
+  end
+  always_ff @(posedge i_clk) begin
+    if (job_load) chk_cells_r[new_pkt] <= frame_cells(job_head.info.len);
+  end
+  a_pkt_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_load |-> !chk_used_r[new_pkt]);
+  a_walk_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_pend_r |-> chk_released_r[start_pkt_r]);
+  for (genvar l = 0; l < NSRC; l++) begin : g_rel_chk
+    a_release_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rel_valid[l] |-> chk_used_r[zero_id[l]] && !chk_released_r[zero_id[l]] &&
+        (o_rel[l].ncells == cnt_t'(chk_cells_r[zero_id[l]])));
+    for (genvar m = 0; m < l; m++) begin : g_pair
+      a_release_one_lane :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(o_rel_valid[l] && o_rel_valid[m] && (zero_id[l] == zero_id[m])));
+    end
+  end
+  // A completion's release reaches stf_adm MC_REL_LAG cycles after its REL_COPY, which
+  // stf_rd sends with i_done; replication's lane follows the last pair's S3 by two
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_lag_chk
+    a_cpl_rel_lag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel_valid[1+p] |-> $past(
+        i_done_valid[p], MC_REL_LAG
+    ) && (zero_id[1+p] == $past(
+        i_done[p].pkt, MC_REL_LAG
+    )));
+  end
+  a_rep_rel_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel_valid[0] |-> $past(
+      s3_valid_r && s3_r.last, 2
+  ) && (zero_id[0] == $past(
+      s3_r.info.pkt, 2
+  )));
   for (genvar l = 0; l < 2; l++) begin : g_lane_chk
     a_cpy_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,5 +1,5 @@
-// Reclaim walker of stf_mcr: RECLAIM_CTX contexts, each following one packet's cell chain
-// with one link-only read in flight; frees and REL_MC releases on two lanes.
+// Reclaim walker of stf_mcr: RECLAIM_CTX contexts, each following one released packet's
+// cell chain with one link-only read in flight; frees on two lanes, leaks reported.
 
 module stf_mcr_walk
   import stf_pkg::*;
@@ -16,13 +16,14 @@ module stf_mcr_walk
     input  logic      [1:0] i_lr_ready,
     input  logic      [1:0] i_lr_rsp_valid,
     input  link_rsp_t [1:0] i_lr_rsp,
-    // Frees to stf_fcm and releases to stf_adm
+    // Frees to stf_fcm
     output logic      [1:0] o_free_valid,
     output cell_ptr_t [1:0] o_free_cell,
     input  logic      [1:0] i_free_ready,
-    output logic      [1:0] o_rel_valid,
-    output release_t  [1:0] o_rel,
-    // Cells no longer held: freed, or leaked after a bad link word
+    // Rest of a chain after a bad link word: never freed (accounting already released)
+    output logic            o_leak_valid,
+    output cnt_t            o_leak_cells,
+    // Cells no longer held: frees accepted, and the leak reported this cycle
     output cnt_t            o_held_dec
 );
 
@@ -37,20 +38,18 @@ module stf_mcr_walk
   logic [NCTX-1:0] in_flight_r;  // link read in a lane or at stf_buf
   logic [NCTX-1:0] fr_pend_r;  // fr_ptr to free (its link has been read)
   logic [NCTX-1:0] last_pend_r;  // cur is the last cell: free it, then done
-  logic [NCTX-1:0] leak_pend_r;  // release the leaked rest of the chain
+  logic [NCTX-1:0] leak_pend_r;  // report the leaked rest of the chain
   cell_ptr_t cur_r[NCTX];
   cell_ptr_t fr_ptr_r[NCTX];
   ccnt_t left_r[NCTX];  // cells from cur to the end
-  port_t src_r[NCTX];
-  tc_t tc_r[NCTX];
 
   // Lanes
   logic [1:0] lr_valid_r;
   link_rd_t [1:0] lr_r;
   logic [1:0] fr_valid_r;
   cell_ptr_t [1:0] fr_cell_r;
-  port_t [1:0] fr_src_r;
-  tc_t [1:0] fr_tc_r;
+  logic leak_valid_r;
+  cnt_t leak_cells_r;
 
   logic [NCTX-1:0] lr_req;
   logic [NCTX-1:0] fr_req;
@@ -68,7 +67,6 @@ module stf_mcr_walk
   logic [1:0] fr_fire;
   ctx_t leak_idx;
   logic leak_any;
-  logic [1:0] leak_fire;
   logic [IDLE_W-1:0] idle_n;
   ctx_t start_ctx;
 
@@ -140,7 +138,7 @@ module stf_mcr_walk
   assign lr_load = lr_open & lr_any;
   assign fr_load = fr_open & fr_any;
 
-  // Leaked cells are released on a lane whose free does not fire this cycle
+  // One leak report a cycle, lowest context first
   always_comb begin
     leak_idx = '0;
     leak_any = 1'b0;
@@ -149,11 +147,6 @@ module stf_mcr_walk
         leak_any = 1'b1;
         leak_idx = ctx_t'(i);
       end
-    end
-    leak_fire = '0;
-    if (leak_any) begin
-      if (!fr_fire[1]) leak_fire[1] = 1'b1;
-      else if (!fr_fire[0]) leak_fire[0] = 1'b1;
     end
   end
 
@@ -216,7 +209,7 @@ module stf_mcr_walk
             end
           end
         end
-        if (leak_any && (|leak_fire) && (leak_idx == ctx_t'(i))) leak_pend = 1'b0;
+        if (leak_any && (leak_idx == ctx_t'(i))) leak_pend = 1'b0;
         if (i_start_valid && (start_ctx == ctx_t'(i))) begin
           busy = 1'b1;
           need_lr = (i_start.cells > ccnt_t'(1));
@@ -248,8 +241,6 @@ module stf_mcr_walk
       if (i_start_valid && (start_ctx == ctx_t'(i))) begin
         cur_r[i]  <= i_start.head;
         left_r[i] <= i_start.cells;
-        src_r[i]  <= i_start.src;
-        tc_r[i]   <= i_start.tc;
       end
     end
   end
@@ -257,13 +248,17 @@ module stf_mcr_walk
   // Lane registers: a request is held until accepted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lr_valid_r <= '0;
-      fr_valid_r <= '0;
+      lr_valid_r   <= '0;
+      fr_valid_r   <= '0;
+      leak_valid_r <= 1'b0;
+      leak_cells_r <= '0;
     end else begin
       for (int l = 0; l < 2; l++) begin
         if (lr_open[l]) lr_valid_r[l] <= lr_load[l];
         if (fr_open[l]) fr_valid_r[l] <= fr_load[l];
       end
+      leak_valid_r <= leak_any;
+      leak_cells_r <= leak_any ? cnt_t'(left_r[leak_idx]) : '0;
     end
   end
 
@@ -276,8 +271,6 @@ module stf_mcr_walk
       if (fr_load[l]) begin
         fr_cell_r[l] <= fr_pend_r[fr_load_ctx[l]] ? fr_ptr_r[fr_load_ctx[l]] :
                                                     cur_r[fr_load_ctx[l]];
-        fr_src_r[l] <= src_r[fr_load_ctx[l]];
-        fr_tc_r[l] <= tc_r[fr_load_ctx[l]];
       end
     end
   end
@@ -287,25 +280,9 @@ module stf_mcr_walk
   assign o_free_valid = fr_valid_r;
   assign o_free_cell = fr_cell_r;
 
-  // Release in the cycle the free is accepted; a leak release has a lane to itself
-  always_comb begin
-    o_held_dec = '0;
-    for (int l = 0; l < 2; l++) begin
-      o_rel_valid[l] = fr_fire[l] || leak_fire[l];
-      o_rel[l] = '0;
-      o_rel[l].kind = REL_MC;
-      if (fr_fire[l]) begin
-        o_rel[l].src = fr_src_r[l];
-        o_rel[l].tc = fr_tc_r[l];
-        o_rel[l].ncells = cnt_t'(1);
-      end else begin
-        o_rel[l].src = src_r[leak_idx];
-        o_rel[l].tc = tc_r[leak_idx];
-        o_rel[l].ncells = cnt_t'(left_r[leak_idx]);
-      end
-      if (o_rel_valid[l]) o_held_dec = o_held_dec + o_rel[l].ncells;
-    end
-  end
+  assign o_leak_valid = leak_valid_r;
+  assign o_leak_cells = leak_cells_r;
+  assign o_held_dec = cnt_t'(fr_fire[0]) + cnt_t'(fr_fire[1]) + leak_cells_r;
 
 `ifndef SYNTHESIS
   for (genvar l = 0; l < 2; l++) begin : g_lane_chk
@@ -337,6 +314,12 @@ module stf_mcr_walk
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start_valid |-> !busy_r[start_ctx] && (i_start.cells != '0));
+  // A leak is the unread rest of a chain: at least the cell after the bad link
+  a_leak_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_leak_valid |-> (o_leak_cells != '0) && (o_leak_cells < cnt_t'(MAX_FRAME_CELLS)));
+  a_leak_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_leak_valid |-> (o_leak_cells == '0));
 `endif
 
 endmodule

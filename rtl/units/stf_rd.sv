@@ -165,6 +165,8 @@ module stf_rd
     alloc_meta.lossless = grant_frame.info.lossless;
     alloc_meta.ncells = grant_frame.ncells;
     alloc_meta.cnt_a = grant_frame.info.cnt_a;
+    alloc_meta.pkt = grant_frame.info.pkt;
+    alloc_meta.node = grant_frame.node;
   end
 
   // Response
@@ -325,6 +327,8 @@ module stf_rd
 
   assign drel_push = i_rsp_valid && rsp_dframe && rsp_ends;
   assign drel_in.wait_free = !rsp_frame.info.mc;
+  assign drel_in.cpy.pkt = rsp_frame.info.pkt;
+  assign drel_in.cpy.node = rsp_frame.node;
   assign drel_in.rel = frame_release(
       rsp_frame.info.mc,
       rsp_frame.queue,
@@ -565,10 +569,14 @@ module stf_rd
         rel_r <= drel_out.rel;
       end
 
-      cpy_valid_r <= i_rsp_valid && rsp_ends && rsp_frame.info.mc;
-      if (i_rsp_valid) begin
-        cpy_r.pkt  <= rsp_frame.info.pkt;
-        cpy_r.node <= rsp_frame.node;
+      // A copy completes with its REL_COPY: sent (or cut by a bad link word) at its last
+      // beat's egress, drained when its release leaves; every read is back by then
+      cpy_valid_r <= (eg_rel && eg_meta_r.mc) || (drel_pop && !drel_out.wait_free);
+      if (eg_rel) begin
+        cpy_r.pkt  <= eg_meta_r.pkt;
+        cpy_r.node <= eg_meta_r.node;
+      end else if (drel_pop) begin
+        cpy_r <= drel_out.cpy;
       end
 
       evt_r.tx <= eg_rel;
@@ -700,6 +708,10 @@ module stf_rd
     rob_pop && head_stop |-> !head_meta.last);
   a_one_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(eg_rel && drel_pop));
+  // stf_mcr times a packet's release from the completion: it comes with the REL_COPY
+  a_cpy_done_with_rel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cpy_done_valid == (o_rel_valid && (o_rel.kind == REL_COPY)));
   for (genvar p = 0; p < PORTS_PER_PIPE; p++) begin : g_stop_chk
     a_stop_mark_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
