@@ -57,8 +57,9 @@ stf_adm timing
   ``o_pfc_xoff`` is that register. The bucket of a lossless cell charged in cycle c uses
   XOFF in cycle c.
 * Releases (``release_t``) arrive from stf_ing (rollback, at cycle 6 after the last beat),
-  stf_rd (the cycle after the last egress beat's handshake), stf_mcr (per reclaimed cell),
-  stf_qm (queue cut). All are applied in the cycle they arrive.
+  stf_rd (the cycle after the last egress beat's handshake), stf_mcr (a whole packet, at a
+  fixed lag from its completion: Multicast below), stf_qm (queue cut). All are applied in
+  the cycle they arrive.
 * Copy checks: ``i_cpy_valid`` at cycle c → ``o_cpy`` at c+1; an ``ok`` copy adds its
   ``ncells`` to U[q] at c+1 (visible at c+2; a check at c+1 does not see it). ``o_cpy.ecn``
   is stf_cng's mark for the same check.
@@ -150,7 +151,8 @@ Multicast (stf_mcr)
   arbitration moves it: lane 0 replication, lane 1 + p completions from stf_rd p. When a
   completion and the end of replication meet on one packet, the completion's lane takes
   it. Completions read the packet's release from a release table (one copy per lane,
-  written at job start) in the cycle of their refcount update.
+  written at job start; a job start waits while its posted writes are at their mark) in
+  the cycle of their refcount update.
 
   ======  ===============================================  ==============================
   cycle   completion, lane 1 + p (c: ``i_done_valid[p]``,   replication end, lane 0 (c: S3
