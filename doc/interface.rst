@@ -317,13 +317,15 @@ decision sees:
   sent copy completes at its last egress beat; a packet's release applies 5 cycles after
   the release of that copy's U[q] (so the SOP decision at ``t`` sees packets whose last
   copy's last beat was accepted at or before ``t − 5``; SHFREE ``t − 7``). A packet with no
-  copy enqueued (all suppressed or refused) completes when replication of its job ends:
-  ``MC_NOCOPY_LAG`` cycles after its last ingress beat when no other multicast job is
-  waiting (unit contracts give the value), later behind other jobs. Replication takes a
-  job's bitmap two ports a cycle in port order; each copy's check uses U[q] and SHFREE as
-  replication reaches it.
+  copy enqueued (all suppressed or refused) completes when replication of its job ends;
+  with no other multicast job waiting, the SOP decision at ``t`` sees its release when
+  its last ingress beat was accepted at or before ``t − MC_NOCOPY_LAG``, with
+  ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` for a bitmap of n ports (12 for two, 19 for sixteen);
+  behind other jobs it is later. Replication takes a job's bitmap two ports a cycle
+  in port order; each copy's check uses U[q] and SHFREE as replication reaches it.
 * The reclaim walker frees a released packet's cells afterwards (RECLAIM above).
-* A drained copy completes at its last drain read, which the ports do not show:
+* A drained copy completes when its last drain read is back (its release then leaves in
+  the first cycle without an egress release), which the ports do not show:
   admission that depends on SHFREE while a port is draining multicast copies is not
   predicted exactly.
 
