@@ -6,8 +6,8 @@
 // release (last beat at edge y) applies at y + 1; an EOP rollback (edge z) at z + 6. The
 // SOP decision of a frame whose first beat was taken at t is made at a = t + 1 and sees
 // everything applied up to then; SHFREE is the value at the end of a = t - 1. A multicast
-// packet that completes at cycle c (its last copy's last egress beat, or MC_NOCOPY_LAG
-// after its last ingress beat when no copy was enqueued) is released at c + 6.
+// packet whose last copy's last egress beat is at y is released at y + 6; one with no copy
+// enqueued, last ingress beat at z, at z + MC_NOCOPY_LAG + 1.
 
 class stf_event;
   stf_frame frame;
@@ -21,9 +21,9 @@ class stf_ref_model;
   // and the reclaim allowance RECLAIM_ALLOW = NC / 32
   localparam int RECLAIM_ALLOW = NUM_CELLS / 32;
   localparam int SKID = 2 * (72 + 4 + 2) + 4 + 2 * 78 + RECLAIM_ALLOW;
-  // A packet with no copy enqueued completes this many cycles after its last ingress
-  // beat (the unit contracts give the value; 6 until they do)
-  localparam int MC_NOCOPY_LAG = 6;
+  // A packet with no copy enqueued: its release is seen by SOP decisions MC_NOCOPY_LAG
+  // cycles after its last ingress beat, 11 + ceil(n / 2) for a bitmap of n ports
+  localparam int MC_NOCOPY_BASE = 11;
   localparam int HIST = 4;
 
   // --- configuration mirror (register values as written) ---
@@ -595,10 +595,14 @@ class stf_ref_model;
         // no copy enqueued: the packet completes when its replication ends
         stf_event ev = new();
         ev.frame = f;
-        ev.at = adm_cycle - 1 + MC_NOCOPY_LAG + 6;
+        ev.at = adm_cycle - 1 + mc_nocopy_lag($countones(f.sb.bitmap)) + 1;
         insert_event(pkt_q, ev);
       end
     end
+  endfunction
+
+  function int mc_nocopy_lag(int nports);
+    return MC_NOCOPY_BASE + (nports + 1) / 2;
   endfunction
 
   // Events applied by time: keep each queue sorted by its cycle
