@@ -7,7 +7,7 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
                -CFLAGS -O1 --build-jobs 4
 B           := build
 
-.PHONY: all lint test elab clean sim
+.PHONY: all lint test elab clean sim coverage
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -52,6 +52,30 @@ $(B)/unit/%/Vtb: $(RTL_SRC) $(wildcard dv/unit/*/*.sv)
 
 test: $(TB_BINS) $(UNIT_BINS)
 	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(B) --jobs $(JOBS)
+
+# ---- coverage: line, branch and cover points over the top-level tests ------
+# Own binaries (stf_cover.sv bound in); slow-path C++ left at -O0 to keep the build short.
+COV       := $(B)/cov
+COV_FLAGS := --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
+             --coverage-line --coverage-user --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1
+COV_BINS  := $(foreach b,$(BUILDS),$(COV)/dv/$(b)/Vtb_top)
+
+$(COV)/dv/%/Vtb_top: $(RTL_SRC) $(DV_SRC) dv/tb/stf_cover.sv
+	@mkdir -p $(COV)/dv/$*
+	$(VERILATOR) --binary $(COV_FLAGS) -f rtl/stf_$*.f -f dv/dv_files.f dv/tb/stf_cover.sv \
+	  --top-module tb_top -Mdir $(COV)/dv/$* -o Vtb_top > $(COV)/dv/$*.build.log 2>&1 \
+	  || { tail -30 $(COV)/dv/$*.build.log; exit 1; }
+
+# Fails on a failed test, coverage under target, or an unhit cover point
+coverage: $(COV_BINS)
+	rm -rf $(COV)/dat $(COV)/logs
+	@mkdir -p $(COV)/dat
+	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(COV) --jobs $(JOBS) \
+	  --only '^(?!unit )' --timeout 1800 --coverage-dir $(COV)/dat; tests=$$?; \
+	  python3 dv/coverage/cov_report.py --dat-dir $(COV)/dat --out $(COV) \
+	    --exclusions dv/coverage/exclusions --cover-src dv/tb/stf_cover.sv \
+	    --builds $(BUILDS); report=$$?; \
+	  test $$tests -eq 0 && test $$report -eq 0
 
 # One top-level test on the default build: make sim TEST=unicast_all SEED=1
 TEST ?= unicast_all

@@ -16,6 +16,7 @@ ap.add_argument("--build-dir", default="build")
 ap.add_argument("--jobs", type=int, default=os.cpu_count())
 ap.add_argument("--timeout", type=int, default=900)
 ap.add_argument("--only", default="", help="regex on '<build> <test>'")
+ap.add_argument("--coverage-dir", default="", help="write each run's coverage data here")
 args = ap.parse_args()
 
 tests = []
@@ -47,6 +48,8 @@ def run(t):
                f"+SEED={seed}"]
         name = test
     cmd += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + extra
+    if args.coverage_dir:
+        cmd.append(f"+verilator+coverage+file+{args.coverage_dir}/{build}_{test}_{seed}.dat")
     log = os.path.join(logdir, f"{build}_{test}_{seed}.log")
     start = time.time()
     try:
