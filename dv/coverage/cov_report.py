@@ -26,24 +26,24 @@ def fail(msg):
 
 
 def read_exclusions(path):
-    """<file>:<first>[-<last>] <reason>; the excluded text must still be there."""
-    ranges = collections.defaultdict(list)
+    """<file> "<code text of exactly one line>" <reason>: line numbers follow the code."""
+    lines = collections.defaultdict(set)
     for n, raw in enumerate(open(path), 1):
-        line = raw.strip()
-        if not line or line.startswith("#"):
+        entry = raw.strip()
+        if not entry or entry.startswith("#"):
             continue
-        m = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", line)
+        m = re.match(r'(\S+)\s+"(.+?)"\s+(\S.*)$', entry)
         if not m or not os.path.isfile(m[1]):
-            fail(f"{path}:{n}: expected '<existing file>:<line>[-<line>] <reason>'")
-        first, last = int(m[2]), int(m[3] or m[2])
-        if last < first or last > sum(1 for _ in open(m[1])):
-            fail(f"{path}:{n}: line range outside {m[1]}")
-        ranges[m[1]].append((first, last))
-    return ranges
+            fail(f"{path}:{n}: expected '<existing file> \"<code text>\" <reason>'")
+        hits = [k for k, text in enumerate(open(m[1]), 1) if m[2] in text]
+        if len(hits) != 1:
+            fail(f"{path}:{n}: code text found on {len(hits)} lines of {m[1]}, expected 1")
+        lines[m[1]].add(hits[0])
+    return lines
 
 
 def excluded(ranges, f, line):
-    return any(a <= line <= b for a, b in ranges.get(f, ()))
+    return line in ranges.get(f, ())
 
 
 def merge(dats, name):
