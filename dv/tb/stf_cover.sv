@@ -22,6 +22,8 @@ module stf_cover
     input ecc_evt_t    [2:0]                          lnk_ecc_evt,
     input logic        [NUM_PIPES-1:0]                chg_valid,
     input bucket_e     [NUM_PIPES-1:0]                chg_bucket,
+    input charge_t     [NUM_PIPES-1:0]                chg,
+    input logic        [ADM_NUM_LEAK-1:0]             leak_valid,
     input logic        [NUM_PIPES-1:0]                wr_valid,
     input cell_wr_t    [NUM_PIPES-1:0]                wr,
     input logic        [NUM_PIPES-1:0]                enq_valid,
@@ -52,7 +54,6 @@ module stf_cover
     input logic                                       mcr_pkt_release   // a packet's refcount reaches 0
 );
 
-  localparam int NUM_PG = NUM_PORTS * NUM_TC;
   localparam int TOGGLE_CYCLES = 10;  // a received pause off and on again within this
   localparam int TOGGLE_W = $clog2(TOGGLE_CYCLES + 1);
   localparam int JUMBO_CELLS = 71;  // 9,000 bytes and more
@@ -119,6 +120,7 @@ module stf_cover
 
   logic same_queue_enq_deq;
   logic headroom_charge;
+  logic xoff_frame_lossless;  // a cell of a frame started before XOFF, charged in XOFF
   logic mc_copy_drained;
   logic link_uncorr_send;
   logic ecn_ce_sent;
@@ -127,6 +129,7 @@ module stf_cover
   always_comb begin
     same_queue_enq_deq = 1'b0;
     headroom_charge = 1'b0;
+    xoff_frame_lossless = 1'b0;
     mc_copy_drained = 1'b0;
     link_uncorr_send = 1'b0;
     ecn_ce_sent = 1'b0;
@@ -136,6 +139,8 @@ module stf_cover
             (enq_valid[p] && deq_valid[d] && enq[p].queue == deq_queue[d]);
       end
       headroom_charge = headroom_charge || (chg_valid[p] && chg_bucket[p] == BKT_HEADROOM);
+      xoff_frame_lossless = xoff_frame_lossless || (chg_valid[p] && chg[p].lossless &&
+          !chg[p].mc && !chg[p].headroom && o_pfc_xoff[chg[p].src][chg[p].tc]);
       mc_copy_drained = mc_copy_drained || (job_valid[p] && job_drain[p] && job[p].info.mc);
       link_uncorr_send = link_uncorr_send || (rsp_valid[p] && rsp[p].link_err && !rsp[p].drain);
       ecn_ce_sent = ecn_ce_sent || (o_eg_tvalid[p] && i_eg_tready[p] && o_eg_tuser[p].ecn_ce);
@@ -149,6 +154,7 @@ module stf_cover
   c_four_frees: cover property (@(posedge i_clk) disable iff (!i_rst_n) fcm_free == '1);
   c_min_only_drop: cover property (@(posedge i_clk) disable iff (!i_rst_n) ing_min_only_cut != '0);
   c_headroom_charge: cover property (@(posedge i_clk) disable iff (!i_rst_n) headroom_charge);
+  c_xoff_frame_stays_lossless: cover property (@(posedge i_clk) disable iff (!i_rst_n) xoff_frame_lossless);
   c_xoff_set: cover property (@(posedge i_clk) disable iff (!i_rst_n) (o_pfc_xoff & ~xoff_prev_r) != '0);
   c_xon: cover property (@(posedge i_clk) disable iff (!i_rst_n) (~o_pfc_xoff & xoff_prev_r) != '0);
   // Drop reasons of the test plan
@@ -181,6 +187,7 @@ module stf_cover
   c_ecc_corr_next: cover property (@(posedge i_clk) disable iff (!i_rst_n) lnk_ecc_evt[1].corr != '0);
   c_ecc_corr_info: cover property (@(posedge i_clk) disable iff (!i_rst_n) lnk_ecc_evt[2].corr != '0);
   c_ecc_corr_free: cover property (@(posedge i_clk) disable iff (!i_rst_n) fcm_ecc_evt.corr != '0);
+  c_leak_counted: cover property (@(posedge i_clk) disable iff (!i_rst_n) leak_valid != '0);
   c_link_uncorr_frame_cut: cover property (@(posedge i_clk) disable iff (!i_rst_n) link_uncorr_send);
   // Reset under traffic
   c_reset_under_traffic: cover property (@(posedge i_clk) !i_rst_n && $past(i_rst_n) && $past(i_ig_tvalid != '0 || o_eg_tvalid != '0));
@@ -204,6 +211,8 @@ bind stf_top stf_cover u_cover (
     .lnk_ecc_evt     (lnk_ecc_evt),
     .chg_valid       (chg_valid),
     .chg_bucket      (chg_bucket),
+    .chg             (chg),
+    .leak_valid      (leak_valid),
     .wr_valid        (wr_valid),
     .wr              (wr),
     .enq_valid       (enq_valid),
