@@ -35,15 +35,17 @@ def read_exclusions(path):
         m = re.match(r'(\S+)\s+"(.+?)"\s+(\S.*)$', entry)
         if not m or not os.path.isfile(m[1]):
             fail(f"{path}:{n}: expected '<existing file> \"<code text>\" <reason>'")
-        hits = [k for k, text in enumerate(open(m[1]), 1) if m[2] in text]
+        text = open(m[1]).read().split("\n")
+        hits = [k for k, t in enumerate(text, 1) if t.strip() == m[2]]
+        hits = hits or [k for k, t in enumerate(text, 1) if m[2] in t]
         if len(hits) != 1:
             fail(f"{path}:{n}: code text found on {len(hits)} lines of {m[1]}, expected 1")
         lines[m[1]].add(hits[0])
     return lines
 
 
-def excluded(ranges, f, line):
-    return line in ranges.get(f, ())
+def excluded(excl, f, line):
+    return line in excl.get(f, ())
 
 
 def merge(dats, name):
@@ -57,9 +59,11 @@ def merge(dats, name):
 
 
 def points(dat):
-    for raw in open(dat):
-        if not raw.startswith("C '"):
+    for n, raw in enumerate(open(dat), 1):
+        if raw.startswith("#"):
             continue
+        if not raw.startswith("C '"):
+            fail(f"{dat}:{n}: not a coverage point")
         body, count = raw.rstrip("\n").rsplit("' ", 1)
         yield dict(kv.split("\x02", 1) for kv in body[3:].split("\x01") if kv), int(count)
 
@@ -68,7 +72,7 @@ def unit(f):
     return os.path.splitext(os.path.basename(f))[0]
 
 
-def figures(dat, info, ranges):
+def figures(dat, info, excl):
     """Per unit: [lines hit, lines, branches hit, branches]."""
     per = collections.defaultdict(lambda: [0, 0, 0, 0])
     src = None
@@ -77,14 +81,14 @@ def figures(dat, info, ranges):
             src = os.path.relpath(raw[3:].strip())
         elif raw.startswith("DA:") and src.startswith("rtl/"):
             line, count = (int(x) for x in raw[3:].split(",")[:2])
-            if not excluded(ranges, src, line):
+            if not excluded(excl, src, line):
                 per[unit(src)][0] += count > 0
                 per[unit(src)][1] += 1
     # Branches: if/else and ?: arms, and case items; one per source arm, hit in any instance
     arms = {}
     for kv, count in points(dat):
         f = kv["f"]
-        if not f.startswith("rtl/") or excluded(ranges, f, int(kv["l"])):
+        if not f.startswith("rtl/") or excluded(excl, f, int(kv["l"])):
             continue
         if kv["t"] == "branch" or (kv["t"] == "line" and kv["o"] == "case"):
             key = (f, kv["l"], kv["n"], kv["o"])
@@ -106,7 +110,7 @@ def show(name, per):
     return pct(tot[0], tot[1]), pct(tot[2], tot[3]), tot
 
 
-ranges = read_exclusions(args.exclusions)
+excl = read_exclusions(args.exclusions)
 dats = sorted(glob.glob(os.path.join(args.dat_dir, "*.dat")))
 if not dats:
     fail(f"no coverage data in {args.dat_dir}")
@@ -121,10 +125,10 @@ for b in args.builds:
     if not by_build[b]:
         fail(f"no coverage data of build {b}")
     dat, info = merge(by_build[b], b)
-    show(f"build {b:8s} ({len(by_build[b])} runs)", figures(dat, info, ranges))
+    show(f"build {b:8s} ({len(by_build[b])} runs)", figures(dat, info, excl))
 
 dat, info = merge(dats, "merged")
-per = figures(dat, info, ranges)
+per = figures(dat, info, excl)
 subprocess.run(["verilator_coverage", "-annotate", os.path.join(args.out, "annotated"), dat],
                check=True, stdout=subprocess.DEVNULL)
 print(f"{'unit':16s} {'line %':>7s} {'lines':>11s} {'branch %':>9s} {'branches':>11s}")
