@@ -51,7 +51,7 @@ module stf_cover
     input logic                                       qm_cut_ports,     // lossless part of a cut
     input logic        [NUM_PIPES-1:0]                rd_cut_sent,      // disable cuts a frame being sent
     input logic        [NUM_PIPES-1:0]                sch_kept_credit,  // grant on the kept credit
-    input logic                                       mcr_pkt_release   // a packet's refcount reaches 0
+    input logic                                       mcr_pkt_release   // a packet's whole charge released
 );
 
   localparam int TOGGLE_CYCLES = 10;  // a received pause off and on again within this
@@ -241,5 +241,5 @@ bind stf_top stf_cover u_cover (
                        |(g_pipe[0].u_rd.sw_mark | g_pipe[0].u_rd.sw_pend)}),
     .sch_kept_credit ({|(g_pipe[1].u_sch.grant_onehot & rd_stop[1] & ~g_pipe[1].u_sch.credit_two_r),
                        |(g_pipe[0].u_sch.grant_onehot & rd_stop[0] & ~g_pipe[0].u_sch.credit_two_r)}),
-    .mcr_pkt_release (|u_mcr.zero_push)
+    .mcr_pkt_release (|rel_mcr_valid)
 );
