@@ -403,7 +403,8 @@ uncorrectable cell link word               the frame ends at that cell with ``tu
 uncorrectable NEXT or INFO word            the queue is cut: its frames are lost, its
                                            accounting released exactly (P and HR of a
                                            lossless queue per ingress port, so XOFF
-                                           clears); ``Q_CUT`` counted; IRQ bit 6
+                                           clears); its cells leak (audit, LEAKED);
+                                           ``Q_CUT`` counted; IRQ bit 6
 uncorrectable free-list word               that cell is lost (leak), counted, IRQ bit 1
 any leak above                             its cells are added to ``LEAKED`` when found:
                                            a cut queue's cells, a frame's unread cells

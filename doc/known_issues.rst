@@ -21,15 +21,14 @@ Features not yet built
 * Counter RAMs: the counters of ``stf_csr`` are flops.
 * The RAM wrapper ``stf_ram_sp`` has its simulation model only; its mapping to the ASAP7
   fakeram macros for synthesis is not written yet.
-* ``make coverage``, ``make formal`` (SymbiYosys proofs of the free list and refcounts),
-  ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
+* ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
   Makefile yet.
-* Port disabled while a frame is being sent (the frame ends with ``tuser.err`` and the rest
-  is drain-read): built, but no top-level test yet; the reference model drains only the
-  frames queued at the ``PORT_EN`` write, not those enqueued just after it.
 * Tests not written yet: paused-lossy-queue multicast, NEXT/INFO double-bit errors (queue
-  cut) under incast, drain with credits held at zero, full-rate two-copy multicast (see
-  the design review table).
+  cut) of a lossless queue under incast (``cut_leak`` cuts a lossy queue), a watchdog
+  drain with credits held at zero (the watchdog is not built; ``disable_zero_credit``
+  covers the disabled port), full-rate two-copy multicast, a multicast walk stopped by an
+  uncorrectable link word (its leak report to ``LEAKED``) (see the design review
+  table).
 
 Targets not yet measured
 ------------------------
@@ -55,7 +54,24 @@ Weaknesses
   and keeps a copy-node-to-queue map because the copy completion record carries no queue.
 * The reference model does not predict ``NO_CELL`` or the job-FIFO part of ``MC_FULL``,
   and replicates at the last ingress beat: multicast copy checks, copy ECN and multicast
-  ``DT_LIMIT`` are exact only away from their thresholds.
+  ``DT_LIMIT`` are exact only away from their thresholds. It drains a disabled port's
+  frames at the ``PORT_EN`` write, not at the block's drain reads, so admission that
+  depends on SHFREE during a drain is not predicted (the interface specification says
+  so).
+* ``stf_mcr``: a copy that completes while its packet's replication is still stalled
+  (copy nodes or node-map write buffers at their mark for about 20 cycles) releases the
+  packet 2 cycles after replication ends, not 5 cycles after the copy: not predicted.
+  The per-completion release table adds four 512 × 14 single-port tables.
+* SHFREE is one registered 7-term sum with two max selections (pool overruns); its
+  timing at 425 MHz is unproven until synthesis runs.
+* MIN_RSV holds QMIN (reset 8) for lossless queues too, whose cells never use MIN: 256
+  cells of the default build are reserved unused unless software sets those QMIN to 0.
+* The lag from a pool or threshold register write to SHFREE and XOFF is not stated in the
+  interface specification; tests write them before traffic.
+* ``port_disable_mc`` runs only on the default build: with 4 ports per pipe the disabled
+  port is one of its sources, and the copies suppressed to it count as ``SUP_SRC``.
+* The coverage build reads a few unit-internal signals by hierarchical name
+  (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
 * The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
 * After a leak (an uncorrectable link word), ``AUDIT_ERR`` counts once per audit pass, so
   it grows by thousands; ``ecc_inject`` prints it and does not check it.
