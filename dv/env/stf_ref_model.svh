@@ -406,7 +406,7 @@ class stf_ref_model;
     if (f.mc) begin
       shared_used -= n;
       mc_used -= n;
-      mc_packets--;
+      if (f.reason == DR_NONE) mc_packets--;  // a rolled-back frame never took an entry
     end else if (f.lossless) begin
       int hr_old = hr[src][tc] - hr_new[src][tc];
       int from_hr = (hr_old < n) ? hr_old : n;

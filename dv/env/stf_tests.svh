@@ -119,6 +119,7 @@ class stf_tests;
       "cut_leak": cut_leak();
       "disable_zero_credit": disable_zero_credit();
       "mc_release_dt": mc_release_dt();
+      "mc_jumbo_error": mc_jumbo_error();
       "env_loopback": env_loopback(0);
       "env_loopback_neg": env_loopback(1);
       "env_model": env_model();
@@ -237,6 +238,39 @@ class stf_tests;
     env.print_drops();
     if (env.model.sup_src == 0 || env.model.sup_dis == 0 || env.model.copies_planned == 0)
       stf_status::soft_error("multicast traffic did not exercise copies and both suppressions");
+    env.final_checks();
+  endtask
+
+  // Jumbo multicast frames (72 cells, over every bank) with the error flag on the last
+  // beat, between good ones: each errored frame is dropped with ERROR and rolled back,
+  // every good copy arrives, and every cell is free after the drain.
+  task mc_jumbo_error();
+    int n_err = 0;
+    int n_good = 0;
+    for (int src = 0; src < NUM_PORTS; src += 3) begin
+      set_load(src, 100);
+      for (int k = 0; k < 6; k++) begin
+        port_map_t bm = '0;
+        frame_kind_e kind = (k % 2 == 0) ? FK_ERR : FK_GOOD;
+        while ($countones(bm) < 3) begin
+          int p = urange(0, NUM_PORTS - 1);
+          if (p != src) bm[p] = 1'b1;
+        end
+        env.send(env.new_frame(src, lossy_tc(), bm, MAX_FRAME_BYTES, kind), src);
+        if (kind == FK_ERR) n_err++;
+        else n_good++;
+      end
+    end
+    run_traffic();
+    env.print_drops();
+    $display("MC_JUMBO_ERROR %0d errored and %0d good 9,216-byte multicast frames: %0d ERROR drops, %0d copies planned",
+             n_err, n_good, env.model.drop_cnt[DR_ERROR], env.model.copies_planned);
+    if (env.model.drop_cnt[DR_ERROR] != n_err)
+      stf_status::soft_error($sformatf("%0d ERROR drops, %0d errored frames sent",
+                                       env.model.drop_cnt[DR_ERROR], n_err));
+    if (env.model.copies_planned != 3 * n_good)
+      stf_status::soft_error($sformatf("%0d copies planned, %0d expected", env.model.copies_planned,
+                                       3 * n_good));
     env.final_checks();
   endtask
 
@@ -999,14 +1033,17 @@ class stf_tests;
       env.check_counters();
       stf_status::checkpoint();
     end
-    // Double-bit flip in the link memory: exactly one frame may come out cut. It is
-    // matched by its frame id (bytes 0..3 of the first beat) at the head of its queue;
-    // every beat sent must equal the frame's own, with err on the last one only.
+    // Double-bit flip in the link memory: exactly one frame comes out cut. It is matched
+    // by its frame id (bytes 0..3 of the first beat) at the head of its queue; every beat
+    // sent must equal the frame's own, with err on the last one only. Armed with the block
+    // idle, so the flipped word is the first cell's link of the one frame sent next (a
+    // last cell's link is never followed and would cut nothing).
     env.sb.cuts_allowed = 1;
     ecc_traffic(30);
-    for (int c = 0; c < 3000 && env.model.q[env.model.uc_queue(0, 0)].size() < 3; c += 10)
-      env.wait_cycles(10);
+    run_traffic();
     env.csr_write('h00A0, 32'h8000_0300);
+    env.send(env.new_frame(0, lossy_tc(), port_map_t'(1) << 1, urange(8 * 128 + 1, 20 * 128)),
+             0);
     run_traffic();
     env.print_drops();
     if (env.sb.cuts_seen != 1) begin

@@ -206,13 +206,19 @@ module stf_fcm
     end
   end
 
-  // S1: ownership check; a clear bit or a repeat of an earlier slot is a double free
+  // S1: ownership check; a clear bit, a repeat of an earlier slot, or a cell this unit
+  // holds in a pre-allocation FIFO (its bit is set, but no source owns it) is a double
+  // free. A returned pre-allocated cell has left its FIFO by S1.
   always_comb begin
     for (int k = 0; k < FREE_PORTS; k++) begin
       logic dup;
       dup = 1'b0;
       for (int j = 0; j < k; j++) begin
         if (s1_valid_r[j] && (s1_ptr_r[j] == s1_ptr_r[k])) dup = 1'b1;
+      end
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (pa_head_valid_r[p] && (pa_head_r[p] == s1_ptr_r[k])) dup = 1'b1;
+        if (pa_next_valid_r[p] && (pa_next_r[p] == s1_ptr_r[k])) dup = 1'b1;
       end
       s1_ok[k]  = s1_valid_r[k] && s1_owned[k] && !dup;
       s1_dbl[k] = s1_valid_r[k] && !s1_ok[k];

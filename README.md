@@ -45,6 +45,7 @@ clock, 425 MHz, ASAP7.
 ```
 make sim TEST=unicast_all SEED=1     # the main simulation: default build, one test
 make lint test elab                  # all checks, as CI runs them (.ci/run adds -j)
+make coverage                        # line and branch coverage, cover points (not in CI)
 ```
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3, GNU make.
@@ -61,13 +62,13 @@ not in the Makefile yet (see the known issues).
 | Free-cell manager: per-bank free lists behind prefetch caches, 2 allocations and 4 frees a cycle, bank steering, ownership bitmap, audit | built, unit testbench |
 | Cell buffer: single-port bank RAMs, per-bank read queues, bank schedule | built, tested |
 | SECDED on link, NEXT, INFO and free-list words; counts, first-error logs, error injector | built, tested (single-bit in every memory, double-bit link word) |
-| Buffer accounting: queue MIN, shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools, SHFREE with fixed lags, one drop reason per frame | built, tested away from the lossless limits |
+| Buffer accounting: queue MIN (MIN-only frames stop at SHARED), shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools with the bucket fixed per frame, SHFREE with fixed lags from accounted cells (MIN space, pool overruns, leaked cells, reclaim backlog), one drop reason per frame | built, tested (pool limits, headroom with a store-and-forward peer, leaks) |
 | PFC: XOFF/XON per port and lossless class, pause mask by the head frame's TC | built, tested |
 | Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes with forwarding | built, unit testbench |
 | Scheduler: strict priority over DWRR per port, port calendar, credits | built, tested |
 | Token-bucket shapers per queue and port | not built |
-| Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports | built, tested |
-| Multicast: replication two copies a cycle, suppression, refcounts, 16-context reclaim walker | built, tested |
+| Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports; a frame cut by a disable ends on a kept credit | built, tested |
+| Multicast: replication two copies a cycle, suppression, refcounts, whole-packet release at a fixed lag after the last copy, 16-context reclaim walker | built, tested |
 | ECN marking on queue depth | built, tested |
 | WRED, PFC watchdog | not built |
 | Registers (APB4), counters, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
@@ -88,6 +89,8 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | pause bound | ≤ 50 counted cycles | worst 2 | `make test`: `pause_tc` |
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts equal the model's, all cells free after the drain | met | `make test`: `bad_input` |
 | lossless incast 15-to-1, headroom ≤ 193 cells per port and class, no lossless drop | ≤ 193, no drop | peak 76 cells, no lossless drop (incast MAC drains at 3× line rate) | `make test`: `incast_lossless` |
+| headroom, one PG, store-and-forward peer: jumbo at XOFF, 850 cycles of 129 B frames, jumbo finished after the stop | ≤ 193, no drop | peak 156 cells, no drop | `make test`: `hr_two_jumbo` |
+| coverage of rtl/, all top-level tests merged | 90 % lines and branches, every cover point hit | see the known issues | `make coverage` |
 | 425 MHz, ASAP7 | no negative slack | not yet measured (no synthesis run) | — |
 
 ## Known issues
