@@ -7,7 +7,7 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
                -CFLAGS -O1 --build-jobs 4
 B           := build
 
-.PHONY: all lint test elab clean sim
+.PHONY: all lint test elab clean sim formal
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -58,6 +58,11 @@ TEST ?= unicast_all
 SEED ?= 1
 sim: $(B)/dv/default/Vtb_top
 	$(B)/dv/default/Vtb_top +TEST=$(TEST) +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# ---- formal: SymbiYosys on the free list and refcounts at small sizes, and the same
+# properties under Verilator (formal/README.rst)
+formal:
+	python3 formal/run_formal.py --build-dir $(B)/formal --jobs 4
 
 clean:
 	rm -rf $(B)

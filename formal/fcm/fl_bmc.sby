@@ -1,0 +1,45 @@
+# Free list of stf_fcm at 64 cells, 4 banks: bounded from reset, one task a property
+# (init takes 17 cycles, so depth 24 leaves 7 cycles of traffic). owned_free lets the
+# sources free the unit's own cells and is expected to fail.
+[tasks]
+no_handout_held
+handout_single
+refusal_exact
+cells_conserved
+no_dbl_alloc
+audit_quiet
+owned_free
+
+[options]
+mode bmc
+vcd_sim on
+~owned_free: depth 24
+owned_free: depth 22
+timeout 900
+
+[engines]
+abc bmc3
+
+[script]
+~owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f stf_fcm_fv.sv --top stf_fcm_fv
+owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f stf_fcm_fv.sv -G FREE_UNIT_CELLS=1 --top stf_fcm_fv
+prep -top stf_fcm_fv
+no_handout_held: delete t:$check n:p_* %i n:p_fl_no_handout_held %d
+handout_single: delete t:$check n:p_* %i n:p_fl_handout_single %d
+refusal_exact: delete t:$check n:p_* %i n:p_fl_refusal_exact %d
+cells_conserved: delete t:$check n:p_* %i n:p_fl_cells_conserved %d
+no_dbl_alloc: delete t:$check n:p_* %i n:p_fl_no_dbl_alloc %d
+audit_quiet: delete t:$check n:p_* %i n:p_fl_audit_quiet %d
+owned_free: delete t:$check n:p_* %i n:p_fl_refusal_exact %d
+
+[files]
+rtl/stf_formal.f ../../rtl/stf_formal.f
+rtl/common/stf_pkg.sv ../../rtl/common/stf_pkg.sv
+rtl/common/stf_ram_sp.sv ../../rtl/common/stf_ram_sp.sv
+rtl/common/stf_secded_enc.sv ../../rtl/common/stf_secded_enc.sv
+rtl/common/stf_secded_dec.sv ../../rtl/common/stf_secded_dec.sv
+rtl/units/stf_fcm_bank.sv ../../rtl/units/stf_fcm_bank.sv
+rtl/units/stf_fcm_own.sv ../../rtl/units/stf_fcm_own.sv
+rtl/units/stf_fcm.sv ../../rtl/units/stf_fcm.sv
+rtl/units/stf_mcr_rc.sv ../../rtl/units/stf_mcr_rc.sv
+stf_fcm_fv.sv

@@ -1,0 +1,274 @@
+// Property harness of stf_fcm for SymbiYosys and Verilator: legal free sources and pops
+// built from free inputs, a shadow of the cells held outside the unit, and the checks.
+
+module stf_fcm_fv
+  import stf_pkg::*;
+#(
+    parameter bit FREE_UNIT_CELLS = 1'b0  // 1: sources may also free the unit's own cells
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  cell_ptr_t                 i_sym,       // symbolic cell, taken during reset
+    input  logic      [NUM_PIPES-1:0] i_pop_req,
+    input  logic      [NUM_PIPES-1:0] i_hold,
+    input  logic      [NUM_PIPES-1:0] i_rd_req,
+    input  cell_ptr_t [NUM_PIPES-1:0] i_rd_ptr,
+    input  logic      [NUM_PIPES-1:0] i_ing_req,
+    input  cell_ptr_t [NUM_PIPES-1:0] i_ing_ptr,
+    input  logic      [NUM_PIPES-1:0] i_mcr_req,
+    input  cell_ptr_t [NUM_PIPES-1:0] i_mcr_ptr,
+    input  logic      [NUM_BANKS-1:0] i_rq_busy,
+    output logic      [NUM_CELLS-1:0] o_held      // shadow, for the simulation driver
+);
+
+  localparam int SLOTS = 2 * NUM_PIPES;  // free slots, in the unit's order
+  localparam int SLOT_CNT_W = $clog2(SLOTS + 1);
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+  cfg_t cfg;
+  logic init_done;
+  logic [NUM_PIPES-1:0] pa_head_valid;
+  cell_ptr_t [NUM_PIPES-1:0] pa_head;
+  logic [NUM_PIPES-1:0] pa_next_valid;
+  cell_ptr_t [NUM_PIPES-1:0] pa_next;
+  logic [NUM_PIPES-1:0] pop;
+  logic [NUM_PIPES-1:0] rd_valid;
+  logic [NUM_PIPES-1:0] rd_ready;
+  logic [NUM_PIPES-1:0] ing_valid;
+  logic [NUM_PIPES-1:0] ing_ready;
+  logic [NUM_PIPES-1:0] mcr_valid;
+  logic [NUM_PIPES-1:0] mcr_ready;
+  cnt_t [NUM_PIPES-1:0] held_zero;
+  cnt_t held_cnt_r;
+  fcm_evt_t evt;
+  ecc_evt_t ecc_evt;
+  logic leak_valid;
+  cnt_t leak_cells;
+
+  assign cfg = '0;  // no error injection
+  assign held_zero = '0;
+
+  // Two bitmap slices at this size (64 cells), so the sweep runs as in the full build
+  defparam u_fcm.u_own.SLICE_W = NUM_CELLS / 2;
+
+  stf_fcm u_fcm (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .o_init_done     (init_done),
+      .o_pa_head_valid (pa_head_valid),
+      .o_pa_head       (pa_head),
+      .o_pa_next_valid (pa_next_valid),
+      .o_pa_next       (pa_next),
+      .i_pa_pop        (pop),
+      .i_pa_hold       (i_hold),
+      .i_rd_free_valid (rd_valid),
+      .i_rd_free       (i_rd_ptr),
+      .o_rd_free_ready (rd_ready),
+      .i_ing_free_valid(ing_valid),
+      .i_ing_free      (i_ing_ptr),
+      .o_ing_free_ready(ing_ready),
+      .i_mcr_free_valid(mcr_valid),
+      .i_mcr_free      (i_mcr_ptr),
+      .o_mcr_free_ready(mcr_ready),
+      .i_rq_busy       (i_rq_busy),
+      .i_held_ing      (held_zero),
+      .i_held_qm       (held_cnt_r),
+      .i_held_rd       (held_zero),
+      .i_held_mcr      ('0),
+      .o_evt           (evt),
+      .o_ecc_evt       (ecc_evt),
+      .o_leak_valid    (leak_valid),
+      .o_leak_cells    (leak_cells)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Neighbours. stf_ing pops only a valid head while holding. A free is presented only
+  // with ready: ready is registered and a refused free changes nothing in the unit, so
+  // a source that waits adds no behaviour. No source frees a cell the unit itself holds
+  // as allocated: one in a pre-allocation FIFO, or a bank's candidate, which may enter
+  // a FIFO in the cycle of the free (the bitmap marks both as allocated).
+  // ---------------------------------------------------------------------------
+  logic [NUM_BANKS-1:0] cand_valid;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] cand_row;
+
+  assign cand_valid = u_fcm.cand_valid;
+  assign cand_row = u_fcm.cand_row;
+
+  function automatic logic unit_owned(input cell_ptr_t ptr);
+    logic hit;
+    hit = 1'b0;
+    for (int q = 0; q < NUM_PIPES; q++) begin
+      if (pa_head_valid[q] && (pa_head[q] == ptr)) hit = 1'b1;
+      if (pa_next_valid[q] && (pa_next[q] == ptr)) hit = 1'b1;
+    end
+    if (cand_valid[ptr.bank] && (cand_row[ptr.bank] == ptr.row)) hit = 1'b1;
+    return hit && !FREE_UNIT_CELLS;
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      pop[p]       = i_pop_req[p] && pa_head_valid[p] && i_hold[p];
+      rd_valid[p]  = i_rd_req[p] && rd_ready[p] && !unit_owned(i_rd_ptr[p]);
+      ing_valid[p] = i_ing_req[p] && ing_ready[p] && !unit_owned(i_ing_ptr[p]);
+      mcr_valid[p] = i_mcr_req[p] && mcr_ready[p] && !unit_owned(i_mcr_ptr[p]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shadow: cells popped and not yet freed; each free classified as the interface
+  // specification asks (accepted once if held, else refused and counted)
+  // ---------------------------------------------------------------------------
+  cell_ptr_t sym_r;
+  logic [NUM_CELLS-1:0] held_r;
+  logic [NUM_CELLS-1:0] held_nxt;
+  logic [SLOTS-1:0] hs;
+  cell_ptr_t [SLOTS-1:0] hs_ptr;
+  logic [SLOTS-1:0] ok;
+  logic [SLOTS-1:0] refused;
+  logic [SLOT_CNT_W-1:0] n_ok;
+  logic [SLOT_CNT_W-1:0] n_pop;
+  logic any_refused;
+  cell_ptr_t first_refused;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      hs[p] = rd_valid[p];
+      hs_ptr[p] = i_rd_ptr[p];
+      hs[NUM_PIPES+p] = ing_valid[p] || mcr_valid[p];
+      hs_ptr[NUM_PIPES+p] = ing_valid[p] ? i_ing_ptr[p] : i_mcr_ptr[p];
+    end
+    held_nxt = held_r;
+    n_ok = '0;
+    any_refused = 1'b0;
+    first_refused = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      ok[k] = hs[k] && held_nxt[hs_ptr[k]];  // an earlier slot's free of it clears it
+      refused[k] = hs[k] && !ok[k];
+      if (ok[k]) held_nxt[hs_ptr[k]] = 1'b0;
+      n_ok = n_ok + SLOT_CNT_W'(ok[k]);
+      if (refused[k] && !any_refused) first_refused = hs_ptr[k];
+      any_refused = any_refused || refused[k];
+    end
+    n_pop = '0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (pop[p]) held_nxt[pa_head[p]] = 1'b1;
+      n_pop = n_pop + SLOT_CNT_W'(pop[p]);
+    end
+  end
+
+  // Pre-allocated heads that left without a pop went back to the free path
+  logic [NUM_PIPES-1:0] prev_head_valid_r;
+  cell_ptr_t [NUM_PIPES-1:0] prev_head_r;
+  logic [NUM_PIPES-1:0] prev_pop_r;
+  logic [SLOT_CNT_W-1:0] n_ret;
+  logic [SLOT_CNT_W-1:0] n_pa;
+
+  always_comb begin
+    n_ret = '0;
+    n_pa  = '0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (prev_head_valid_r[p] && !prev_pop_r[p] &&
+          (!pa_head_valid[p] || (pa_head[p] != prev_head_r[p]))) begin
+        n_ret = n_ret + SLOT_CNT_W'(1);
+      end
+      n_pa = n_pa + SLOT_CNT_W'(pa_head_valid[p]) + SLOT_CNT_W'(pa_next_valid[p]);
+    end
+  end
+
+  // Frees in flight: taken in the last two cycles, not yet in the free count
+  logic [SLOT_CNT_W-1:0] n_ok_r;
+  logic [SLOT_CNT_W:0] flight_a;
+  logic [SLOT_CNT_W:0] flight_b_r;
+  // Refusal record expected two cycles after the handshake
+  logic refused_1_r;
+  logic refused_2_r;
+  cell_ptr_t refused_ptr_1_r;
+  cell_ptr_t refused_ptr_2_r;
+
+  assign flight_a = (SLOT_CNT_W + 1)'(n_ok_r) + (SLOT_CNT_W + 1)'(n_ret);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sym_r <= i_sym;
+      held_r <= '0;
+      held_cnt_r <= '0;
+      prev_head_valid_r <= '0;
+      prev_head_r <= '0;
+      prev_pop_r <= '0;
+      n_ok_r <= '0;
+      flight_b_r <= '0;
+      refused_1_r <= 1'b0;
+      refused_2_r <= 1'b0;
+      refused_ptr_1_r <= '0;
+      refused_ptr_2_r <= '0;
+    end else begin
+      held_r <= held_nxt;
+      held_cnt_r <= held_cnt_r + cnt_t'(n_pop) - cnt_t'(n_ok);
+      prev_head_valid_r <= pa_head_valid;
+      prev_head_r <= pa_head;
+      prev_pop_r <= pop;
+      n_ok_r <= n_ok;
+      flight_b_r <= flight_a;
+      refused_1_r <= any_refused;
+      refused_2_r <= refused_1_r;
+      refused_ptr_1_r <= first_refused;
+      refused_ptr_2_r <= refused_ptr_1_r;
+    end
+  end
+
+  assign o_held = held_r;
+
+  // ---------------------------------------------------------------------------
+  // Properties: one boolean each, for Yosys and Verilator alike
+  // ---------------------------------------------------------------------------
+  logic sym_out_held;
+  logic [NUM_PIPES*2-1:0] sym_in_pa;
+  int pa_sym_hits;
+
+  always_comb begin
+    pa_sym_hits = 0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      sym_in_pa[2*p]   = pa_head_valid[p] && (pa_head[p] == sym_r);
+      sym_in_pa[2*p+1] = pa_next_valid[p] && (pa_next[p] == sym_r);
+      pa_sym_hits = pa_sym_hits + int'(sym_in_pa[2*p]) + int'(sym_in_pa[2*p+1]);
+    end
+  end
+  assign sym_out_held = (sym_in_pa != '0) && held_r[sym_r];
+
+  // The symbolic cell is never pre-allocated while a neighbour holds it
+  p_fl_no_handout_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sym_out_held);
+  // ... nor sits in two pre-allocation entries at once
+  p_fl_handout_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pa_sym_hits <= 1);
+  // Refusal record: a free of a held cell is taken once, any other free is refused,
+  // and the first refused pointer is logged
+  p_fl_refusal_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (evt.dbl_free == refused_2_r) && (!refused_2_r || (evt.ptr == refused_ptr_2_r)));
+  // Free count plus cells held outside the free list is the total
+  p_fl_cells_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !init_done || (int'(evt.free_cells) + int'(held_cnt_r) + int'(n_pa) + int'(flight_a) +
+        int'(flight_b_r) == NUM_CELLS));
+  // The unit's own double-allocation guard and audit never fire on legal traffic
+  p_fl_no_dbl_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !evt.dbl_alloc);
+  p_fl_audit_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !evt.audit_err);
+
+`ifdef FORMAL
+  // Reset in the first cycle; free afterwards (reset under traffic)
+  logic fv_first_r = 1'b1;
+  always_ff @(posedge i_clk) fv_first_r <= 1'b0;
+  m_reset_first :
+  assume property (@(posedge i_clk) !fv_first_r || !i_rst_n);
+`endif
+
+  logic unused;
+  assign unused = ^{ecc_evt, leak_valid, leak_cells, evt.inj_done};
+
+endmodule

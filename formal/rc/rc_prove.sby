@@ -1,0 +1,32 @@
+# Refcounts of stf_mcr_rc, three updaters, packets from the first 8 table entries:
+# k-induction for the properties, and a cover run that reaches each case
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 8
+vcd_sim on
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f stf_mcr_rc_fv.sv -G SPAN_W=3 --top stf_mcr_rc_fv
+prep -top stf_mcr_rc_fv
+
+[files]
+rtl/stf_formal.f ../../rtl/stf_formal.f
+rtl/common/stf_pkg.sv ../../rtl/common/stf_pkg.sv
+rtl/common/stf_ram_sp.sv ../../rtl/common/stf_ram_sp.sv
+rtl/common/stf_secded_enc.sv ../../rtl/common/stf_secded_enc.sv
+rtl/common/stf_secded_dec.sv ../../rtl/common/stf_secded_dec.sv
+rtl/units/stf_fcm_bank.sv ../../rtl/units/stf_fcm_bank.sv
+rtl/units/stf_fcm_own.sv ../../rtl/units/stf_fcm_own.sv
+rtl/units/stf_fcm.sv ../../rtl/units/stf_fcm.sv
+rtl/units/stf_mcr_rc.sv ../../rtl/units/stf_mcr_rc.sv
+stf_mcr_rc_fv.sv

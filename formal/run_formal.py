@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+# make formal: runs every SymbiYosys task and the Verilator runs of the same harnesses,
+# prints one line per property and fails unless every expected result is met.
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+VERILATOR_FLAGS = ["--binary", "--assert", "--timing", "-Wno-fatal", "--x-assign", "unique",
+                   "--x-initial", "unique", "-CFLAGS", "-O1", "--build-jobs", "2"]
+
+FCM_BMC = "formal/fcm/fl_bmc.sby"
+RC_SBY = "formal/rc/rc_prove.sby"
+FCM_DEPTH = "bounded, depth 24"
+
+# (name, sby file, task, kind, properties, expected: "pass" or the failing property)
+SBY_RUNS = [
+    ("fl_no_handout_held", FCM_BMC, "no_handout_held", FCM_DEPTH, ["p_fl_no_handout_held"], "pass"),
+    ("fl_handout_single", FCM_BMC, "handout_single", FCM_DEPTH, ["p_fl_handout_single"], "pass"),
+    ("fl_refusal_exact", FCM_BMC, "refusal_exact", FCM_DEPTH, ["p_fl_refusal_exact"], "pass"),
+    ("fl_cells_conserved", FCM_BMC, "cells_conserved", FCM_DEPTH, ["p_fl_cells_conserved"], "pass"),
+    ("fl_no_dbl_alloc", FCM_BMC, "no_dbl_alloc", FCM_DEPTH, ["p_fl_no_dbl_alloc"], "pass"),
+    ("fl_audit_quiet", FCM_BMC, "audit_quiet", FCM_DEPTH, ["p_fl_audit_quiet"], "pass"),
+    ("fl_owned_free", FCM_BMC, "owned_free", "bounded, depth 22",
+     ["p_fl_refusal_exact (unit's own cells freed)"], "p_fl_refusal_exact"),
+    ("rc_prove", RC_SBY, "prove", "proof, k-induction", None, "pass"),
+    ("rc_cover", RC_SBY, "cover", "cover, depth 8", None, "pass"),
+]
+
+# (name, harness, testbench, top, unit, plusargs)
+SIM_RUNS = [
+    ("fcm", "formal/fcm/stf_fcm_fv.sv", "formal/fcm/tb_stf_fcm_fv.sv", "tb_stf_fcm_fv", "stf_fcm",
+     ["+CYCLES=50000"]),
+    ("rc", "formal/rc/stf_mcr_rc_fv.sv", "formal/rc/tb_stf_mcr_rc_fv.sv", "tb_stf_mcr_rc_fv",
+     "stf_mcr_rc", ["+CYCLES=20000"]),
+]
+
+
+def labels(path, prefix):
+    with open(os.path.join(ROOT, path)) as f:
+        return re.findall(r"^\s*(%s_\w+)\s*:\s*$" % prefix, f.read(), re.M)
+
+
+def run(cmd, log, cwd=ROOT):
+    start = time.time()
+    with open(os.path.join(ROOT, log), "w") as f:
+        rc = subprocess.call(cmd, cwd=cwd, stdout=f, stderr=subprocess.STDOUT)
+    return rc, time.time() - start
+
+
+def sby_job(build, name, sby, task):
+    workdir = os.path.join(build, name)
+    # [files] paths in a .sby file are relative to its folder
+    rc, secs = run(["sby", "-f", "-d", os.path.join(ROOT, workdir), os.path.basename(sby), task],
+                   workdir + ".log", cwd=os.path.join(ROOT, os.path.dirname(sby)))
+    text = open(os.path.join(ROOT, workdir + ".log")).read()
+    done = re.search(r"DONE \((\w+), rc=\d+\)", text)
+    status = done.group(1) if done else "ERROR"
+    failed = re.findall(r"failed assertion \S+?\.(\w+) at", text)
+    if status == "PASS" and rc == 0:
+        return "pass", secs
+    if status == "FAIL" and failed:
+        return "fail:" + failed[0], secs
+    return status.lower(), secs
+
+
+def sim_job(build, name, harness, tb, top, plusargs):
+    mdir = os.path.join(build, "sim_" + name)
+    cmd = (["verilator"] + VERILATOR_FLAGS + ["-f", "rtl/stf_formal.f", harness, tb,
+                                              "--top-module", top, "-Mdir", mdir, "-o", "Vtb"])
+    rc, build_secs = run(cmd, mdir + ".build.log")
+    if rc != 0:
+        return "build error", build_secs, ""
+    rc, secs = run([os.path.join(mdir, "Vtb"), "+verilator+seed+1", "+verilator+rand+reset+2"] +
+                   plusargs, mdir + ".run.log")
+    text = open(os.path.join(ROOT, mdir + ".run.log")).read()
+    failed = re.findall(r"Assertion failed in \S+\.(\w+)", text)
+    summary = re.search(r"^(tb_\w+: .*)$", text, re.M)
+    if rc == 0 and summary and not failed and "%Error" not in text:
+        return "pass", build_secs + secs, summary.group(1)
+    return "fail:" + (failed[0] if failed else "run"), build_secs + secs, text[-400:]
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build-dir", default="build/formal")
+    ap.add_argument("--jobs", type=int, default=4)
+    args = ap.parse_args()
+    for tool in ("sby", "yosys", "yosys-abc", "verilator"):
+        if shutil.which(tool) is None:
+            print("formal: %s not found" % tool)
+            return 1
+    os.makedirs(os.path.join(ROOT, args.build_dir), exist_ok=True)
+    start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        sims = {r[0]: pool.submit(sim_job, args.build_dir, *r[:4], r[5]) for r in SIM_RUNS}
+        sbys = {r[0]: pool.submit(sby_job, args.build_dir, r[0], r[1], r[2]) for r in SBY_RUNS}
+        sim_res = {k: v.result() for k, v in sims.items()}
+        sby_res = {k: v.result() for k, v in sbys.items()}
+
+    ok = True
+    sim_of = {"stf_fcm": sim_res["fcm"], "stf_mcr_rc": sim_res["rc"]}
+    print("%-46s %-11s %-22s %-30s %s" % ("property", "unit", "kind", "formal", "Verilator"))
+    for name, sby, task, kind, props, expect in SBY_RUNS:
+        unit = "stf_fcm" if sby == FCM_BMC else "stf_mcr_rc"
+        harness = SIM_RUNS[0][1] if unit == "stf_fcm" else SIM_RUNS[1][1]
+        if props is None:
+            props = labels(harness, "c" if task == "cover" else "p")
+        result, secs = sby_res[name]
+        if expect == "pass":
+            met = result == "pass"
+            text = "%s (%.0f s)" % (result, secs)
+        else:
+            met = result == "fail:" + expect
+            text = "%s (%.0f s)" % ("fails as expected" if met else result + ", expected fail", secs)
+        ok = ok and met
+        sim = sim_of[unit]
+        for p in props:
+            base = p.split()[0]
+            if task == "cover" or "(" in p:
+                sim_text = "-"
+            elif sim[0] == "pass":
+                sim_text = "pass"
+            elif sim[0] == "fail:" + base:
+                sim_text = "FAIL"
+            else:
+                sim_text = "not run to the end (%s)" % sim[0]
+            print("%-46s %-11s %-22s %-30s %s" % (p, unit, kind, text, sim_text))
+    for name, res in sim_res.items():
+        ok = ok and res[0] == "pass"
+        print("Verilator %-4s %s (%.0f s with build): %s" % (name, res[0], res[1], res[2]))
+    print("formal: %s in %.0f s" % ("PASS" if ok else "FAIL", time.time() - start))
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
