@@ -16,21 +16,29 @@ VERILATOR_FLAGS = ["--binary", "--assert", "--timing", "-Wno-fatal", "--x-assign
 
 FCM_BMC = "formal/fcm/fl_bmc.sby"
 RC_SBY = "formal/rc/rc_prove.sby"
-FCM_DEPTH = "bounded, depth 24"
 
-# (name, sby file, task, kind, properties, expected: "pass" or the failing property)
+# (name, sby file, task, kind, properties, expected: "pass" or the failing property);
+# a bounded task's depth is read from its .sby file
 SBY_RUNS = [
-    ("fl_no_handout_held", FCM_BMC, "no_handout_held", FCM_DEPTH, ["p_fl_no_handout_held"], "pass"),
-    ("fl_handout_single", FCM_BMC, "handout_single", FCM_DEPTH, ["p_fl_handout_single"], "pass"),
-    ("fl_refusal_exact", FCM_BMC, "refusal_exact", FCM_DEPTH, ["p_fl_refusal_exact"], "pass"),
-    ("fl_cells_conserved", FCM_BMC, "cells_conserved", FCM_DEPTH, ["p_fl_cells_conserved"], "pass"),
-    ("fl_no_dbl_alloc", FCM_BMC, "no_dbl_alloc", FCM_DEPTH, ["p_fl_no_dbl_alloc"], "pass"),
-    ("fl_audit_quiet", FCM_BMC, "audit_quiet", FCM_DEPTH, ["p_fl_audit_quiet"], "pass"),
-    ("fl_owned_free", FCM_BMC, "owned_free", "bounded, depth 22",
+    ("fl_no_handout_held", FCM_BMC, "no_handout_held", "bmc", ["p_fl_no_handout_held"], "pass"),
+    ("fl_handout_single", FCM_BMC, "handout_single", "bmc", ["p_fl_handout_single"], "pass"),
+    ("fl_refusal_exact", FCM_BMC, "refusal_exact", "bmc", ["p_fl_refusal_exact"], "pass"),
+    ("fl_cells_conserved", FCM_BMC, "cells_conserved", "bmc", ["p_fl_cells_conserved"], "pass"),
+    ("fl_no_dbl_alloc", FCM_BMC, "no_dbl_alloc", "bmc", ["p_fl_no_dbl_alloc"], "pass"),
+    ("fl_audit_quiet", FCM_BMC, "audit_quiet", "bmc", ["p_fl_audit_quiet"], "pass"),
+    ("fl_owned_free", FCM_BMC, "owned_free", "bmc",
      ["p_fl_refusal_exact (unit's own cells freed)"], "p_fl_refusal_exact"),
     ("rc_prove", RC_SBY, "prove", "proof, k-induction", None, "pass"),
     ("rc_cover", RC_SBY, "cover", "cover, depth 8", None, "pass"),
 ]
+
+
+def task_depth(sby, task):
+    with open(os.path.join(ROOT, sby)) as f:
+        for tasks, depth in re.findall(r"^([\w ]+): depth (\d+)$", f.read(), re.M):
+            if task in tasks.split():
+                return "bounded, depth " + depth
+    return "bounded, depth unknown"
 
 # (name, harness, testbench, top, unit, plusargs)
 SIM_RUNS = [
@@ -107,6 +115,8 @@ def main():
     sim_of = {"stf_fcm": sim_res["fcm"], "stf_mcr_rc": sim_res["rc"]}
     print("%-46s %-11s %-22s %-30s %s" % ("property", "unit", "kind", "formal", "Verilator"))
     for name, sby, task, kind, props, expect in SBY_RUNS:
+        if kind == "bmc":
+            kind = task_depth(sby, task)
         unit = "stf_fcm" if sby == FCM_BMC else "stf_mcr_rc"
         harness = SIM_RUNS[0][1] if unit == "stf_fcm" else SIM_RUNS[1][1]
         if props is None:

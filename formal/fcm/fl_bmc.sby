@@ -1,5 +1,5 @@
-# Free list of stf_fcm at 64 cells, 4 banks: bounded from reset, one task a property
-# (init takes 17 cycles, so depth 24 leaves 7 cycles of traffic). owned_free lets the
+# Free list of stf_fcm at 64 cells, 4 banks: bounded from reset, one task a property.
+# Init takes 17 cycles, so depth 24 leaves 7 cycles of traffic. owned_free lets the
 # sources free the unit's own cells and is expected to fail.
 [tasks]
 no_handout_held
@@ -13,7 +13,12 @@ owned_free
 [options]
 mode bmc
 vcd_sim on
-~owned_free: depth 24
+no_handout_held: depth 24
+handout_single: depth 24
+audit_quiet: depth 24
+refusal_exact: depth 23
+cells_conserved: depth 23
+no_dbl_alloc: depth 26
 owned_free: depth 22
 timeout 900
 

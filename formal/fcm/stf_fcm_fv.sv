@@ -50,7 +50,8 @@ module stf_fcm_fv
   assign cfg = '0;  // no error injection
   assign held_zero = '0;
 
-  // Two bitmap slices at this size (64 cells), so the sweep runs as in the full build
+  // Two bitmap slices at this size (64 cells), so the sweep runs as in the full build;
+  // defparam sizes the child without an RTL change
   defparam u_fcm.u_own.SLICE_W = NUM_CELLS / 2;
 
   stf_fcm u_fcm (

@@ -16,8 +16,7 @@ module stf_mcr_rc_fv
     input mc_rc_delta_t [NSRC-1:0]       i_delta,
     input logic         [NSRC-1:0]       i_cand,
     input logic                          i_walk_valid,
-    input pkt_t                          i_walk_pkt,
-    output logic                         o_sym_pend     // for the simulation driver
+    input pkt_t                          i_walk_pkt
 );
 
   localparam int RC_MAX = (1 << MC_RC_W) - 1;
@@ -92,8 +91,6 @@ module stf_mcr_rc_fv
       else if (sym_upd && (sym_cnt_new == 0)) pend_r <= 1'b1;
     end
   end
-
-  assign o_sym_pend = pend_r;
 
   // ---------------------------------------------------------------------------
   // Caller contract (stf_mcr): the count stays in 0 .. 2^MC_RC_W - 1; an update that may

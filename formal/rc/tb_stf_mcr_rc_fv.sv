@@ -18,7 +18,6 @@ module tb_stf_mcr_rc_fv;
   logic [NSRC-1:0] cand;
   logic walk_valid;
   pkt_t walk_pkt;
-  logic sym_pend;
 
   stf_mcr_rc_fv #(
       .NSRC(NSRC)
@@ -31,8 +30,7 @@ module tb_stf_mcr_rc_fv;
       .i_delta     (delta),
       .i_cand      (cand),
       .i_walk_valid(walk_valid),
-      .i_walk_pkt  (walk_pkt),
-      .o_sym_pend  (sym_pend)
+      .i_walk_pkt  (walk_pkt)
   );
 
   always #5 clk = ~clk;
@@ -75,7 +73,7 @@ module tb_stf_mcr_rc_fv;
       sum[p] = sum[p] + d;
       lanes[p]++;
       valid[s] = 1'b1;
-      cand[s] = $urandom_range(1);
+      cand[s] = 1'($urandom_range(1));
     end
     for (int s = 0; s < NSRC; s++) begin
       if (valid[s] && (sum[pkt[s]] == 0)) cand[s] = 1'b1;
@@ -96,7 +94,7 @@ module tb_stf_mcr_rc_fv;
 
   // The walker takes a packet reported in an earlier cycle
   task automatic drive_walk();
-    int b;
+    int unsigned b;
     walk_valid = 1'b0;
     walk_pkt = pkt_t'($urandom);
     b = $urandom_range(BUSY - 1);
@@ -136,6 +134,6 @@ module tb_stf_mcr_rc_fv;
     $finish;
   end
 
-  always @(posedge clk) if (rst_n && walk_valid) n_walk++;
+  always @(posedge clk) if (rst_n && walk_valid) n_walk <= n_walk + 1;
 
 endmodule
