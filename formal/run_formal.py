@@ -20,6 +20,7 @@ RC_SBY = "formal/rc/rc_prove.sby"
 # (name, sby file, task, kind, properties, expected: "pass" or the failing property);
 # a bounded task's depth is read from its .sby file
 SBY_RUNS = [
+    ("fl_cover", FCM_BMC, "cover", "cover, depth 24", ["c_fl_traffic"], "pass"),
     ("fl_no_handout_held", FCM_BMC, "no_handout_held", "bmc", ["p_fl_no_handout_held"], "pass"),
     ("fl_handout_single", FCM_BMC, "handout_single", "bmc", ["p_fl_handout_single"], "pass"),
     ("fl_refusal_exact", FCM_BMC, "refusal_exact", "bmc", ["p_fl_refusal_exact"], "pass"),
@@ -43,7 +44,7 @@ def task_depth(sby, task):
 # (name, harness, testbench, top, unit, plusargs)
 SIM_RUNS = [
     ("fcm", "formal/fcm/stf_fcm_fv.sv", "formal/fcm/tb_stf_fcm_fv.sv", "tb_stf_fcm_fv", "stf_fcm",
-     ["+CYCLES=50000"]),
+     ["+CYCLES=200000"]),
     ("rc", "formal/rc/stf_mcr_rc_fv.sv", "formal/rc/tb_stf_mcr_rc_fv.sv", "tb_stf_mcr_rc_fv",
      "stf_mcr_rc", ["+CYCLES=20000"]),
 ]

@@ -1,6 +1,6 @@
 # Free list of stf_fcm at 64 cells, 4 banks: bounded from reset, one task a property.
 # Init takes 17 cycles, so depth 24 leaves 7 cycles of traffic. owned_free lets the
-# sources free the unit's own cells and is expected to fail.
+# sources free the unit's own cells and is expected to fail; cover reaches the cases.
 [tasks]
 no_handout_held
 handout_single
@@ -9,9 +9,12 @@ cells_conserved
 no_dbl_alloc
 audit_quiet
 owned_free
+cover
 
 [options]
-mode bmc
+~cover: mode bmc
+cover: mode cover
+cover: depth 24
 vcd_sim on
 no_handout_held: depth 24
 handout_single: depth 24
@@ -23,7 +26,8 @@ owned_free: depth 22
 timeout 900
 
 [engines]
-abc bmc3
+~cover: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 ~owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f stf_fcm_fv.sv --top stf_fcm_fv

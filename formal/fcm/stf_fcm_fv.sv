@@ -261,6 +261,28 @@ module stf_fcm_fv
   p_fl_audit_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !evt.audit_err);
 
+  // Reachability within the bounded window, one trace: the symbolic cell popped and
+  // freed, after a refused free and a pre-allocated cell returned
+  logic sym_freed;
+  logic seen_refused_r;
+  logic seen_ret_r;
+  always_comb begin
+    sym_freed = 1'b0;
+    for (int k = 0; k < SLOTS; k++) sym_freed = sym_freed || (ok[k] && (hs_ptr[k] == sym_r));
+  end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_refused_r <= 1'b0;
+      seen_ret_r <= 1'b0;
+    end else begin
+      seen_refused_r <= seen_refused_r || any_refused;
+      seen_ret_r <= seen_ret_r || (n_ret != '0);
+    end
+  end
+  c_fl_traffic :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    sym_freed && seen_refused_r && seen_ret_r);
+
 `ifdef FORMAL
   // Reset in the first cycle; free afterwards (reset under traffic)
   logic fv_first_r = 1'b1;
