@@ -29,8 +29,8 @@ SBY_RUNS = [
     ("fl_audit_quiet", FCM_BMC, "audit_quiet", "bmc", ["p_fl_audit_quiet"], "pass"),
     ("fl_owned_free", FCM_BMC, "owned_free", "bmc",
      ["p_fl_refusal_exact (unit's own cells freed)"], "p_fl_refusal_exact"),
-    ("rc_prove", RC_SBY, "prove", "proof, k-induction", None, "pass"),
-    ("rc_cover", RC_SBY, "cover", "cover, depth 8", None, "pass"),
+    ("rc_prove", RC_SBY, "prove", "proof, k-induction 5", None, "pass"),
+    ("rc_cover", RC_SBY, "cover", "cover, depth 12", None, "pass"),
 ]
 
 
@@ -41,12 +41,12 @@ def task_depth(sby, task):
                 return "bounded, depth " + depth
     return "bounded, depth unknown"
 
-# (name, harness, testbench, top, unit, plusargs)
+# (name, harness, testbench, top, unit, plusargs, sources beyond rtl/stf_formal.f)
 SIM_RUNS = [
     ("fcm", "formal/fcm/stf_fcm_fv.sv", "formal/fcm/tb_stf_fcm_fv.sv", "tb_stf_fcm_fv", "stf_fcm",
-     ["+CYCLES=200000"]),
+     ["+CYCLES=200000"], []),
     ("rc", "formal/rc/stf_mcr_rc_fv.sv", "formal/rc/tb_stf_mcr_rc_fv.sv", "tb_stf_mcr_rc_fv",
-     "stf_mcr_rc", ["+CYCLES=20000"]),
+     "stf_mcr_rc", ["+CYCLES=20000"], ["rtl/units/stf_mcr_map.sv"]),
 ]
 
 
@@ -78,10 +78,10 @@ def sby_job(build, name, sby, task):
     return status.lower(), secs
 
 
-def sim_job(build, name, harness, tb, top, plusargs):
+def sim_job(build, name, harness, tb, top, plusargs, extra):
     mdir = os.path.join(build, "sim_" + name)
-    cmd = (["verilator"] + VERILATOR_FLAGS + ["-f", "rtl/stf_formal.f", harness, tb,
-                                              "--top-module", top, "-Mdir", mdir, "-o", "Vtb"])
+    cmd = (["verilator"] + VERILATOR_FLAGS + ["-f", "rtl/stf_formal.f"] + extra +
+           [harness, tb, "--top-module", top, "-Mdir", mdir, "-o", "Vtb"])
     rc, build_secs = run(cmd, mdir + ".build.log")
     if rc != 0:
         return "build error", build_secs, ""
@@ -107,7 +107,7 @@ def main():
     os.makedirs(os.path.join(ROOT, args.build_dir), exist_ok=True)
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        sims = {r[0]: pool.submit(sim_job, args.build_dir, *r[:4], r[5]) for r in SIM_RUNS}
+        sims = {r[0]: pool.submit(sim_job, args.build_dir, *r[:4], r[5], r[6]) for r in SIM_RUNS}
         sbys = {r[0]: pool.submit(sby_job, args.build_dir, r[0], r[1], r[2]) for r in SBY_RUNS}
         sim_res = {k: v.result() for k, v in sims.items()}
         sby_res = {k: v.result() for k, v in sbys.items()}

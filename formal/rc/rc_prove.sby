@@ -1,4 +1,4 @@
-# Refcounts of stf_mcr_rc, three updaters, packets from the first 8 table entries:
+# Refcounts and releases of stf_mcr_rc, packets from the first 8 table entries:
 # k-induction for the properties, and a cover run that reaches each case
 [tasks]
 prove
@@ -6,9 +6,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 5
 cover: mode cover
-cover: depth 8
+cover: depth 12
 vcd_sim on
 timeout 600
 
@@ -16,7 +16,7 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f stf_mcr_rc_fv.sv -G SPAN_W=3 --top stf_mcr_rc_fv
+read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f rtl/units/stf_mcr_map.sv stf_mcr_rc_fv.sv -G SPAN_W=3 --top stf_mcr_rc_fv
 prep -top stf_mcr_rc_fv
 
 [files]
@@ -29,4 +29,5 @@ rtl/units/stf_fcm_bank.sv ../../rtl/units/stf_fcm_bank.sv
 rtl/units/stf_fcm_own.sv ../../rtl/units/stf_fcm_own.sv
 rtl/units/stf_fcm.sv ../../rtl/units/stf_fcm.sv
 rtl/units/stf_mcr_rc.sv ../../rtl/units/stf_mcr_rc.sv
+rtl/units/stf_mcr_map.sv ../../rtl/units/stf_mcr_map.sv
 stf_mcr_rc_fv.sv

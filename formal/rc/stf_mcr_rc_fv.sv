@@ -1,82 +1,123 @@
-// Property harness of stf_mcr_rc for SymbiYosys and Verilator: a shadow count of a
-// symbolic packet kept from the update ports, a caller that walks reported packets, and
-// the checks.
+// Property harness of stf_mcr_rc for SymbiYosys and Verilator: a shadow of one symbolic
+// packet (count, phase, release written at job start), the caller contract, and the checks.
 
 module stf_mcr_rc_fv
   import stf_pkg::*;
 #(
-    parameter int NSRC = 1 + NUM_PIPES,  // as in stf_mcr: replication, two completions
     parameter int SPAN_W = PKT_W  // packets used: the first 2^SPAN_W table entries
 ) (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input pkt_t                          i_sym,         // symbolic packet, taken in reset
-    input logic         [NSRC-1:0]       i_valid,
-    input pkt_t         [NSRC-1:0]       i_pkt,
-    input mc_rc_delta_t [NSRC-1:0]       i_delta,
-    input logic         [NSRC-1:0]       i_cand,
-    input logic                          i_walk_valid,
-    input pkt_t                          i_walk_pkt
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input pkt_t                                   i_sym,         // symbolic packet, taken in reset
+    input logic         [MC_REL_LANES-1:0]        i_valid,
+    input pkt_t         [MC_REL_LANES-1:0]        i_pkt,
+    input mc_rc_delta_t [MC_REL_LANES-1:0]        i_delta,
+    input logic         [MC_REL_LANES-1:0]        i_cand,
+    input mc_rel_t                                i_rep_rel,
+    input logic                                   i_tbl_valid,
+    input pkt_t                                   i_tbl_pkt,
+    input mc_rel_t                                i_tbl_rel,
+    input logic                                   i_walk_valid,
+    input pkt_t                                   i_walk_pkt,
+    output logic                                  o_tbl_busy,    // for the simulation driver
+    output logic         [MC_REL_LANES-1:0]        o_rel_valid,
+    output logic         [MC_REL_LANES-1:0][PKT_W-1:0] o_rel_pkt
 );
 
+  localparam int NSRC = MC_REL_LANES;
+  localparam int NCPL = NSRC - 1;
   localparam int RC_MAX = (1 << MC_RC_W) - 1;
+  // Update to release at the unit's ports: lane 0 two cycles, completions MC_REL_LAG - 1
+  // (the completion reached stf_mcr one cycle before its update)
+  localparam int LAG_REP = 2;
+  localparam int LAG_CPL = MC_REL_LAG - 1;
+  localparam int SEL_W = $clog2(MC_REL_BANKS);
+  localparam int ROW_W = PKT_W - SEL_W;
+  localparam int WBP_W = $clog2(MC_MAP_WB_DEPTH);
 
-  logic [NSRC-1:0] zero_valid;
-  logic [NSRC-1:0][PKT_W-1:0] zero_pkt;
   pkt_t [NSRC-1:0] pkt;
   pkt_t walk_pkt;
+  pkt_t tbl_pkt;
+  release_t [NSRC-1:0] rel;
+  cnt_t rel_next_cells;
 
   // Formal runs use a span of the table: the entries are alike, and a narrow index lets
   // the tools drop the ones no update can reach
   always_comb begin
     for (int s = 0; s < NSRC; s++) pkt[s] = pkt_t'(i_pkt[s][SPAN_W-1:0]);
     walk_pkt = pkt_t'(i_walk_pkt[SPAN_W-1:0]);
+    tbl_pkt  = pkt_t'(i_tbl_pkt[SPAN_W-1:0]);
   end
 
-  stf_mcr_rc #(
-      .NSRC(NSRC)
-  ) u_rc (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (i_valid),
-      .i_pkt       (pkt),
-      .i_delta     (i_delta),
-      .i_cand      (i_cand),
-      .o_zero_valid(zero_valid),
-      .o_zero_pkt  (zero_pkt),
-      .i_walk_valid(i_walk_valid),
-      .i_walk_pkt  (walk_pkt)
+  stf_mcr_rc u_rc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (i_valid),
+      .i_pkt           (pkt),
+      .i_delta         (i_delta),
+      .i_cand          (i_cand),
+      .i_rep_rel       (i_rep_rel),
+      .i_tbl_valid     (i_tbl_valid),
+      .i_tbl_pkt       (tbl_pkt),
+      .i_tbl_rel       (i_tbl_rel),
+      .o_tbl_busy      (o_tbl_busy),
+      .o_rel_valid     (o_rel_valid),
+      .o_rel           (rel),
+      .o_rel_pkt       (o_rel_pkt),
+      .o_rel_next_cells(rel_next_cells),
+      .i_walk_valid    (i_walk_valid),
+      .i_walk_pkt      (walk_pkt)
   );
 
   // ---------------------------------------------------------------------------
-  // Shadow of the symbolic packet: the sum of the deltas applied to it, and whether it
-  // was reported at zero and waits for its walk
+  // Shadow of the symbolic packet. Phases: idle (free entry) -> live (job started, its
+  // release written) -> zero (count reached zero, release due) -> out (released, waits
+  // for its walk) -> idle
   // ---------------------------------------------------------------------------
   pkt_t sym_r;
   int sym_cnt_r;
-  logic pend_r;
   int sym_cnt_new;
+  logic idle_r, live_r, zero_r, out_r;
+  mc_rel_t sym_rel_r;
   logic sym_upd;
   logic sym_upd_plain;  // updated by a lane without i_cand
+  logic sym_zero;
+  logic [NSRC-1:0] zero_lane;  // the lane that carries this cycle's zero
+  logic sym_tbl;
   logic sym_walk;
-  int sym_reports;
+  logic [LAG_CPL-1:0] due_r[NSRC];  // bit k: zero on that lane k + 1 cycles ago
+  logic [NSRC-1:0] due;  // release expected at the ports this cycle
+  logic [NSRC-1:0] sym_out;  // release of the symbolic packet at the ports
   logic [MC_RC_W-1:0] unit_cnt;
+  int n_due;  // zeros in flight to the ports
 
   always_comb begin
     sym_cnt_new = sym_cnt_r;
     sym_upd = 1'b0;
     sym_upd_plain = 1'b0;
-    sym_reports = 0;
+    zero_lane = '0;
     for (int s = 0; s < NSRC; s++) begin
       if (i_valid[s] && (pkt[s] == sym_r)) begin
         sym_cnt_new = sym_cnt_new + int'(i_delta[s]);
         sym_upd = 1'b1;
         if (!i_cand[s]) sym_upd_plain = 1'b1;
+        zero_lane = '0;
+        zero_lane[s] = 1'b1;  // the last lane on the packet takes a shared zero
       end
-      if (zero_valid[s] && (zero_pkt[s] == sym_r)) sym_reports = sym_reports + 1;
+    end
+    sym_zero = sym_upd && (sym_cnt_new == 0);
+    if (!sym_zero) zero_lane = '0;
+    n_due = 0;
+    for (int s = 0; s < NSRC; s++) begin
+      due[s] = (s == 0) ? due_r[s][LAG_REP-1] : due_r[s][LAG_CPL-1];
+      for (int k = 0; k < LAG_CPL; k++) begin
+        if ((s != 0) || (k < LAG_REP)) n_due = n_due + int'(due_r[s][k]);
+      end
+      sym_out[s] = o_rel_valid[s] && (pkt_t'(o_rel_pkt[s]) == sym_r);
     end
   end
 
+  assign sym_tbl  = i_tbl_valid && (tbl_pkt == sym_r);
   assign sym_walk = i_walk_valid && (walk_pkt == sym_r);
   assign unit_cnt = u_rc.count[sym_r];
 
@@ -84,64 +125,127 @@ module stf_mcr_rc_fv
     if (!i_rst_n) begin
       sym_r <= pkt_t'(i_sym[SPAN_W-1:0]);
       sym_cnt_r <= 0;
-      pend_r <= 1'b0;
+      {idle_r, live_r, zero_r, out_r} <= 4'b1000;
+      for (int s = 0; s < NSRC; s++) due_r[s] <= '0;
     end else begin
       sym_cnt_r <= sym_cnt_new;
-      if (sym_walk) pend_r <= 1'b0;
-      else if (sym_upd && (sym_cnt_new == 0)) pend_r <= 1'b1;
+      if (idle_r && sym_tbl) {idle_r, live_r} <= 2'b01;
+      if (live_r && sym_zero) {live_r, zero_r} <= 2'b01;
+      if (zero_r && (due != '0)) {zero_r, out_r} <= 2'b01;
+      if (out_r && sym_walk) {out_r, idle_r} <= 2'b01;
+      for (int s = 0; s < NSRC; s++) due_r[s] <= {due_r[s][LAG_CPL-2:0], zero_lane[s]};
     end
+  end
+
+  // Written at job start, held until the next job start
+  always_ff @(posedge i_clk) begin
+    if (idle_r && sym_tbl) sym_rel_r <= i_tbl_rel;
   end
 
   // ---------------------------------------------------------------------------
   // Caller contract (stf_mcr): the count stays in 0 .. 2^MC_RC_W - 1; an update that may
-  // end at zero carries i_cand; a packet at zero gets no update until its walk, and the
-  // walker takes only packets that were reported
+  // end at zero carries i_cand; the release is written at job start, on a free entry,
+  // while the table is not busy and never in the cycle a completion reads that entry;
+  // updates come only between job start and zero; replication passes the packet's
+  // release; the walker takes a packet only after its release
   // ---------------------------------------------------------------------------
+  logic tbl_rd_same;
+  always_comb begin
+    tbl_rd_same = 1'b0;
+    for (int c = 0; c < NCPL; c++) tbl_rd_same |= i_valid[1+c] && (pkt[1+c] == tbl_pkt);
+  end
+
   m_rc_range :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     (sym_cnt_new >= 0) && (sym_cnt_new <= RC_MAX));
   m_rc_cand :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_upd_plain || (sym_cnt_new != 0));
-  m_rc_pend_quiet :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) !pend_r || !sym_upd);
-  m_rc_walk_reported :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_walk || pend_r);
+  m_rc_upd_live :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_upd || live_r);
+  m_rc_tbl_idle :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_tbl || idle_r);
+  m_rc_tbl_room :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_tbl_valid || !o_tbl_busy);
+  m_rc_tbl_no_rd :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_tbl_valid || !tbl_rd_same);
+  m_rc_rep_rel :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_valid[0] && (pkt[0] == sym_r)) || (i_rep_rel == sym_rel_r));
+  m_rc_walk_out :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_walk || out_r);
 
   // ---------------------------------------------------------------------------
   // Properties: one boolean each, for Yosys and Verilator alike
   // ---------------------------------------------------------------------------
-  // The count is the sum of the applied deltas
+  // The count is the sum of the applied deltas, and zero outside a job
   p_rc_count_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(unit_cnt) == sym_cnt_r);
-  // Reaching zero is reported once, on one lane
-  p_rc_zero_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(sym_upd && (sym_cnt_new == 0)) || (sym_reports == 1));
-  // A report names the packet only in a cycle that brings it to zero
-  p_rc_zero_only_at_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (sym_reports == 0) || (sym_upd && (sym_cnt_new == 0)));
-  // A lane reports only its own update
+    (int'(unit_cnt) == sym_cnt_r) && (live_r || (sym_cnt_r == 0)));
   for (genvar s = 0; s < NSRC; s++) begin : g_lane
-    p_rc_zero_own_lane :
+    // The release of each zero leaves on the zeroing lane exactly the lag later, and the
+    // packet is released at no other time or lane; with due one-hot per zero, once
+    p_rc_rel_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sym_out[s] == due[s]);
+    // A release names a packet of the span (every release is some symbolic packet's)
+    p_rc_rel_span :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !zero_valid[s] || (i_valid[s] && i_cand[s] && (zero_pkt[s] == pkt[s])));
+      !o_rel_valid[s] || (o_rel_pkt[s] >> SPAN_W) == '0);
+    // It carries what was written at job start
+    p_rc_rel_data :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !due[s] || ((rel[s].kind == REL_MC) && (rel[s].ncells == cnt_t'(sym_rel_r.cells)) &&
+                  (rel[s].src == sym_rel_r.src) && (rel[s].tc == sym_rel_r.tc)));
   end
-  // A reported packet stays at zero until its walk
-  p_rc_pend_at_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pend_r || (sym_cnt_r == 0));
   // A walk of the packet starts only at zero
   p_rc_walk_at_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !sym_walk || (unit_cnt == '0));
 
-  // Reachability: zero from a count above zero, on two lanes at once, and a walk
-  c_rc_zero :
+  // Helpers for the induction: the shadow is in one phase at a time, with one zero in
+  // flight exactly in the zero phase; every table copy holds the packet's release from job
+  // start to release, the newest posted write first; a write queue stays within its mark
+  // and its write pointer is its read pointer plus its fill
+  p_rc_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((int'(idle_r) + int'(live_r) + int'(zero_r) + int'(out_r)) == 1) &&
+    (n_due == int'(zero_r)));
+  for (genvar c = 0; c < NCPL; c++) begin : g_view
+    for (genvar b = 0; b < MC_REL_BANKS; b++) begin : g_bank
+      mc_rel_t view;
+      logic [ROW_W-1:0] row;
+      assign row = sym_r[PKT_W-1:SEL_W];
+      always_comb begin
+        view = u_rc.u_rel_tbl.g_copy[c].g_bank[b].u_ram.mem_r[row];
+        for (int j = 0; j < MC_MAP_WB_DEPTH; j++) begin
+          if ((j < int'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_cnt_r)) &&
+              (u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_mem_r[
+                  WBP_W'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_rd_r + WBP_W'(j))].row == row)) begin
+            view = u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_mem_r[
+                WBP_W'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_rd_r + WBP_W'(j))].data;
+          end
+        end
+      end
+      p_rc_tbl_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (idle_r || out_r || (int'(sym_r[SEL_W-1:0]) != b) || (view == sym_rel_r)) &&
+        (int'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_cnt_r) <= MC_MAP_WB_MARK) &&
+        (u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_wr_r == WBP_W'(
+            u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_rd_r +
+            WBP_W'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_cnt_r))));
+    end
+  end
+
+  // Reachability: a completion's release after a count above one, a completion meeting
+  // the end of replication, and a walk
+  logic seen_high_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) seen_high_r <= 1'b0;
+    else seen_high_r <= (seen_high_r && !idle_r) || (sym_cnt_r > 1);
+  end
+  c_rc_rel :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sym_out[NSRC-1] && seen_high_r);
+  c_rc_rel_shared :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    sym_upd && (sym_cnt_new == 0) && (sym_cnt_r > 1));
-  c_rc_zero_shared :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    (sym_cnt_new == 0) && (sym_cnt_r > 1) && (i_valid[0] && (pkt[0] == sym_r)) &&
-        (i_valid[NSRC-1] && (pkt[NSRC-1] == sym_r)));
+    sym_zero && (i_valid[0] && (pkt[0] == sym_r)) && (i_valid[1] && (pkt[1] == sym_r)));
   c_rc_walk :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) sym_walk);
 
@@ -152,5 +256,8 @@ module stf_mcr_rc_fv
   m_reset_first :
   assume property (@(posedge i_clk) !fv_first_r || !i_rst_n);
 `endif
+
+  logic unused;
+  assign unused = ^{rel_next_cells, rel};
 
 endmodule

@@ -4,10 +4,17 @@
 module tb_stf_mcr_rc_fv;
   import stf_pkg::*;
 
-  localparam int NSRC = 1 + NUM_PIPES;
+  localparam int NSRC = MC_REL_LANES;
   localparam int RESET_EVERY = 2500;
   localparam int BUSY = 6;  // packets in use, the symbolic one among them
   localparam int RC_MAX = (1 << MC_RC_W) - 1;
+
+  typedef enum int {
+    IDLE,
+    LIVE,
+    ZERO,
+    OUT
+  } phase_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -16,12 +23,17 @@ module tb_stf_mcr_rc_fv;
   pkt_t [NSRC-1:0] pkt;
   mc_rc_delta_t [NSRC-1:0] delta;
   logic [NSRC-1:0] cand;
+  mc_rel_t rep_rel;
+  logic tbl_valid;
+  pkt_t tbl_pkt;
+  mc_rel_t tbl_rel;
   logic walk_valid;
   pkt_t walk_pkt;
+  logic tbl_busy;
+  logic [NSRC-1:0] rel_valid;
+  logic [NSRC-1:0][PKT_W-1:0] rel_pkt;
 
-  stf_mcr_rc_fv #(
-      .NSRC(NSRC)
-  ) u_fv (
+  stf_mcr_rc_fv u_fv (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_sym       (sym),
@@ -29,78 +41,125 @@ module tb_stf_mcr_rc_fv;
       .i_pkt       (pkt),
       .i_delta     (delta),
       .i_cand      (cand),
+      .i_rep_rel   (rep_rel),
+      .i_tbl_valid (tbl_valid),
+      .i_tbl_pkt   (tbl_pkt),
+      .i_tbl_rel   (tbl_rel),
       .i_walk_valid(walk_valid),
-      .i_walk_pkt  (walk_pkt)
+      .i_walk_pkt  (walk_pkt),
+      .o_tbl_busy  (tbl_busy),
+      .o_rel_valid (rel_valid),
+      .o_rel_pkt   (rel_pkt)
   );
 
   always #5 clk = ~clk;
 
   int cycles;
 
-  int count[MC_PKTS];
-  bit pend[MC_PKTS];
+  int count[BUSY];
+  phase_e phase[BUSY];
+  mc_rel_t rel[BUSY];
   pkt_t busy[BUSY];
   int n_zero;
   int n_walk;
-  int n_sym_zero;
+  int n_sym_rel;
   int n_shared;
 
   task automatic restart();
-    foreach (count[i]) count[i] = 0;
-    foreach (pend[i]) pend[i] = 1'b0;
     sym = pkt_t'($urandom);
     busy[0] = sym;
-    for (int b = 1; b < BUSY; b++) busy[b] = pkt_t'($urandom);
+    for (int b = 1; b < BUSY; b++) begin
+      logic fresh;
+      do begin
+        busy[b] = pkt_t'($urandom);
+        fresh = 1'b1;
+        for (int j = 0; j < b; j++) if (busy[j] == busy[b]) fresh = 1'b0;
+      end while (!fresh);
+    end
+    foreach (count[b]) count[b] = 0;
+    foreach (phase[b]) phase[b] = IDLE;
   endtask
 
-  // One cycle of updates: each lane accepted only if the count stays in range; every
-  // lane on a packet that ends at zero carries cand (the caller contract)
+  // One cycle of updates on live packets: each lane accepted only if the count stays in
+  // range; every lane on a packet that ends at zero carries cand (the caller contract)
   task automatic drive_updates();
-    int sum[MC_PKTS];
-    int lanes[MC_PKTS];
+    int sum[BUSY];
+    int lanes[BUSY];
+    int bi[NSRC];
     valid = '0;
     cand = '0;
+    rep_rel = mc_rel_t'($urandom);
+    foreach (lanes[b]) lanes[b] = 0;
     for (int s = 0; s < NSRC; s++) begin
-      pkt_t p;
+      int b;
       int d;
-      p = busy[$urandom_range(BUSY - 1)];
-      pkt[s] = p;
+      b = $urandom_range(BUSY - 1);
+      bi[s] = b;
+      pkt[s] = busy[b];
       d = (s == 0) ? int'($urandom_range(3)) - 1 : -1;
       delta[s] = mc_rc_delta_t'(d);
-      if (pend[p] || ($urandom_range(9) < 4)) continue;
-      if (lanes[p] == 0) sum[p] = count[p];
-      if ((sum[p] + d < 0) || (sum[p] + d > RC_MAX)) continue;
-      sum[p] = sum[p] + d;
-      lanes[p]++;
+      if ((phase[b] != LIVE) || ($urandom_range(9) < 4)) continue;
+      if (lanes[b] == 0) sum[b] = count[b];
+      if ((sum[b] + d < 0) || (sum[b] + d > RC_MAX)) continue;
+      sum[b] = sum[b] + d;
+      lanes[b]++;
       valid[s] = 1'b1;
       cand[s] = 1'($urandom_range(1));
+      if (s == 0) rep_rel = rel[b];
     end
     for (int s = 0; s < NSRC; s++) begin
-      if (valid[s] && (sum[pkt[s]] == 0)) cand[s] = 1'b1;
+      if (valid[s] && (sum[bi[s]] == 0)) cand[s] = 1'b1;
     end
     for (int s = 0; s < NSRC; s++) begin
-      if (valid[s] && (lanes[pkt[s]] != 0)) begin
-        count[pkt[s]] = sum[pkt[s]];
-        if (sum[pkt[s]] == 0) begin
-          pend[pkt[s]] = 1'b1;
+      int b;
+      b = bi[s];
+      if (valid[s] && (lanes[b] != 0)) begin
+        count[b] = sum[b];
+        if (sum[b] == 0) begin
+          phase[b] = ZERO;
           n_zero++;
-          if (pkt[s] == sym) n_sym_zero++;
+          if (valid[0] && (bi[0] == b) && (lanes[b] > 1)) n_shared++;
         end
-        if (lanes[pkt[s]] > 1) n_shared++;
-        lanes[pkt[s]] = 0;
+        lanes[b] = 0;
       end
     end
   endtask
 
-  // The walker takes a packet reported in an earlier cycle
+  // Job start on an idle packet, while the table is not busy
+  task automatic drive_job();
+    int b;
+    tbl_valid = 1'b0;
+    tbl_pkt = pkt_t'($urandom);
+    tbl_rel = mc_rel_t'($urandom);
+    b = $urandom_range(BUSY - 1);
+    if ((phase[b] == IDLE) && !tbl_busy && ($urandom_range(3) == 0)) begin
+      tbl_valid = 1'b1;
+      tbl_pkt = busy[b];
+      tbl_rel.cells = ccnt_t'($urandom_range(MAX_FRAME_CELLS, 1));
+      rel[b] = tbl_rel;
+      phase[b] = LIVE;  // updates from the next cycle
+    end
+  endtask
+
+  // The walker takes a packet released in an earlier cycle
   task automatic drive_walk();
-    int unsigned b;
+    int b;
     walk_valid = 1'b0;
     walk_pkt = pkt_t'($urandom);
     b = $urandom_range(BUSY - 1);
-    if (pend[busy[b]] && ($urandom_range(2) == 0)) begin
+    if ((phase[b] == OUT) && ($urandom_range(2) == 0)) begin
       walk_valid = 1'b1;
       walk_pkt = busy[b];
+      phase[b] = IDLE;
+    end
+  endtask
+
+  // Releases at the ports this cycle: the walker may take them from the next one
+  task automatic see_releases();
+    for (int s = 0; s < NSRC; s++) begin
+      if (!rel_valid[s]) continue;
+      if (pkt_t'(rel_pkt[s]) == sym) n_sym_rel++;
+      for (int b = 0; b < BUSY; b++) if (busy[b] == pkt_t'(rel_pkt[s])) phase[b] = OUT;
     end
   endtask
 
@@ -109,6 +168,10 @@ module tb_stf_mcr_rc_fv;
     pkt = '0;
     delta = '0;
     cand = '0;
+    rep_rel = '0;
+    tbl_valid = 1'b0;
+    tbl_pkt = '0;
+    tbl_rel = '0;
     walk_valid = 1'b0;
     walk_pkt = '0;
     restart();
@@ -118,22 +181,24 @@ module tb_stf_mcr_rc_fv;
       if (cycle % RESET_EVERY < 2) begin
         rst_n = 1'b0;
         valid = '0;
+        tbl_valid = 1'b0;
         walk_valid = 1'b0;
         restart();
       end else begin
         rst_n = 1'b1;
+        // Each step sees the phases of earlier cycles only, as the harness does
+        drive_updates();
+        drive_job();
         drive_walk();
-        drive_updates();  // pending packets, the walked one too, get no update
-        if (walk_valid) pend[walk_pkt] = 1'b0;
+        see_releases();
+        if (walk_valid) n_walk++;
       end
     end
     @(negedge clk);
-    $display("tb_stf_mcr_rc_fv: %0d cycles, %0d zeros (%0d of the symbolic packet), %0d walks, %0d shared updates",
-             cycles, n_zero, n_sym_zero, n_walk, n_shared);
-    if (n_sym_zero == 0 || n_shared == 0) $fatal(1, "tb_stf_mcr_rc_fv: stimulus missed a case");
+    $display("tb_stf_mcr_rc_fv: %0d cycles, %0d zeros, %0d releases of the symbolic packet, %0d walks, %0d shared zeros",
+             cycles, n_zero, n_sym_rel, n_walk, n_shared);
+    if (n_sym_rel == 0 || n_shared == 0) $fatal(1, "tb_stf_mcr_rc_fv: stimulus missed a case");
     $finish;
   end
-
-  always @(posedge clk) if (rst_n && walk_valid) n_walk <= n_walk + 1;
 
 endmodule
