@@ -48,7 +48,9 @@ whose covering test does not exist yet says so; the known-issues list carries it
      - serious
      - Dynamic thresholds per multicast queue on copy nodes and packet entries as well
        as cells.
-     - Not yet: paused-lossy-queue multicast test.
+     - ``mc_paused_queue`` (a port paused on every TC: its multicast queues refuse copies
+       at their thresholds, ``CPY_DROP`` equal to the model's; the other ports' copies
+       all arrive).
    * - 5
      - Double-bit error in NEXT cuts a lossless queue during 15-to-1 incast: the lost
        frames' P and HR are never released, XOFF sticks on 15 ports.
@@ -181,7 +183,9 @@ for the plan; the fix is in the interface specification and the design.
      - A lossless frame's bucket is fixed at its SOP decision: the frame in progress
        when XOFF rises stays in LOSSLESS. A pool used past its size (LOSSLESS or
        HEADROOM) is taken out of SHFREE.
-     - ``hr_two_jumbo`` (store-and-forward peer; peak HR printed against 193).
+     - ``hr_two_jumbo`` (store-and-forward peer; peak HR printed against 193: 156).
+       With the per-cell bucket applied to a copy of the design, it fails with HR_USED
+       226.
    * - 23
      - Shared pool exhausted; fifty paused, empty lossy queues each take a jumbo admitted
        by the MIN test: 8 cells to MIN and 64 to SHARED each, 3,200 SHARED cells that do
@@ -225,4 +229,7 @@ for the plan; the fix is in the interface specification and the design.
      - The packet's whole charge is released 5 cycles after its last copy's U[q]
        (copy complete at its last egress beat); the walker only frees. RECLAIM (released,
        not yet freed) is covered by RECLAIM_ALLOW in SKID, and SHFREE takes any excess.
-     - ``mc_release_dt`` (drops equal the model's; RECLAIM peak within its allowance).
+     - ``mc_release_dt`` (drops equal the model's; RECLAIM peak within its allowance);
+       it failed on the per-cell release, and fails against a model that releases one
+       cycle early. Assertions on the release lag in ``stf_mcr`` and ``stf_mcr_rc``;
+       ``make formal`` proves the release once per zero, on its lane, at its lag.

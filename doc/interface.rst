@@ -208,7 +208,10 @@ freed and its tallies released.
 
 Multicast copy outcomes are not frame drops: a copy to the source port or to a disabled
 port is suppressed (``SUP_SRC``, ``SUP_DIS``); a copy whose queue check fails is dropped
-(``CPY_DROP``). Per copy, the queue check is: U[q] < alpha[q] × SHFREE.
+(``CPY_DROP``). Per copy, the queue check is: C[q] < alpha[q] × free copy nodes, C[q] <
+alpha[q] × free packet entries, and U[q] < alpha[q] × SHFREE, with C[q] the copies queued
+in q (a copy holds its node until its last egress beat; a packet holds its entry from
+replication until its release).
 
 Accounting contract
 -------------------

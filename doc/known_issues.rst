@@ -23,12 +23,26 @@ Features not yet built
   fakeram macros for synthesis is not written yet.
 * ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
   Makefile yet.
-* Tests not written yet: paused-lossy-queue multicast, NEXT/INFO double-bit errors (queue
-  cut) of a lossless queue under incast (``cut_leak`` cuts a lossy queue), a watchdog
+* Tests not written yet: NEXT/INFO double-bit errors (queue cut) of a lossless queue
+  under incast (``cut_leak`` cuts a lossy queue), a watchdog
   drain with credits held at zero (the watchdog is not built; ``disable_zero_credit``
   covers the disabled port), full-rate two-copy multicast, a multicast walk stopped by an
   uncorrectable link word (its leak report to ``LEAKED``) (see the design review
   table).
+
+Verification limits
+-------------------
+
+* ``make formal``: the free-list properties of ``stf_fcm`` are bounded only (depths 22 to
+  26 from reset; initialization takes 17 cycles, so 5 to 9 cycles of traffic), too short
+  for a freed cell to come round its list again: reuse is checked by the Verilator run of
+  the same properties. The ``stf_mcr_rc`` proofs (k-induction) send updates to the first
+  8 packet entries only, as ``MC_PKTS`` is not a build parameter. ECC, injection and leak
+  paths are outside the formal harnesses.
+* ``make coverage`` counts a branch of combinational logic as hit when it is evaluated
+  between clock edges; its cover point for the last free cell wanted by both pipes is
+  read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
+* ``make mutants`` is not built (see above).
 
 Targets not yet measured
 ------------------------

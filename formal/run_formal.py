@@ -28,7 +28,7 @@ SBY_RUNS = [
     ("fl_no_dbl_alloc", FCM_BMC, "no_dbl_alloc", "bmc", ["p_fl_no_dbl_alloc"], "pass"),
     ("fl_audit_quiet", FCM_BMC, "audit_quiet", "bmc", ["p_fl_audit_quiet"], "pass"),
     ("fl_owned_free", FCM_BMC, "owned_free", "bmc",
-     ["p_fl_refusal_exact (unit's own cells freed)"], "p_fl_refusal_exact"),
+     ["p_fl_refusal_exact (unit's own cells freed)"], "pass"),
     ("rc_prove", RC_SBY, "prove", "proof, k-induction 5", None, "pass"),
     ("rc_cover", RC_SBY, "cover", "cover, depth 12", None, "pass"),
 ]

@@ -574,7 +574,12 @@ class stf_ref_model;
       end
     end else begin
       int sh = shfree_hist[(adm_cycle-1)%HIST];
+      int free_nodes = MC_NODES;
+      int free_pkts;
       mc_packets++;
+      free_pkts = MC_PKTS - mc_packets;  // this packet's entry is taken at its job start
+      // copy nodes are held by queued copies until their last egress beat
+      for (int qq = NUM_UC_QUEUES; qq < NUM_QUEUES; qq++) free_nodes -= q[qq].size();
       f.copies_left = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         int qq;
@@ -582,9 +587,13 @@ class stf_ref_model;
         qq = mc_queue(p, f.sb.tc);
         if (p == f.sb.src) sup_src++;
         else if (!port_en[p]) sup_dis++;
-        else if (!(u[qq] < scaled(alpha[qq], sh))) cpy_drop++;
+        else if (!(q[qq].size() < scaled(alpha[qq], free_nodes) &&
+                   q[qq].size() < scaled(alpha[qq], free_pkts) &&
+                   u[qq] < scaled(alpha[qq], sh)))
+          cpy_drop++;
         else begin
           bit mark = ecn_en[qq] && u[qq] >= ecn_th[qq];
+          free_nodes--;
           u[qq] += f.cells_stored();
           f.copies_left++;
           copies_planned++;

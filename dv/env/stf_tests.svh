@@ -120,6 +120,7 @@ class stf_tests;
       "disable_zero_credit": disable_zero_credit();
       "mc_release_dt": mc_release_dt();
       "mc_jumbo_error": mc_jumbo_error();
+      "mc_paused_queue": mc_paused_queue();
       "env_loopback": env_loopback(0);
       "env_loopback_neg": env_loopback(1);
       "env_model": env_model();
@@ -271,6 +272,51 @@ class stf_tests;
     if (env.model.copies_planned != 3 * n_good)
       stf_status::soft_error($sformatf("%0d copies planned, %0d expected", env.model.copies_planned,
                                        3 * n_good));
+    env.final_checks();
+  endtask
+
+  // A port paused on every TC while multicast to it and to other ports flows: its
+  // multicast queues (alpha 1/64) fill to their dynamic threshold and refuse further
+  // copies (CPY_DROP); copies to the other ports keep flowing; after the pause the queued
+  // copies leave. Frames are spaced so that each copy check sees settled counters.
+  task mc_paused_queue();
+    int port_p = 2;
+    int srcs[3] = '{0, PORTS_PER_PIPE, PORTS_PER_PIPE + 1};
+    int sent = 0;
+    for (int g = 0; g < NUM_TC; g++) env.pause.set(port_p, g, 1);
+    for (int k = 0; k < MC_QUEUES_PER_PORT; k++)
+      env.csr_write('h1000 + 'h10 * (NUM_UC_QUEUES + port_p * MC_QUEUES_PER_PORT + k), 32'hA);
+    foreach (srcs[i]) begin
+      set_load(srcs[i], 10);
+      for (int n = 0; n < 40; n++) begin
+        int other;
+        do other = urange(0, NUM_PORTS - 1); while (other == port_p || other == srcs[i]);
+        env.send(env.new_frame(srcs[i], lossy_tc(), port_map_t'(1) << port_p |
+                               port_map_t'(1) << other, urange(129, 600)), srcs[i]);
+        sent++;
+      end
+    end
+    wait_sent(2000);
+    begin
+      bit [31:0] v, qd;
+      bit err;
+      env.csr_read('h3358, v, err);
+      env.csr_read('h2000 + 4 * (NUM_UC_QUEUES + port_p * MC_QUEUES_PER_PORT), qd, err);
+      $display("MC_PAUSED_QUEUE %0d packets to port %0d and one other: CPY_DROP %0d (model %0d), QDEPTH %0d (model %0d), SHFREE limit %0d",
+               sent, port_p, v, env.model.cpy_drop, qd,
+               env.model.u[NUM_UC_QUEUES+port_p*MC_QUEUES_PER_PORT], env.model.shfree() >>> 6);
+    end
+    if (env.sb.frames_out[port_p] != 0)
+      stf_status::soft_error($sformatf("paused port %0d sent %0d frames", port_p,
+                                       env.sb.frames_out[port_p]));
+    if (env.model.cpy_drop == 0)
+      stf_status::soft_error("the paused port's multicast queues refused no copy");
+    env.pause.reset();
+    run_traffic();
+    env.print_drops();
+    if (env.model.copies_planned + env.model.cpy_drop != 2 * sent)
+      stf_status::soft_error($sformatf("%0d copies planned and %0d refused, %0d expected",
+                                       env.model.copies_planned, env.model.cpy_drop, 2 * sent));
     env.final_checks();
   endtask
 

@@ -91,6 +91,8 @@ module stf_fcm
 
   // Pre-allocation FIFOs
   logic [NUM_PIPES-1:0] pa_head_valid_r;
+  logic [NUM_PIPES-1:0] popped_valid_r;  // head popped in the handshake cycle of S1
+  cell_ptr_t [NUM_PIPES-1:0] popped_r;
   cell_ptr_t [NUM_PIPES-1:0] pa_head_r;
   logic [NUM_PIPES-1:0] pa_next_valid_r;
   cell_ptr_t [NUM_PIPES-1:0] pa_next_r;
@@ -207,8 +209,9 @@ module stf_fcm
   end
 
   // S1: ownership check; a clear bit, a repeat of an earlier slot, or a cell this unit
-  // holds in a pre-allocation FIFO (its bit is set, but no source owns it) is a double
-  // free. A returned pre-allocated cell has left its FIFO by S1.
+  // held in a pre-allocation FIFO at the handshake (its bit is set, but no source owned
+  // it: still in the FIFO, or popped in that cycle) is a double free. A returned
+  // pre-allocated cell has left its FIFO by S1.
   always_comb begin
     for (int k = 0; k < FREE_PORTS; k++) begin
       logic dup;
@@ -219,6 +222,7 @@ module stf_fcm
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (pa_head_valid_r[p] && (pa_head_r[p] == s1_ptr_r[k])) dup = 1'b1;
         if (pa_next_valid_r[p] && (pa_next_r[p] == s1_ptr_r[k])) dup = 1'b1;
+        if (popped_valid_r[p] && (popped_r[p] == s1_ptr_r[k])) dup = 1'b1;
       end
       s1_ok[k]  = s1_valid_r[k] && s1_owned[k] && !dup;
       s1_dbl[k] = s1_valid_r[k] && !s1_ok[k];
@@ -366,6 +370,7 @@ module stf_fcm
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pa_head_valid_r <= '0;
+      popped_valid_r <= '0;
       pa_head_r <= '0;
       pa_next_valid_r <= '0;
       pa_next_r <= '0;
@@ -373,6 +378,7 @@ module stf_fcm
       better_r <= '0;
     end else begin
       pa_head_valid_r <= pa_head_valid_nxt;
+      popped_valid_r <= i_pa_pop & pa_head_valid_r;
       pa_head_r <= pa_head_nxt;
       pa_next_valid_r <= pa_next_valid_nxt;
       pa_next_r <= pa_next_nxt;
@@ -380,6 +386,9 @@ module stf_fcm
       better_r <= better_nxt;
     end
   end
+
+  // Popped head, data only: compared while popped_valid_r is set
+  always_ff @(posedge i_clk) popped_r <= pa_head_r;
 
   assign o_pa_head_valid = pa_head_valid_r;
   assign o_pa_head = pa_head_r;
