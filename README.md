@@ -29,6 +29,7 @@ clock, 425 MHz, ASAP7.
 | `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst` (unit contracts), `design_review.rst`, `known_issues.rst` |
 | `sw/stf_regs.h` | register header for software |
 | `syn/` | elaboration check (Yosys with slang) |
+| `formal/` | SymbiYosys harnesses of the free list and refcounts, run by `make formal` |
 | `lint/` | Verilator waivers, each with its reason |
 
 ## Builds
@@ -44,11 +45,10 @@ clock, 425 MHz, ASAP7.
 
 ```
 make sim TEST=unicast_all SEED=1     # the main simulation: default build, one test
-make lint test elab                  # all checks, as CI runs them (.ci/run adds -j)
-make coverage                        # line and branch coverage, cover points (not in CI)
+make lint test elab formal coverage  # all checks, as CI runs them (.ci/run adds -j)
 ```
 
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, Python 3, GNU make.
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys with bitwuzla, Python 3, GNU make.
 `.ci/run` on a clean clone took 6 min 40 s on an 8-core machine (41 tests, four builds).
 
 `make pnr` is to run the OpenROAD flow on ASAP7 at 4,096 cells (the reduced build); it is
@@ -90,7 +90,8 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts equal the model's, all cells free after the drain | met | `make test`: `bad_input` |
 | lossless incast 15-to-1, headroom ≤ 193 cells per port and class, no lossless drop | ≤ 193, no drop | peak 76 cells, no lossless drop (incast MAC drains at 3× line rate) | `make test`: `incast_lossless` |
 | headroom, one PG, store-and-forward peer: jumbo at XOFF, 850 cycles of 129 B frames, jumbo finished after the stop | ≤ 193, no drop | peak 156 cells, no drop | `make test`: `hr_two_jumbo` |
-| coverage of rtl/, all top-level tests merged | 90 % lines and branches, every cover point hit | see the known issues | `make coverage` |
+| coverage of rtl/, all top-level tests merged | 90 % lines and branches, every cover point hit | 99.7 % lines, 97.5 % branches, 37 of 37 cover points | `make coverage` |
+| formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction); free list bounded at depths 22 … 26 (see the known issues) | `make formal` |
 | 425 MHz, ASAP7 | no negative slack | not yet measured (no synthesis run) | — |
 
 ## Known issues
