@@ -49,7 +49,7 @@ make lint test elab formal coverage  # all checks, as CI runs them (.ci/run adds
 ```
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys with bitwuzla, Python 3, GNU make.
-`.ci/run` on a clean clone took 6 min 40 s on an 8-core machine (41 tests, four builds).
+`.ci/run` on a clean clone took 11 min 53 s on an 8-core machine (52 tests on four builds, formal and coverage).
 
 `make pnr` is to run the OpenROAD flow on ASAP7 at 4,096 cells (the reduced build); it is
 not in the Makefile yet (see the known issues).
