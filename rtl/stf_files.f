@@ -1,6 +1,7 @@
 // Design sources in compile order (paths from the repository root)
 rtl/common/stf_pkg.sv
 rtl/common/stf_ram_sp.sv
+rtl/common/stf_ram_tp.sv
 rtl/common/stf_secded_enc.sv
 rtl/common/stf_secded_dec.sv
 rtl/common/stf_fifo.sv
