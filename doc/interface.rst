@@ -390,6 +390,26 @@ of its quantum share.
 Calendar: per pipe, 2 × PPP slots ``CAL[p][s]``; each cycle the slot's port is granted a
 cell read if it has work, a credit and room, else the next eligible port round-robin.
 
+Shapers
+-------
+
+Not yet built: every queue and port is unshaped.
+
+WRED and ECN
+------------
+
+Not yet built beyond ECN marking at ``ECN_TH``; no WRED drop verdict.
+
+PFC watchdog
+------------
+
+Not yet built.
+
+Statistics
+----------
+
+Not yet built beyond the 32-bit counters of the register map.
+
 Error containment
 -----------------
 
@@ -512,5 +532,17 @@ ECC_UNCORR[m]
 0x3360 Q_CUT             RO     queue cuts                              0
 =======================  =====  ======================================  =============
 
-Not yet built (addresses reserved, read 0, ``PSLVERR`` 0): shapers (0x4000 + 0x10q),
-WRED profiles (0x5000 + 0x10q), PFC watchdog (0x0400 … 0x04FF), LFSR seeds (0x00B0 … 0x00BC).
+Register windows. Some units keep their own registers; ``stf_csr`` forwards an access in
+these windows to the unit and returns its answer with the same timing as its own registers.
+In the windows of ``stf_cng`` and ``stf_sch`` an address that the unit does not map reads
+0 without ``PSLVERR``.
+
+===================  ==========  ====================================================
+window               unit        registers
+===================  ==========  ====================================================
+0x00B0 … 0x00BC      stf_cng     WRED LFSR seeds (WRED and ECN)
+0x0400 … 0x04FF      stf_cng     PFC watchdog (PFC watchdog)
+0x4000 … 0x4FFF      stf_sch     shapers, queues and ports (Shapers)
+0x5000 … 0x5FFF      stf_cng     WRED and ECN profiles per queue (WRED and ECN)
+0x6000 … 0xFFFF      stf_csr     statistics (Statistics)
+===================  ==========  ====================================================

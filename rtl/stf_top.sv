@@ -156,6 +156,10 @@ module stf_top
   cell_ptr_t   [NUM_BANKS-1:0] lk_rdata;
   logic        [NUM_BANKS-1:0] lk_uncorr;
 
+  // stf_csr -> register windows of stf_cng and stf_sch
+  csr_req_t                    csr_ureq;
+  csr_rsp_t    [CSR_UNITS-1:0] csr_ursp;
+
   // stf_adm <-> stf_cng
   logic        [3:0]           cng_valid;
   queue_t      [3:0]           cng_queue;
@@ -253,7 +257,9 @@ module stf_top
       .o_grant_valid (grant_valid[p]),
       .o_grant_port  (grant_port[p]),
       .o_job_drain   (job_drain[p]),
-      .o_evt         (sch_evt[p])
+      .o_evt         (sch_evt[p]),
+      .i_csr_req     (csr_ureq),
+      .o_csr_rsp     (csr_ursp[CSR_UNIT_SCH+p])
     );
 
     stf_rd #(
@@ -425,7 +431,9 @@ module stf_top
     .i_queue(cng_queue),
     .i_depth(cng_depth),
     .o_mark (cng_mark),
-    .o_drop (cng_drop)
+    .o_drop (cng_drop),
+    .i_csr_req(csr_ureq),
+    .o_csr_rsp(csr_ursp[CSR_UNIT_CNG])
   );
 
   stf_qm u_qm (
@@ -523,7 +531,9 @@ module stf_top
     .i_inj_done     (inj_done),
     .i_adm_status   (adm_status),
     .i_qdepth       (qdepth),
-    .i_q_cut        (q_cut)
+    .i_q_cut        (q_cut),
+    .o_ureq         (csr_ureq),
+    .i_ursp         (csr_ursp)
   );
 
 endmodule

@@ -224,12 +224,26 @@
 #define STF_CREDIT_OVF          0x335Cu
 #define STF_Q_CUT               0x3360u
 
-/* ---- Reserved, not yet built: read 0, no PSLVERR ---------------------------
- * A mapped register inside one of these windows takes precedence. */
-#define STF_RSV_LFSR_SEED(k)    (0x00B0u + 4u * (k))
-#define STF_RSV_PFC_WD_BASE     0x0400u
-#define STF_RSV_PFC_WD_END      0x04FFu
-#define STF_RSV_SHAPER(q)       (0x4000u + 0x10u * (q))
-#define STF_RSV_WRED(q)         (0x5000u + 0x10u * (q))
+/* ---- Register windows kept by units (stf_cng, stf_sch) ----------------------
+ * An address of the stf_cng or stf_sch windows that the unit does not map reads 0
+ * without PSLVERR. */
+#define STF_WIN_LFSR_BASE       0x00B0u
+#define STF_WIN_LFSR_END        0x00BFu
+#define STF_WIN_PFC_WD_BASE     0x0400u
+#define STF_WIN_PFC_WD_END      0x04FFu
+#define STF_WIN_SHAPER_BASE     0x4000u
+#define STF_WIN_SHAPER_END      0x4FFFu
+#define STF_WIN_WRED_BASE       0x5000u
+#define STF_WIN_WRED_END        0x5FFFu
+#define STF_WIN_STATS_BASE      0x6000u
+#define STF_WIN_STATS_END       0xFFFFu
+
+/* ---- Shapers (stf_sch) ------------------------------------------------------ */
+
+/* ---- WRED and ECN (stf_cng) ------------------------------------------------- */
+
+/* ---- PFC watchdog (stf_cng) ------------------------------------------------- */
+
+/* ---- Statistics (stf_csr) --------------------------------------------------- */
 
 #endif /* STF_REGS_H */

@@ -14,6 +14,15 @@ package stf_dv_pkg;
   `include "stf_ref_model.svh"
   `include "stf_scoreboard.svh"
   `include "stf_env.svh"
+  `include "stf_test_base.svh"
+  `include "stf_tests_traffic.svh"
+  `include "stf_tests_mc.svh"
+  `include "stf_tests_sched.svh"
+  `include "stf_tests_lossless.svh"
+  `include "stf_tests_acct.svh"
+  `include "stf_tests_errors.svh"
+  `include "stf_tests_csr.svh"
+  `include "stf_tests_env.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

@@ -350,6 +350,28 @@ package stf_pkg;
     logic [SECDED_MAX-1:0] inj_mask;           // bit positions 0..7 of the code word
   } cfg_t;
 
+  // Register access that stf_csr forwards to a unit keeping its own registers (interface
+  // specification, "Register map": the windows of stf_cng and stf_sch). The unit decodes
+  // in the setup phase and answers in the same cycle; a write applies in the access phase.
+  localparam int CSR_UNITS = 1 + NUM_PIPES;  // stf_cng, stf_sch per pipe
+  localparam int CSR_UNIT_CNG = 0;
+  localparam int CSR_UNIT_SCH = 1;           // + pipe
+
+  typedef struct packed {
+    logic setup;          // APB setup phase: answer hit, err and rdata this cycle
+    logic write;          // the transfer is a write
+    logic wr;             // APB access phase of a write: apply it at this edge
+    logic [15:0] addr;    // byte address, [1:0] zero
+    logic [31:0] wdata;
+    logic [3:0] strb;
+  } csr_req_t;
+
+  typedef struct packed {
+    logic hit;            // addr is a register of this unit
+    logic err;            // with hit and a write: value refused (PSLVERR, nothing written)
+    logic [31:0] rdata;
+  } csr_rsp_t;
+
   // ---------------------------------------------------------------------------
   // Events and status to stf_csr
   // ---------------------------------------------------------------------------

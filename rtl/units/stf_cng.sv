@@ -11,7 +11,10 @@ module stf_cng
     input  queue_t [3:0] i_queue,
     input  cnt_t   [3:0] i_depth,
     output logic   [3:0] o_mark,
-    output logic   [3:0] o_drop
+    output logic   [3:0] o_drop,
+    // Register window (interface specification, "Register map")
+    input  csr_req_t     i_csr_req,
+    output csr_rsp_t     o_csr_rsp
 );
 
   localparam int NUM_POINTS = 4;  // 0/1: SOP of each pipe, 2/3: multicast copies
@@ -20,7 +23,8 @@ module stf_cng
   logic [NUM_POINTS-1:0] mark_r;
   logic unused_cfg;  // ECN fields only
 
-  assign unused_cfg = ^i_cfg;
+  assign unused_cfg = ^i_cfg ^ ^i_csr_req;
+  assign o_csr_rsp  = '0;  // no registers of its own yet
 
   always_comb begin
     for (int k = 0; k < NUM_POINTS; k++) begin

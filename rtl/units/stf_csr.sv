@@ -33,7 +33,10 @@ module stf_csr
     input  logic                           i_inj_done,
     input  adm_status_t                    i_adm_status,
     input  cnt_t        [  NUM_QUEUES-1:0] i_qdepth,
-    input  logic        [  NUM_QUEUES-1:0] i_q_cut
+    input  logic        [  NUM_QUEUES-1:0] i_q_cut,
+    // Register windows kept by units (stf_cng, stf_sch per pipe)
+    output csr_req_t                       o_ureq,
+    input  csr_rsp_t    [   CSR_UNITS-1:0] i_ursp
 );
 
   // ---------------------------------------------------------------------------
@@ -83,10 +86,6 @@ module stf_csr
   localparam logic [7:0] A_CREDIT_OVF = 8'h5C;
   localparam logic [7:0] A_Q_CUT = 8'h60;
 
-  // Not yet built: read 0 without PSLVERR. Mapped registers take precedence.
-  localparam int RSV_SHAPER_BASE = 'h4000;
-  localparam int RSV_WRED_BASE = 'h5000;
-  localparam int RSV_Q_STRIDE = 'h10;
 
   // Write target, decoded in the setup phase
   localparam int WSEL_W = 5;
@@ -151,6 +150,10 @@ module stf_csr
   logic      [          WSEL_W-1:0]                              wsel_r;
   logic                                                          dec_hit;
   logic                                                          dec_rsv;
+  logic                                                          unit_hit;
+  logic      [           CSR_UNITS-1:0]                          unit_hits;
+  logic                                                          unit_err;
+  logic      [                31:0]                              unit_rdata;
   logic      [                31:0]                              dec_rdata;
   logic      [                31:0]                              prdata_r;
   logic                                                          pready_r;
@@ -334,7 +337,7 @@ module stf_csr
                 dec_rdata = 32'(xon_th_r[addr[4:2]]);
               end else begin
                 dec_hit = 1'b0;
-                dec_rsv = (addr[7:4] == 4'hB);  // LFSR seeds
+                dec_rsv = (addr[7:4] == 4'hB);  // LFSR seed window
               end
             end
           endcase
@@ -351,7 +354,7 @@ module stf_csr
             dec_rdata = 32'(credit_init_r[addr[2+:PORT_W]]);
           end
         end else if (addr[11:8] == 4'h4) begin
-          dec_rsv = 1'b1;  // PFC watchdog
+          dec_rsv = 1'b1;  // PFC watchdog window
         end
       end
       4'h1: begin  // QCFG, QMIN, QUANTUM, ECN_TH of queue q
@@ -427,10 +430,32 @@ module stf_csr
     if (!dec_hit) begin
       dec_rdata = '0;
       dec_wsel  = W_NONE;
-      if ((int'(addr) >= RSV_SHAPER_BASE &&
-           int'(addr) < RSV_SHAPER_BASE + RSV_Q_STRIDE * NUM_QUEUES) ||
-          (int'(addr) >= RSV_WRED_BASE && int'(addr) < RSV_WRED_BASE + RSV_Q_STRIDE * NUM_QUEUES))
-        dec_rsv = 1'b1;
+      if (addr[15:12] == 4'h4 || addr[15:12] == 4'h5) dec_rsv = 1'b1;  // shaper, WRED windows
+    end
+  end
+
+  // Unit windows: the request goes out in both phases, the answer comes back in the setup
+  // phase. A mapped unit register takes precedence over a reserved address.
+  assign o_ureq = '{
+          setup: setup,
+          write: i_pwrite,
+          wr: i_psel && i_penable && i_pwrite && pready_r,
+          addr: addr,
+          wdata: i_pwdata,
+          strb: i_pstrb
+      };
+
+  always_comb begin
+    unit_hit   = 1'b0;
+    unit_err   = 1'b0;
+    unit_rdata = '0;
+    for (int u = 0; u < CSR_UNITS; u++) begin
+      unit_hits[u] = i_ursp[u].hit;
+      if (i_ursp[u].hit) begin
+        unit_hit   = 1'b1;
+        unit_err   = unit_err || i_ursp[u].err;
+        unit_rdata = unit_rdata | i_ursp[u].rdata;
+      end
     end
   end
 
@@ -443,9 +468,9 @@ module stf_csr
       addr_r <= '0;
     end else begin
       pready_r  <= setup;  // high in the access phase
-      pslverr_r <= setup && !dec_hit && !dec_rsv;
+      pslverr_r <= setup && ((!dec_hit && !unit_hit && !dec_rsv) || (unit_hit && i_pwrite && unit_err));
       if (setup) begin
-        prdata_r <= i_pwrite ? '0 : dec_rdata;
+        prdata_r <= i_pwrite ? '0 : (dec_rdata | unit_rdata);
         wsel_r   <= i_pwrite ? dec_wsel : W_NONE;
         addr_r   <= addr;
       end
@@ -799,6 +824,10 @@ module stf_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
       |(irq_status_r & irq_enable_r)
   ));
+  // A register window belongs to one unit, and never overlaps the registers kept here
+  a_unit_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup |-> $onehot0(unit_hits) && !(unit_hit && dec_hit));
 `endif
 
 endmodule

@@ -30,7 +30,10 @@ module stf_sch
     output logic                                      o_grant_valid,
     output pport_t                                    o_grant_port,
     output logic                                      o_job_drain,
-    output sch_evt_t                                  o_evt
+    output sch_evt_t                                  o_evt,
+    // Register window (interface specification, "Register map")
+    input  csr_req_t                                  i_csr_req,
+    output csr_rsp_t                                  o_csr_rsp
 );
 
   localparam int QA = QUEUES_PER_PORT_ALL;
@@ -398,7 +401,8 @@ module stf_sch
 
   // Only this pipe's ports and queues are used; shaper fields are for a later form
   logic unused_cfg;
-  assign unused_cfg = ^i_cfg;
+  assign unused_cfg = ^i_cfg ^ ^i_csr_req;
+  assign o_csr_rsp  = '0;  // no registers of its own yet
 
   // ---------------------------------------------------------------------------
   // Assertions

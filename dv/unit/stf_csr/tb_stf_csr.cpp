@@ -220,10 +220,11 @@ Reg* find(uint32_t addr) {
 }
 
 bool reserved(uint32_t a) {
-  return (a >= STF_RSV_LFSR_SEED(0) && a <= STF_RSV_LFSR_SEED(3)) ||
-         (a >= STF_RSV_PFC_WD_BASE && a <= STF_RSV_PFC_WD_END) ||
-         (a >= STF_RSV_SHAPER(0) && a < STF_RSV_SHAPER(STF_NUM_QUEUES)) ||
-         (a >= STF_RSV_WRED(0) && a < STF_RSV_WRED(STF_NUM_QUEUES));
+  // Unit windows: stf_csr alone answers them as reserved (the units are not here)
+  return (a >= STF_WIN_LFSR_BASE && a <= STF_WIN_LFSR_END) ||
+         (a >= STF_WIN_PFC_WD_BASE && a <= STF_WIN_PFC_WD_END) ||
+         (a >= STF_WIN_SHAPER_BASE && a <= STF_WIN_SHAPER_END) ||
+         (a >= STF_WIN_WRED_BASE && a <= STF_WIN_WRED_END);
 }
 
 void check_reg(const Reg& r, const char* phase) {
@@ -497,6 +498,8 @@ int main(int argc, char** argv) {
   build_table();
 
   dut->i_clk = 0;
+  // No unit answers in its register windows here
+  clear(dut->i_ursp);
   dut->i_rst_n = 0;
   dut->i_psel = 0;
   dut->i_penable = 0;

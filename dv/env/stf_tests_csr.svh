@@ -1,0 +1,185 @@
+// Top-level tests: Register access.
+
+class stf_tests_csr extends stf_test_base;
+
+  function new(stf_env env);
+    super.new(env);
+  endfunction
+
+  // Runs the named test if it belongs to this area
+  virtual task run_case(string test, output bit found);
+    found = 1;
+    case (test)
+      "csr_access": csr_access();
+      default: found = 0;
+    endcase
+  endtask
+
+  task csr_access();
+    bit [31:0] v, mask, rst;
+    bit err;
+    int addrs[$];
+    int unmapped[$];
+    int reserved[$];
+    // Random pools and thresholds below move XOFF; that is not what this test checks
+    env.check_xoff = 0;
+    // Reset values (the block is out of reset and initialized)
+    addrs = '{
+        'h0000,
+        'h0004,
+        'h0008,
+        'h0010,
+        'h0014,
+        'h0018,
+        'h001C,
+        'h0020,
+        'h0024,
+        'h0028,
+        'h002C,
+        'h0030,
+        'h0034,
+        'h0038,
+        'h0080,
+        'h0084,
+        'h0088,
+        'h008C,
+        'h0090,
+        'h0098,
+        'h009C,
+        'h00A0
+    };
+    for (int g = 0; g < NUM_TC; g++) begin
+      addrs.push_back('h0040 + 4 * g);
+      addrs.push_back('h0060 + 4 * g);
+    end
+    for (int p = 0; p < NUM_PIPES; p++)
+      for (int s = 0; s < 2 * PORTS_PER_PIPE; s++) addrs.push_back('h0100 + 'h40 * p + 4 * s);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      addrs.push_back('h0200 + 4 * i);
+      addrs.push_back('h3000 + 'h10 * i);
+      addrs.push_back('h3004 + 'h10 * i);
+      addrs.push_back('h3008 + 'h10 * i);
+    end
+    foreach (addrs[i]) begin
+      void'(env.model.reg_info(addrs[i], mask, rst));
+      env.check_reg(addrs[i], rst, $sformatf("reset value"), '1);
+    end
+    env.check_reg('h000C, 1, "STATUS.init_done", 32'h1);
+    env.check_reg('h0094, NUM_CELLS, "FREE_CELLS", 32'hFFFF);
+    for (int qq = 0; qq < NUM_QUEUES; qq += (qq < NUM_UC_QUEUES - 2) ? 7 : 1) begin
+      for (int o = 0; o < 16; o += 4) begin
+        void'(env.model.reg_info('h1000 + 'h10 * qq + o, mask, rst));
+        env.check_reg('h1000 + 'h10 * qq + o, rst, $sformatf("QCFG block of queue %0d", qq), '1);
+      end
+      env.check_reg('h2000 + 4 * qq, 0, $sformatf("QDEPTH[%0d]", qq), '1);
+    end
+    for (int r = 0; r < NUM_DROP_REASONS; r++) env.check_reg('h3200 + 4 * r, 0, "DROP", '1);
+    for (int a = 'h3300; a < 'h3330; a += 4) env.check_reg(a, 0, "ECC", '1);
+    for (int a = 'h3340; a <= 'h3360; a += 4) env.check_reg(a, 0, "error counter", '1);
+    stf_status::checkpoint();
+
+    // Write and read back: random values within each field's legal range
+    addrs = '{
+        'h0014,
+        'h0018,
+        'h001C,
+        'h0020,
+        'h0024,
+        'h0028,
+        'h002C,
+        'h0030,
+        'h0034,
+        'h0038,
+        'h0040,
+        'h005C,
+        'h0060,
+        'h007C,
+        'h00A0,
+        'h0100,
+        'h0100 + 'h40 + 4,
+        'h0200,
+        'h0200 + 4 * (NUM_PORTS - 1),
+        'h1000,
+        'h1004,
+        'h1008,
+        'h100C,
+        'h1000 + 'h10 * (NUM_UC_QUEUES - 1) + 4,
+        'h1000 + 'h10 * NUM_UC_QUEUES,
+        'h1004 + 'h10 * NUM_UC_QUEUES,
+        'h1008 + 'h10 * (NUM_QUEUES - 1),
+        'h100C + 'h10 * (NUM_QUEUES - 1)
+    };
+    repeat (3) begin
+      foreach (addrs[i]) begin
+        bit [31:0] w;
+        void'(env.model.reg_info(addrs[i], mask, rst));
+        w = $urandom & mask;  // defined bits only
+        if (addrs[i] == 'h0028 || (addrs[i] >= 'h1000 && addrs[i] % 16 == 0))
+          w[3:0] = 4'(urange(-6, 3));  // alpha, -6 .. 3
+        if (addrs[i] == 'h00A0) w[31] = 1'b0;  // never arm the injector here
+        if (addrs[i] == 'h00A0) w[2:0] = 3'(urange(0, 3));
+        env.csr_write(addrs[i], w);
+        env.check_reg(addrs[i], env.model.reg_value(addrs[i]), $sformatf("read back"), '1);
+      end
+    end
+    // PSTRB: only byte 0 written
+    env.csr_write('h0030, 32'h0000_1234);
+    env.csr_write('h0030, 32'h0000_ABCD, 4'b0001);
+    env.check_reg('h0030, 32'h0000_12CD, "LL_POOL after a byte-0 write", '1);
+    env.csr_write('h0030, 32'h0000_ABCD, 4'b0010);
+    env.check_reg('h0030, 32'h0000_ABCD, "LL_POOL after a byte-1 write", '1);
+    // RO register keeps its value when written
+    env.csr_write('h0000, 32'h0);
+    env.check_reg('h0000, 32'h5354_4D01, "ID after a write", '1);
+    // Reserved addresses read 0 without PSLVERR; unmapped addresses set PSLVERR
+    reserved = '{'h00B0, 'h0400, 'h04FC, 'h4000, 'h5000};
+    foreach (reserved[i]) env.check_reg(reserved[i], 0, "reserved address", '1);
+    unmapped = '{
+        'h003C,
+        'h00A4,
+        'h0180,
+        'h0200 + 4 * NUM_PORTS,
+        'h0500,
+        'h0FFC,
+        'h300C,
+        'h3400,
+        'h6000,
+        'h8000,
+        'hFFFC
+    };
+    foreach (unmapped[i]) begin
+      env.csr_read(unmapped[i], v, err);
+      if (!err)
+        stf_status::soft_error($sformatf("read of unmapped 0x%04h: no PSLVERR", unmapped[i]));
+    end
+    begin
+      bit [31:0] rd;
+      bit ok;
+      env.apb.transfer(1, 16'h6000, 32'h1, 4'hF, rd, err, ok);
+      if (!err) stf_status::soft_error("write to unmapped 0x6000: no PSLVERR");
+      env.apb.transfer(0, 16'h0018, 0, 0, rd, err, ok);
+      if (err) stf_status::soft_error("PSLVERR stuck after an unmapped access");
+    end
+    stf_status::checkpoint();
+
+    // Credit overflow: one excess return on an idle port, IRQ bit 5, W1C
+    env.reset_dut(4);
+    env.check_xoff = 1;
+    env.csr_write('h0014, 32'h20);
+    env.mac.credit_due[0] = 1;
+    env.wait_cycles(10);
+    env.expect_credit_ovf = 1;
+    env.check_reg('h335C, 1, "CREDIT_OVF after one excess return", '1);
+    env.check_reg('h0010, 32'h20, "IRQ_STATUS after a credit overflow", '1);
+    if (env.sys.irq !== 1'b1) stf_status::soft_error("o_irq low with IRQ_STATUS[5] enabled");
+    env.csr_write('h0010, 32'h20);
+    env.check_reg('h0010, 0, "IRQ_STATUS after W1C", '1);
+    env.wait_cycles(2);
+    if (env.sys.irq !== 1'b0) stf_status::soft_error("o_irq high after W1C");
+    stf_status::checkpoint();
+    // A short traffic run from the new reset: counters counted from zero again
+    unicast_traffic(0, 2000, 30);
+    run_traffic();
+    env.final_checks();
+  endtask
+endclass

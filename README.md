@@ -45,7 +45,8 @@ clock, 425 MHz, ASAP7.
 
 ```
 make sim TEST=unicast_all SEED=1     # the main simulation: default build, one test
-make lint test elab formal coverage  # all checks, as CI runs them (.ci/run adds -j)
+make lint test elab                  # the checks CI runs on every landing (.ci/run adds -j)
+make formal coverage                 # release checks, run before a release
 ```
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys with bitwuzla, Python 3, GNU make.
