@@ -187,7 +187,7 @@ code  reason                  when   condition
 5     ``DT_LIMIT``            SOP    lossy unicast: Umin[q] ≥ QMIN[q] and
                                      U[q] − Umin[q] ≥ alpha[q] × SHFREE; multicast:
                                      MC_USED ≥ alpha_mc × SHFREE
-6     ``WRED``                SOP    WRED drop verdict (not yet built)
+6     ``WRED``                SOP    lossy unicast, WRED drop verdict (WRED and ECN)
 1     ``BAD_SIDEBAND``        EOP    malformed tkeep on any beat
 5     ``DT_LIMIT``            EOP    admitted only by its MIN and reached SHARED
                                      (Buckets); storing stopped after that cell
@@ -208,7 +208,8 @@ freed and its tallies released.
 
 Multicast copy outcomes are not frame drops: a copy to the source port or to a disabled
 port is suppressed (``SUP_SRC``, ``SUP_DIS``); a copy whose queue check fails is dropped
-(``CPY_DROP``). Per copy, the queue check is: C[q] < alpha[q] × free copy nodes, C[q] <
+(``CPY_DROP``; of those, ``CPY_WRED`` refused by WRED, WRED and ECN). Per copy, the queue
+check is: C[q] < alpha[q] × free copy nodes, C[q] <
 alpha[q] × free packet entries, and U[q] < alpha[q] × SHFREE, with C[q] the copies queued
 in q (a copy holds its node until its last egress beat; a packet holds its entry from
 replication until its release).
@@ -398,7 +399,106 @@ Not yet built: every queue and port is unshaped.
 WRED and ECN
 ------------
 
-Not yet built beyond ECN marking at ``ECN_TH``; no WRED drop verdict.
+Every unicast SOP decision and every multicast copy check evaluates the profile of its
+queue q on U[q] and returns a verdict: nothing, *mark* (``ecn_ce`` on the frame's or
+copy's egress beats) or *drop*.
+
+Profile, per queue (unicast and multicast), registers ``WRED_MIN[q]``, ``WRED_MAX[q]``,
+``WRED_CTL[q]`` = {``SLOPE`` (0 … 15), ``WRED_EN``, ``ECN_EN``}. With R the compared LFSR
+value (below), the queue is *hit* when
+
+======================================  =========================================
+U[q]                                    hit
+======================================  =========================================
+U < MIN                                 no
+U ≥ MIN and U ≥ MAX                     yes
+MIN ≤ U < MAX                           when R < (U − MIN) × 2^SLOPE (exact
+                                        integers, no wrap; equal to
+                                        MIN + ⌊R / 2^SLOPE⌋ < U)
+======================================  =========================================
+
+The rows are taken in order (so with MIN > MAX the queue is hit from MIN up). Between MIN
+and MAX the hit probability is about (U − MIN) × 2^(SLOPE − 16).
+
+===========  ===========  ==========================  ==========================  ============================
+``ECN_EN``   ``WRED_EN``  lossy unicast, hit          lossless unicast, hit       multicast copy, hit
+===========  ===========  ==========================  ==========================  ============================
+0            0            nothing                     nothing                     nothing
+1            any          mark                        mark                        mark
+0            1            drop ``WRED`` (code 6)      mark (never dropped)        refused: ``CPY_DROP`` and
+                                                                                  ``CPY_WRED``
+===========  ===========  ==========================  ==========================  ============================
+
+A queue that is not hit gives nothing. A frame is lossless when its TC is in ``LOSSLESS_TC``
+at its SOP decision; a lossless frame is only ever marked.
+
+* A frame gets at most one drop reason: ``WRED`` applies only when none of codes 1 … 5
+  does (Admission and drop reasons). A mark on a frame dropped at SOP or EOP has no effect.
+* A copy is refused by its U test (U[q] < alpha[q] × SHFREE) first; only a copy that passes
+  it is refused by WRED. ``CPY_DROP`` counts every refused copy, ``CPY_WRED`` those refused
+  by WRED. A refused copy is not enqueued (no copy node, no U).
+* Reset: every profile is ``WRED_MIN = WRED_MAX = all ones``, ``WRED_CTL = 0``: nothing.
+
+Evaluation points
+~~~~~~~~~~~~~~~~~
+
+=====  ========================================  ==============================================
+point  evaluations, in this order                U[q] used
+=====  ========================================  ==============================================
+0, 1   every unicast SOP decision of pipe 0, 1   U[q] of the frame's unicast queue as its SOP
+       that passes the sideband check (not code  decision sees it (the U of the DT_LIMIT test,
+       1 at SOP), whatever its fate: frames      Lags)
+       dropped ``PORT_DISABLED``, ``WATCHDOG``,
+       ``HEADROOM``, ``DT_LIMIT`` or at EOP
+       count too
+2, 3   every multicast copy that is neither      U[q] of the copy's multicast queue as its U
+       suppressed nor refused by its copy-node   test sees it, saturated at
+       or packet-entry test, in job order; the   2^(log2 NC + 1) − 1
+       copy for the j-th set bit of the job's
+       bitmap (j = 0, 1, … in port order,
+       suppressed bits counted) is evaluated at
+       point 2 when j is even, at point 3 when
+       j is odd
+=====  ========================================  ==============================================
+
+Multicast frames and bad-sideband frames are not evaluated at SOP.
+
+LFSR
+~~~~
+
+One 16-bit LFSR ``S[k]`` per point k, never 0. An evaluation at point k compares
+``R = S[k]`` (unsigned, the value before the advance), then advances it once, in every
+evaluation whatever the profile and the verdict:
+
+``S ← {S[14:0], S[15] ^ S[13] ^ S[12] ^ S[10]}`` (x^16 + x^14 + x^13 + x^11 + 1, shift
+toward the MSB, period 65,535).
+
+* ``LFSR_SEED[k]`` reads S[k] as it stands in the read's setup phase: the R of the next
+  evaluation at k.
+* A write loads ``S[k]`` with the written value (``PSTRB`` merges with the current S[k]);
+  a result of 0 loads 0x0001. An evaluation in the write's access-phase cycle compares the
+  old S[k] and its advance is lost: the written value is the R of the next evaluation.
+* Reset: ``S[k] = 0xACE1 + k``.
+
+Lags
+~~~~
+
+* A frame whose first beat is accepted in cycle t is evaluated in cycle t + 2 (the SOP
+  decision's sample cycle). It uses the profile and the seed of APB writes whose access
+  phase is at or before cycle t + 1.
+* A copy check sees writes whose access phase is before its cycle; the copy check's cycle
+  is not seen at the ports, so tests change the profiles of multicast queues and seeds 2, 3
+  only while no multicast job is being replicated.
+* The verdict enters the SOP answer and the copy check where the DT_LIMIT and U tests do:
+  no lag of the accounting contract changes.
+
+Changes from ECN marking at ``ECN_TH``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ECN_TH[q]`` (0x100C + 0x10q) and ``QCFG[q]`` bit 5 (ECN enable) are removed: 0x100C +
+0x10q is outside the map (``PSLVERR``), ``QCFG`` bit 5 reads 0 and is not stored. The old
+setting "ECN enable, ``ECN_TH = th``" is ``WRED_MIN = WRED_MAX = th``, ``WRED_CTL = ECN_EN``
+(0x20): marked when U[q] ≥ th, as before.
 
 PFC watchdog
 ------------
@@ -498,17 +598,17 @@ address                  type   fields                                  reset
                                 3 free list), [15:8] bit mask of code
                                 word bits 0 … 7, [31] arm (reads 0;
                                 flips the mask in the next write)
+0x00B0 + 4k              RW     [15:0] LFSR state of point k = 0 … 3    0xACE1 + k
+LFSR_SEED[k]                    (stf_cng window, WRED and ECN)
 0x0100 + 0x40p + 4s      RW     [PPORT_W-1:0] port of slot s, pipe p    s mod PPP
 CAL[p][s]
 0x0200 + 4i              RW     [7:0] credits of port i                 8
 CREDIT_INIT[i]
-0x1000 + 0x10q QCFG[q]   RW     [3:0] signed log2 alpha, [4] SP, [5]    0
-                                ECN enable
+0x1000 + 0x10q QCFG[q]   RW     [3:0] signed log2 alpha, [4] SP         0
 0x1004 + 0x10q QMIN[q]   RW     [15:0] (unicast queues; multicast read  8 / 0
                                 0, writes ignored)
 0x1008 + 0x10q           RW     [15:0] bytes                            9,216
 QUANTUM[q]
-0x100C + 0x10q ECN_TH[q] RW     [15:0] cells; mark when U[q] ≥ ECN_TH   all ones
 0x2000 + 4q QDEPTH[q]    RO     [15:0] U[q]                             0
 0x3000 + 0x10i           RO     frames whose first beat was taken from  0
 RX_FRAMES[i]                    port i (admitted or dropped)
@@ -530,6 +630,14 @@ ECC_UNCORR[m]
 0x3358 CPY_DROP          RO     copies refused by their queue check     0
 0x335C CREDIT_OVF        RO     excess credit returns                   0
 0x3360 Q_CUT             RO     queue cuts                              0
+0x3364 CPY_WRED          RO     copies refused by WRED (also in         0
+                                ``CPY_DROP``)
+0x5000 + 0x10q           RW     [15:0] cells (stf_cng window)           all ones
+WRED_MIN[q]
+0x5004 + 0x10q           RW     [15:0] cells (stf_cng window)           all ones
+WRED_MAX[q]
+0x5008 + 0x10q           RW     [3:0] SLOPE, [4] WRED_EN, [5] ECN_EN    0
+WRED_CTL[q]                     (stf_cng window)
 =======================  =====  ======================================  =============
 
 Register windows. Some units keep their own registers; ``stf_csr`` forwards an access in
