@@ -167,8 +167,7 @@
 #define STF_QCFG_ALPHA_SHIFT    0
 #define STF_QCFG_ALPHA_FIELD    0x0000000Fu
 #define STF_QCFG_SP             (1u << 4)
-#define STF_QCFG_ECN_EN         (1u << 5)
-#define STF_QCFG_MASK           0x0000003Fu
+#define STF_QCFG_MASK           0x0000001Fu  /* bit 5 (ECN enable) removed: WRED_CTL */
 #define STF_QCFG_RESET          0x00000000u
 
 #define STF_QMIN(q)             (0x1004u + 0x10u * (q))
@@ -178,10 +177,6 @@
 #define STF_QUANTUM(q)          (0x1008u + 0x10u * (q))
 #define STF_QUANTUM_MASK        0x0000FFFFu
 #define STF_QUANTUM_RESET       9216u
-
-#define STF_ECN_TH(q)           (0x100Cu + 0x10u * (q))
-#define STF_ECN_TH_MASK         0x0000FFFFu
-#define STF_ECN_TH_RESET        0x0000FFFFu
 
 #define STF_QDEPTH(q)           (0x2000u + 4u * (q))
 
@@ -223,6 +218,7 @@
 #define STF_CPY_DROP            0x3358u
 #define STF_CREDIT_OVF          0x335Cu
 #define STF_Q_CUT               0x3360u
+#define STF_CPY_WRED            0x3364u      /* copies refused by WRED, also in CPY_DROP */
 
 /* ---- Register windows kept by units (stf_cng, stf_sch) ----------------------
  * An address of the stf_cng or stf_sch windows that the unit does not map reads 0
@@ -241,6 +237,27 @@
 /* ---- Shapers (stf_sch) ------------------------------------------------------ */
 
 /* ---- WRED and ECN (stf_cng) ------------------------------------------------- */
+/* Profile per queue (unicast and multicast). Replaces ECN_TH (0x100C + 0x10q) and QCFG
+ * bit 5: ECN marking at th is WRED_MIN = WRED_MAX = th, WRED_CTL = STF_WRED_CTL_ECN_EN. */
+#define STF_WRED_TH_MASK        ((2u << STF_LOG2(STF_NUM_CELLS)) - 1u)  /* log2(NC) + 1 bits */
+#define STF_WRED_MIN(q)         (0x5000u + 0x10u * (q))
+#define STF_WRED_MIN_RESET      STF_WRED_TH_MASK
+#define STF_WRED_MAX(q)         (0x5004u + 0x10u * (q))
+#define STF_WRED_MAX_RESET      STF_WRED_TH_MASK
+#define STF_WRED_CTL(q)         (0x5008u + 0x10u * (q))
+#define STF_WRED_CTL_SLOPE_SHIFT 0
+#define STF_WRED_CTL_SLOPE_FIELD 0x0000000Fu  /* hit when LFSR < (U - MIN) << SLOPE */
+#define STF_WRED_CTL_WRED_EN    (1u << 4)
+#define STF_WRED_CTL_ECN_EN     (1u << 5)    /* a hit marks instead of dropping */
+#define STF_WRED_CTL_MASK       0x0000003Fu
+#define STF_WRED_CTL_RESET      0x00000000u
+
+/* LFSR of evaluation point k: 0/1 SOP of pipe 0/1, 2/3 copy lanes. Reads the state
+ * (the next compared value); a write loads it, 0 loads 1. */
+#define STF_NUM_CNG_POINTS      4
+#define STF_LFSR_SEED(k)        (0x00B0u + 4u * (k))
+#define STF_LFSR_SEED_MASK      0x0000FFFFu
+#define STF_LFSR_SEED_RESET(k)  (0xACE1u + (k))
 
 /* ---- PFC watchdog (stf_cng) ------------------------------------------------- */
 

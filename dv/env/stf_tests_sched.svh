@@ -141,8 +141,9 @@ class stf_tests_sched extends stf_test_base;
     int port_x = 1;
     int q = env.model.uc_queue(port_x, 0);
     int marked = 0;
-    env.csr_write('h1000 + 'h10 * q, 32'h20);  // ECN enable
-    env.csr_write('h100C + 'h10 * q, 40);  // ECN_TH, cells
+    env.csr_write('h5000 + 'h10 * q, 40);  // WRED_MIN, cells
+    env.csr_write('h5004 + 'h10 * q, 40);  // WRED_MAX: mark from 40 cells up
+    env.csr_write('h5008 + 'h10 * q, 32'h20);  // WRED_CTL: ECN_EN
     foreach (env.igdrv[p]) begin
       int src = p * PORTS_PER_PIPE + 2;
       set_load(src, 100);

@@ -272,6 +272,7 @@ package stf_pkg;
   typedef struct packed {
     logic ok;
     logic ecn;
+    logic wred;       // refused by WRED (ok low): its U test passed
   } copy_rsp_t;
 
   // Cell write, stf_ing -> stf_buf (data and link word in one bank op)
@@ -338,8 +339,6 @@ package stf_pkg;
     alpha_t alpha_mc;
     logic [NUM_UC_QUEUES-1:0][CNT_W-1:0] qmin;
     logic [NUM_QUEUES-1:0][ALPHA_W-1:0] alpha;
-    logic [NUM_QUEUES-1:0] ecn_en;
-    logic [NUM_QUEUES-1:0][CNT_W-1:0] ecn_th;
     logic [NUM_QUEUES-1:0] sp;                 // strict priority
     logic [NUM_QUEUES-1:0][QUANT_W-1:0] quantum;
     logic [NUM_PIPES-1:0][CAL_SLOTS-1:0][PPORT_W-1:0] cal;
@@ -394,6 +393,7 @@ package stf_pkg;
     logic [1:0] sup_src;   // per copy lane: copy suppressed to the source port
     logic [1:0] sup_dis;   // per copy lane: copy suppressed to a disabled port
     logic [1:0] cpy_drop;  // per copy lane: copy refused by its queue's check
+    logic [1:0] wred;      // per copy lane: of cpy_drop, refused by WRED
   } mcr_evt_t;
 
   typedef struct packed {
@@ -651,6 +651,25 @@ package stf_pkg;
     pg_t pg;
     cnt_t n;
   } adm_pg_rel_t;
+
+  // ---------------------------------------------------------------------------
+  // stf_cng: WRED and ECN (interface specification, "WRED and ECN")
+  // ---------------------------------------------------------------------------
+  localparam int CNG_POINTS = 4;  // 0/1 SOP of pipe 0/1, 2/3 copy lanes 0/1
+  localparam int LFSR_W = 16;
+  localparam int SLOPE_W = 4;
+  localparam logic [LFSR_W-1:0] LFSR_SEED_RESET = 16'hACE1;  // + point
+
+  typedef logic [LFSR_W-1:0] lfsr_t;
+
+  // Per-queue profile
+  typedef struct packed {
+    cnt_t min_th;
+    cnt_t max_th;
+    logic [SLOPE_W-1:0] slope;  // hit when LFSR < (U - min) << slope
+    logic wred_en;
+    logic ecn_en;               // a hit marks instead of dropping
+  } wred_prof_t;
 
   // ---------------------------------------------------------------------------
   // stf_mcr

@@ -167,8 +167,9 @@ module stf_adm
       cpy_depth[k] = u_mc[mcq];
       cpy_ok[k] = i_cpy_valid[k] &&
           (cpy_depth[k] < alpha_scale(shfree_r, alpha_t'(i_cfg.alpha[i_cpy[k].queue])));
-      o_cpy[k].ok = cpy_ok_r[k] && !i_cng_drop[2+k];
+      o_cpy[k].ok = cpy_ok_r[k] && !i_cng_drop[2+k];  // U test first, then WRED
       o_cpy[k].ecn = i_cng_mark[2+k];
+      o_cpy[k].wred = cpy_ok_r[k] && i_cng_drop[2+k];
       cpy_add_valid[k] = o_cpy[k].ok;
     end
   end
@@ -447,7 +448,8 @@ module stf_adm
         s4_headroom_r[p] <= s3_headroom[p];
         s4_dt_r[p] <= s3_dt[p];
         s4_wred_r[p] <= i_cng_drop[p] && !s3_r[p].mc && !s3_r[p].lossless;
-        s4_mark_r[p] <= i_cng_mark[p] && !s3_r[p].mc;
+        // A lossless frame is never WRED-dropped: its drop verdict becomes a mark
+        s4_mark_r[p] <= (i_cng_mark[p] || (i_cng_drop[p] && s3_r[p].lossless)) && !s3_r[p].mc;
         s4_headroom_bkt_r[p] <= s3_r[p].lossless && !s3_r[p].mc && s3_xoff_r[p];
         s4_min_only_r[p] <= s3_min_only[p];
       end

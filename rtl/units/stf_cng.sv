@@ -1,58 +1,47 @@
-// Congestion verdicts on egress depth U[q]. First form: ECN marking at a per-queue
-// threshold, verdict registered one cycle after the evaluation; WRED drop is 0.
+// Congestion verdicts on egress depth U[q]: WRED and ECN (stf_cng_wred), verdicts
+// registered one cycle after the evaluation; the unit's register window.
 
 module stf_cng
   import stf_pkg::*;
 (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  cfg_t         i_cfg,
-    input  logic   [3:0] i_valid,
-    input  queue_t [3:0] i_queue,
-    input  cnt_t   [3:0] i_depth,
-    output logic   [3:0] o_mark,
-    output logic   [3:0] o_drop,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  cfg_t                      i_cfg,
+    input  logic     [CNG_POINTS-1:0] i_valid,
+    input  queue_t   [CNG_POINTS-1:0] i_queue,
+    input  cnt_t     [CNG_POINTS-1:0] i_depth,
+    output logic     [CNG_POINTS-1:0] o_mark,
+    output logic     [CNG_POINTS-1:0] o_drop,
     // Register window (interface specification, "Register map")
-    input  csr_req_t     i_csr_req,
-    output csr_rsp_t     o_csr_rsp
+    input  csr_req_t                  i_csr_req,
+    output csr_rsp_t                  o_csr_rsp
 );
 
-  localparam int NUM_POINTS = 4;  // 0/1: SOP of each pipe, 2/3: multicast copies
+  csr_rsp_t wred_csr_rsp;
+  logic     unused_cfg;
 
-  logic [NUM_POINTS-1:0] mark;
-  logic [NUM_POINTS-1:0] mark_r;
-  logic unused_cfg;  // ECN fields only
+  assign unused_cfg = ^i_cfg;
 
-  assign unused_cfg = ^i_cfg ^ ^i_csr_req;
-  assign o_csr_rsp  = '0;  // no registers of its own yet
+  stf_cng_wred u_wred (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_queue  (i_queue),
+      .i_depth  (i_depth),
+      .o_mark   (o_mark),
+      .o_drop   (o_drop),
+      .i_csr_req(i_csr_req),
+      .o_csr_rsp(wred_csr_rsp)
+  );
 
-  always_comb begin
-    for (int k = 0; k < NUM_POINTS; k++) begin
-      mark[k] = i_valid[k] && i_cfg.ecn_en[i_queue[k]] && (i_depth[k] >= i_cfg.ecn_th[i_queue[k]]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mark_r <= '0;
-    end else begin
-      mark_r <= mark;
-    end
-  end
-
-  assign o_mark = mark_r;
-  assign o_drop = '0;  // WRED not built yet
+  // Each part answers only its own addresses
+  assign o_csr_rsp.hit   = wred_csr_rsp.hit;
+  assign o_csr_rsp.err   = wred_csr_rsp.err;
+  assign o_csr_rsp.rdata = wred_csr_rsp.rdata;
 
 `ifndef SYNTHESIS
-  for (genvar k = 0; k < NUM_POINTS; k++) begin : g_assert
-    a_mark_after_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark[k] |-> $past(i_valid[k]));
-    a_queue_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid[k] |-> int'(i_queue[k]) < NUM_QUEUES);
-  end
-  a_no_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop == '0);
+  a_answer_in_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csr_rsp.hit |-> i_csr_req.setup);
 `endif
 
 endmodule

@@ -85,6 +85,7 @@ module stf_csr
   localparam logic [7:0] A_CPY_DROP = 8'h58;
   localparam logic [7:0] A_CREDIT_OVF = 8'h5C;
   localparam logic [7:0] A_Q_CUT = 8'h60;
+  localparam logic [7:0] A_CPY_WRED = 8'h64;
 
 
   // Write target, decoded in the setup phase
@@ -110,7 +111,6 @@ module stf_csr
   localparam logic [WSEL_W-1:0] W_QCFG = 5'd18;
   localparam logic [WSEL_W-1:0] W_QMIN = 5'd19;
   localparam logic [WSEL_W-1:0] W_QUANTUM = 5'd20;
-  localparam logic [WSEL_W-1:0] W_ECN_TH = 5'd21;
 
   localparam int IRQ_W = 8;
   localparam int IRQ_ECC_CORR = 0;
@@ -181,10 +181,8 @@ module stf_csr
   logic      [       NUM_PORTS-1:0][  CREDIT_W-1:0]              credit_init_r;
   logic      [      NUM_QUEUES-1:0][   ALPHA_W-1:0]              q_alpha_r;
   logic      [      NUM_QUEUES-1:0]                              q_sp_r;
-  logic      [      NUM_QUEUES-1:0]                              q_ecn_en_r;
   logic      [   NUM_UC_QUEUES-1:0][     REG_W-1:0]              qmin_r;
   logic      [      NUM_QUEUES-1:0][     REG_W-1:0]              quantum_r;
-  logic      [      NUM_QUEUES-1:0][     REG_W-1:0]              ecn_th_r;
   logic                                                          init_done_r;
   logic                                                          irq_r;
 
@@ -227,6 +225,7 @@ module stf_csr
   logic      [           CTR_W-1:0]                              sup_src_cnt_r;
   logic      [           CTR_W-1:0]                              sup_dis_cnt_r;
   logic      [           CTR_W-1:0]                              cpy_drop_cnt_r;
+  logic      [           CTR_W-1:0]                              cpy_wred_cnt_r;
   logic      [           CTR_W-1:0]                              credit_ovf_cnt_r;
   logic      [           CTR_W-1:0]                              q_cut_cnt_r;
 
@@ -357,27 +356,21 @@ module stf_csr
           dec_rsv = 1'b1;  // PFC watchdog window
         end
       end
-      4'h1: begin  // QCFG, QMIN, QUANTUM, ECN_TH of queue q
-        if (int'(addr[11:4]) < NUM_QUEUES) begin
+      4'h1: begin  // QCFG, QMIN, QUANTUM of queue q
+        if (int'(addr[11:4]) < NUM_QUEUES && addr[3:2] != 2'd3) begin
           dec_hit = 1'b1;
           unique case (addr[3:2])
             2'd0: begin
-              dec_wsel = W_QCFG;
-              dec_rdata = 32'({
-                q_ecn_en_r[addr[4+:QUEUE_W]], q_sp_r[addr[4+:QUEUE_W]], q_alpha_r[addr[4+:QUEUE_W]]
-              });
+              dec_wsel  = W_QCFG;
+              dec_rdata = 32'({q_sp_r[addr[4+:QUEUE_W]], q_alpha_r[addr[4+:QUEUE_W]]});
             end
             2'd1: begin
               dec_wsel = W_QMIN;
               if (int'(addr[11:4]) < NUM_UC_QUEUES) dec_rdata = 32'(qmin_r[addr[4+:UCQ_W]]);
             end
-            2'd2: begin
+            default: begin
               dec_wsel  = W_QUANTUM;
               dec_rdata = 32'(quantum_r[addr[4+:QUEUE_W]]);
-            end
-            default: begin
-              dec_wsel  = W_ECN_TH;
-              dec_rdata = 32'(ecn_th_r[addr[4+:QUEUE_W]]);
             end
           endcase
         end
@@ -420,6 +413,7 @@ module stf_csr
               A_CPY_DROP: dec_rdata = cpy_drop_cnt_r;
               A_CREDIT_OVF: dec_rdata = credit_ovf_cnt_r;
               A_Q_CUT: dec_rdata = q_cut_cnt_r;
+              A_CPY_WRED: dec_rdata = cpy_wred_cnt_r;
               default: dec_hit = 1'b0;
             endcase
           end
@@ -551,10 +545,8 @@ module stf_csr
       credit_init_r <= {NUM_PORTS{CREDIT_W'(DEF_CREDIT)}};
       q_alpha_r <= '0;
       q_sp_r <= '0;
-      q_ecn_en_r <= '0;
       qmin_r <= {NUM_UC_QUEUES{REG_W'(DEF_QMIN)}};
       quantum_r <= {NUM_QUEUES{REG_W'(DEF_QUANTUM)}};
-      ecn_th_r <= '1;
     end else if (wr_en) begin
       if (wsel_r == W_CAL) begin
         cal_r[addr_r[6+:PIPE_W]][addr_r[2+:CAL_W]] <=
@@ -567,7 +559,6 @@ module stf_csr
       if (wsel_r == W_QCFG && i_pstrb[0]) begin
         q_alpha_r[addr_r[4+:QUEUE_W]] <= i_pwdata[ALPHA_W-1:0];
         q_sp_r[addr_r[4+:QUEUE_W]] <= i_pwdata[4];
-        q_ecn_en_r[addr_r[4+:QUEUE_W]] <= i_pwdata[5];
       end
       if (wsel_r == W_QMIN && int'(addr_r[11:4]) < NUM_UC_QUEUES) begin  // multicast: ignored
         qmin_r[addr_r[4+:UCQ_W]] <= REG_W'(merge(32'(qmin_r[addr_r[4+:UCQ_W]]), i_pwdata, i_pstrb));
@@ -575,10 +566,6 @@ module stf_csr
       if (wsel_r == W_QUANTUM) begin
         quantum_r[addr_r[4+:QUEUE_W]] <=
             REG_W'(merge(32'(quantum_r[addr_r[4+:QUEUE_W]]), i_pwdata, i_pstrb));
-      end
-      if (wsel_r == W_ECN_TH) begin
-        ecn_th_r[addr_r[4+:QUEUE_W]] <=
-            REG_W'(merge(32'(ecn_th_r[addr_r[4+:QUEUE_W]]), i_pwdata, i_pstrb));
       end
     end
   end
@@ -602,10 +589,8 @@ module stf_csr
     for (int q = 0; q < NUM_UC_QUEUES; q++) o_cfg.qmin[q] = CNT_W'(qmin_r[q]);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       o_cfg.alpha[q]   = q_alpha_r[q];
-      o_cfg.ecn_th[q]  = CNT_W'(ecn_th_r[q]);
       o_cfg.quantum[q] = QUANT_W'(quantum_r[q]);
     end
-    o_cfg.ecn_en = q_ecn_en_r;
     o_cfg.sp = q_sp_r;
     o_cfg.cal = cal_r;
     o_cfg.credit_init = credit_init_r;
@@ -756,6 +741,7 @@ module stf_csr
       sup_src_cnt_r <= '0;
       sup_dis_cnt_r <= '0;
       cpy_drop_cnt_r <= '0;
+      cpy_wred_cnt_r <= '0;
       credit_ovf_cnt_r <= '0;
       q_cut_cnt_r <= '0;
     end else begin
@@ -785,13 +771,14 @@ module stf_csr
       sup_src_cnt_r <= sup_src_cnt_r + CTR_W'(mcr_evt_r.sup_src[0]) + CTR_W'(mcr_evt_r.sup_src[1]);
       sup_dis_cnt_r <= sup_dis_cnt_r + CTR_W'(mcr_evt_r.sup_dis[0]) + CTR_W'(mcr_evt_r.sup_dis[1]);
       cpy_drop_cnt_r <= cpy_drop_cnt_r + CTR_W'(mcr_evt_r.cpy_drop[0]) + CTR_W'(mcr_evt_r.cpy_drop[1]);
+      cpy_wred_cnt_r <= cpy_wred_cnt_r + CTR_W'(mcr_evt_r.wred[0]) + CTR_W'(mcr_evt_r.wred[1]);
       credit_ovf_cnt_r <= credit_ovf_cnt_r + CTR_W'(cov_inc_r);
       q_cut_cnt_r <= q_cut_cnt_r + CTR_W'(cut_inc_r);
     end
   end
 
   assign unused_inputs = ^{i_pprot, addr_r[15:12], addr_r[3:0], ll_pool_r, hr_pool_r,
-                           ll_floor_r, xoff_th_r, xon_th_r, qmin_r, ecn_th_r};
+                           ll_floor_r, xoff_th_r, xon_th_r, qmin_r};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -323,6 +323,7 @@ module stf_mcr
       o_evt.sup_src[l] = s3_valid_r && s3_r.lane[l].sup_src;
       o_evt.sup_dis[l] = s3_valid_r && s3_r.lane[l].sup_dis;
       o_evt.cpy_drop[l] = (s3_valid_r && s3_r.lane[l].dt_drop) || s3_fail[l];
+      o_evt.wred[l] = s3_fail[l] && i_chk[l].wred;
     end
   end
 

@@ -187,7 +187,6 @@ void build_table() {
     add(idx("QCFG", q), STF_QCFG(q), STF_QCFG_RESET, STF_QCFG_MASK, RW);
     add(idx("QMIN", q), STF_QMIN(q), STF_QMIN_RESET(q), STF_QMIN_MASK(q), RW);
     add(idx("QUANTUM", q), STF_QUANTUM(q), STF_QUANTUM_RESET, STF_QUANTUM_MASK, RW);
-    add(idx("ECN_TH", q), STF_ECN_TH(q), STF_ECN_TH_RESET, STF_ECN_TH_MASK, RW);
     add(idx("QDEPTH", q), STF_QDEPTH(q), 0, 0, RO);
   }
   for (int i = 0; i < STF_NUM_PORTS; i++) {
@@ -210,6 +209,7 @@ void build_table() {
   add("CPY_DROP", STF_CPY_DROP, 0, 0, RO);
   add("CREDIT_OVF", STF_CREDIT_OVF, 0, 0, RO);
   add("Q_CUT", STF_Q_CUT, 0, 0, RO);
+  add("CPY_WRED", STF_CPY_WRED, 0, 0, RO);
 }
 
 Reg* find(uint32_t addr) {
@@ -339,12 +339,13 @@ void test_counters() {
     set_bits(dut->i_rd_evt, p * RD_W + 2 * PORT_W + 1, 1, 1);
   }
   tick();
-  // Multicast copy events: one bit per copy lane
-  set_bits(dut->i_mcr_evt, 4, 2, 2);  // sup_src
-  set_bits(dut->i_mcr_evt, 2, 2, 1);  // sup_dis
-  set_bits(dut->i_mcr_evt, 0, 2, 3);  // cpy_drop
+  // Multicast copy events: one bit per copy lane, {sup_src, sup_dis, cpy_drop, wred}
+  set_bits(dut->i_mcr_evt, 6, 2, 2);  // sup_src
+  set_bits(dut->i_mcr_evt, 4, 2, 1);  // sup_dis
+  set_bits(dut->i_mcr_evt, 2, 2, 3);  // cpy_drop
+  set_bits(dut->i_mcr_evt, 0, 2, 2);  // wred: lane 1's refusal
   tick();
-  set_bits(dut->i_mcr_evt, 4, 2, 1);
+  set_bits(dut->i_mcr_evt, 6, 2, 1);
   tick();
   // ECC: corrected errors in NEXT, then an uncorrectable one; first address is kept
   ecc_event(STF_MEM_NEXT, 3, 0, 0x123 & ((1u << NODE_W) - 1));
@@ -385,6 +386,7 @@ void test_counters() {
   expect("SUP_SRC", STF_SUP_SRC, 2);
   expect("SUP_DIS", STF_SUP_DIS, 1);
   expect("CPY_DROP", STF_CPY_DROP, 2);
+  expect("CPY_WRED", STF_CPY_WRED, 1);
   expect("ECC_CORR[NEXT]", STF_ECC_CORR(STF_MEM_NEXT), 3);
   expect("ECC_UNCORR[NEXT]", STF_ECC_UNCORR(STF_MEM_NEXT), 1);
   expect("ECC_ADDR[NEXT]", STF_ECC_ADDR(STF_MEM_NEXT), STF_ECC_ADDR_VALID | 0x123);
