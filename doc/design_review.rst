@@ -233,3 +233,43 @@ for the plan; the fix is in the interface specification and the design.
        it failed on the per-cell release, and fails against a model that releases one
        cycle early. Assertions on the release lag in ``stf_mcr`` and ``stf_mcr_rc``;
        ``make formal`` proves the release once per zero, on its lane, at its lag.
+   * - 28
+     - WRED profile of a lossless queue with WRED enabled and ECN disabled, U above MAX:
+       the plan says lossless queues are only marked but gives no verdict for a
+       drop-only profile; a TC_QMAP that puts a lossless and a lossy TC in one queue
+       makes "lossless queue" undefined.
+     - minor
+     - Lossless is the frame's TC at its SOP decision; a lossless frame's drop verdict
+       becomes a mark (interface specification, "WRED and ECN").
+     - ``tb_stf_cng_wred`` (verdicts); top-level: ``wred_profile`` (written separately
+       from the specification, not on this branch).
+   * - 29
+     - An LFSR that advances only when its queue's profile is enabled, or only on frames
+       that reach the WRED test: a profile write on one queue, or a DT_LIMIT drop,
+       shifts every later verdict at that point, so the model's LFSR runs on events it
+       must derive from configuration it cannot time.
+     - serious
+     - Every evaluation advances once, whatever the profile and the frame's fate:
+       every unicast SOP decision past the sideband check, every copy check after the
+       copy-node and packet-entry tests; copy lane = parity of the copy's bitmap bit;
+       compared value before the advance; a seed write wins over an advance in its
+       cycle; seed 0 loads 1.
+     - ``tb_stf_cng_wred`` (random seed and profile writes among evaluations on all
+       points); assertions ``a_one_advance``, ``a_no_advance``, ``a_seed_load``,
+       ``a_lfsr_nonzero`` in ``stf_cng_wred``.
+   * - 30
+     - R < (U − MIN) << SLOPE after a 160:1 profile mux and the 128:1 depth mux: mux,
+       subtract, shift and compare in series do not fit 2.35 ns.
+     - minor
+     - Evaluated as MIN + (R >> SLOPE) < U, equal for integers: the shift runs beside
+       the depth mux, one compare follows.
+     - ``tb_stf_cng_wred`` computes the verdict by the literal formula; timing: not yet
+       (no synthesis run).
+   * - 31
+     - A copy that fails its U test and would also be WRED-dropped: counted twice, or
+       by the wrong reason; software cannot tell WRED refusals from threshold refusals.
+     - minor
+     - U test first; a WRED refusal only for a copy that passed it; ``CPY_DROP`` counts
+       both, ``CPY_WRED`` the WRED ones; ``mcr_evt_t.wred`` per lane.
+     - ``stf_csr`` unit test (``CPY_WRED``); top-level: ``wred_profile`` (not on this
+       branch).

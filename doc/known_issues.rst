@@ -8,13 +8,17 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-None: every test in ``dv/tests/tests.list`` is listed as ``pass``.
+* ``ecn_mark`` (default): the reference model still marks from ``ECN_TH`` and
+  ``QCFG`` bit 5, which the WRED and ECN profiles replaced; the test writes the profile
+  (``WRED_MIN = WRED_MAX = 40``, ``ECN_EN``), so the model expects no marks. Passes once
+  the model follows the interface specification's "WRED and ECN".
+* ``csr_access`` (default, reduced): the reference model's register table still has
+  ``ECN_TH`` and ``QCFG`` bit 5, so the ``QCFG`` read-back expects bit 5. Same cause.
 
 Features not yet built
 ----------------------
 
 * Token-bucket shapers per queue and per port (``stf_sch``): registers reserved.
-* WRED (``stf_cng`` returns no drop verdict; LFSRs not built) and the ``WRED`` reason.
 * PFC watchdog (storm detect, ``WATCHDOG`` drops, drain, restore) and the
   ``DRAIN_WATCHDOG`` reason.
 * Per-PG headroom watermark registers.
@@ -75,6 +79,14 @@ Weaknesses
   (copy nodes or node-map write buffers at their mark for about 20 cycles) releases the
   packet 2 cycles after replication ends, not 5 cycles after the copy: not predicted.
   The per-completion release table adds four 512 × 14 single-port tables.
+* The WRED verdict path (profile mux, LFSR shift, 17-bit compare in one cycle) is
+  untimed until synthesis runs.
+* A profile or seed 2/3 write while a multicast job is being replicated lands between
+  copy checks at a cycle the ports do not show; the model cannot place it (the interface
+  specification says so).
+* No top-level test of WRED drops and probabilistic marks on this branch: ``wred_profile``
+  is written from the interface specification separately; ``tb_stf_cng_wred`` checks the
+  unit alone.
 * SHFREE is one registered 7-term sum with two max selections (pool overruns); its
   timing at 425 MHz is unproven until synthesis runs.
 * MIN_RSV holds QMIN (reset 8) for lossless queues too, whose cells never use MIN: 256

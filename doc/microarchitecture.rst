@@ -20,6 +20,7 @@ cycle   what happens
         with ``adm_req_t`` (``o_evt.rx``)
 2       ``stf_adm`` samples the state for the decision (U, Umin, SHFREE, XOFF,
         HR); ``stf_cng`` evaluation issued with U[q] of this cycle
+3       ``stf_cng`` verdict (registered) at stf_adm
 5       ``i_adm_rsp_valid`` (= request + ``ADM_WAIT``); the beat is written:
         ``o_wr_valid`` with cell = pre-allocation head, link = pre-allocation
         next, ``o_pa_pop``; ``o_chg_valid`` with its ``charge_t``
@@ -200,6 +201,38 @@ Multicast (stf_mcr)
   cells. stf_adm's RECLAIM term then follows the release by as many cycles as its
   SHARED_USED. ``o_held_cells``: cells of every job taken and not yet freed or leaked, so
   RECLAIM ≤ ``o_held_cells``.
+
+Congestion (stf_cng)
+--------------------
+
+``stf_cng`` holds ``stf_cng_wred`` (WRED and ECN) and ORs the register-window answers of
+its parts; each part answers only its own addresses.
+
+==========  =================================================================
+point k     ``i_valid[k]``, ``i_queue[k]``, ``i_depth[k]`` from stf_adm
+==========  =================================================================
+0, 1        SOP cycle 2 of pipe k: a unicast request past the sideband check;
+            U[q] of that cycle (the sample of the DT_LIMIT test)
+2, 3        copy check of lane k − 2 (``i_cpy_valid``, stf_mcr S2); U[q] of
+            that cycle, saturated to ``cnt_t``
+==========  =================================================================
+
+* ``o_mark[k]``/``o_drop[k]`` are registered: the cycle after the evaluation, never both.
+  They are the profile's verdict only; stf_adm applies the frame rules: SOP cycle 3
+  registers them (a lossless frame's drop becomes a mark; multicast SOP ignores them),
+  cycle 4 puts ``WRED`` after codes 1 … 5. A copy's ``o_cpy.ok`` is its U test and no
+  drop; ``o_cpy.wred`` is its U test and a drop; ``o_cpy.ecn`` the mark.
+* stf_mcr S3 reports ``mcr_evt_t.wred[l]`` with ``cpy_drop[l]`` for a copy refused by
+  WRED (``CPY_WRED`` in stf_csr).
+* Verdict path per point: the 160:1 profile mux runs beside stf_adm's depth mux (128:1
+  SOP, 32:1 copies), the LFSR is shifted right by ``SLOPE`` after the mux, then one
+  17-bit compare ``MIN + (R >> SLOPE) < U`` (equal to ``R < (U − MIN) << SLOPE``) beside
+  ``U ≥ MIN`` and ``U ≥ MAX``, and the verdict flop. Not yet timed (no synthesis run).
+* State: 160 profiles of 2 × ``CNT_W`` + 6 flops (5,760 in the default build), 4 × 16
+  LFSR flops. An LFSR advances at the edge ending its evaluation cycle; a seed write
+  (``csr_req_t.wr``) at the same edge wins.
+* Register window: decoded from ``csr_req_t.addr`` in both phases, ``hit`` and ``rdata``
+  in the setup phase, writes at ``wr``; ``err`` is never set.
 
 Configuration and events (stf_csr)
 ----------------------------------

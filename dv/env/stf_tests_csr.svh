@@ -21,6 +21,7 @@ class stf_tests_csr extends stf_test_base;
     int addrs[$];
     int unmapped[$];
     int reserved[$];
+    int wred_q[2] = '{0, NUM_QUEUES - 1};
     // Random pools and thresholds below move XOFF; that is not what this test checks
     env.check_xoff = 0;
     // Reset values (the block is out of reset and initialized)
@@ -67,7 +68,7 @@ class stf_tests_csr extends stf_test_base;
     env.check_reg('h000C, 1, "STATUS.init_done", 32'h1);
     env.check_reg('h0094, NUM_CELLS, "FREE_CELLS", 32'hFFFF);
     for (int qq = 0; qq < NUM_QUEUES; qq += (qq < NUM_UC_QUEUES - 2) ? 7 : 1) begin
-      for (int o = 0; o < 16; o += 4) begin
+      for (int o = 0; o < 12; o += 4) begin  // QCFG, QMIN, QUANTUM
         void'(env.model.reg_info('h1000 + 'h10 * qq + o, mask, rst));
         env.check_reg('h1000 + 'h10 * qq + o, rst, $sformatf("QCFG block of queue %0d", qq), '1);
       end
@@ -102,12 +103,10 @@ class stf_tests_csr extends stf_test_base;
         'h1000,
         'h1004,
         'h1008,
-        'h100C,
         'h1000 + 'h10 * (NUM_UC_QUEUES - 1) + 4,
         'h1000 + 'h10 * NUM_UC_QUEUES,
         'h1004 + 'h10 * NUM_UC_QUEUES,
-        'h1008 + 'h10 * (NUM_QUEUES - 1),
-        'h100C + 'h10 * (NUM_QUEUES - 1)
+        'h1008 + 'h10 * (NUM_QUEUES - 1)
     };
     repeat (3) begin
       foreach (addrs[i]) begin
@@ -122,6 +121,22 @@ class stf_tests_csr extends stf_test_base;
         env.check_reg(addrs[i], env.model.reg_value(addrs[i]), $sformatf("read back"), '1);
       end
     end
+    // WRED and ECN registers (stf_cng window): reset values, a seed of 0, a profile
+    for (int k = 0; k < 4; k++) env.check_reg('h00B0 + 4 * k, 'hACE1 + k, "LFSR_SEED reset", '1);
+    foreach (wred_q[i]) begin
+      env.check_reg('h5000 + 'h10 * wred_q[i], 2 * NUM_CELLS - 1, "WRED_MIN reset", '1);
+      env.check_reg('h5004 + 'h10 * wred_q[i], 2 * NUM_CELLS - 1, "WRED_MAX reset", '1);
+      env.check_reg('h5008 + 'h10 * wred_q[i], 0, "WRED_CTL reset", '1);
+      env.csr_write('h5000 + 'h10 * wred_q[i], 32'hFFFF_0000 | (17 + i));
+      env.csr_write('h5008 + 'h10 * wred_q[i], 32'hFFFF_FFF0 | i);
+      env.check_reg('h5000 + 'h10 * wred_q[i], 17 + i, "WRED_MIN read back", '1);
+      env.check_reg('h5008 + 'h10 * wred_q[i], 32'h30 | i, "WRED_CTL read back", '1);
+      env.csr_write('h5000 + 'h10 * wred_q[i], 2 * NUM_CELLS - 1);
+      env.csr_write('h5008 + 'h10 * wred_q[i], 0);
+    end
+    env.csr_write('h00B8, 0);
+    env.check_reg('h00B8, 1, "LFSR_SEED[2] after writing 0", '1);
+    env.csr_write('h00B8, 'hACE3);
     // PSTRB: only byte 0 written
     env.csr_write('h0030, 32'h0000_1234);
     env.csr_write('h0030, 32'h0000_ABCD, 4'b0001);
@@ -132,7 +147,7 @@ class stf_tests_csr extends stf_test_base;
     env.csr_write('h0000, 32'h0);
     env.check_reg('h0000, 32'h5354_4D01, "ID after a write", '1);
     // Reserved addresses read 0 without PSLVERR; unmapped addresses set PSLVERR
-    reserved = '{'h00B0, 'h0400, 'h04FC, 'h4000, 'h5000};
+    reserved = '{'h0400, 'h04FC, 'h4000, 'h500C, 'h5000 + 'h10 * NUM_QUEUES};
     foreach (reserved[i]) env.check_reg(reserved[i], 0, "reserved address", '1);
     unmapped = '{
         'h003C,
@@ -141,6 +156,8 @@ class stf_tests_csr extends stf_test_base;
         'h0200 + 4 * NUM_PORTS,
         'h0500,
         'h0FFC,
+        'h100C,
+        'h100C + 'h10 * (NUM_QUEUES - 1),
         'h300C,
         'h3400,
         'h6000,

@@ -70,8 +70,8 @@ not in the Makefile yet (see the known issues).
 | Token-bucket shapers per queue and port | not built |
 | Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports; a frame cut by a disable ends on a kept credit | built, tested |
 | Multicast: replication two copies a cycle, suppression, refcounts, whole-packet release at a fixed lag after the last copy, 16-context reclaim walker | built, tested |
-| ECN marking on queue depth | built, tested |
-| WRED, PFC watchdog | not built |
+| WRED and ECN: per-queue profiles (min, max, slope, WRED/ECN enable), one LFSR per evaluation point, lossless frames marked only | built, unit testbench; top-level WRED test pending |
+| PFC watchdog | not built |
 | Registers (APB4), counters, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
 
 ## Measured results
