@@ -181,7 +181,7 @@ code  reason                  when   condition
 1     ``BAD_SIDEBAND``        SOP    src not of the pipe, empty bitmap, lossless TC with
                                      two or more bitmap bits
 2     ``PORT_DISABLED``       SOP    unicast to a port whose ``PORT_EN`` bit is clear
-3     ``WATCHDOG``            SOP    lossless queue in storm (not yet built)
+3     ``WATCHDOG``            SOP    unicast to a queue in storm (PFC watchdog)
 4     ``HEADROOM``            SOP    lossless, PG in XOFF, and HR[i][g] ≥ HR_LIMIT or
                                      HR_USED ≥ HR_POOL
 5     ``DT_LIMIT``            SOP    lossy unicast: Umin[q] ≥ QMIN[q] and
@@ -196,7 +196,8 @@ code  reason                  when   condition
 9     ``GIANT``               EOP    length > 9,216
 10    ``RUNT``                EOP    length < 64
 11    ``ERROR``               EOP    ``err`` on the last beat
-12    ``DRAIN_WATCHDOG``      —      frame drained by the watchdog (not yet built)
+12    ``DRAIN_WATCHDOG``      —      frame drained from a queue in storm (PFC
+                                     watchdog); counted when its last cell is freed
 13    ``DRAIN_DISABLED``      —      unicast frame drained from a disabled port, or cut
                                      by the disable while being sent (not in
                                      ``TX_FRAMES``); counted when its last cell is freed
@@ -303,7 +304,8 @@ multicast packet        its completion,      SHARED, P and MC_USED by all its ce
                         fixed lag            once (below)
 dropped at EOP          last ingress beat    its tallies, as for its kind
 drained (port disabled  last cell freed      as for its kind; a frame cut by the disable
-or cut by it)           (copy: last read)    is not released by its last sent beat
+or cut by it, or queue  (copy: last read)    is not released by its last sent beat
+in storm)
 ======================  ===================  ============================================
 
 Lags
@@ -403,7 +405,124 @@ Not yet built beyond ECN marking at ``ECN_TH``; no WRED drop verdict.
 PFC watchdog
 ------------
 
-Not yet built.
+Per unicast queue, a timer detects a *storm*: the queue holds frames that a peer's pause
+keeps from leaving. A stormed queue drops its arrivals and is drained; it returns to normal
+once the pause has been clear for a while. Multicast queues never storm (a lossless TC
+cannot be multicast).
+
+Registers (``WD_*`` in the register map) are global: a storm is a fault of the peer, and the
+detection and restore times are one network-wide policy, so one DETECT and one RESTORE serve
+every queue and the 128 timers compare against two values instead of 256 registers.
+
+Tick
+~~~~
+
+While ``WD_CTRL.ENABLE`` is set, a prescaler gives a *tick* every ``WD_TICK`` cycles
+(0 acts as 1). With the enabling write's access phase in cycle ``w``, ticks fall on the
+cycles ``w + 1 + k × WD_TICK``, k ≥ 1. Reset values: 42,500 cycles (100 µs at 425 MHz),
+DETECT and RESTORE 2,000 ticks (200 ms).
+
+Watch condition
+~~~~~~~~~~~~~~~
+
+``W(q, c)`` holds in cycle ``c`` when all of these hold in that cycle:
+
+* ``ENABLE`` set and ``PORT_EN`` of q's port set;
+* q holds a frame whose INFO is at its head (from at most 8 cycles after the frame's last
+  ingress beat is accepted, for a frame enqueued into an empty queue);
+* that head frame is lossless (its TC was in ``LOSSLESS_TC`` at its SOP);
+* ``i_pfc_pause[port][tc]`` is high for q's port and the head frame's TC (the TC of the
+  pause mask).
+
+``R(q, c)``: ``i_pfc_pause[port][storm TC]`` is low, with the storm TC the head frame's TC
+that entered the storm.
+
+Entry and exit
+~~~~~~~~~~~~~~
+
+===========  ================================================================================
+state        per tick τ (the tick sees ``W`` and ``R`` of cycle τ − 1)
+===========  ================================================================================
+normal       timer = 0 in any cycle after one without ``W``; at a tick with ``W``: timer + 1;
+             when it reaches ``DETECT`` (0 acts as 1): enter storm, timer = 0
+storm        timer = 0 in any cycle after one without ``R``; at a tick with ``R``: timer + 1;
+             when it reaches ``RESTORE`` (0 acts as 1): exit to normal, timer = 0
+===========  ================================================================================
+
+The new state is seen from cycle τ + 1 (``E`` for an entry, ``X`` for an exit): by the SOP
+decision, the drain, ``WD_STORM`` reads and the event counters. So with ``W`` holding from
+cycle ``s`` on, ``E`` lies in ``[s + 2 + (DETECT − 1) × TICK, s + 1 + DETECT × TICK]``; with
+``R`` holding from cycle ``s`` in storm, ``X`` lies in ``[s + 2 + (RESTORE − 1) × TICK, s + 1 +
+RESTORE × TICK]``.
+
+* ``WD_ENTRIES`` and ``WD_EXITS`` count every entry and exit (several queues may enter at
+  one tick; each counts); they read the new count from ``E + 3`` (``X + 3``).
+* ``IRQ_STATUS`` bit 8 (entry) or bit 9 (exit) is set in cycle ``E + 2`` (``X + 2``); with the
+  bit enabled and ``o_irq`` low before, ``o_irq`` rises in ``E + 3`` (``X + 3``), so a model
+  may time the storm from the pin.
+* Pause toggling: one cycle without ``W`` restarts detection, one cycle with the storm TC's
+  pause high restarts the restore. A peer that pauses again within each RESTORE keeps the
+  queue in storm.
+* Clearing ``ENABLE`` (access phase in cycle ``w``): from ``w + 2`` no queue is in storm and
+  every timer is 0; those exits are not counted and raise no interrupt. A frame already
+  taken by a drain context finishes its drain. ``WD_TICK``, ``WD_DETECT`` and ``WD_RESTORE``
+  are written while ``ENABLE`` is clear; a write while it is set applies from the next tick
+  and is not predicted.
+
+In storm
+~~~~~~~~
+
+* **Drop at SOP.** A unicast frame whose first beat is accepted in cycle ``t`` and whose
+  queue is in storm in cycle ``t + 2`` is dropped with ``WATCHDOG`` (code 3, after
+  ``BAD_SIDEBAND`` and ``PORT_DISABLED``, before ``HEADROOM``), whatever its TC: it takes no
+  cell and no charge.
+* **Drain.** Every frame dequeued from the queue while it is in storm is drained: its
+  frames queued at ``E`` and any frame enqueued during the storm (admitted by a SOP decision
+  before ``E``). A frame taken for draining drains to its end even if the storm ends
+  meanwhile; frames still queued at ``X`` are sent normally, under PFC again. The normal
+  choice of the port never takes a stormed queue, and shapers do not apply to drains.
+* **Drain reads.** Per pipe one drain context drains one frame at a time, taking the
+  pipe's stormed nonempty queues round robin. Its reads take no credit, no ROB slot and
+  no egress beat, and issue only in cycles in which the pipe grants no normal read, so the
+  port's other queues and the pipe's other ports keep their rate, and a port whose MAC
+  returns no credits is drained all the same. Each cell is freed when its read returns (a
+  drain read takes about 7 cycles per cell when the pipe has spare cycles).
+* **Release and count.** When a drained frame's last cell is freed, its whole charge is
+  released as for a frame sent (U, Umin and SHARED, or HEADROOM first then LOSSLESS; P of
+  its ingress port and PG), so a PG in XOFF only because of a stormed queue leaves XOFF as
+  the drain releases it; it is counted in ``DROP[12]`` (``DRAIN_WATCHDOG``) and in
+  ``DROP_FRAMES`` of its ingress port, not in ``TX_FRAMES``. The release time is not
+  predicted to the cycle: admission that depends on SHFREE or XOFF while a queue drains is
+  not predicted exactly (as for a disabled port's drain).
+
+Port disable and other events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A disabled port's queues never enter storm (``W`` needs ``PORT_EN``: they drain anyway).
+* A queue in storm when its port is disabled stays in storm until ``R`` holds for RESTORE:
+  arrivals drop with ``PORT_DISABLED`` (first in order), its frames drain as
+  ``DRAIN_WATCHDOG``; after the exit the port's drain takes the rest (``DRAIN_DISABLED``).
+* A frame being sent on the port when a queue of it enters storm is finished: it is not of
+  the stormed queue (a paused queue is not served).
+* A TC-to-queue map change in storm: arrivals mapped to the queue drop; the exit still
+  watches the storm TC.
+* A queue cut (uncorrectable NEXT or INFO) empties the queue; its storm state is kept.
+
+Registers
+~~~~~~~~~
+
+=====================  =====  ==============================================  ===========
+address                type   fields                                          reset
+=====================  =====  ==============================================  ===========
+0x0400 WD_CTRL         RW     [0] ENABLE                                      0
+0x0404 WD_TICK         RW     [15:0] cycles per tick                          42,500
+0x0408 WD_DETECT       RW     [15:0] ticks to enter storm                     2,000
+0x040C WD_RESTORE      RW     [15:0] ticks of clear pause to exit storm       2,000
+0x0410 + 4k WD_STORM   RO     bit j: unicast queue 32k + j in storm,          0
+                              k = 0 … 3 (queues past the build's read 0)
+0x0420 WD_ENTRIES      RO     storm entries                                   0
+0x0424 WD_EXITS        RO     storm exits (not those by clearing ENABLE)      0
+=====================  =====  ==============================================  ===========
 
 Statistics
 ----------
@@ -471,7 +590,8 @@ address                  type   fields                                  reset
                                 uncorrectable, [2] double free, [3]
                                 double allocation, [4] audit, [5]
                                 credit overflow, [6] queue cut, [7]
-                                injection done
+                                injection done, [8] storm entry, [9]
+                                storm exit (PFC watchdog)
 0x0014 IRQ_ENABLE        RW     same bits; ``o_irq`` = any enabled      0
                                 status bit
 0x0018 PORT_EN           RW     [NPORT-1:0]                             all ones
@@ -502,6 +622,7 @@ address                  type   fields                                  reset
 CAL[p][s]
 0x0200 + 4i              RW     [7:0] credits of port i                 8
 CREDIT_INIT[i]
+0x0400 … 0x0424 WD_*     —      PFC watchdog (PFC watchdog, Registers)  —
 0x1000 + 0x10q QCFG[q]   RW     [3:0] signed log2 alpha, [4] SP, [5]    0
                                 ECN enable
 0x1004 + 0x10q QMIN[q]   RW     [15:0] (unicast queues; multicast read  8 / 0
