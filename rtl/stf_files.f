@@ -16,6 +16,7 @@ rtl/units/stf_lnk.sv
 rtl/units/stf_adm_pg.sv
 rtl/units/stf_adm_q.sv
 rtl/units/stf_adm.sv
+rtl/units/stf_cng_wd.sv
 rtl/units/stf_cng.sv
 rtl/units/stf_qm_cut.sv
 rtl/units/stf_qm_llsum.sv

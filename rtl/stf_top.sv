@@ -117,6 +117,15 @@ module stf_top
   pport_t      [NUM_PIPES-1:0] grant_port;
   logic        [NUM_PIPES-1:0] job_drain;
 
+  // PFC watchdog: stf_cng -> stf_adm, stf_sch, stf_csr; drain context stf_sch <-> stf_rd
+  ucq_map_t                    storm;
+  wd_evt_t                     wd_evt;
+  logic        [NUM_PIPES-1:0] job_wd;
+  logic        [NUM_PIPES-1:0] wd_need_job;
+  logic        [NUM_PIPES-1:0] wd_can_issue;
+  logic        [NUM_PIPES-1:0][BANK_W-1:0] wd_bank;
+  logic        [NUM_PIPES-1:0] wd_grant;
+
   // stf_rd <-> stf_buf, stf_fcm, stf_adm, stf_mcr
   logic        [NUM_PIPES-1:0] rd_valid;
   cell_rd_t    [NUM_PIPES-1:0] rd;
@@ -257,6 +266,12 @@ module stf_top
       .o_grant_valid (grant_valid[p]),
       .o_grant_port  (grant_port[p]),
       .o_job_drain   (job_drain[p]),
+      .i_storm       (storm),
+      .i_wd_need_job (wd_need_job[p]),
+      .i_wd_can_issue(wd_can_issue[p]),
+      .i_wd_bank     (wd_bank[p]),
+      .o_job_wd      (job_wd[p]),
+      .o_wd_grant    (wd_grant[p]),
       .o_evt         (sch_evt[p]),
       .i_csr_req     (csr_ureq),
       .o_csr_rsp     (csr_ursp[CSR_UNIT_SCH+p])
@@ -271,6 +286,7 @@ module stf_top
       .i_job_valid     (job_valid[p]),
       .i_job           (job[p]),
       .i_job_drain     (job_drain[p]),
+      .i_job_wd        (job_wd[p]),
       .o_need_job      (rd_need_job[p]),
       .o_can_issue     (rd_can_issue[p]),
       .o_bank          (rd_bank[p]),
@@ -279,6 +295,10 @@ module stf_top
       .o_rob_free      (rob_free[p]),
       .i_grant_valid   (grant_valid[p]),
       .i_grant_port    (grant_port[p]),
+      .o_wd_need_job   (wd_need_job[p]),
+      .o_wd_can_issue  (wd_can_issue[p]),
+      .o_wd_bank       (wd_bank[p]),
+      .i_wd_grant      (wd_grant[p]),
       .o_rd_valid      (rd_valid[p]),
       .o_rd            (rd[p]),
       .i_rsp_valid     (rsp_valid[p]),
@@ -418,6 +438,7 @@ module stf_top
     .o_cng_depth    (cng_depth),
     .i_cng_mark     (cng_mark),
     .i_cng_drop     (cng_drop),
+    .i_storm        (storm),
     .o_pfc_xoff     (o_pfc_xoff),
     .o_qdepth       (qdepth),
     .o_status       (adm_status)
@@ -432,6 +453,11 @@ module stf_top
     .i_depth(cng_depth),
     .o_mark (cng_mark),
     .o_drop (cng_drop),
+    .i_pause  (i_pfc_pause),
+    .i_q_ready(q_ready),
+    .i_q_head (q_head),
+    .o_storm  (storm),
+    .o_wd_evt (wd_evt),
     .i_csr_req(csr_ureq),
     .o_csr_rsp(csr_ursp[CSR_UNIT_CNG])
   );
@@ -532,6 +558,7 @@ module stf_top
     .i_adm_status   (adm_status),
     .i_qdepth       (qdepth),
     .i_q_cut        (q_cut),
+    .i_wd_evt       (wd_evt),
     .o_ureq         (csr_ureq),
     .i_ursp         (csr_ursp)
   );

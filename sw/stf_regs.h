@@ -75,7 +75,9 @@
 #define STF_IRQ_CREDIT_OVF      (1u << 5)
 #define STF_IRQ_Q_CUT           (1u << 6)
 #define STF_IRQ_INJ_DONE        (1u << 7)
-#define STF_IRQ_MASK            0x000000FFu
+#define STF_IRQ_WD_ENTRY        (1u << 8)
+#define STF_IRQ_WD_EXIT         (1u << 9)
+#define STF_IRQ_MASK            0x000003FFu
 #define STF_IRQ_RESET           0x00000000u
 
 #define STF_PORT_EN             0x0018u
@@ -243,6 +245,22 @@
 /* ---- WRED and ECN (stf_cng) ------------------------------------------------- */
 
 /* ---- PFC watchdog (stf_cng) ------------------------------------------------- */
+#define STF_WD_CTRL             0x0400u
+#define STF_WD_CTRL_ENABLE      (1u << 0)
+#define STF_WD_CTRL_MASK        0x00000001u
+#define STF_WD_CTRL_RESET       0x00000000u
+#define STF_WD_TICK             0x0404u   /* cycles per tick; 0 acts as 1 */
+#define STF_WD_DETECT           0x0408u   /* ticks paused to enter storm; 0 acts as 1 */
+#define STF_WD_RESTORE          0x040Cu   /* ticks of clear pause to leave; 0 acts as 1 */
+#define STF_WD_TIME_MASK        0x0000FFFFu
+#define STF_WD_TICK_RESET       42500u    /* 100 us at 425 MHz */
+#define STF_WD_DETECT_RESET     2000u     /* 200 ms */
+#define STF_WD_RESTORE_RESET    2000u
+/* Bit j of word k: unicast queue 32k + j in storm */
+#define STF_WD_STORM(k)         (0x0410u + 4u * (k))
+#define STF_WD_STORM_WORDS      ((STF_NUM_UC_QUEUES + 31) / 32)
+#define STF_WD_ENTRIES          0x0420u
+#define STF_WD_EXITS            0x0424u
 
 /* ---- Statistics (stf_csr) --------------------------------------------------- */
 

@@ -286,12 +286,14 @@ package stf_pkg;
     cell_ptr_t ptr;
     rob_tag_t tag;
     logic drain;      // data dropped at the bank, link returned
+    logic wd;         // drain read of the pipe's watchdog drain context
   } cell_rd_t;
 
   // Cell read return, stf_buf -> stf_rd
   typedef struct packed {
     rob_tag_t tag;
     logic drain;
+    logic wd;
     cell_ptr_t ptr;
     cell_ptr_t link;
     logic link_err;   // uncorrectable link word
@@ -386,6 +388,9 @@ package stf_pkg;
   typedef struct packed {
     logic drain;       // a drained unicast frame's last cell freed
     port_t drain_port;  // its ingress port
+    drop_e drain_reason;  // DR_DRAIN_DISABLED or DR_DRAIN_WATCHDOG
+    queue_t drain_queue;
+    len_t drain_len;
     logic tx;          // last beat of a frame accepted at egress
     port_t tx_port;
   } rd_evt_t;
@@ -543,6 +548,8 @@ package stf_pkg;
   // Release of a drained frame, held until o_rel is free
   typedef struct packed {
     logic wait_free;  // unicast: after the flagged free has gone to stf_fcm
+    logic wd;         // drained by the watchdog drain context
+    len_t len;
     release_t rel;
     cpy_done_t cpy;   // multicast: the copy completes when its release leaves
   } rd_drel_t;
@@ -715,5 +722,32 @@ package stf_pkg;
     mc_node_t [1:0] node;
     info_t info;
   } mc_out_t;
+
+  // ---------------------------------------------------------------------------
+  // PFC watchdog (stf_cng_wd, interface specification "PFC watchdog")
+  // ---------------------------------------------------------------------------
+  localparam int WD_TIMER_W = 16;  // ticks, and cycles per tick
+  localparam int WD_STORM_WORDS = (NUM_UC_QUEUES + 31) / 32;
+  localparam int WD_CNT_GROUP = 16;  // entry and exit popcount: groups, then their sum
+  localparam int WD_DEF_TICK = 42500;  // 100 us at 425 MHz
+  localparam int WD_DEF_DETECT = 2000;  // 200 ms
+  localparam int WD_DEF_RESTORE = 2000;
+
+  typedef logic [WD_TIMER_W-1:0] wd_timer_t;
+  typedef logic [NUM_UC_QUEUES-1:0] ucq_map_t;
+
+  // Storm entry and exit pulses, to stf_csr (IRQ bits 8 and 9)
+  typedef struct packed {
+    logic entry;  // one or more queues entered storm this cycle
+    logic exit;   // one or more queues left storm this cycle
+  } wd_evt_t;
+
+  // Drain context of stf_rd: one drained frame at a time
+  typedef struct packed {
+    queue_t queue;
+    node_t node;
+    info_t info;
+    ccnt_t ncells;
+  } rd_wd_frame_t;
 
 endpackage

@@ -42,6 +42,7 @@ module stf_adm
     output cnt_t        [           3:0]             o_cng_depth,
     input  logic        [           3:0]             i_cng_mark,
     input  logic        [           3:0]             i_cng_drop,
+    input  ucq_map_t                                 i_storm,  // PFC watchdog, registered
     // PFC and status
     output logic        [ NUM_PORTS-1:0][NUM_TC-1:0] o_pfc_xoff,
     output cnt_t        [NUM_QUEUES-1:0]             o_qdepth,
@@ -281,6 +282,8 @@ module stf_adm
   cnt_t [NUM_PIPES-1:0] s3_hr_r;
   logic [NUM_PIPES-1:0] s4_valid_r;
   sop_t [NUM_PIPES-1:0] s4_r;
+  logic [NUM_PIPES-1:0] s3_storm_r;  // unicast queue in storm in cycle 2
+  logic [NUM_PIPES-1:0] s4_storm_r;
   logic [NUM_PIPES-1:0] s4_headroom_r;
   logic [NUM_PIPES-1:0] s4_dt_r;
   logic [NUM_PIPES-1:0] s4_wred_r;
@@ -359,6 +362,7 @@ module stf_adm
     for (int p = 0; p < NUM_PIPES; p++) begin
       if (s4_r[p].bad) s4_rsp[p].reason = DR_BAD_SIDEBAND;
       else if (s4_r[p].dis) s4_rsp[p].reason = DR_PORT_DISABLED;
+      else if (s4_storm_r[p]) s4_rsp[p].reason = DR_WATCHDOG;
       else if (s4_headroom_r[p]) s4_rsp[p].reason = DR_HEADROOM;
       else if (s4_dt_r[p]) s4_rsp[p].reason = DR_DT_LIMIT;
       else if (s4_wred_r[p]) s4_rsp[p].reason = DR_WRED;
@@ -402,6 +406,8 @@ module stf_adm
       s3_hr_r <= '0;
       s4_valid_r <= '0;
       s4_r <= '0;
+      s3_storm_r <= '0;
+      s4_storm_r <= '0;
       s4_headroom_r <= '0;
       s4_dt_r <= '0;
       s4_wred_r <= '0;
@@ -444,6 +450,8 @@ module stf_adm
         s3_shfree_r[p] <= shfree_r;
         s3_xoff_r[p] <= xoff[s2_pg_r[p]];
         s3_hr_r[p] <= hr[s2_pg_r[p]];
+        s3_storm_r[p] <= !s2_r[p].mc && i_storm[ucq_t'(s2_r[p].dest_queue)];
+        s4_storm_r[p] <= s3_storm_r[p];
         s4_headroom_r[p] <= s3_headroom[p];
         s4_dt_r[p] <= s3_dt[p];
         s4_wred_r[p] <= i_cng_drop[p] && !s3_r[p].mc && !s3_r[p].lossless;
@@ -497,6 +505,10 @@ module stf_adm
     a_chg_lossy_mc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_chg_valid[p] |-> !(i_chg[p].mc && i_chg[p].lossless));
+    // PFC watchdog: a unicast SOP that sees its queue in storm is never admitted
+    a_storm_drop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r[p] && s4_storm_r[p] |-> !s4_rsp[p].admit);
   end
 
   a_shared_range :

@@ -350,6 +350,7 @@ module stf_buf
       if (rsp_pipe_valid_r[LINK_RD_LAT-1][p]) begin
         rsp_r[p].tag <= rd_done.tag;
         rsp_r[p].drain <= rd_done.drain;
+        rsp_r[p].wd <= rd_done.wd;
         rsp_r[p].ptr <= rd_done.ptr;
         rsp_r[p].link <= i_lk_rdata[rd_done.ptr.bank];
         rsp_r[p].link_err <= i_lk_uncorr[rd_done.ptr.bank];

@@ -12,6 +12,12 @@ module stf_cng
     input  cnt_t   [3:0] i_depth,
     output logic   [3:0] o_mark,
     output logic   [3:0] o_drop,
+    // PFC watchdog: pause state and queue heads in, storm state and events out
+    input  logic     [NUM_PORTS-1:0][NUM_TC-1:0] i_pause,
+    input  logic     [NUM_QUEUES-1:0] i_q_ready,
+    input  info_t    [NUM_QUEUES-1:0] i_q_head,
+    output ucq_map_t                  o_storm,
+    output wd_evt_t                   o_wd_evt,
     // Register window (interface specification, "Register map")
     input  csr_req_t     i_csr_req,
     output csr_rsp_t     o_csr_rsp
@@ -23,8 +29,26 @@ module stf_cng
   logic [NUM_POINTS-1:0] mark_r;
   logic unused_cfg;  // ECN fields only
 
-  assign unused_cfg = ^i_cfg ^ ^i_csr_req;
-  assign o_csr_rsp  = '0;  // no registers of its own yet
+  csr_rsp_t ecn_csr_rsp;
+  csr_rsp_t wd_csr_rsp;
+
+  assign unused_cfg  = ^i_cfg ^ ^i_csr_req;
+  assign ecn_csr_rsp = '0;  // no ECN registers of its own yet
+  // The window answers are disjoint: at most one hits
+  assign o_csr_rsp   = ecn_csr_rsp | wd_csr_rsp;
+
+  stf_cng_wd u_wd (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (i_cfg),
+      .i_pause  (i_pause),
+      .i_q_ready(i_q_ready),
+      .i_q_head (i_q_head),
+      .o_storm  (o_storm),
+      .o_evt    (o_wd_evt),
+      .i_csr_req(i_csr_req),
+      .o_csr_rsp(wd_csr_rsp)
+  );
 
   always_comb begin
     for (int k = 0; k < NUM_POINTS; k++) begin

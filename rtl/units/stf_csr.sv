@@ -34,6 +34,7 @@ module stf_csr
     input  adm_status_t                    i_adm_status,
     input  cnt_t        [  NUM_QUEUES-1:0] i_qdepth,
     input  logic        [  NUM_QUEUES-1:0] i_q_cut,
+    input  wd_evt_t                        i_wd_evt,
     // Register windows kept by units (stf_cng, stf_sch per pipe)
     output csr_req_t                       o_ureq,
     input  csr_rsp_t    [   CSR_UNITS-1:0] i_ursp
@@ -112,7 +113,7 @@ module stf_csr
   localparam logic [WSEL_W-1:0] W_QUANTUM = 5'd20;
   localparam logic [WSEL_W-1:0] W_ECN_TH = 5'd21;
 
-  localparam int IRQ_W = 8;
+  localparam int IRQ_W = 10;
   localparam int IRQ_ECC_CORR = 0;
   localparam int IRQ_ECC_UNCORR = 1;
   localparam int IRQ_DBL_FREE = 2;
@@ -121,6 +122,8 @@ module stf_csr
   localparam int IRQ_CREDIT_OVF = 5;
   localparam int IRQ_Q_CUT = 6;
   localparam int IRQ_INJ_DONE = 7;
+  localparam int IRQ_WD_ENTRY = 8;
+  localparam int IRQ_WD_EXIT = 9;
 
   localparam int REG_W = 16;  // width of threshold, pool and quantum fields
   localparam int HR_LIMIT_W = CCNT_W + 2;
@@ -199,6 +202,7 @@ module stf_csr
   logic                                                          audit_err_r;
   ecc_evt_t  [    NUM_ECC_MEMS-1:0]                              ecc_evt_r;
   logic                                                          inj_done_r;
+  wd_evt_t                                                       wd_evt_r;
   logic      [      NUM_QUEUES-1:0]                              q_cut_r;
 
   // Counter increments, one stage after the events
@@ -485,7 +489,11 @@ module stf_csr
   // Access phase: writes with the registered decode
   // ---------------------------------------------------------------------------
   assign wr_en = i_psel && i_penable && i_pwrite && pready_r;
-  assign irq_clear = (wr_en && wsel_r == W_IRQ_STATUS && i_pstrb[0]) ? i_pwdata[IRQ_W-1:0] : '0;
+  always_comb begin
+    for (int i = 0; i < IRQ_W; i++) begin
+      irq_clear[i] = wr_en && (wsel_r == W_IRQ_STATUS) && i_pstrb[i/8] && i_pwdata[i];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -629,6 +637,8 @@ module stf_csr
     irq_set[IRQ_CREDIT_OVF] = |credit_ovf_r;
     irq_set[IRQ_Q_CUT] = |q_cut_r;
     irq_set[IRQ_INJ_DONE] = inj_done_r;
+    irq_set[IRQ_WD_ENTRY] = wd_evt_r.entry;
+    irq_set[IRQ_WD_EXIT] = wd_evt_r.exit;
   end
 
   always_ff @(posedge i_clk) begin
@@ -662,6 +672,7 @@ module stf_csr
       ecc_evt_r <= '0;
       inj_done_r <= 1'b0;
       q_cut_r <= '0;
+      wd_evt_r <= '0;
     end else begin
       ing_evt_r <= i_ing_evt;
       rd_evt_r  <= i_rd_evt;
@@ -674,6 +685,7 @@ module stf_csr
       ecc_evt_r <= i_ecc_evt;
       inj_done_r <= i_inj_done || i_fcm_evt.inj_done;
       q_cut_r <= i_q_cut;
+      wd_evt_r <= i_wd_evt;
     end
   end
 
@@ -709,7 +721,7 @@ module stf_csr
         n = '0;
         for (int p = 0; p < NUM_PIPES; p++) begin
           n = n + DROP_INC_W'(ing_evt_r[p].drop && int'(ing_evt_r[p].reason) == r);
-          if (r == int'(DR_DRAIN_DISABLED)) n = n + DROP_INC_W'(rd_evt_r[p].drain);
+          n = n + DROP_INC_W'(rd_evt_r[p].drain && int'(rd_evt_r[p].drain_reason) == r);
         end
         drop_inc_r[r] <= n;
       end

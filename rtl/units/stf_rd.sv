@@ -1,5 +1,6 @@
 // Cell reader, one per egress pipe: per-port frame jobs, chain walk by returned
-// link words, ROB released in issue order, egress stream, frees and releases.
+// link words, ROB released in issue order, egress stream, frees and releases, and the
+// PFC watchdog's drain context.
 
 module stf_rd
   import stf_pkg::*;
@@ -13,6 +14,7 @@ module stf_rd
     input  logic                                       i_job_valid,
     input  qentry_t                                    i_job,
     input  logic                                       i_job_drain,
+    input  logic                                       i_job_wd,          // to the drain context
     // Port state to stf_sch, grants from it
     output logic      [PORTS_PER_PIPE-1:0]             o_need_job,
     output logic      [PORTS_PER_PIPE-1:0]             o_can_issue,
@@ -22,6 +24,11 @@ module stf_rd
     output logic      [           ROB_W:0]             o_rob_free,
     input  logic                                       i_grant_valid,
     input  pport_t                                     i_grant_port,
+    // Watchdog drain context: one drained frame at a time, reads in free cycles
+    output logic                                       o_wd_need_job,
+    output logic                                       o_wd_can_issue,
+    output logic      [        BANK_W-1:0]             o_wd_bank,
+    input  logic                                       i_wd_grant,
     // Cell reads to stf_buf and their returns
     output logic                                       o_rd_valid,
     output cell_rd_t                                   o_rd,
@@ -169,7 +176,9 @@ module stf_rd
     alloc_meta.node = grant_frame.node;
   end
 
-  // Response
+  // Response: of a port context (rsp_pc) or of the drain context (rsp_wd)
+  logic      rsp_pc;
+  logic      rsp_wd;
   pport_t    rsp_port;
   logic      rsp_last;
   logic      rsp_cut;
@@ -177,6 +186,8 @@ module stf_rd
   logic      rsp_dframe;  // the frame releases through the drain path
   logic      mark_in_flight;  // the switched frame's newest read has not returned
   rd_frame_t rsp_frame;
+  assign rsp_pc = i_rsp_valid && !i_rsp.wd;
+  assign rsp_wd = i_rsp_valid && i_rsp.wd;
   assign rsp_port = i_rsp.drain ? i_rsp.tag[PPORT_W-1:0] : rob_meta_r[i_rsp.tag].port;
   assign rsp_last = i_rsp.drain ? i_rsp.tag[ROB_W-1] : rob_meta_r[i_rsp.tag].last;
   // A bad link on a last cell is never followed, so it cuts nothing
@@ -209,8 +220,8 @@ module stf_rd
       port_loading[p] = eg_load && (head_meta.port == pport_t'(p));
       sw_req[p] = cur_valid_r[p] && !cur_r[p].drain && !stop_pend_r[p] && port_dis[p] &&
           drel_room && !(i_grant_valid && (grant_drain || grant_stop)) &&
-          !(i_grant_valid && (i_grant_port == pport_t'(p))) &&
-          !(i_rsp_valid && (rsp_port == pport_t'(p)));
+          !(i_grant_valid && (i_grant_port == pport_t'(p))) && !i_wd_grant &&
+          !(rsp_pc && (rsp_port == pport_t'(p)));
     end
     sw_cand = sw_req & (~sw_req + 1'b1);
     mark_in_flight = 1'b0;
@@ -242,7 +253,7 @@ module stf_rd
       if (sw_drain[p]) cur_nxt[p].drain = 1'b1;
       if (sw_pend[p]) stop_pend_nxt[p] = 1'b1;
     end
-    if (i_job_valid) begin
+    if (i_job_valid && !i_job_wd) begin
       cur_valid_nxt[job_port] = 1'b1;
       cur_nxt[job_port] = job_frame;
       ptr_nxt[job_port] = i_job.info.head;
@@ -267,7 +278,7 @@ module stf_rd
         prev_nxt[i_grant_port] = grant_frame;
       end
     end
-    if (i_rsp_valid) begin
+    if (rsp_pc) begin
       if (rsp_last) begin
         prev_busy_nxt[rsp_port] = 1'b0;
       end else if (rsp_cut) begin
@@ -277,6 +288,59 @@ module stf_rd
         ptr_nxt[rsp_port] = i_rsp.link;
         ptr_valid_nxt[rsp_port] = 1'b1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog drain context: frames of stormed queues, read one cell at a time along
+  // the chain without credit or ROB slot; data dropped at the bank
+  // ---------------------------------------------------------------------------
+  logic         wd_valid_r;  // a frame from job to its last return
+  logic         wd_valid_nxt;
+  rd_wd_frame_t wd_r;
+  rd_wd_frame_t wd_nxt;
+  cell_ptr_t    wd_ptr_r;
+  cell_ptr_t    wd_ptr_nxt;
+  logic         wd_ptr_valid_r;  // low while its read is in flight
+  logic         wd_ptr_valid_nxt;
+  ccnt_t        wd_left_r;  // cells still to issue
+  ccnt_t        wd_left_nxt;
+  logic         wd_rsp_last;
+  logic         wd_rsp_cut;
+  logic         wd_rsp_ends;
+  logic         wd_job;
+
+  assign wd_job      = i_job_valid && i_job_wd;
+  // One read in flight: the return of the read issued with nothing left is the last
+  assign wd_rsp_last = (wd_left_r == '0);
+  assign wd_rsp_cut  = i_rsp.link_err && !wd_rsp_last;
+  assign wd_rsp_ends = rsp_wd && (wd_rsp_last || wd_rsp_cut);
+
+  always_comb begin
+    wd_valid_nxt = wd_valid_r;
+    wd_nxt = wd_r;
+    wd_ptr_nxt = wd_ptr_r;
+    wd_ptr_valid_nxt = wd_ptr_valid_r;
+    wd_left_nxt = wd_left_r;
+    if (wd_job) begin
+      wd_valid_nxt = 1'b1;
+      wd_nxt.queue = i_job.queue;
+      wd_nxt.node = i_job.node;
+      wd_nxt.info = i_job.info;
+      wd_nxt.ncells = job_frame.ncells;
+      wd_ptr_nxt = i_job.info.head;
+      wd_ptr_valid_nxt = 1'b1;
+      wd_left_nxt = job_frame.ncells;
+    end
+    if (i_wd_grant) begin
+      wd_left_nxt = wd_left_r - 1'b1;
+      wd_ptr_valid_nxt = 1'b0;
+    end
+    if (wd_rsp_ends) begin
+      wd_valid_nxt = 1'b0;
+    end else if (rsp_wd) begin
+      wd_ptr_nxt = i_rsp.link;
+      wd_ptr_valid_nxt = 1'b1;
     end
   end
 
@@ -302,8 +366,8 @@ module stf_rd
   logic     [     OUT_W-1:0] drain_out_r;  // drain reads in flight
   logic                      free_room;
 
-  assign free_push = i_rsp_valid && !rsp_frame.info.mc;
-  assign free_in.rel = rsp_dframe && rsp_ends;
+  assign free_push = rsp_wd || (rsp_pc && !rsp_frame.info.mc);
+  assign free_in.rel = rsp_wd ? wd_rsp_ends : (rsp_dframe && rsp_ends);
   assign free_in.ptr = i_rsp.ptr;
   assign free_hs = free_out_valid && i_free_ready;
 
@@ -325,19 +389,39 @@ module stf_rd
   assign o_free_valid = free_out_valid;
   assign o_free_cell = free_out.ptr;
 
-  assign drel_push = i_rsp_valid && rsp_dframe && rsp_ends;
-  assign drel_in.wait_free = !rsp_frame.info.mc;
-  assign drel_in.cpy.pkt = rsp_frame.info.pkt;
-  assign drel_in.cpy.node = rsp_frame.node;
-  assign drel_in.rel = frame_release(
-      rsp_frame.info.mc,
-      rsp_frame.queue,
-      rsp_frame.info.src,
-      rsp_frame.info.tc,
-      rsp_frame.info.lossless,
-      rsp_frame.ncells,
-      rsp_frame.info.cnt_a
-  );
+  assign drel_push = (rsp_pc && rsp_dframe && rsp_ends) || wd_rsp_ends;
+  always_comb begin
+    if (rsp_wd) begin
+      drel_in.wait_free = 1'b1;
+      drel_in.wd = 1'b1;
+      drel_in.len = wd_r.info.len;
+      drel_in.cpy = '0;
+      drel_in.rel = frame_release(
+        1'b0,
+        wd_r.queue,
+        wd_r.info.src,
+        wd_r.info.tc,
+        wd_r.info.lossless,
+        wd_r.ncells,
+        wd_r.info.cnt_a
+      );
+    end else begin
+      drel_in.wait_free = !rsp_frame.info.mc;
+      drel_in.wd = 1'b0;
+      drel_in.len = rsp_frame.info.len;
+      drel_in.cpy.pkt = rsp_frame.info.pkt;
+      drel_in.cpy.node = rsp_frame.node;
+      drel_in.rel = frame_release(
+        rsp_frame.info.mc,
+        rsp_frame.queue,
+        rsp_frame.info.src,
+        rsp_frame.info.tc,
+        rsp_frame.info.lossless,
+        rsp_frame.ncells,
+        rsp_frame.info.cnt_a
+      );
+    end
+  end
   // Egress releases keep their fixed lag; a drained frame's release takes a free cycle
   assign drel_pop = drel_out_valid && !eg_rel && (!drel_out.wait_free || (unlock_r != '0));
 
@@ -377,6 +461,9 @@ module stf_rd
       o_bank[p] = ptr_r[p].bank;
       o_drain[p] = cur_valid_r[p] && cur_r[p].drain;  // known from reset
     end
+    o_wd_need_job = !wd_valid_r;
+    o_wd_can_issue = wd_valid_r && wd_ptr_valid_r && (wd_left_r != '0) && free_room && drel_room;
+    o_wd_bank = wd_ptr_r.bank;
   end
 
   // ---------------------------------------------------------------------------
@@ -539,12 +626,22 @@ module stf_rd
       unlock_r <= '0;
       out_r <= '0;
       drain_out_r <= '0;
+      wd_valid_r <= 1'b0;
+      wd_ptr_valid_r <= 1'b0;
+      wd_left_r <= '0;
     end else begin
       cur_valid_r <= cur_valid_nxt;
       ptr_valid_r <= ptr_valid_nxt;
       left_r <= left_nxt;
       left_one_r <= left_one_nxt;
-      leak_r <= (i_rsp_valid && rsp_cut && !rsp_frame.info.mc) ? cnt_t'(left_r[rsp_port]) : '0;
+      if (rsp_wd) begin
+        leak_r <= wd_rsp_cut ? cnt_t'(wd_left_r) : '0;
+      end else begin
+        leak_r <= (rsp_pc && rsp_cut && !rsp_frame.info.mc) ? cnt_t'(left_r[rsp_port]) : '0;
+      end
+      wd_valid_r <= wd_valid_nxt;
+      wd_ptr_valid_r <= wd_ptr_valid_nxt;
+      wd_left_r <= wd_left_nxt;
       prev_busy_r <= prev_busy_nxt;
       stop_pend_r <= stop_pend_nxt;
       for (int p = 0; p < PORTS_PER_PIPE; p++) begin
@@ -554,11 +651,17 @@ module stf_rd
             (ROB_W + 1)'(port_loading[p]);
       end
 
-      rd_valid_r <= i_grant_valid;
+      rd_valid_r <= i_grant_valid || i_wd_grant;
       if (i_grant_valid) begin
         rd_r.ptr   <= ptr_r[i_grant_port];
         rd_r.tag   <= grant_drain ? drain_tag(grant_last, i_grant_port) : rob_tail_r;
         rd_r.drain <= grant_drain;
+        rd_r.wd    <= 1'b0;
+      end else if (i_wd_grant) begin
+        rd_r.ptr   <= wd_ptr_r;
+        rd_r.tag   <= drain_tag(wd_left_r == ccnt_t'(1), '0);
+        rd_r.drain <= 1'b1;
+        rd_r.wd    <= 1'b1;
       end
 
       rel_valid_r <= eg_rel || drel_pop;
@@ -592,22 +695,28 @@ module stf_rd
       // a drained multicast copy is not a frame drop
       evt_r.drain <= drel_pop && drel_out.wait_free;
       evt_r.drain_port <= drel_out.rel.src;
+      evt_r.drain_reason <= drel_out.wd ? DR_DRAIN_WATCHDOG : DR_DRAIN_DISABLED;
+      evt_r.drain_queue <= drel_out.rel.queue;
+      evt_r.drain_len <= drel_out.len;
 
       held_r <= free_hs ? held_base_m1 : held_base;
       unlock_r <= unlock_r + DREL_CNT_W'(free_hs && free_out.rel) -
           DREL_CNT_W'(drel_pop && drel_out.wait_free);
-      out_r <= out_r + OUT_W'(i_grant_valid) - OUT_W'(i_rsp_valid);
+      out_r <= out_r + OUT_W'(i_grant_valid || i_wd_grant) - OUT_W'(i_rsp_valid);
       // Reads in flight whose frame releases through the drain FIFO (a cut stop read too)
       drain_out_r <= drain_out_r + OUT_W'(i_grant_valid && (grant_drain || grant_stop)) +
-          OUT_W'(mark_in_flight) - OUT_W'(i_rsp_valid && rsp_dframe);
+          OUT_W'(i_wd_grant) + OUT_W'(mark_in_flight) - OUT_W'(rsp_pc && rsp_dframe) -
+          OUT_W'(rsp_wd);
     end
   end
 
   // Frame contexts and pointers are qualified by the valid bits: not reset
   always_ff @(posedge i_clk) begin
-    cur_r  <= cur_nxt;
-    ptr_r  <= ptr_nxt;
-    prev_r <= prev_nxt;
+    cur_r    <= cur_nxt;
+    ptr_r    <= ptr_nxt;
+    prev_r   <= prev_nxt;
+    wd_r     <= wd_nxt;
+    wd_ptr_r <= wd_ptr_nxt;
   end
 
   assign o_rd_valid = rd_valid_r;
@@ -641,14 +750,14 @@ module stf_rd
     end else begin
       for (int p = 0; p < PORTS_PER_PIPE; p++) begin
         port_out_r[p] <= port_out_r[p] + 2'(i_grant_valid && (i_grant_port == pport_t'(p))) -
-            2'(i_rsp_valid && (rsp_port == pport_t'(p)));
+            2'(rsp_pc && (rsp_port == pport_t'(p)));
       end
     end
   end
 
   a_job_port_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_job_valid |-> !cur_valid_r[job_port] &&
+    i_job_valid && !i_job_wd |-> !cur_valid_r[job_port] &&
       ((queue_port(
       i_job.queue
   ) >> PPORT_W) == port_t'(PIPE)) && (job_frame.ncells != '0));
@@ -664,7 +773,7 @@ module stf_rd
     i_rsp_valid && !i_rsp.drain |-> rob_busy_r[i_rsp.tag] && !rob_filled_r[i_rsp.tag]);
   a_rsp_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rsp_valid |-> (rsp_last ? prev_busy_r[rsp_port] :
+    rsp_pc |-> (rsp_last ? prev_busy_r[rsp_port] :
                                 (cur_valid_r[rsp_port] && !ptr_valid_r[rsp_port])));
   a_grant_last_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -713,6 +822,24 @@ module stf_rd
   a_stop_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rob_pop && head_stop |-> !head_meta.last);
+  // Watchdog drain context: a job only when idle, a unicast frame of a queue of this
+  // pipe; reads only on grants it asked for, none with a normal grant, no ROB slot, one
+  // read in flight, its return while it waits for one
+  a_wd_job_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wd_job |-> !wd_valid_r && !i_job.info.mc && (job_frame.ncells != '0) &&
+      (int'(i_job.queue) < NUM_UC_QUEUES) &&
+      ((queue_port(
+      i_job.queue
+  ) >> PPORT_W) == port_t'(PIPE)));
+  a_wd_grant_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wd_grant |-> o_wd_can_issue && !i_grant_valid && !rob_alloc);
+  a_wd_rsp_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_wd |-> i_rsp.drain && wd_valid_r && !wd_ptr_valid_r);
+  a_wd_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wd_grant |=> !i_wd_grant);
   a_one_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(eg_rel && drel_pop));
   // stf_mcr times a packet's release from the completion: it comes with the REL_COPY

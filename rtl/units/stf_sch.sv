@@ -1,5 +1,6 @@
 // Egress scheduler, one per pipe: per port strict priority over DWRR with byte
-// deficits, pause mask by the head's TC, port calendar with credit checks.
+// deficits, pause mask by the head's TC, port calendar with credit checks, and the
+// PFC watchdog's storm picker and drain grants.
 
 module stf_sch
   import stf_pkg::*;
@@ -30,6 +31,13 @@ module stf_sch
     output logic                                      o_grant_valid,
     output pport_t                                    o_grant_port,
     output logic                                      o_job_drain,
+    // PFC watchdog: stormed queues leave the normal choice and go to the drain context
+    input  ucq_map_t                                  i_storm,
+    input  logic                                      i_wd_need_job,
+    input  logic                                      i_wd_can_issue,
+    input  logic     [        BANK_W-1:0]             i_wd_bank,
+    output logic                                      o_job_wd,
+    output logic                                      o_wd_grant,
     output sch_evt_t                                  o_evt,
     // Register window (interface specification, "Register map")
     input  csr_req_t                                  i_csr_req,
@@ -45,6 +53,7 @@ module stf_sch
   localparam int ROOM_W = RQC_W + 1;
 
   typedef logic [QSEL_W-1:0] qsel_t;
+  typedef logic [UCQ_W-1:0] ucq_t;
   typedef logic [DEF_W-1:0] deficit_t;
   typedef logic [CREDIT_W-1:0] credit_t;
 
@@ -89,6 +98,7 @@ module stf_sch
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_elig;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_fits;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_sp;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_storm;  // unicast queue in storm
   len_t     [PORTS_PER_PIPE-1:0][    QA-1:0] q_len;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] fits_r;  // head fits the deficit, a cycle old
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] ready_d_r;
@@ -108,8 +118,11 @@ module stf_sch
         q_nonempty[p][k] = i_q_nonempty[port_queue(p, k)];
         q_len[p][k] = i_q_head[port_queue(p, k)].len;
         q_sp[p][k] = i_cfg.sp[port_queue(p, k)];
-        // A disabled port drains its queues whatever their pause state
-        q_elig[p][k] = q_ready[p][k] && !(pause_r[p][i_q_head[port_queue(p, k)].tc] && port_en[p]);
+        q_storm[p][k] = (k < QUEUES_PER_PORT) && i_storm[ucq_t'(port_queue(p, k))];
+        // A disabled port drains its queues whatever their pause state; a stormed queue
+        // drains through the watchdog drain context only
+        q_elig[p][k] = q_ready[p][k] && !q_storm[p][k] &&
+            !(pause_r[p][i_q_head[port_queue(p, k)].tc] && port_en[p]);
         q_fits[p][k] = deficit_t'(q_len[p][k]) <= deficit_r[p][k];
         deficit_plus[p][k] = deficit_r[p][k] + deficit_t'(i_cfg.quantum[port_queue(p, k)]);
         q_fits_visit[p][k] = deficit_t'(q_len[p][k]) <= deficit_plus[p][k];
@@ -142,7 +155,7 @@ module stf_sch
       // The round takes part of every DWRR queue that has frames: one that is loading
       // its next head (stf_qm drops ready for a few cycles after a dequeue) holds the
       // pointer instead of being skipped, or each visit would send one frame.
-      rr_mask = ~q_sp[p] & (q_elig[p] | (q_nonempty[p] & ~q_ready[p]));
+      rr_mask = ~q_sp[p] & ~q_storm[p] & (q_elig[p] | (q_nonempty[p] & ~q_ready[p]));
       sp_any = |sp_mask;
       dw_any = |rr_mask;
       sp_k = '0;
@@ -217,8 +230,9 @@ module stf_sch
   always_comb begin
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
       // A choice made before a port-enable change waits for one made after it
+      // A choice made before its queue entered storm is dropped
       deq_req[p] = i_rd_need_job[p] && choice_valid_r[p] && (hold_r[p] == '0) &&
-          (choice_drain_r[p] == !port_en[p]);
+          (choice_drain_r[p] == !port_en[p]) && !q_storm[p][choice_k_r[p]];
     end
   end
 
@@ -234,9 +248,63 @@ module stf_sch
       .o_gnt_valid(deq_any)
   );
 
+  // ---------------------------------------------------------------------------
+  // Storm picker: round robin over this pipe's stormed queues with a head, picked a
+  // cycle ahead; dequeued in a cycle without a normal dequeue when the drain context
+  // needs a frame
+  // ---------------------------------------------------------------------------
+  localparam int WDQ = PORTS_PER_PIPE * QUEUES_PER_PORT;  // unicast queues of the pipe
+  localparam int WDQ_W = $clog2(WDQ);
+  localparam int WDQ_BASE = PIPE * WDQ;
+
+  logic   [  WDQ-1:0] wd_cand;
+  logic   [  WDQ-1:0] wd_upper;
+  logic   [  WDQ-1:0] wd_pick;
+  logic   [WDQ_W-1:0] wd_pick_idx;
+  logic   [WDQ_W-1:0] wd_ptr_r;
+  logic               wd_pick_valid_r;
+  logic   [WDQ_W-1:0] wd_pick_idx_r;
+  logic               wd_hold_r;  // job of last cycle's dequeue not yet in the context
+  logic               job_wd_r;
+  logic               wd_deq;
+  queue_t             wd_queue;
+
   always_comb begin
-    o_deq_valid = deq_any;
-    o_deq_queue = '0;
+    for (int j = 0; j < WDQ; j++) begin
+      wd_cand[j]  = i_storm[WDQ_BASE+j] && i_q_ready[WDQ_BASE+j];
+      wd_upper[j] = wd_cand[j] && (WDQ_W'(j) >= wd_ptr_r);
+    end
+    wd_pick = (|wd_upper) ? wd_upper : wd_cand;
+    wd_pick_idx = '0;
+    for (int j = WDQ - 1; j >= 0; j--) begin
+      if (wd_pick[j]) wd_pick_idx = WDQ_W'(j);
+    end
+    wd_queue = queue_t'(WDQ_BASE) + queue_t'(wd_pick_idx_r);
+    // The pick is a cycle old: the queue must still be stormed and ready
+    wd_deq = wd_pick_valid_r && i_wd_need_job && !wd_hold_r && !deq_any &&
+        i_storm[ucq_t'(wd_queue)] && i_q_ready[wd_queue];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wd_ptr_r <= '0;
+      wd_pick_valid_r <= 1'b0;
+      wd_pick_idx_r <= '0;
+      wd_hold_r <= 1'b0;
+      job_wd_r <= 1'b0;
+    end else begin
+      if (wd_deq) wd_ptr_r <= wd_pick_idx_r + 1'b1;  // wraps: WDQ is a power of two
+      // Not over a dequeue: the queue's ready may still show the old head
+      wd_pick_valid_r <= (|wd_cand) && !wd_deq;
+      wd_pick_idx_r <= wd_pick_idx;
+      wd_hold_r <= wd_deq;
+      job_wd_r <= wd_deq;
+    end
+  end
+
+  always_comb begin
+    o_deq_valid = deq_any || wd_deq;
+    o_deq_queue = deq_any ? '0 : wd_queue;
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
       for (int k = 0; k < QA; k++) begin
         if (deq_port[p] && (choice_k_r[p] == qsel_t'(k))) o_deq_queue = port_queue(p, k);
@@ -245,6 +313,7 @@ module stf_sch
   end
 
   assign o_job_drain = job_drain_r;
+  assign o_job_wd = job_wd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -331,6 +400,8 @@ module stf_sch
       if (grant_pick[p]) grant_onehot = PORTS_PER_PIPE'(1) << p;
     end
     o_grant_valid = |grant_elig;
+    // Drain reads of the watchdog context take only cycles without a normal grant
+    o_wd_grant = !(|grant_elig) && i_wd_can_issue && bank_room[i_wd_bank];
     o_grant_port = '0;
     grant_bank = '0;
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
@@ -385,8 +456,8 @@ module stf_sch
     end else begin
       slot_r <= slot_next;
       cal_upper_r <= cal_upper_nxt;
-      grant_valid_r <= o_grant_valid;
-      grant_bank_r <= grant_bank;
+      grant_valid_r <= o_grant_valid || o_wd_grant;
+      grant_bank_r <= o_grant_valid ? grant_bank : i_wd_bank;
       credit_used_r <= credit_used_nxt;
       credit_ok_r <= credit_ok_nxt;
       credit_two_r <= credit_two_nxt;
@@ -417,19 +488,37 @@ module stf_sch
 
   a_deq_needed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_deq_valid |-> i_rd_need_job[deq_idx] && i_q_ready[o_deq_queue]);
+    deq_any |-> i_rd_need_job[deq_idx] && i_q_ready[o_deq_queue]);
   a_deq_no_repeat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_deq_valid |=> !o_deq_valid || (deq_idx != $past(
+    deq_any |=> !deq_any || (deq_idx != $past(
       deq_idx
   )));
   // A TC paused for three cycles is never dequeued on an enabled port
   a_pause_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_deq_valid && port_en[deq_idx] |->
+    deq_any && port_en[deq_idx] |->
       !(i_pause[deq_idx][i_q_head[o_deq_queue].tc] &&
         pause_d1[deq_idx][i_q_head[o_deq_queue].tc] &&
         pause_d2[deq_idx][i_q_head[o_deq_queue].tc]));
+  // PFC watchdog: stormed queues leave only through the drain context, one job at a time,
+  // in cycles without a normal dequeue; drain reads only in cycles without a normal grant
+  a_storm_not_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_any && (int'(o_deq_queue) < NUM_UC_QUEUES) |-> !i_storm[ucq_t'(o_deq_queue)]);
+  a_wd_deq_storm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wd_deq |-> !deq_any && i_storm[ucq_t'(o_deq_queue)] && i_q_ready[o_deq_queue] &&
+      (port_pipe(
+      queue_port(o_deq_queue)
+  ) == PIPE_W'(PIPE)));
+  a_wd_deq_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wd_deq |=> !wd_deq);
+  a_wd_grant_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wd_grant |-> !o_grant_valid && i_wd_can_issue && bank_room[i_wd_bank]);
+  a_wd_grant_no_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wd_grant |-> (credit_take == '0));
   a_deficit_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_deq_valid && choice_dwrr_r[deq_idx] |->

@@ -27,7 +27,13 @@ constexpr int CELL_W = clog2(STF_NUM_CELLS);
 constexpr int CNT_W = CELL_W + 1;
 constexpr int NODE_W = clog2(STF_NUM_CELLS + STF_NUM_CELLS / 4);
 constexpr int ING_W = 6 + 2 * PORT_W;  // {rx, rx_port, drop, drop_port, reason[4]}
-constexpr int RD_W = 2 + 2 * PORT_W;   // {drain, drain_port, tx, tx_port}
+constexpr int QUEUE_W = clog2(STF_NUM_QUEUES);
+constexpr int LEN_W = clog2(9216 + 1);
+// {drain, drain_port, drain_reason[4], drain_queue, drain_len, tx, tx_port}
+constexpr int RD_DX_W = 4 + QUEUE_W + LEN_W;  // reason, queue and length of a drain
+constexpr int RD_W = 2 + 2 * PORT_W + RD_DX_W;
+constexpr int RD_DREASON = PORT_W + 1 + LEN_W + QUEUE_W;
+constexpr int RD_DPORT = PORT_W + 1 + RD_DX_W;
 constexpr int ECC_W = 8 + NODE_W;      // {corr[4], uncorr[4], addr}
 constexpr int CFG_INJ_MASK = 0;        // cfg_t ends {inj_arm, inj_mem[3], inj_mask[8]}
 constexpr int CFG_INJ_MEM = 8;
@@ -87,6 +93,7 @@ void clear_events() {
   set_bits(dut->i_fcm_evt, CNT_W, CELL_W + 4, 0);  // all but free_cells
   clear(dut->i_ecc_evt);
   dut->i_inj_done = 0;
+  dut->i_wd_evt = 0;
   clear(dut->i_q_cut);
 }
 
@@ -333,11 +340,17 @@ void test_counters() {
     set_bits(dut->i_rd_evt, RD_W + PORT_W, 1, 1);
     tick();
   }
-  // Drained frames from port a, one on each pipe in the same cycle
+  // Drained frames from port a, one on each pipe in the same cycle, then one drained by
+  // the watchdog: counted by the drain's reason
   for (int p = 0; p < 2; p++) {
-    set_bits(dut->i_rd_evt, p * RD_W + PORT_W + 1, PORT_W, a);
-    set_bits(dut->i_rd_evt, p * RD_W + 2 * PORT_W + 1, 1, 1);
+    set_bits(dut->i_rd_evt, p * RD_W + RD_DPORT, PORT_W, a);
+    set_bits(dut->i_rd_evt, p * RD_W + RD_DREASON, 4, STF_DR_DRAIN_DISABLED);
+    set_bits(dut->i_rd_evt, p * RD_W + RD_DPORT + PORT_W, 1, 1);
   }
+  tick();
+  set_bits(dut->i_rd_evt, RD_DPORT, PORT_W, a);
+  set_bits(dut->i_rd_evt, RD_DREASON, 4, STF_DR_DRAIN_WATCHDOG);
+  set_bits(dut->i_rd_evt, RD_DPORT + PORT_W, 1, 1);
   tick();
   // Multicast copy events: one bit per copy lane
   set_bits(dut->i_mcr_evt, 4, 2, 2);  // sup_src
@@ -378,8 +391,9 @@ void test_counters() {
   expect("DROP[RUNT]", STF_DROP(STF_DR_RUNT), 2);
   expect("DROP[DT_LIMIT]", STF_DROP(STF_DR_DT_LIMIT), 1);
   expect("DROP[ERROR]", STF_DROP(STF_DR_ERROR), 0);
-  expect("DROP_FRAMES[a]", STF_DROP_FRAMES(a), 2);
+  expect("DROP_FRAMES[a]", STF_DROP_FRAMES(a), 3);
   expect("DROP[DRAIN_DISABLED]", STF_DROP(STF_DR_DRAIN_DISABLED), 2);
+  expect("DROP[DRAIN_WATCHDOG]", STF_DROP(STF_DR_DRAIN_WATCHDOG), 1);
   expect("TX_FRAMES[b]", STF_TX_FRAMES(b), 2);
   expect("TX_FRAMES[a]", STF_TX_FRAMES(a), 0);
   expect("SUP_SRC", STF_SUP_SRC, 2);
@@ -406,6 +420,7 @@ void test_counters() {
 void test_irq() {
   if (dut->o_irq) fail("o_irq with IRQ_ENABLE 0", STF_IRQ_ENABLE, 0, 1);
   dut->i_inj_done = 1;
+  dut->i_wd_evt = 3;  // storm entry and exit
   tick();
   settle();
   expect("IRQ_STATUS inj", STF_IRQ_STATUS, STF_IRQ_MASK);
