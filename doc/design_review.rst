@@ -22,8 +22,8 @@ whose covering test does not exist yet says so; the known-issues list carries it
      - Drain reads take no credit and no ROB slot; data dropped at the bank, cells freed
        on return.
      - ``port_disable_mc`` (queued frames and copies of a disabled port drained, cells
-       freed). With credits held at zero, and the storm case: not yet (watchdog not
-       built).
+       freed); ``disable_zero_credit``; the storm case with credits held at zero:
+       ``wd_bringup``, and ``watchdog_zero_credit`` against the model (not yet).
    * - 2
      - 4,096-cell build: a fully reserved headroom pool (6,176 cells) exceeds the
        buffer, SHFREE < 0 from reset and every lossy frame past QMIN drops.
@@ -233,3 +233,78 @@ for the plan; the fix is in the interface specification and the design.
        it failed on the per-cell release, and fails against a model that releases one
        cycle early. Assertions on the release lag in ``stf_mcr`` and ``stf_mcr_rc``;
        ``make formal`` proves the release once per zero, on its lane, at its lag.
+
+PFC watchdog
+------------
+
+Cases worked through the plan while the watchdog was designed. Tests named ``watchdog_*``
+are written against the reference model from the interface specification and do not
+exist yet; ``wd_bringup`` is the directed test of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 28
+     - TC 3 of a port in storm with 400 cells queued, TC 0 of the same port at line rate:
+       drained through the port's job context, TC 0 gets no frame until the drain ends.
+     - serious
+     - A drain context per pipe in ``stf_rd``, fed by a storm picker in ``stf_sch``;
+       drain reads only in cycles without a normal grant; the stormed queue leaves the
+       port's choice.
+     - ``watchdog_incast`` (not yet: TC 0's rate during the drain); assertions
+       ``a_wd_grant_free``, ``a_storm_not_normal``.
+   * - 29
+     - The storming peer also stops our MAC: credits held at zero, drain reads that need
+       credits never finish and the queue never empties.
+     - serious
+     - Drain reads take no credit and no ROB slot.
+     - ``wd_bringup`` (credits held throughout the drain); ``watchdog_zero_credit`` (not
+       yet); assertion ``a_wd_grant_no_credit``.
+   * - 30
+     - Arrivals to the stormed queue are admitted and charged: their PGs on 15 sources
+       stay in XOFF, and the storm spreads upstream.
+     - serious
+     - Drop at SOP (``WATCHDOG``, no charge); a drained frame releases U, MIN or SHARED,
+       P and HEADROOM first, at its last cell's free.
+     - ``wd_bringup`` (XOFF falls after the drain, ``LL_USED`` 0); ``watchdog_incast``
+       (not yet); assertion ``a_storm_drop`` in ``stf_adm``.
+   * - 31
+     - A frame admitted at SOP 2 cycles before the storm entry is enqueued after the drain
+       found the queue empty; a drain of only the frames present at entry leaves it
+       paused, holding XOFF, until RESTORE.
+     - serious
+     - The drain takes every frame dequeued while in storm; the picker watches the
+       queue's ready state every cycle.
+     - ``watchdog_storm`` (not yet: arrivals across the entry).
+   * - 32
+     - Two lossless queues of one port, paused by one PFC frame, enter storm at the same
+       tick: a counter stepped once a cycle counts one entry.
+     - minor
+     - Entry and exit counts are popcounts (groups of 16, then the sum).
+     - ``watchdog_storm`` (not yet: two TCs of one port).
+   * - 33
+     - Pause toggling at a period below RESTORE: a restore timer that sums clear time
+       ends the storm while the peer still storms.
+     - minor
+     - Restore counts a continuous run; a cycle of pause restarts it (detection
+       likewise).
+     - ``watchdog_restore`` (not yet).
+   * - 34
+     - Port disabled while its queue is in storm: the port's drain (which ignores pause)
+       and the storm picker both take the queue; a frame counted and released twice.
+     - serious
+     - A stormed queue leaves only through the drain context (``DRAIN_WATCHDOG``) until
+       its exit; one dequeue per pipe a cycle, the picker only without a normal one.
+     - Assertions ``a_storm_not_normal``, ``a_wd_deq_storm``; a test: not yet.
+   * - 35
+     - Port drain reads tag their return {last, port}, using every tag bit in the default
+       build: a watchdog drain return would be taken for a port's.
+     - serious
+     - ``cell_rd_t.wd``, returned by ``stf_buf`` in ``cell_rsp_t.wd``.
+     - ``wd_bringup``; assertions ``a_wd_rsp_in_flight``, ``a_rsp_in_flight``.

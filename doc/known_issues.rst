@@ -15,8 +15,6 @@ Features not yet built
 
 * Token-bucket shapers per queue and per port (``stf_sch``): registers reserved.
 * WRED (``stf_cng`` returns no drop verdict; LFSRs not built) and the ``WRED`` reason.
-* PFC watchdog (storm detect, ``WATCHDOG`` drops, drain, restore) and the
-  ``DRAIN_WATCHDOG`` reason.
 * Per-PG headroom watermark registers.
 * Counter RAMs: the counters of ``stf_csr`` are flops.
 * The RAM wrapper ``stf_ram_sp`` has its simulation model only; its mapping to the ASAP7
@@ -24,9 +22,11 @@ Features not yet built
 * ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
   Makefile yet.
 * Tests not written yet: NEXT/INFO double-bit errors (queue cut) of a lossless queue
-  under incast (``cut_leak`` cuts a lossy queue), a watchdog drain with credits held at
-  zero (the watchdog is not built; ``disable_zero_credit`` covers the disabled port),
-  full-rate two-copy multicast, a multicast walk stopped by an uncorrectable link word
+  under incast (``cut_leak`` cuts a lossy queue), the PFC watchdog tests against the
+  reference model (``watchdog_storm``, ``watchdog_restore``, ``watchdog_zero_credit``,
+  ``watchdog_incast``: the model does not know the watchdog yet; ``wd_bringup`` is a
+  directed test that takes the stormed frames out of the model itself), full-rate
+  two-copy multicast, a multicast walk stopped by an uncorrectable link word
   (its leak report to ``LEAKED``); see the design review table.
 
 Verification limits
@@ -55,6 +55,17 @@ Targets not yet measured
 
 Weaknesses
 ----------
+
+* PFC watchdog: the timers are kept for every unicast queue (128 × 16 bits plus a TC
+  each), not only for lossless ones; the drain context drains one frame at a time per
+  pipe, one read in flight, so a stormed queue drains at about one cell per 7 cycles
+  and several stormed queues of a pipe drain one after another. Drain reads take bank
+  read-queue entries and free-FIFO room that a normal grant of the same cycle may then
+  wait for; that they never cost the other queues their line rate is argued from the
+  pipe's spare read cycles (1 issue against 0.79 needed), not measured yet
+  (``watchdog_incast``).
+* PFC watchdog: ``WD_TICK``, ``WD_DETECT`` and ``WD_RESTORE`` written while enabled apply
+  from the next tick; the compare values follow a write by one cycle.
 
 * ``stf_qm`` write queues are 16 deep with near-full at 8 free; that this covers the
   enqueues already inside the ingress pipelines when near-full rises is a rate argument,

@@ -128,6 +128,44 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
   when that cell is its last, the frame finishes whole. The rest are drain reads; the
   release goes out after the last cell's free. A frame with no cell read drains whole.
 
+PFC watchdog (stf_cng_wd, stf_adm, stf_sch, stf_rd)
+---------------------------------------------------
+
+``stf_cng_wd`` (in ``stf_cng``) keeps a 16-bit timer and the storm TC for every unicast
+queue; the interface specification ("PFC watchdog") gives the states and the timing.
+
+======================  =====================================================================
+signal                  contract
+======================  =====================================================================
+``o_storm``             ``ucq_map_t``, registered; a queue's bit rises the cycle after its
+                        DETECT-th tick, falls the cycle after its RESTORE-th (two cycles
+                        after ``ENABLE`` clears). Stage A registers ``W`` and ``R`` from
+                        ``i_pfc_pause``, ``o_q_ready`` and the cached head INFO; stage B
+                        updates the timers at the tick.
+``o_wd_evt``            ``wd_evt_t`` pulses with the storm bits' change (any queue);
+                        stf_csr sets IRQ bits 8 and 9 from them. Entry and exit counts are
+                        popcounts in groups of 16 queues, then their sum (2 cycles).
+stf_adm ``i_storm``     sampled in SOP cycle 2 with U and XOFF; ``WATCHDOG`` after
+                        ``PORT_DISABLED`` in cycle 4.
+stf_sch ``i_storm``     a stormed queue is not eligible and is out of the DWRR round; a
+                        registered choice of a queue that entered storm is not dequeued.
+                        Storm picker: round robin over the pipe's stormed ready queues,
+                        picked a cycle ahead, dequeued through ``o_deq_*`` in a cycle with no
+                        normal dequeue while ``i_wd_need_job``; ``o_job_wd`` comes with the
+                        job (as ``o_job_drain``). ``o_wd_grant``: in a cycle with no normal
+                        grant, ``i_wd_can_issue`` and room in ``i_wd_bank``'s read queue (the
+                        in-transit count includes it); no credit, no ROB slot.
+stf_rd drain context    one frame (``rd_wd_frame_t``) from its job to its last return;
+                        ``o_wd_need_job`` while empty, ``o_wd_can_issue`` with its next cell
+                        known, free-FIFO and drain-FIFO room. Reads carry ``cell_rd_t.wd``
+                        (returned by stf_buf in ``cell_rsp_t.wd``), data dropped at the bank;
+                        each cell is freed through the pipe's free FIFO; the release goes
+                        through the drain-release FIFO after the last cell's free, as a
+                        disabled port's drain, and ``rd_evt_t`` reports it with
+                        ``drain_reason`` = ``DRAIN_WATCHDOG``, ``drain_queue`` and
+                        ``drain_len``. A bad link word ends the frame there (the rest leaks).
+======================  =====================================================================
+
 Bank schedule (stf_buf, stf_lnk)
 --------------------------------
 
@@ -206,3 +244,5 @@ Configuration and events (stf_csr)
 
 ``cfg_t`` is registered in stf_csr and fans out to every unit. Event records are pulses
 sampled by stf_csr every cycle; counters in stf_csr count them.
+``rd_evt_t.drain`` counts ``DROP[drain_reason]`` and ``DROP_FRAMES[drain_port]``;
+``wd_evt_t`` sets ``IRQ_STATUS`` bits 8 (entry) and 9 (exit) a cycle after it arrives.
