@@ -456,7 +456,8 @@ cycle ``s`` on, ``E`` lies in ``[s + 2 + (DETECT − 1) × TICK, s + 1 + DETECT 
 RESTORE × TICK]``.
 
 * ``WD_ENTRIES`` and ``WD_EXITS`` count every entry and exit (several queues may enter at
-  one tick; each counts); they read the new count from ``E + 3`` (``X + 3``).
+  one tick; each counts); a read whose setup phase is in ``E + 2`` (``X + 2``) or later
+  returns the new count.
 * ``IRQ_STATUS`` bit 8 (entry) or bit 9 (exit) is set in cycle ``E + 2`` (``X + 2``); with the
   bit enabled and ``o_irq`` low before, ``o_irq`` rises in ``E + 3`` (``X + 3``), so a model
   may time the storm from the pin.
