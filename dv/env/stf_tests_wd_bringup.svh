@@ -1,0 +1,159 @@
+// Top-level tests: PFC watchdog bring-up (storm on a paused lossless queue, drain with
+// the port's credits held at zero, WATCHDOG drops, restore, normal service after).
+
+class stf_tests_wd_bringup extends stf_test_base;
+  localparam int WD_TICK = 100;
+  localparam int WD_DETECT = 10;
+  localparam int WD_RESTORE = 20;
+
+  function new(stf_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run_case(string test, output bit found);
+    found = 1;
+    case (test)
+      "wd_bringup": wd_bringup();
+      default: found = 0;
+    endcase
+  endtask
+
+  // The model does not know the watchdog: once the block has drained or dropped a
+  // frame, the test takes it out of the model's queue with the same count the
+  // interface specification gives it, so the rest of the run is checked as usual
+  function void model_take(int qq, drop_e reason, output int taken);
+    taken = 0;
+    while (env.model.q[qq].size() > 0) begin
+      stf_exp e = env.model.q[qq].pop_front();
+      env.model.by_key.delete(env.model.key(e.port, e.frame.id));
+      env.model.queued_frames--;
+      env.model.count_drop(e.frame, reason);
+      env.model.release_frame(e.frame);
+      taken++;
+    end
+  endfunction
+
+  task wait_irq(int limit, output longint at);
+    at = -1;
+    for (int c = 0; c < limit; c++) begin
+      if (env.sys.irq === 1'b1) begin
+        at = env.sys.cycle;
+        return;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task wd_bringup();
+    int dst = 3;
+    int src = PORTS_PER_PIPE + 1;
+    int tc = 3;
+    int qq = env.model.uc_queue(dst, tc);
+    int word = qq / 32;
+    int sent_q = 0;
+    int sent_storm = 0;
+    int sent_after = 0;
+    int taken;
+    int v;
+    int span = WD_DETECT * WD_TICK;
+    longint w_done, irq_at;
+    bit [31:0] r;
+    bit err;
+    // XOFF follows the model, which keeps the stormed frames charged until the test
+    // takes them out: checked here against the pin instead
+    env.check_xoff = 0;
+    env.csr_write('h0404, WD_TICK);
+    env.csr_write('h0408, WD_DETECT);
+    env.csr_write('h040C, WD_RESTORE);
+    env.csr_write('h0014, 32'h100);  // storm entry
+    // Lossy frames take the port's credits and stay behind the held MAC
+    env.mac.hold_credits[dst] = 1;
+    pause_tc_on(dst, tc);
+    for (int n = 0; n < 3; n++) env.send(env.new_frame(src, 0, port_map_t'(1) << dst, 2000), src);
+    // Over XOFF_TH cells of the paused lossless TC
+    while (sent_q * 16 <= env.model.xoff_th[tc] + 16) begin
+      env.send(env.new_frame(src, tc, port_map_t'(1) << dst, 2000), src);
+      sent_q++;
+    end
+    wait_sent(200);
+    env.wait_cycles(2000);
+    if (env.port_vif.pfc_xoff[src][tc] !== 1'b1)
+      stf_status::soft_error("XOFF not raised by the paused lossless queue");
+    read_reg('h2000 + 4 * qq, v);
+    $display("WD_BRINGUP queue %0d holds %0d cells in %0d frames before the watchdog", qq, v, sent_q);
+
+    // Enable: the queue has been paused and nonempty since before the write
+    env.csr_write('h0400, 1);
+    w_done = env.sys.cycle;
+    wait_irq(span + 100, irq_at);
+    if (irq_at < 0) stf_status::fail("no storm entry interrupt");
+    // Entry at tick DETECT: o_irq 5 cycles after it, the ticks counted from the write
+    $display("WD_BRINGUP storm entry interrupt %0d cycles after the enabling write (DETECT x TICK = %0d)",
+             irq_at - w_done, span);
+    if (irq_at - w_done < span + 2 || irq_at - w_done > span + 6)
+      stf_status::soft_error("storm entry outside DETECT x TICK + 2 ... 6 of the write");
+    env.csr_read('h0410 + 4 * word, r, err);
+    if (!r[qq%32]) stf_status::soft_error($sformatf("WD_STORM[%0d] 0x%08h: queue %0d not in storm", word, r, qq));
+    env.check_reg('h0420, 1, "WD_ENTRIES");
+    env.check_reg('h0010, 32'h100, "IRQ_STATUS after the entry", 32'h300);
+
+    // The drain: credits stay held at zero, every frame queued is drained and released
+    for (int c = 0; c < 200; c++) begin
+      read_reg('h3200 + 4 * DR_DRAIN_WATCHDOG, v);
+      if (v == sent_q) break;
+      env.wait_cycles(100);
+    end
+    read_reg('h2000 + 4 * qq, v);
+    if (v != 0) stf_status::soft_error($sformatf("QDEPTH of the stormed queue %0d after the drain", v));
+    env.check_reg('h3200 + 4 * DR_DRAIN_WATCHDOG, sent_q, "DROP[DRAIN_WATCHDOG]");
+    env.check_reg('h0088, 0, "LL_USED after the drain", 32'hFFFF);
+    env.wait_cycles(20);
+    if (env.port_vif.pfc_xoff[src][tc] !== 1'b0)
+      stf_status::soft_error("XOFF still high after the stormed queue drained");
+    model_take(qq, DR_DRAIN_WATCHDOG, taken);
+    if (taken != sent_q)
+      stf_status::soft_error($sformatf("model held %0d frames of the queue, sent %0d", taken, sent_q));
+
+    // Arrivals to the stormed queue drop at SOP; lossy ones to the port's TC 0 queue wait
+    for (int n = 0; n < 6; n++) begin
+      env.send(env.new_frame(src, (n % 2) ? tc : 0, port_map_t'(1) << dst, 300), src);
+      if (n % 2) sent_storm++;
+    end
+    wait_sent(200);
+    env.wait_cycles(200);
+    env.check_reg('h3200 + 4 * DR_WATCHDOG, sent_storm, "DROP[WATCHDOG]");
+    read_reg('h2000 + 4 * qq, v);
+    if (v != 0) stf_status::soft_error($sformatf("QDEPTH of the stormed queue %0d after SOP drops", v));
+    model_take(qq, DR_WATCHDOG, taken);
+    if (taken != sent_storm)
+      stf_status::soft_error($sformatf("model held %0d storm arrivals, sent %0d", taken, sent_storm));
+    if (env.mac.credits_returned[dst] != 0) stf_status::soft_error("credits returned while held");
+    stf_status::checkpoint();
+
+    // Restore: pause clear for RESTORE ticks; exit interrupt
+    env.csr_write('h0010, 32'h100);
+    env.csr_write('h0014, 32'h200);
+    env.pause.set(dst, tc, 0);
+    wait_irq(WD_RESTORE * WD_TICK + 100, irq_at);
+    if (irq_at < 0) stf_status::fail("no storm exit interrupt");
+    env.check_reg('h0424, 1, "WD_EXITS");
+    env.csr_read('h0410 + 4 * word, r, err);
+    if (r[qq%32]) stf_status::soft_error("queue still in storm after the restore");
+    env.csr_write('h0010, 32'h200);
+
+    // Normal service again, credits back
+    env.mac.hold_credits[dst] = 0;
+    for (int n = 0; n < 4; n++) begin
+      env.send(env.new_frame(src, tc, port_map_t'(1) << dst, 1500), src);
+      sent_after++;
+    end
+    run_traffic();
+    env.print_drops();
+    $display("WD_BRINGUP drained %0d, dropped at SOP %0d, delivered after the restore %0d of %0d",
+             sent_q, sent_storm, env.sb.frames_out_tc[dst][tc], sent_after);
+    if (env.sb.frames_out_tc[dst][tc] != sent_after)
+      stf_status::soft_error("lossless frames after the restore not all delivered");
+    env.check_reg('h0420, 1, "WD_ENTRIES at the end");
+    env.final_checks();
+  endtask
+endclass
