@@ -257,8 +257,9 @@ exist yet; ``wd_bringup`` is the directed test of the design.
      - A drain context per pipe in ``stf_rd``, fed by a storm picker in ``stf_sch``;
        drain reads only in cycles without a normal grant; the stormed queue leaves the
        port's choice.
-     - ``watchdog_incast`` (not yet: TC 0's rate during the drain); assertions
-       ``a_wd_grant_free``, ``a_storm_not_normal``.
+     - ``wd_bringup_rate`` (TC 0 at 25.00 Gb/s during a 480-cell drain);
+       ``watchdog_incast`` (not yet, a loaded pipe); assertions ``a_wd_grant_free``,
+       ``a_storm_not_normal``.
    * - 29
      - The storming peer also stops our MAC: credits held at zero, drain reads that need
        credits never finish and the queue never empties.

@@ -61,9 +61,10 @@ Weaknesses
   pipe, one read in flight, so a stormed queue drains at about one cell per 7 cycles
   and several stormed queues of a pipe drain one after another. Drain reads take bank
   read-queue entries and free-FIFO room that a normal grant of the same cycle may then
-  wait for; that they never cost the other queues their line rate is argued from the
-  pipe's spare read cycles (1 issue against 0.79 needed), not measured yet
-  (``watchdog_incast``).
+  wait for; that they never cost the other queues their line rate rests on the pipe's
+  spare read cycles (1 issue against 0.79 needed). Measured in one case only
+  (``wd_bringup_rate``: one stormed queue, the port's TC 0 backlogged, the rest idle);
+  a loaded pipe with several stormed queues is left to ``watchdog_incast``.
 * PFC watchdog: ``WD_TICK``, ``WD_DETECT`` and ``WD_RESTORE`` written while enabled apply
   from the next tick; the compare values follow a write by one cycle.
 

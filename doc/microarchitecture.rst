@@ -155,9 +155,9 @@ stf_sch ``i_storm``     a stormed queue is not eligible and is out of the DWRR r
                         job (as ``o_job_drain``). ``o_wd_grant``: in a cycle with no normal
                         grant, ``i_wd_can_issue`` and room in ``i_wd_bank``'s read queue (the
                         in-transit count includes it); no credit, no ROB slot.
-stf_rd drain context    one frame (``rd_wd_frame_t``) from its job to its last return;
-                        ``o_wd_need_job`` while empty, ``o_wd_can_issue`` with its next cell
-                        known, free-FIFO and drain-FIFO room. Reads carry ``cell_rd_t.wd``
+stf_rd drain context    ``stf_rd_wd``: one frame (``rd_wd_frame_t``) from its job to its last
+                        return; ``o_wd_need_job`` while empty, ``o_wd_can_issue`` with its
+                        next cell known, free-FIFO and drain-FIFO room. Reads carry ``cell_rd_t.wd``
                         (returned by stf_buf in ``cell_rsp_t.wd``), data dropped at the bank;
                         each cell is freed through the pipe's free FIFO; the release goes
                         through the drain-release FIFO after the last cell's free, as a

@@ -24,6 +24,7 @@ rtl/units/stf_qm_node.sv
 rtl/units/stf_qm_wq.sv
 rtl/units/stf_qm.sv
 rtl/units/stf_sch.sv
+rtl/units/stf_rd_wd.sv
 rtl/units/stf_rd.sv
 rtl/units/stf_mcr_map.sv
 rtl/units/stf_mcr_pool.sv

@@ -1,5 +1,6 @@
 // Top-level tests: PFC watchdog bring-up (storm on a paused lossless queue, drain with
-// the port's credits held at zero, WATCHDOG drops, restore, normal service after).
+// the port's credits held at zero, WATCHDOG drops, restore, normal service after; the
+// port's lossy TC at line rate while a storm drains).
 
 class stf_tests_wd_bringup extends stf_test_base;
   localparam int WD_TICK = 100;
@@ -14,6 +15,7 @@ class stf_tests_wd_bringup extends stf_test_base;
     found = 1;
     case (test)
       "wd_bringup": wd_bringup();
+      "wd_bringup_rate": wd_bringup_rate();
       default: found = 0;
     endcase
   endtask
@@ -154,6 +156,89 @@ class stf_tests_wd_bringup extends stf_test_base;
     if (env.sb.frames_out_tc[dst][tc] != sent_after)
       stf_status::soft_error("lossless frames after the restore not all delivered");
     env.check_reg('h0420, 1, "WD_ENTRIES at the end");
+    env.final_checks();
+  endtask
+
+  // Wire rate of port p over its frames that ended in (t0, t1]
+  function real port_rate(int p, longint t0, longint t1, output int frames);
+    int first = -1, last = -1;
+    longint bytes = 0;
+    frames = 0;
+    for (int i = 0; i < env.sb.frames_out[p]; i++) begin
+      if (env.sb.end_cycle[p][i] <= t0) first = i;
+      else if (env.sb.end_cycle[p][i] <= t1) last = i;
+    end
+    if (first < 0 || last <= first) return 0.0;
+    for (int i = first + 1; i <= last; i++) bytes += env.sb.frame_wire[p][i];
+    frames = last - first;
+    return real'(bytes) * 8.0 / (real'(env.sb.end_cycle[p][last] - env.sb.end_cycle[p][first]) * 2.353);
+  endfunction
+
+  // A lossy backlog on TC 0 and a lossless one on TC 3 of the same port, both paused;
+  // TC 0 released when TC 3 enters storm: TC 0 leaves at the MAC's rate while the storm
+  // drains, as after the drain
+  task wd_bringup_rate();
+    int dst = 2;
+    int tc = 3;
+    int qq = env.model.uc_queue(dst, tc);
+    int ll_srcs[3] = '{PORTS_PER_PIPE, PORTS_PER_PIPE + 1, PORTS_PER_PIPE + 3};
+    int lossy_src = 5;
+    int sent_ll = 0;
+    int sent_lossy = 0;
+    int taken, v, n_during, n_after;
+    longint irq_at, drained_at;
+    real during, after;
+    env.check_xoff = 0;
+    env.csr_write('h0404, 50);
+    env.csr_write('h0408, 4);
+    env.csr_write('h040C, 4);
+    env.csr_write('h0014, 32'h100);
+    pause_tc_on(dst, tc);
+    pause_tc_on(dst, 0);
+    set_load(lossy_src, 100);
+    for (int n = 0; n < 60; n++) begin
+      env.send(env.new_frame(lossy_src, 0, port_map_t'(1) << dst, 1500), lossy_src);
+      sent_lossy++;
+    end
+    foreach (ll_srcs[k]) begin
+      set_load(ll_srcs[k], 100);
+      for (int n = 0; n < 10; n++) begin
+        env.send(env.new_frame(ll_srcs[k], tc, port_map_t'(1) << dst, 2000), ll_srcs[k]);
+        sent_ll++;
+      end
+    end
+    wait_sent(500);
+    read_reg('h2000 + 4 * qq, v);
+    $display("WD_RATE lossless queue %0d holds %0d cells, lossy queue %0d frames", qq, v, sent_lossy);
+    env.csr_write('h0400, 1);
+    wait_irq(4 * 50 + 100, irq_at);
+    if (irq_at < 0) stf_status::fail("no storm entry interrupt");
+    env.pause.set(dst, 0, 0);
+    for (int c = 0; c < 40000; c++) begin
+      read_reg('h3200 + 4 * DR_DRAIN_WATCHDOG, v);
+      if (v == sent_ll) break;
+      env.wait_cycles(20);
+    end
+    drained_at = env.sys.cycle;
+    if (v != sent_ll) stf_status::fail($sformatf("DROP[DRAIN_WATCHDOG] %0d of %0d frames", v, sent_ll));
+    model_take(qq, DR_DRAIN_WATCHDOG, taken);
+    if (taken != sent_ll)
+      stf_status::soft_error($sformatf("model held %0d frames of the queue, sent %0d", taken, sent_ll));
+    // TC 0 still backlogged after the drain
+    if (env.sb.frames_out_tc[dst][0] >= sent_lossy - 10)
+      stf_status::fail("the lossy backlog ran out before the drain ended: no rate to compare");
+    env.wait_cycles(drained_at - irq_at);
+    during = port_rate(dst, irq_at + 300, drained_at, n_during);
+    after = port_rate(dst, drained_at, env.sys.cycle, n_after);
+    $display("WD_RATE storm drain of %0d frames took %0d cycles; port %0d TC 0: %6.2f Gb/s during (%0d frames), %6.2f Gb/s after (%0d frames)",
+             sent_ll, drained_at - irq_at, dst, during, n_during, after, n_after);
+    if (n_during < 4 || n_after < 4) stf_status::fail("too few frames to measure a rate");
+    if (during < 0.97 * after)
+      stf_status::soft_error("the storm drain slowed the port's lossy TC");
+    env.pause.set(dst, tc, 0);
+    run_traffic();
+    env.print_drops();
+    env.check_reg('h0424, 1, "WD_EXITS");
     env.final_checks();
   endtask
 endclass

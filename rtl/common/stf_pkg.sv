@@ -745,7 +745,6 @@ package stf_pkg;
   // Drain context of stf_rd: one drained frame at a time
   typedef struct packed {
     queue_t queue;
-    node_t node;
     info_t info;
     ccnt_t ncells;
   } rd_wd_frame_t;

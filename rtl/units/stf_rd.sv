@@ -292,57 +292,39 @@ module stf_rd
   end
 
   // ---------------------------------------------------------------------------
-  // Watchdog drain context: frames of stormed queues, read one cell at a time along
-  // the chain without credit or ROB slot; data dropped at the bank
+  // Watchdog drain context: frames of stormed queues (stf_rd_wd)
   // ---------------------------------------------------------------------------
-  logic         wd_valid_r;  // a frame from job to its last return
-  logic         wd_valid_nxt;
-  rd_wd_frame_t wd_r;
-  rd_wd_frame_t wd_nxt;
-  cell_ptr_t    wd_ptr_r;
-  cell_ptr_t    wd_ptr_nxt;
-  logic         wd_ptr_valid_r;  // low while its read is in flight
-  logic         wd_ptr_valid_nxt;
-  ccnt_t        wd_left_r;  // cells still to issue
-  ccnt_t        wd_left_nxt;
-  logic         wd_rsp_last;
-  logic         wd_rsp_cut;
+  rd_wd_frame_t wd_frame;
+  cell_ptr_t    wd_rd_ptr;
+  logic         wd_rd_last;
   logic         wd_rsp_ends;
+  logic         wd_rsp_cut;
+  ccnt_t        wd_left;
   logic         wd_job;
+  logic         wd_room;
 
-  assign wd_job      = i_job_valid && i_job_wd;
-  // One read in flight: the return of the read issued with nothing left is the last
-  assign wd_rsp_last = (wd_left_r == '0);
-  assign wd_rsp_cut  = i_rsp.link_err && !wd_rsp_last;
-  assign wd_rsp_ends = rsp_wd && (wd_rsp_last || wd_rsp_cut);
+  assign wd_job = i_job_valid && i_job_wd;
 
-  always_comb begin
-    wd_valid_nxt = wd_valid_r;
-    wd_nxt = wd_r;
-    wd_ptr_nxt = wd_ptr_r;
-    wd_ptr_valid_nxt = wd_ptr_valid_r;
-    wd_left_nxt = wd_left_r;
-    if (wd_job) begin
-      wd_valid_nxt = 1'b1;
-      wd_nxt.queue = i_job.queue;
-      wd_nxt.node = i_job.node;
-      wd_nxt.info = i_job.info;
-      wd_nxt.ncells = job_frame.ncells;
-      wd_ptr_nxt = i_job.info.head;
-      wd_ptr_valid_nxt = 1'b1;
-      wd_left_nxt = job_frame.ncells;
-    end
-    if (i_wd_grant) begin
-      wd_left_nxt = wd_left_r - 1'b1;
-      wd_ptr_valid_nxt = 1'b0;
-    end
-    if (wd_rsp_ends) begin
-      wd_valid_nxt = 1'b0;
-    end else if (rsp_wd) begin
-      wd_ptr_nxt = i_rsp.link;
-      wd_ptr_valid_nxt = 1'b1;
-    end
-  end
+  stf_rd_wd u_wd (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_valid   (wd_job),
+      .i_job         (i_job),
+      .o_need_job    (o_wd_need_job),
+      .o_can_issue   (o_wd_can_issue),
+      .o_bank        (o_wd_bank),
+      .i_room        (wd_room),
+      .i_grant       (i_wd_grant),
+      .o_rd_ptr      (wd_rd_ptr),
+      .o_rd_last     (wd_rd_last),
+      .i_rsp_valid   (rsp_wd),
+      .i_rsp_link    (i_rsp.link),
+      .i_rsp_link_err(i_rsp.link_err),
+      .o_rsp_ends    (wd_rsp_ends),
+      .o_rsp_cut     (wd_rsp_cut),
+      .o_left        (wd_left),
+      .o_frame       (wd_frame)
+  );
 
   // ---------------------------------------------------------------------------
   // Frees, drained-frame releases, reads in flight
@@ -394,16 +376,16 @@ module stf_rd
     if (rsp_wd) begin
       drel_in.wait_free = 1'b1;
       drel_in.wd = 1'b1;
-      drel_in.len = wd_r.info.len;
+      drel_in.len = wd_frame.info.len;
       drel_in.cpy = '0;
       drel_in.rel = frame_release(
         1'b0,
-        wd_r.queue,
-        wd_r.info.src,
-        wd_r.info.tc,
-        wd_r.info.lossless,
-        wd_r.ncells,
-        wd_r.info.cnt_a
+        wd_frame.queue,
+        wd_frame.info.src,
+        wd_frame.info.tc,
+        wd_frame.info.lossless,
+        wd_frame.ncells,
+        wd_frame.info.cnt_a
       );
     end else begin
       drel_in.wait_free = !rsp_frame.info.mc;
@@ -461,9 +443,7 @@ module stf_rd
       o_bank[p] = ptr_r[p].bank;
       o_drain[p] = cur_valid_r[p] && cur_r[p].drain;  // known from reset
     end
-    o_wd_need_job = !wd_valid_r;
-    o_wd_can_issue = wd_valid_r && wd_ptr_valid_r && (wd_left_r != '0) && free_room && drel_room;
-    o_wd_bank = wd_ptr_r.bank;
+    wd_room = free_room && drel_room;
   end
 
   // ---------------------------------------------------------------------------
@@ -626,22 +606,16 @@ module stf_rd
       unlock_r <= '0;
       out_r <= '0;
       drain_out_r <= '0;
-      wd_valid_r <= 1'b0;
-      wd_ptr_valid_r <= 1'b0;
-      wd_left_r <= '0;
     end else begin
       cur_valid_r <= cur_valid_nxt;
       ptr_valid_r <= ptr_valid_nxt;
       left_r <= left_nxt;
       left_one_r <= left_one_nxt;
       if (rsp_wd) begin
-        leak_r <= wd_rsp_cut ? cnt_t'(wd_left_r) : '0;
+        leak_r <= wd_rsp_cut ? cnt_t'(wd_left) : '0;
       end else begin
         leak_r <= (rsp_pc && rsp_cut && !rsp_frame.info.mc) ? cnt_t'(left_r[rsp_port]) : '0;
       end
-      wd_valid_r <= wd_valid_nxt;
-      wd_ptr_valid_r <= wd_ptr_valid_nxt;
-      wd_left_r <= wd_left_nxt;
       prev_busy_r <= prev_busy_nxt;
       stop_pend_r <= stop_pend_nxt;
       for (int p = 0; p < PORTS_PER_PIPE; p++) begin
@@ -658,8 +632,8 @@ module stf_rd
         rd_r.drain <= grant_drain;
         rd_r.wd    <= 1'b0;
       end else if (i_wd_grant) begin
-        rd_r.ptr   <= wd_ptr_r;
-        rd_r.tag   <= drain_tag(wd_left_r == ccnt_t'(1), '0);
+        rd_r.ptr   <= wd_rd_ptr;
+        rd_r.tag   <= drain_tag(wd_rd_last, '0);
         rd_r.drain <= 1'b1;
         rd_r.wd    <= 1'b1;
       end
@@ -712,11 +686,9 @@ module stf_rd
 
   // Frame contexts and pointers are qualified by the valid bits: not reset
   always_ff @(posedge i_clk) begin
-    cur_r    <= cur_nxt;
-    ptr_r    <= ptr_nxt;
-    prev_r   <= prev_nxt;
-    wd_r     <= wd_nxt;
-    wd_ptr_r <= wd_ptr_nxt;
+    cur_r  <= cur_nxt;
+    ptr_r  <= ptr_nxt;
+    prev_r <= prev_nxt;
   end
 
   assign o_rd_valid = rd_valid_r;
@@ -822,24 +794,17 @@ module stf_rd
   a_stop_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rob_pop && head_stop |-> !head_meta.last);
-  // Watchdog drain context: a job only when idle, a unicast frame of a queue of this
-  // pipe; reads only on grants it asked for, none with a normal grant, no ROB slot, one
-  // read in flight, its return while it waits for one
-  a_wd_job_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wd_job |-> !wd_valid_r && !i_job.info.mc && (job_frame.ncells != '0) &&
-      (int'(i_job.queue) < NUM_UC_QUEUES) &&
-      ((queue_port(
+  // Watchdog drain context: jobs of this pipe's unicast queues; reads only with no
+  // normal grant and no ROB slot; returns drain returns
+  a_wd_job_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wd_job |-> ((queue_port(
       i_job.queue
   ) >> PPORT_W) == port_t'(PIPE)));
   a_wd_grant_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wd_grant |-> o_wd_can_issue && !i_grant_valid && !rob_alloc);
-  a_wd_rsp_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_wd |-> i_rsp.drain && wd_valid_r && !wd_ptr_valid_r);
-  a_wd_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wd_grant |=> !i_wd_grant);
+  a_wd_rsp_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_wd |-> i_rsp.drain);
   a_one_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(eg_rel && drel_pop));
   // stf_mcr times a packet's release from the completion: it comes with the REL_COPY

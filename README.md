@@ -71,7 +71,8 @@ not in the Makefile yet (see the known issues).
 | Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports; a frame cut by a disable ends on a kept credit | built, tested |
 | Multicast: replication two copies a cycle, suppression, refcounts, whole-packet release at a fixed lag after the last copy, 16-context reclaim walker | built, tested |
 | ECN marking on queue depth | built, tested |
-| WRED, PFC watchdog | not built |
+| WRED | not built |
+| PFC watchdog: storm timer per unicast queue on a prescaled tick, `WATCHDOG` drops at SOP, a drain context per pipe (no credit, no ROB slot, free cycles only), restore after the pause clears, entry and exit interrupts | built, directed tests (`wd_bringup`, `wd_bringup_rate`); model-based tests not yet |
 | Registers (APB4), counters, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
 
 ## Measured results
@@ -86,6 +87,7 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | throughput, 9,216 B | line rate, no drop | 400.01 Gb/s, lowest port 25.00, no drop | `make test`: `unicast_9216` |
 | throughput, uniform 64 … 9,216 B | line rate, no drop | 399.10 Gb/s, lowest port 24.74 (98.9 %), no drop | `make test`: `unicast_all` |
 | throughput, uniform, reduced build (8 ports) | reported | 199.92 Gb/s, lowest port 24.94 | `make test`: `unicast_all` (reduced) |
+| lossy TC of a port during a PFC watchdog drain of 480 cells on its TC 3 | line rate | 25.00 Gb/s during the drain (2,970 cycles) and after | `make test`: `wd_bringup_rate` |
 | latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 18 … 19 cycles | `make test`: `latency` |
 | pause bound | ≤ 50 counted cycles | worst 2 | `make test`: `pause_tc` |
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts equal the model's, all cells free after the drain | met | `make test`: `bad_input` |
