@@ -486,8 +486,9 @@ In storm
   pipe's stormed nonempty queues round robin. Its reads take no credit, no ROB slot and
   no egress beat, and issue only in cycles in which the pipe grants no normal read, so the
   port's other queues and the pipe's other ports keep their rate, and a port whose MAC
-  returns no credits is drained all the same. Each cell is freed when its read returns (a
-  drain read takes about 7 cycles per cell when the pipe has spare cycles).
+  returns no credits is drained all the same. Each cell is freed when its read returns:
+  about 6 cycles per cell when the pipe has spare cycles (480 cells in 2,970 cycles in
+  ``wd_bringup_rate``, ``make test``), not predicted to the cycle.
 * **Release and count.** When a drained frame's last cell is freed, its whole charge is
   released as for a frame sent (U, Umin and SHARED, or HEADROOM first then LOSSLESS; P of
   its ingress port and PG), so a PG in XOFF only because of a stormed queue leaves XOFF as
