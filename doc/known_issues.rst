@@ -25,7 +25,9 @@ Features not yet built
   under incast (``cut_leak`` cuts a lossy queue), the PFC watchdog tests against the
   reference model (``watchdog_storm``, ``watchdog_restore``, ``watchdog_zero_credit``,
   ``watchdog_incast``: the model does not know the watchdog yet; ``wd_bringup`` is a
-  directed test that takes the stormed frames out of the model itself), full-rate
+  directed test that takes the stormed frames out of the model itself; a port disabled
+  while its queue is in storm is not tested, and ``wd_bringup`` runs on the default
+  build only), full-rate
   two-copy multicast, a multicast walk stopped by an uncorrectable link word
   (its leak report to ``LEAKED``); see the design review table.
 
