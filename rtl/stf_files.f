@@ -17,6 +17,7 @@ rtl/units/stf_adm_pg.sv
 rtl/units/stf_adm_q.sv
 rtl/units/stf_adm.sv
 rtl/units/stf_cng_wred.sv
+rtl/units/stf_cng_wd.sv
 rtl/units/stf_cng.sv
 rtl/units/stf_qm_cut.sv
 rtl/units/stf_qm_llsum.sv
@@ -24,6 +25,7 @@ rtl/units/stf_qm_node.sv
 rtl/units/stf_qm_wq.sv
 rtl/units/stf_qm.sv
 rtl/units/stf_sch.sv
+rtl/units/stf_rd_wd.sv
 rtl/units/stf_rd.sv
 rtl/units/stf_mcr_map.sv
 rtl/units/stf_mcr_pool.sv

@@ -1,26 +1,30 @@
-// Congestion verdicts on egress depth U[q]: WRED and ECN (stf_cng_wred), verdicts
-// registered one cycle after the evaluation; the unit's register window.
+// Congestion: WRED and ECN verdicts on egress depth U[q] (stf_cng_wred) and the PFC
+// watchdog per unicast queue (stf_cng_wd), with their register windows.
 
 module stf_cng
   import stf_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  cfg_t                      i_cfg,
-    input  logic     [CNG_POINTS-1:0] i_valid,
-    input  queue_t   [CNG_POINTS-1:0] i_queue,
-    input  cnt_t     [CNG_POINTS-1:0] i_depth,
-    output logic     [CNG_POINTS-1:0] o_mark,
-    output logic     [CNG_POINTS-1:0] o_drop,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  cfg_t                                 i_cfg,
+    input  logic     [CNG_POINTS-1:0]            i_valid,
+    input  queue_t   [CNG_POINTS-1:0]            i_queue,
+    input  cnt_t     [CNG_POINTS-1:0]            i_depth,
+    output logic     [CNG_POINTS-1:0]            o_mark,
+    output logic     [CNG_POINTS-1:0]            o_drop,
+    // PFC watchdog: pause state and queue heads in, storm state and events out
+    input  logic     [ NUM_PORTS-1:0][NUM_TC-1:0] i_pause,
+    input  logic     [NUM_QUEUES-1:0]            i_q_ready,
+    input  info_t    [NUM_QUEUES-1:0]            i_q_head,
+    output ucq_map_t                             o_storm,
+    output wd_evt_t                              o_wd_evt,
     // Register window (interface specification, "Register map")
-    input  csr_req_t                  i_csr_req,
-    output csr_rsp_t                  o_csr_rsp
+    input  csr_req_t                             i_csr_req,
+    output csr_rsp_t                             o_csr_rsp
 );
 
   csr_rsp_t wred_csr_rsp;
-  logic     unused_cfg;
-
-  assign unused_cfg = ^i_cfg;
+  csr_rsp_t wd_csr_rsp;
 
   stf_cng_wred u_wred (
       .i_clk    (i_clk),
@@ -34,14 +38,27 @@ module stf_cng
       .o_csr_rsp(wred_csr_rsp)
   );
 
-  // Each part answers only its own addresses
-  assign o_csr_rsp.hit   = wred_csr_rsp.hit;
-  assign o_csr_rsp.err   = wred_csr_rsp.err;
-  assign o_csr_rsp.rdata = wred_csr_rsp.rdata;
+  stf_cng_wd u_wd (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (i_cfg),
+      .i_pause  (i_pause),
+      .i_q_ready(i_q_ready),
+      .i_q_head (i_q_head),
+      .o_storm  (o_storm),
+      .o_evt    (o_wd_evt),
+      .i_csr_req(i_csr_req),
+      .o_csr_rsp(wd_csr_rsp)
+  );
+
+  // The two windows are disjoint: at most one part hits
+  assign o_csr_rsp = wred_csr_rsp | wd_csr_rsp;
 
 `ifndef SYNTHESIS
   a_answer_in_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csr_rsp.hit |-> i_csr_req.setup);
+  a_one_part_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wred_csr_rsp.hit && wd_csr_rsp.hit));
 `endif
 
 endmodule
