@@ -393,7 +393,113 @@ cell read if it has work, a credit and room, else the next eligible port round-r
 Shapers
 -------
 
-Not yet built: every queue and port is unshaped.
+Every queue (unicast and multicast) and every port has a token bucket. A queue is
+eligible only while its own bucket and its port's bucket conform; drain reads ignore both.
+
+Bucket
+~~~~~~
+
+==========  ==================================================================
+quantity    definition
+==========  ==================================================================
+tokens T    signed, bytes with 19 fraction bits (unit 2^-19 byte)
+RATE        [21:0], unit 2^-19 byte a cycle; ``0x3F_FFFF`` = unlimited (reset)
+BURST       [17:0], bytes, cap of T (reset 16,384; up to 262,143)
+OVERHEAD    [7:0], bytes added to every frame's length in a charge (reset 20)
+conform     T ≥ 0, or RATE unlimited
+charge      len + OVERHEAD bytes (len: the frame's bytes on the stream)
+==========  ==================================================================
+
+Software computes ``RATE = round(R × 65,536 / 425,000,000)`` for R in b/s (at 425 MHz a
+cycle's 2^-19 byte is 6.485 kb/s). 10 Mb/s is 1,542; 100 Mb/s 15,420; 25 Gb/s 3,855,059
+(``0x3A_D2D3``); the largest limited value ``0x3F_FFFE`` is 27.20 Gb/s. The rounding error
+is at most 3.25 kb/s: 0.0033 % at 100 Mb/s, 0.033 % at 10 Mb/s.
+
+An unlimited bucket always conforms, is never charged, and the wheel holds its T at
+BURST; so a bucket whose RATE is written from unlimited to a rate starts full. From reset
+every bucket is unlimited with T = 16,384 and the scheduler behaves as without shapers.
+
+Refresh wheel
+~~~~~~~~~~~~~
+
+Each pipe's buckets are refilled by a wheel that visits one bucket a cycle and comes
+round every ``K`` cycles, adding ``K × RATE`` at each visit:
+
+    T ← min(T + K × RATE, BURST)
+
+=====================================  =======  =======  =======  =======
+                                       default  reduced  mixed_a  mixed_b
+=====================================  =======  =======  =======  =======
+buckets per pipe, PPP × (QPP + 3)      88       28       56       44
+K = 2^⌈log2(buckets)⌉, cycles          128      32       64       64
+largest refill step (RATE 0x3F_FFFE)   1,024 B  256 B    512 B    512 B
+=====================================  =======  =======  =======  =======
+
+Bucket order on the wheel of pipe p (local port i = g − p × PPP, k = queue within the
+port: unicast 0 … QPP − 1, then multicast QPP and QPP + 1): queue bucket ``i × (QPP + 2)
++ k``, port bucket ``PPP × (QPP + 2) + i``; slots from PPP × (QPP + 3) up to K − 1 are
+idle. Bucket b is written at the end of every cycle c with c ≡ b + 1 (mod K), c counted
+from 0 at the first cycle with ``i_rst_n`` high.
+
+When a refill and a charge of the same bucket fall in one cycle, the refill applies first
+(with its cap), then the charge. A BURST write below T takes effect at the bucket's next
+visit (within K cycles).
+
+Error bound. With R_B = RATE × 2^-19 bytes a cycle, tokens lag a continuous refill by less
+than ``K × R_B`` bytes, so a frame leaves at most K cycles (301 ns on the default build)
+later than a continuous bucket would let it. With ``L = 9,216 + OVERHEAD``, the bytes
+charged to one bucket over any n consecutive cycles are at most
+
+    R_B × (n + K) + BURST + L
+
+and, while no refill in the window is cut by the cap (a backlogged queue whose bucket is
+its only limit, with ``BURST ≥ K × R_B + L``), at least
+
+    R_B × (n − K) − BURST − L.
+
+Conformance and charge timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ==================================================================
+cycle    what happens (dequeue of a frame at cycle d)
+=======  ==================================================================
+d − 1    the choice is made with the conform bits as they stand in this cycle
+         (T written up to the end of d − 2): a one-cycle lag, as for pause
+d        dequeue (``stf_sch`` to ``stf_qm``)
+d + 2    charge written at the end of the cycle: both buckets −= len + OVERHEAD
+d + 3    the port's next choice sees the charge
+=======  ==================================================================
+
+So at most one frame per port is dequeued on a bucket's conformance before its charge
+applies, and T ≥ −L (≥ −2L after a RATE write between a dequeue and its charge). A frame longer than BURST still goes (T ≥ 0 suffices) and drives T down
+to as low as −L; the queue then waits until the refills bring T back to 0, so long frames
+leave at the shaped rate too.
+
+Interplay
+~~~~~~~~~
+
+* The queue's charge goes to its own bucket and its port's, whichever of them limits.
+* Strict priority: a non-conforming SP queue is skipped; the highest conforming eligible
+  SP queue is served, else DWRR.
+* DWRR: a non-conforming queue is not in the round: the pointer passes it and it earns no
+  quantum; its deficit is kept. The share statement (Scheduling) holds among the queues
+  that are backlogged and conforming throughout the window.
+* Port bucket: while it does not conform none of the port's queues is eligible.
+* Pause: a paused queue is not served; its bucket keeps refilling up to BURST, so after
+  the pause it may send BURST + L bytes at once. The pause bound is unchanged (shapers only
+  remove eligibility).
+* Drain: a disabled port's queues, and queues drained by the PFC watchdog, are eligible
+  whatever their buckets, and their dequeues charge nothing.
+* Multicast copies are charged to their multicast queue's bucket and their port's.
+
+Registers
+~~~~~~~~~
+
+``SHP_*`` in the register map, in the ``stf_sch`` window; each pipe's ``stf_sch`` answers
+for its own queues and ports, and both hold ``SHP_OVERHEAD`` (pipe 0 answers its reads).
+A write applies at the end of the APB access phase; a new RATE or BURST is used from the
+bucket's next visit. Queues and ports beyond the build's, and unlisted addresses of the
+window, read 0 without ``PSLVERR``.
 
 WRED and ECN
 ------------
@@ -530,6 +636,19 @@ ECC_UNCORR[m]
 0x3358 CPY_DROP          RO     copies refused by their queue check     0
 0x335C CREDIT_OVF        RO     excess credit returns                   0
 0x3360 Q_CUT             RO     queue cuts                              0
+0x4000 + 0x10q           RW     [21:0] RATE of queue q                  0x3F_FFFF
+SHP_RATE[q]
+0x4004 + 0x10q           RW     [17:0] BURST of queue q, bytes          16,384
+SHP_BURST[q]
+0x4008 + 0x10q           RO     [31:0] ⌊T⌋, signed bytes                16,384
+SHP_TOKENS[q]
+0x4C00 + 0x10g           RW     [21:0] RATE of port g                   0x3F_FFFF
+SHP_PRATE[g]
+0x4C04 + 0x10g           RW     [17:0] BURST of port g, bytes           16,384
+SHP_PBURST[g]
+0x4C08 + 0x10g           RO     [31:0] ⌊T⌋, signed bytes                16,384
+SHP_PTOKENS[g]
+0x4F00 SHP_OVERHEAD      RW     [7:0] bytes per frame, both pipes       20
 =======================  =====  ======================================  =============
 
 Register windows. Some units keep their own registers; ``stf_csr`` forwards an access in
