@@ -22,6 +22,7 @@ rtl/units/stf_qm_llsum.sv
 rtl/units/stf_qm_node.sv
 rtl/units/stf_qm_wq.sv
 rtl/units/stf_qm.sv
+rtl/units/stf_sch_shp.sv
 rtl/units/stf_sch.sv
 rtl/units/stf_rd.sv
 rtl/units/stf_mcr_map.sv

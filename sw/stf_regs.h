@@ -239,6 +239,27 @@
 #define STF_WIN_STATS_END       0xFFFFu
 
 /* ---- Shapers (stf_sch) ------------------------------------------------------ */
+/* Token buckets per queue and port (interface specification, "Shapers"). RATE is in
+ * 2^-19 byte a cycle at 425 MHz: STF_SHP_RATE_FROM_BPS(25000000000ull) = 0x3AD2D3. */
+#define STF_SHP_CLOCK_HZ        425000000ull
+#define STF_SHP_RATE_FROM_BPS(bps) \
+  ((unsigned)((((unsigned long long)(bps)) * 65536ull + STF_SHP_CLOCK_HZ / 2) / STF_SHP_CLOCK_HZ))
+#define STF_SHP_RATE_MASK       0x003FFFFFu
+#define STF_SHP_RATE_UNLIMITED  0x003FFFFFu
+#define STF_SHP_BURST_MASK      0x0003FFFFu
+#define STF_SHP_BURST_RESET     16384u
+
+#define STF_SHP_RATE(q)         (0x4000u + 0x10u * (q))
+#define STF_SHP_RATE_RESET      STF_SHP_RATE_UNLIMITED
+#define STF_SHP_BURST(q)        (0x4004u + 0x10u * (q))
+#define STF_SHP_TOKENS(q)       (0x4008u + 0x10u * (q))   /* RO, signed whole bytes */
+#define STF_SHP_PRATE(g)        (0x4C00u + 0x10u * (g))
+#define STF_SHP_PBURST(g)       (0x4C04u + 0x10u * (g))
+#define STF_SHP_PTOKENS(g)      (0x4C08u + 0x10u * (g))   /* RO, signed whole bytes */
+#define STF_SHP_OVERHEAD        0x4F00u                   /* bytes per frame */
+#define STF_SHP_OVERHEAD_MASK   0x000000FFu
+#define STF_SHP_OVERHEAD_RESET  20u
+
 
 /* ---- WRED and ECN (stf_cng) ------------------------------------------------- */
 

@@ -604,6 +604,45 @@ package stf_pkg;
   } qm_ll_rec_t;
 
   // ---------------------------------------------------------------------------
+  // stf_sch shapers (interface specification, "Shapers")
+  // ---------------------------------------------------------------------------
+  localparam int SHP_FRAC_W = 19;   // token fraction bits: 2^-19 byte
+  localparam int SHP_RATE_W = 22;   // 2^-19 byte a cycle
+  localparam int SHP_BURST_W = 18;  // bytes
+  localparam int SHP_OVH_W = 8;     // bytes per frame
+  localparam int SHP_TOK_INT_W = SHP_BURST_W + 2;  // sign and the carry of T + refill
+  localparam int SHP_TOK_W = SHP_TOK_INT_W + SHP_FRAC_W;
+  localparam int SHP_QBUCKETS = PORTS_PER_PIPE * QUEUES_PER_PORT_ALL;  // port buckets follow
+  localparam int SHP_BUCKETS = SHP_QBUCKETS + PORTS_PER_PIPE;          // per pipe
+  localparam int SHP_WHEEL_W = $clog2(SHP_BUCKETS);
+  localparam int SHP_PERIOD = 2 ** SHP_WHEEL_W;  // refresh wheel, cycles
+  localparam int DEF_SHP_BURST = 16384;
+  localparam int DEF_SHP_OVERHEAD = 20;  // preamble and inter-frame gap
+
+  typedef logic [SHP_RATE_W-1:0] shp_rate_t;
+  typedef logic [SHP_BURST_W-1:0] shp_burst_t;
+  typedef logic [SHP_OVH_W-1:0] shp_ovh_t;
+  typedef logic signed [SHP_TOK_W-1:0] shp_tok_t;
+  typedef logic [SHP_WHEEL_W-1:0] shp_bkt_t;  // bucket of a pipe, wheel slot
+
+  localparam shp_rate_t SHP_RATE_UNLIMITED = '1;
+
+  // Register of a bucket: address bits [3:2] in the shaper window
+  typedef enum logic [1:0] {
+    SHP_REG_RATE   = 2'd0,
+    SHP_REG_BURST  = 2'd1,
+    SHP_REG_TOKENS = 2'd2,
+    SHP_REG_NONE   = 2'd3
+  } shp_reg_e;
+
+  // Refresh wheel: queue buckets, then port buckets, then idle slots up to the period
+  typedef enum logic [1:0] {
+    SHP_WH_QUEUE = 2'd0,
+    SHP_WH_PORT  = 2'd1,
+    SHP_WH_IDLE  = 2'd2
+  } shp_wheel_e;
+
+  // ---------------------------------------------------------------------------
   // stf_adm internals
   // ---------------------------------------------------------------------------
   localparam int ADM_NUM_REL = 5 + MC_REL_LANES;  // release ports: ing 0/1, rd 0/1, qm, mcr

@@ -97,6 +97,8 @@ module stf_sch
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_credit_zero;
   deficit_t [PORTS_PER_PIPE-1:0][    QA-1:0] deficit_plus;
   logic     [PORTS_PER_PIPE-1:0]             port_en;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_conform;  // queue and port buckets, registered
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_ok;
   logic     [PORTS_PER_PIPE-1:0]             deq_port;  // one-hot, this cycle
   logic     [PORTS_PER_PIPE-1:0]             active;
 
@@ -108,8 +110,10 @@ module stf_sch
         q_nonempty[p][k] = i_q_nonempty[port_queue(p, k)];
         q_len[p][k] = i_q_head[port_queue(p, k)].len;
         q_sp[p][k] = i_cfg.sp[port_queue(p, k)];
-        // A disabled port drains its queues whatever their pause state
-        q_elig[p][k] = q_ready[p][k] && !(pause_r[p][i_q_head[port_queue(p, k)].tc] && port_en[p]);
+        // A disabled port drains its queues whatever their pause state and shapers
+        shp_ok[p][k] = shp_conform[p][k] || !port_en[p];
+        q_elig[p][k] = q_ready[p][k] &&
+            !(pause_r[p][i_q_head[port_queue(p, k)].tc] && port_en[p]) && shp_ok[p][k];
         q_fits[p][k] = deficit_t'(q_len[p][k]) <= deficit_r[p][k];
         deficit_plus[p][k] = deficit_r[p][k] + deficit_t'(i_cfg.quantum[port_queue(p, k)]);
         q_fits_visit[p][k] = deficit_t'(q_len[p][k]) <= deficit_plus[p][k];
@@ -142,7 +146,8 @@ module stf_sch
       // The round takes part of every DWRR queue that has frames: one that is loading
       // its next head (stf_qm drops ready for a few cycles after a dequeue) holds the
       // pointer instead of being skipped, or each visit would send one frame.
-      rr_mask = ~q_sp[p] & (q_elig[p] | (q_nonempty[p] & ~q_ready[p]));
+      // A queue its shapers hold back is not in the round: it earns no quantum.
+      rr_mask = ~q_sp[p] & (q_elig[p] | (q_nonempty[p] & ~q_ready[p] & shp_ok[p]));
       sp_any = |sp_mask;
       dw_any = |rr_mask;
       sp_k = '0;
@@ -245,6 +250,21 @@ module stf_sch
   end
 
   assign o_job_drain = job_drain_r;
+
+  // Shapers: drain dequeues charge nothing
+  stf_sch_shp #(
+      .PIPE(PIPE)
+  ) u_shp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_deq_valid(deq_any && port_en[deq_idx]),
+      .i_deq_port (deq_idx),
+      .i_deq_sel  (choice_k_r[deq_idx]),
+      .i_deq_len  (choice_len_r[deq_idx]),
+      .o_conform  (shp_conform),
+      .i_csr_req  (i_csr_req),
+      .o_csr_rsp  (o_csr_rsp)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -399,10 +419,9 @@ module stf_sch
 
   assign o_evt = evt_r;
 
-  // Only this pipe's ports and queues are used; shaper fields are for a later form
+  // Only this pipe's ports and queues are used
   logic unused_cfg;
-  assign unused_cfg = ^i_cfg ^ ^i_csr_req;
-  assign o_csr_rsp  = '0;  // no registers of its own yet
+  assign unused_cfg = ^i_cfg;
 
   // ---------------------------------------------------------------------------
   // Assertions
