@@ -233,3 +233,56 @@ for the plan; the fix is in the interface specification and the design.
        it failed on the per-cell release, and fails against a model that releases one
        cycle early. Assertions on the release lag in ``stf_mcr`` and ``stf_mcr_rc``;
        ``make formal`` proves the release once per zero, on its lane, at its lag.
+   * - 28
+     - A dequeue's charge and the wheel's refill reach one bucket in the same cycle: two
+       write lanes on one token register; with the charge applied before the cap, a full
+       bucket keeps up to K × RATE it should have lost.
+     - serious
+     - The charge folds into the refill's three-operand sums, refill and cap first, then
+       the charge (interface specification, "Shapers"); the lanes never write one
+       bucket.
+     - ``tb_stf_sch_shp`` (dequeues placed on their bucket's refill cycle with the bucket
+       full; a mutant with the order swapped fails it); assertion ``a_lanes_distinct``.
+   * - 29
+     - Conform bits registered once more than the tokens: the port's next choice, 3 cycles
+       after a dequeue, still sees T ≥ 0 and sends a second frame on one conformance
+       (T down to −2 frames, a burst of BURST + 2 frames).
+     - moderate
+     - Conformance read straight from the token flops; the charge lands at the end of
+       d + 2, before the port's next choice at d + 3.
+     - Assertion ``a_charge_before_next_deq``; ``tb_stf_sch_shp`` compares T and the
+       conform bits with its model every cycle.
+   * - 30
+     - A DWRR queue held back by its shaper stays in the round: each visit adds a quantum,
+       the deficit grows without bound and the queue then sends many frames at once,
+       far beyond its DWRR share.
+     - serious
+     - A non-conforming queue is out of the round mask: the pointer passes it and it earns
+       nothing; its deficit is kept.
+     - ``dwrr_shares`` (shapers unlimited). With shapers on: not yet (``shaper_sp_dwrr``
+       not written).
+   * - 31
+     - Conformance as T ≥ len: a 9,216-byte frame behind a bucket with BURST 4,096 never
+       goes.
+     - serious
+     - Conform when T ≥ 0; the charge may take T below 0, so long frames leave at the
+       shaped rate.
+     - ``tb_stf_sch_shp`` (BURST 1,000, 9,216-byte frames, refill credited within 0.1 %
+       of 1 Gb/s).
+   * - 32
+     - A disabled port behind a 10 Mb/s shaper drains 400 cells in about 40 ms, and the
+       drain is charged; a paused queue's tokens grow without bound and it bursts for
+       as long as it was paused.
+     - serious
+     - Drain dequeues ignore the shapers and charge nothing; T is capped at BURST.
+     - ``tb_stf_sch_shp`` (an idle queue fills exactly to BURST and then sends BURST to
+       BURST + a frame). Drain and pause with shapers on: not yet (``shaper_pause_drain``
+       not written).
+   * - 33
+     - Both stf_sch instances answer the shared ``SHP_OVERHEAD``; stf_csr's one-hit
+       assertion fires. An all-ones "unlimited" reset value makes 0x4000 read non-zero
+       where software and ``csr_access`` expect a reserved 0.
+     - minor
+     - Pipe 0 answers ``SHP_OVERHEAD``, both pipes store it; RATE 0 is unlimited.
+     - ``tb_stf_sch_shp`` (one answer per address, owner pipe, reset values);
+       ``csr_access``.

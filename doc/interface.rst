@@ -403,7 +403,7 @@ Bucket
 quantity    definition
 ==========  ==================================================================
 tokens T    signed, bytes with 19 fraction bits (unit 2^-19 byte)
-RATE        [21:0], unit 2^-19 byte a cycle; ``0x3F_FFFF`` = unlimited (reset)
+RATE        [21:0], unit 2^-19 byte a cycle; 0 = unlimited (reset)
 BURST       [17:0], bytes, cap of T (reset 16,384; up to 262,143)
 OVERHEAD    [7:0], bytes added to every frame's length in a charge (reset 20)
 conform     T ≥ 0, or RATE unlimited
@@ -412,8 +412,8 @@ charge      len + OVERHEAD bytes (len: the frame's bytes on the stream)
 
 Software computes ``RATE = round(R × 65,536 / 425,000,000)`` for R in b/s (at 425 MHz a
 cycle's 2^-19 byte is 6.485 kb/s). 10 Mb/s is 1,542; 100 Mb/s 15,420; 25 Gb/s 3,855,059
-(``0x3A_D2D3``); the largest limited value ``0x3F_FFFE`` is 27.20 Gb/s. The rounding error
-is at most 3.25 kb/s: 0.0033 % at 100 Mb/s, 0.033 % at 10 Mb/s.
+(``0x3A_D2D3``); the largest value ``0x3F_FFFF`` is 27.20 Gb/s, the smallest (1) 6.5 kb/s. The rounding error
+is at most 3.25 kb/s: 0.0033 % at 100 Mb/s, 0.033 % at 10 Mb/s. A rate that rounds to 0 is written as 1.
 
 An unlimited bucket always conforms, is never charged, and the wheel holds its T at
 BURST; so a bucket whose RATE is written from unlimited to a rate starts full. From reset
@@ -432,7 +432,7 @@ round every ``K`` cycles, adding ``K × RATE`` at each visit:
 =====================================  =======  =======  =======  =======
 buckets per pipe, PPP × (QPP + 3)      88       28       56       44
 K = 2^⌈log2(buckets)⌉, cycles          128      32       64       64
-largest refill step (RATE 0x3F_FFFE)   1,024 B  256 B    512 B    512 B
+largest refill step (RATE 0x3F_FFFF)   1,024 B  256 B    512 B    512 B
 =====================================  =======  =======  =======  =======
 
 Bucket order on the wheel of pipe p (local port i = g − p × PPP, k = queue within the
@@ -466,6 +466,8 @@ cycle    what happens (dequeue of a frame at cycle d)
 d − 1    the choice is made with the conform bits as they stand in this cycle
          (T written up to the end of d − 2): a one-cycle lag, as for pause
 d        dequeue (``stf_sch`` to ``stf_qm``)
+d + 1    a bucket unlimited in this cycle (RATE written up to the end of d) is not
+         charged
 d + 2    charge written at the end of the cycle: both buckets −= len + OVERHEAD
 d + 3    the port's next choice sees the charge
 =======  ==================================================================
@@ -478,7 +480,7 @@ leave at the shaped rate too.
 Interplay
 ~~~~~~~~~
 
-* The queue's charge goes to its own bucket and its port's, whichever of them limits.
+* A dequeue charges both buckets, also the one that did not hold it back.
 * Strict priority: a non-conforming SP queue is skipped; the highest conforming eligible
   SP queue is served, else DWRR.
 * DWRR: a non-conforming queue is not in the round: the pointer passes it and it earns no
@@ -497,8 +499,9 @@ Registers
 
 ``SHP_*`` in the register map, in the ``stf_sch`` window; each pipe's ``stf_sch`` answers
 for its own queues and ports, and both hold ``SHP_OVERHEAD`` (pipe 0 answers its reads).
-A write applies at the end of the APB access phase; a new RATE or BURST is used from the
-bucket's next visit. Queues and ports beyond the build's, and unlisted addresses of the
+A write applies at the end of the APB access phase (cycle w); conformance uses a new
+RATE from cycle w + 1, a refill written at the end of cycle w + 2 or later uses the new
+RATE and BURST, and a charge uses it as stated above. Queues and ports beyond the build's, and unlisted addresses of the
 window, read 0 without ``PSLVERR``.
 
 WRED and ECN
@@ -636,13 +639,13 @@ ECC_UNCORR[m]
 0x3358 CPY_DROP          RO     copies refused by their queue check     0
 0x335C CREDIT_OVF        RO     excess credit returns                   0
 0x3360 Q_CUT             RO     queue cuts                              0
-0x4000 + 0x10q           RW     [21:0] RATE of queue q                  0x3F_FFFF
+0x4000 + 0x10q           RW     [21:0] RATE of queue q, 0 unlimited     0
 SHP_RATE[q]
 0x4004 + 0x10q           RW     [17:0] BURST of queue q, bytes          16,384
 SHP_BURST[q]
 0x4008 + 0x10q           RO     [31:0] ⌊T⌋, signed bytes                16,384
 SHP_TOKENS[q]
-0x4C00 + 0x10g           RW     [21:0] RATE of port g                   0x3F_FFFF
+0x4C00 + 0x10g           RW     [21:0] RATE of port g, 0 unlimited      0
 SHP_PRATE[g]
 0x4C04 + 0x10g           RW     [17:0] BURST of port g, bytes           16,384
 SHP_PBURST[g]

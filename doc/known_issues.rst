@@ -13,7 +13,6 @@ None: every test in ``dv/tests/tests.list`` is listed as ``pass``.
 Features not yet built
 ----------------------
 
-* Token-bucket shapers per queue and per port (``stf_sch``): registers reserved.
 * WRED (``stf_cng`` returns no drop verdict; LFSRs not built) and the ``WRED`` reason.
 * PFC watchdog (storm detect, ``WATCHDOG`` drops, drain, restore) and the
   ``DRAIN_WATCHDOG`` reason.
@@ -28,6 +27,10 @@ Features not yet built
   zero (the watchdog is not built; ``disable_zero_credit`` covers the disabled port),
   full-rate two-copy multicast, a multicast walk stopped by an uncorrectable link word
   (its leak report to ``LEAKED``); see the design review table.
+* Top-level shaper tests (``shaper_queue_rate``, ``shaper_port_rate``, ``shaper_burst``,
+  ``shaper_sp_dwrr``, ``shaper_pause_drain``) are not in ``dv/tests/tests.list`` yet; the
+  shapers are checked by ``tb_stf_sch_shp`` alone, and their interplay with strict
+  priority, DWRR, pause and drain in ``stf_sch`` is not simulated.
 
 Verification limits
 -------------------
@@ -88,6 +91,13 @@ Weaknesses
 * The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
 * After a leak (an uncorrectable link word), ``AUDIT_ERR`` counts once per audit pass, so
   it grows by thousands; ``ecc_inject`` prints it and does not check it.
+* Shapers: T ≥ −2 × (9,216 + OVERHEAD) (assertion ``a_tok_floor``) holds for one RATE
+  change from unlimited to a rate between a frame's dequeue and its charge; software that
+  toggles a bucket between unlimited and a rate every few cycles can take T lower (one
+  frame per toggle, until the bucket's next visit) and fires the assertion.
+* Shapers: the window bound is stated for charges, not for egress bytes; a frame is
+  charged at its dequeue, so a port's egress lags its charges by the frame in flight.
+* ``tb_stf_sch_shp`` runs on the default build only (as the other unit testbenches).
 * Throughput with uniform 64 … 9,216 B frames: lowest port 24.74 Gb/s (98.9 %) over a
   window of about 47 frames a port; not yet shown whether the shortfall is the block's
   or the window's.

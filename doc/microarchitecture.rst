@@ -128,6 +128,42 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
   when that cell is its last, the frame finishes whole. The rest are drain reads; the
   release goes out after the last cell's free. A frame with no cell read drains whole.
 
+Shapers (stf_sch, stf_sch_shp)
+------------------------------
+
+One ``stf_sch_shp`` per ``stf_sch`` holds its pipe's buckets (queue bucket ``i × QA + k``,
+then port bucket ``PPP × QA + i``), their registers and ``SHP_OVERHEAD``.
+
+* ``o_conform[i][k]`` = (queue bucket unlimited or T ≥ 0) and the same for the port
+  bucket, straight from the token flops. ``stf_sch`` ANDs it into ``q_elig`` and into the
+  DWRR round mask through ``shp_ok = o_conform || !port_en``; a watchdog drain ORs its own
+  term into ``shp_ok``.
+* ``i_deq_valid`` with port, queue within the port and length: a dequeue that is not a
+  drain (``stf_sch`` passes ``deq_any && port_en[deq_idx]``).
+
+======  =====================================================================
+cycle   dequeue at d; wheel slot s in stage A at cycle s (mod K)
+======  =====================================================================
+d       dequeue registered (stage 1)
+d + 1   len + OVERHEAD; unlimited judged; a charge whose bucket is the slot in
+        stage A folds into the refill's sums (K × RATE − charge, BURST −
+        charge, BURST − K × RATE: three-operand, one carry-save level and one
+        add), else goes to a charge lane
+d + 2   refill lane: T > BURST − K × RATE selects BURST − charge, else T +
+        (K × RATE − charge); the queue and port charge lanes subtract; the
+        three lanes never write the same bucket; written at the end of d + 2
+d + 3   the port's next choice sees the new T (``stf_sch`` holds the port for
+        ``HOLD_CYCLES`` = 2 after a dequeue; ``a_charge_before_next_deq``)
+======  =====================================================================
+
+* Three adders per pipe on T (refill, queue charge, port charge) and stage A's sums; no
+  adder per bucket. The wheel slot counter and a (port, queue, phase) counter run
+  together, so stage A's meeting test is a small equality, not an index computation.
+* Registers answer in the setup phase from ``i_csr_req.addr`` (combinational mux);
+  writes apply at ``i_csr_req.wr``. Both pipes store ``SHP_OVERHEAD``, pipe 0 answers.
+* Deepest path (estimate, no synthesis run): stage B, an 88-to-1 mux of 39-bit T, a
+  39-bit add and compare side by side, the select and the write decode.
+
 Bank schedule (stf_buf, stf_lnk)
 --------------------------------
 

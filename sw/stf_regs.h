@@ -240,12 +240,13 @@
 
 /* ---- Shapers (stf_sch) ------------------------------------------------------ */
 /* Token buckets per queue and port (interface specification, "Shapers"). RATE is in
- * 2^-19 byte a cycle at 425 MHz: STF_SHP_RATE_FROM_BPS(25000000000ull) = 0x3AD2D3. */
+ * 2^-19 byte a cycle at 425 MHz: STF_SHP_RATE_FROM_BPS(25000000000ull) = 0x3AD2D3.
+ * RATE 0 is unlimited: a rate below 3.3 kb/s rounds to it, write 1 instead. */
 #define STF_SHP_CLOCK_HZ        425000000ull
 #define STF_SHP_RATE_FROM_BPS(bps) \
   ((unsigned)((((unsigned long long)(bps)) * 65536ull + STF_SHP_CLOCK_HZ / 2) / STF_SHP_CLOCK_HZ))
 #define STF_SHP_RATE_MASK       0x003FFFFFu
-#define STF_SHP_RATE_UNLIMITED  0x003FFFFFu
+#define STF_SHP_RATE_UNLIMITED  0x00000000u
 #define STF_SHP_BURST_MASK      0x0003FFFFu
 #define STF_SHP_BURST_RESET     16384u
 

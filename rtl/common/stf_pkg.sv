@@ -625,7 +625,7 @@ package stf_pkg;
   typedef logic signed [SHP_TOK_W-1:0] shp_tok_t;
   typedef logic [SHP_WHEEL_W-1:0] shp_bkt_t;  // bucket of a pipe, wheel slot
 
-  localparam shp_rate_t SHP_RATE_UNLIMITED = '1;
+  localparam shp_rate_t SHP_RATE_UNLIMITED = '0;  // reset value: reads 0 like an unmapped address
 
   // Register of a bucket: address bits [3:2] in the shaper window
   typedef enum logic [1:0] {

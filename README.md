@@ -67,7 +67,7 @@ not in the Makefile yet (see the known issues).
 | PFC: XOFF/XON per port and lossless class, pause mask by the head frame's TC | built, tested |
 | Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes with forwarding | built, unit testbench |
 | Scheduler: strict priority over DWRR per port, port calendar, credits | built, tested |
-| Token-bucket shapers per queue and port | not built |
+| Token-bucket shapers per queue and port: rate, burst, per-frame overhead, refresh wheel; eligibility and dequeue charge in the scheduler | built, unit testbench (no top-level test yet) |
 | Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports; a frame cut by a disable ends on a kept credit | built, tested |
 | Multicast: replication two copies a cycle, suppression, refcounts, whole-packet release at a fixed lag after the last copy, 16-context reclaim walker | built, tested |
 | ECN marking on queue depth | built, tested |
