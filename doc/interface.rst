@@ -412,11 +412,11 @@ charge      len + OVERHEAD bytes (len: the frame's bytes on the stream)
 
 Software computes ``RATE = round(R × 65,536 / 425,000,000)`` for R in b/s (at 425 MHz a
 cycle's 2^-19 byte is 6.485 kb/s). 10 Mb/s is 1,542; 100 Mb/s 15,420; 25 Gb/s 3,855,059
-(``0x3A_D2D3``); the largest value ``0x3F_FFFF`` is 27.20 Gb/s, the smallest (1) 6.5 kb/s. The rounding error
-is at most 3.25 kb/s: 0.0033 % at 100 Mb/s, 0.033 % at 10 Mb/s. A rate that rounds to 0 is written as 1.
+(``0x3A_D2D3``); ``0x3F_FFFF`` is 27.20 Gb/s. The rounding error is at most 3.25 kb/s:
+0.0033 % at 100 Mb/s, 0.033 % at 10 Mb/s. A rate that rounds to 0 is written as 1.
 
 An unlimited bucket always conforms, is never charged, and the wheel holds its T at
-BURST; so a bucket whose RATE is written from unlimited to a rate starts full. From reset
+BURST; so a bucket unlimited for K cycles or more starts full when given a rate. From reset
 every bucket is unlimited with T = 16,384 and the scheduler behaves as without shapers.
 
 Refresh wheel

@@ -449,6 +449,12 @@ module stf_sch
       !(i_pause[deq_idx][i_q_head[o_deq_queue].tc] &&
         pause_d1[deq_idx][i_q_head[o_deq_queue].tc] &&
         pause_d2[deq_idx][i_q_head[o_deq_queue].tc]));
+  // An enabled port dequeues only a queue whose buckets conformed at its choice
+  logic [PORTS_PER_PIPE-1:0][QA-1:0] shp_conform_d1;
+  always_ff @(posedge i_clk) shp_conform_d1 <= shp_conform;
+  a_deq_conform :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_deq_valid && port_en[deq_idx] |-> shp_conform_d1[deq_idx][choice_k_r[deq_idx]]);
   a_deficit_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_deq_valid && choice_dwrr_r[deq_idx] |->
