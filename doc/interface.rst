@@ -467,7 +467,7 @@ d − 1    the choice is made with the conform bits as they stand in this cycle
          (T written up to the end of d − 2): a one-cycle lag, as for pause
 d        dequeue (``stf_sch`` to ``stf_qm``)
 d + 1    a bucket unlimited in this cycle (RATE written up to the end of d) is not
-         charged
+         charged; the charge takes OVERHEAD as it stands in this cycle
 d + 2    charge written at the end of the cycle: both buckets −= len + OVERHEAD
 d + 3    the port's next choice sees the charge
 =======  ==================================================================

@@ -45,6 +45,9 @@ Verification limits
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
 * ``make mutants`` is not built (see above).
+* ``make coverage`` was not re-run with the shapers. The top-level tests leave every
+  bucket unlimited, so the charge, refill-merge and register paths of ``stf_sch_shp`` are
+  exercised only by ``tb_stf_sch_shp`` (not a coverage run) until the shaper tests exist.
 
 Targets not yet measured
 ------------------------

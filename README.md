@@ -91,6 +91,7 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts equal the model's, all cells free after the drain | met | `make test`: `bad_input` |
 | lossless incast 15-to-1, headroom ≤ 193 cells per port and class, no lossless drop | ≤ 193, no drop | peak 76 cells, no lossless drop (incast MAC drains at 3× line rate) | `make test`: `incast_lossless` |
 | headroom, one PG, store-and-forward peer: jumbo at XOFF, 850 cycles of 129 B frames, jumbo finished after the stop | ≤ 193, no drop | peak 156 cells, no drop | `make test`: `hr_two_jumbo` |
+| shaper rate, 100 Mb/s … 25 Gb/s buckets (unit testbench, 300,000-cycle window) | ≤ 0.1 % error above 100 Mb/s | refill credited within 0.0156 % of the rate asked (seeds 1, 2); every window bound of the interface specification held | `make test`: `unit stf_sch_shp` |
 | coverage of rtl/, all top-level tests merged | 90 % lines and branches, every cover point hit | 99.7 % lines, 97.5 % branches, 37 of 37 cover points | `make coverage` |
 | formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction); free list bounded at depths 22 … 26 (see the known issues) | `make formal` |
 | 425 MHz, ASAP7 | no negative slack | not yet measured (no synthesis run) | — |
