@@ -274,6 +274,60 @@ for the plan; the fix is in the interface specification and the design.
      - ``stf_csr`` unit test (``CPY_WRED``); top-level: ``wred_profile`` (not on this
        branch).
 
+   * - 32
+     - A dequeue's charge and the wheel's refill reach one bucket in the same cycle: two
+       write lanes on one token register; with the charge applied before the cap, a full
+       bucket keeps up to K × RATE it should have lost.
+     - serious
+     - The charge folds into the refill's three-operand sums, refill and cap first, then
+       the charge (interface specification, "Shapers"); the lanes never write one
+       bucket.
+     - ``tb_stf_sch_shp`` (dequeues placed on their bucket's refill cycle with the bucket
+       full; a mutant with the order swapped fails it); assertion ``a_lanes_distinct``.
+   * - 33
+     - Conform bits registered once more than the tokens: the port's next choice, 3 cycles
+       after a dequeue, still sees T ≥ 0 and sends a second frame on one conformance
+       (T down to −2 frames, a burst of BURST + 2 frames).
+     - moderate
+     - Conformance read straight from the token flops; the charge lands at the end of
+       d + 2, before the port's next choice at d + 3.
+     - Assertion ``a_charge_before_next_deq``; ``tb_stf_sch_shp`` compares T and the
+       conform bits with its model every cycle.
+   * - 34
+     - A DWRR queue held back by its shaper stays in the round: each visit adds a quantum,
+       the deficit grows without bound and the queue then sends many frames at once,
+       far beyond its DWRR share.
+     - serious
+     - A non-conforming queue is out of the round mask: the pointer passes it and it earns
+       nothing; its deficit is kept.
+     - ``dwrr_shares`` (shapers unlimited). With shapers on: not yet (``shaper_sp_dwrr``
+       not written).
+   * - 35
+     - Conformance as T ≥ len: a 9,216-byte frame behind a bucket with BURST 4,096 never
+       goes.
+     - serious
+     - Conform when T ≥ 0; the charge may take T below 0, so long frames leave at the
+       shaped rate.
+     - ``tb_stf_sch_shp`` (BURST 1,000, 9,216-byte frames, refill credited within 0.1 %
+       of 1 Gb/s).
+   * - 36
+     - A disabled port behind a 10 Mb/s shaper drains 400 cells in about 40 ms, and the
+       drain is charged; a paused queue's tokens grow without bound and it bursts for
+       as long as it was paused.
+     - serious
+     - Drain dequeues ignore the shapers and charge nothing; T is capped at BURST.
+     - ``tb_stf_sch_shp`` (an idle queue fills exactly to BURST and then sends BURST to
+       BURST + a frame). Drain and pause with shapers on: not yet (``shaper_pause_drain``
+       not written).
+   * - 37
+     - Both stf_sch instances answer the shared ``SHP_OVERHEAD``; stf_csr's one-hit
+       assertion fires. An all-ones "unlimited" reset value makes 0x4000 read non-zero
+       where software and ``csr_access`` expect a reserved 0.
+     - minor
+     - Pipe 0 answers ``SHP_OVERHEAD``, both pipes store it; RATE 0 is unlimited.
+     - ``tb_stf_sch_shp`` (one answer per address, owner pipe, reset values);
+       ``csr_access``.
+
 PFC watchdog
 ------------
 
@@ -290,7 +344,7 @@ exist yet; ``wd_bringup`` is the directed test of the design.
      - severity
      - fix
      - covered by
-   * - 32
+   * - 38
      - TC 3 of a port in storm with 400 cells queued, TC 0 of the same port at line rate:
        drained through the port's job context, TC 0 gets no frame until the drain ends.
      - serious
@@ -300,14 +354,14 @@ exist yet; ``wd_bringup`` is the directed test of the design.
      - ``wd_bringup_rate`` (TC 0 at 25.00 Gb/s during a 480-cell drain);
        ``watchdog_incast`` (not yet, a loaded pipe); assertions ``a_wd_grant_free``,
        ``a_storm_not_normal``.
-   * - 33
+   * - 39
      - The storming peer also stops our MAC: credits held at zero, drain reads that need
        credits never finish and the queue never empties.
      - serious
      - Drain reads take no credit and no ROB slot.
      - ``wd_bringup`` (credits held throughout the drain); ``watchdog_zero_credit`` (not
        yet); assertion ``a_wd_grant_no_credit``.
-   * - 34
+   * - 40
      - Arrivals to the stormed queue are admitted and charged: their PGs on 15 sources
        stay in XOFF, and the storm spreads upstream.
      - serious
@@ -315,7 +369,7 @@ exist yet; ``wd_bringup`` is the directed test of the design.
        P and HEADROOM first, at its last cell's free.
      - ``wd_bringup`` (XOFF falls after the drain, ``LL_USED`` 0); ``watchdog_incast``
        (not yet); assertion ``a_storm_drop`` in ``stf_adm``.
-   * - 35
+   * - 41
      - A frame admitted at SOP 2 cycles before the storm entry is enqueued after the drain
        found the queue empty; a drain of only the frames present at entry leaves it
        paused, holding XOFF, until RESTORE.
@@ -323,27 +377,27 @@ exist yet; ``wd_bringup`` is the directed test of the design.
      - The drain takes every frame dequeued while in storm; the picker watches the
        queue's ready state every cycle.
      - ``watchdog_storm`` (not yet: arrivals across the entry).
-   * - 36
+   * - 42
      - Two lossless queues of one port, paused by one PFC frame, enter storm at the same
        tick: a counter stepped once a cycle counts one entry.
      - minor
      - Entry and exit counts are popcounts (groups of 16, then the sum).
      - ``watchdog_storm`` (not yet: two TCs of one port).
-   * - 37
+   * - 43
      - Pause toggling at a period below RESTORE: a restore timer that sums clear time
        ends the storm while the peer still storms.
      - minor
      - Restore counts a continuous run; a cycle of pause restarts it (detection
        likewise).
      - ``watchdog_restore`` (not yet).
-   * - 38
+   * - 44
      - Port disabled while its queue is in storm: the port's drain (which ignores pause)
        and the storm picker both take the queue; a frame counted and released twice.
      - serious
      - A stormed queue leaves only through the drain context (``DRAIN_WATCHDOG``) until
        its exit; one dequeue per pipe a cycle, the picker only without a normal one.
      - Assertions ``a_storm_not_normal``, ``a_wd_deq_storm``; a test: not yet.
-   * - 39
+   * - 45
      - Port drain reads tag their return {last, port}, using every tag bit in the default
        build: a watchdog drain return would be taken for a port's.
      - serious

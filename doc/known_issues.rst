@@ -18,7 +18,6 @@ Failing tests
 Features not yet built
 ----------------------
 
-* Token-bucket shapers per queue and per port (``stf_sch``): registers reserved.
 * Per-PG headroom watermark registers.
 * Counter RAMs: the counters of ``stf_csr`` are flops.
 * The RAM wrapper ``stf_ram_sp`` has its simulation model only; its mapping to the ASAP7
@@ -34,6 +33,10 @@ Features not yet built
   build only), full-rate
   two-copy multicast, a multicast walk stopped by an uncorrectable link word
   (its leak report to ``LEAKED``); see the design review table.
+* Top-level shaper tests (``shaper_queue_rate``, ``shaper_port_rate``, ``shaper_burst``,
+  ``shaper_sp_dwrr``, ``shaper_pause_drain``) are not in ``dv/tests/tests.list`` yet; the
+  shapers are checked by ``tb_stf_sch_shp`` alone, and their interplay with strict
+  priority, DWRR, pause and drain in ``stf_sch`` is not simulated.
 
 Verification limits
 -------------------
@@ -48,6 +51,9 @@ Verification limits
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
 * ``make mutants`` is not built (see above).
+* ``make coverage`` was not re-run with the shapers. The top-level tests leave every
+  bucket unlimited, so the charge, refill-merge and register paths of ``stf_sch_shp`` are
+  exercised only by ``tb_stf_sch_shp`` (not a coverage run) until the shaper tests exist.
 
 Targets not yet measured
 ------------------------
@@ -114,6 +120,13 @@ Weaknesses
 * The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
 * After a leak (an uncorrectable link word), ``AUDIT_ERR`` counts once per audit pass, so
   it grows by thousands; ``ecc_inject`` prints it and does not check it.
+* Shapers: T ≥ −2 × (9,216 + OVERHEAD) (assertion ``a_tok_floor``) holds for one RATE
+  change from unlimited to a rate between a frame's dequeue and its charge; software that
+  toggles a bucket between unlimited and a rate every few cycles can take T lower (one
+  frame per toggle, until the bucket's next visit) and fires the assertion.
+* Shapers: the window bound is stated for charges, not for egress bytes; a frame is
+  charged at its dequeue, so a port's egress lags its charges by the frame in flight.
+* ``tb_stf_sch_shp`` runs on the default build only (as the other unit testbenches).
 * Throughput with uniform 64 … 9,216 B frames: lowest port 24.74 Gb/s (98.9 %) over a
   window of about 47 frames a port; not yet shown whether the shortfall is the block's
   or the window's.

@@ -107,6 +107,8 @@ module stf_sch
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_credit_zero;
   deficit_t [PORTS_PER_PIPE-1:0][    QA-1:0] deficit_plus;
   logic     [PORTS_PER_PIPE-1:0]             port_en;
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_conform;  // queue and port buckets, registered
+  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_ok;
   logic     [PORTS_PER_PIPE-1:0]             deq_port;  // one-hot, this cycle
   logic     [PORTS_PER_PIPE-1:0]             active;
 
@@ -119,10 +121,11 @@ module stf_sch
         q_len[p][k] = i_q_head[port_queue(p, k)].len;
         q_sp[p][k] = i_cfg.sp[port_queue(p, k)];
         q_storm[p][k] = (k < QUEUES_PER_PORT) && i_storm[ucq_t'(port_queue(p, k))];
-        // A disabled port drains its queues whatever their pause state; a stormed queue
-        // drains through the watchdog drain context only
+        // A disabled port drains its queues whatever their pause state and shapers; a
+        // stormed queue drains through the watchdog drain context only
+        shp_ok[p][k] = shp_conform[p][k] || !port_en[p];
         q_elig[p][k] = q_ready[p][k] && !q_storm[p][k] &&
-            !(pause_r[p][i_q_head[port_queue(p, k)].tc] && port_en[p]);
+            !(pause_r[p][i_q_head[port_queue(p, k)].tc] && port_en[p]) && shp_ok[p][k];
         q_fits[p][k] = deficit_t'(q_len[p][k]) <= deficit_r[p][k];
         deficit_plus[p][k] = deficit_r[p][k] + deficit_t'(i_cfg.quantum[port_queue(p, k)]);
         q_fits_visit[p][k] = deficit_t'(q_len[p][k]) <= deficit_plus[p][k];
@@ -155,7 +158,8 @@ module stf_sch
       // The round takes part of every DWRR queue that has frames: one that is loading
       // its next head (stf_qm drops ready for a few cycles after a dequeue) holds the
       // pointer instead of being skipped, or each visit would send one frame.
-      rr_mask = ~q_sp[p] & ~q_storm[p] & (q_elig[p] | (q_nonempty[p] & ~q_ready[p]));
+      // A queue its shapers hold back is not in the round: it earns no quantum.
+      rr_mask = ~q_sp[p] & ~q_storm[p] & (q_elig[p] | (q_nonempty[p] & ~q_ready[p] & shp_ok[p]));
       sp_any = |sp_mask;
       dw_any = |rr_mask;
       sp_k = '0;
@@ -315,6 +319,21 @@ module stf_sch
   assign o_job_drain = job_drain_r;
   assign o_job_wd = job_wd_r;
 
+  // Shapers: drain dequeues charge nothing
+  stf_sch_shp #(
+      .PIPE(PIPE)
+  ) u_shp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_deq_valid(deq_any && port_en[deq_idx]),
+      .i_deq_port (deq_idx),
+      .i_deq_sel  (choice_k_r[deq_idx]),
+      .i_deq_len  (choice_len_r[deq_idx]),
+      .o_conform  (shp_conform),
+      .i_csr_req  (i_csr_req),
+      .o_csr_rsp  (o_csr_rsp)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pause_r <= '0;
@@ -470,10 +489,9 @@ module stf_sch
 
   assign o_evt = evt_r;
 
-  // Only this pipe's ports and queues are used; shaper fields are for a later form
+  // Only this pipe's ports and queues are used
   logic unused_cfg;
-  assign unused_cfg = ^i_cfg ^ ^i_csr_req;
-  assign o_csr_rsp  = '0;  // no registers of its own yet
+  assign unused_cfg = ^i_cfg;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -519,6 +537,12 @@ module stf_sch
     o_wd_grant |-> !o_grant_valid && i_wd_can_issue && bank_room[i_wd_bank]);
   a_wd_grant_no_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wd_grant |-> (credit_take == '0));
+  // An enabled port dequeues only a queue whose buckets conformed at its choice
+  logic [PORTS_PER_PIPE-1:0][QA-1:0] shp_conform_d1;
+  always_ff @(posedge i_clk) shp_conform_d1 <= shp_conform;
+  a_deq_conform :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_deq_valid && port_en[deq_idx] |-> shp_conform_d1[deq_idx][choice_k_r[deq_idx]]);
   a_deficit_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_deq_valid && choice_dwrr_r[deq_idx] |->
