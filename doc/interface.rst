@@ -359,7 +359,8 @@ XOFF_TH[g]      LL_POOL / 16                       128        32         32     
 XON_TH[g]       XOFF_TH / 2                        64         16         16         32
 LL_FLOOR        LL_POOL / 8                        256        64         64         128
 HR_LIMIT        193                                193        193        193        193
-QMIN[q]         8                                  8          8          8          8
+QMIN[q]         0 if fed only by lossless TCs,     0 / 8      8          8          0 / 8
+                8 else (queue sel 3, 4 at QPP 8)
 alpha, alpha_mc 2^0                                1          1          1          1
 LOSSLESS_TC     TC 3 and 4                         0x18       0x18       0x18       0x18
 TC_QMAP[tc]     tc × QPP / 8                       tc         tc/2       tc/2       tc
@@ -370,9 +371,11 @@ SP[q]           0 (all DWRR)                       0          0          0      
 CAL[p][s]       s mod PPP                          …          …          …          …
 ==============  =================================  =========  =========  =========  =========
 
-SHFREE from reset (MIN_RSV = unicast queues × 8): default 16,384 − 2,048 − 6,176 − 1,024 −
-828 = 6,308; reduced 4,096 − 512 − 1,638 − 256 − 444 = 1,246; mixed_a 4,096 − 512 − 1,638 −
-512 − 444 = 990; mixed_b 8,192 − 1,024 − 3,088 − 512 − 572 = 2,996. The small builds oversubscribe the
+SHFREE from reset (MIN_RSV = 8 × unicast queues with QMIN 8: QPP 8 leaves out queues 3 and
+4 of each port, fed only by TC 3 and 4; at QPP 4 every queue has a lossy TC): default
+16,384 − 2,048 − 6,176 − 768 − 828 = 6,564; reduced 4,096 − 512 − 1,638 − 256 − 444 =
+1,246; mixed_a 4,096 − 512 − 1,638 − 512 − 444 = 990; mixed_b 8,192 − 1,024 − 3,088 − 384
+− 572 = 3,124. The small builds oversubscribe the
 headroom pool: they guarantee 193 cells of headroom to as many PGs at once as HR_POOL / 193.
 
 Scheduling
@@ -408,7 +411,126 @@ Not yet built.
 Statistics
 ----------
 
-Not yet built beyond the 32-bit counters of the register map.
+Every counter is 64 bits, counts up from 0 at reset, wraps, and is not cleared by
+software: take differences between reads. Watermarks clear on write.
+
+Events
+~~~~~~
+
+=================  ================================  ==========================================
+event              cycle                             counters (``len``: the frame's length)
+=================  ================================  ==========================================
+frame fate         the frame's last ingress beat     every frame: ``RX_FRAMES[src]`` +1,
+                   (its EOP decision, or the last    ``RX_BYTES[src]`` +len. Kept unicast:
+                   beat of a frame dropped at SOP)   ``Q_ENQ_FRAMES[q]`` +1, ``Q_ENQ_BYTES[q]``
+                                                     +len, ``Q_ECN_FRAMES[q]`` +1 if marked.
+                                                     Dropped (any reason, SOP or EOP):
+                                                     ``DROP[reason]`` +1, ``DROP_FRAMES[src]``
+                                                     +1, ``DROP_BYTES[src]`` +len; a unicast
+                                                     frame not dropped ``BAD_SIDEBAND`` at SOP
+                                                     also ``Q_DROP_FRAMES[q]`` +1,
+                                                     ``Q_DROP_BYTES[q]`` +len
+copy outcome       replication reaches the copy      copy enqueued: ``Q_ENQ_FRAMES[m]`` +1,
+                   (its queue check)                 ``Q_ENQ_BYTES[m]`` +len,
+                                                     ``Q_ECN_FRAMES[m]`` +1 if marked; refused
+                                                     by its queue check: ``CPY_DROP`` +1,
+                                                     ``Q_DROP_FRAMES[m]`` +1, ``Q_DROP_BYTES[m]``
+                                                     +len; suppressed: ``SUP_SRC`` or
+                                                     ``SUP_DIS`` +1 only
+transmit           the frame's last egress beat      ``Q_TX_FRAMES[q]`` +1, ``Q_TX_BYTES[q]``
+                   accepted (not a frame cut by a    +len, ``TX_FRAMES[port]`` +1,
+                   disable)                          ``TX_BYTES[port]`` +len (unicast and copies)
+drain              a drained frame's release (last   ``Q_DROP_FRAMES[q]`` +1,
+                   cell freed; copy: last read)      ``Q_DROP_BYTES[q]`` +len (unicast and
+                                                     copies); unicast also ``DROP[13]`` +1,
+                                                     ``DROP_FRAMES[src]`` +1,
+                                                     ``DROP_BYTES[src]`` +len
+XOFF set           ``o_pfc_xoff[i][g]`` rises        ``XOFF_CNT[i][g]`` +1
+pause received     ``i_pfc_pause[i][g]`` rises       ``PAUSE_CNT[i][g]`` +1
+=================  ================================  ==========================================
+
+* ``q`` is the frame's unicast queue (``port × QPP + TC_QMAP[tc]`` at its SOP decision),
+  ``m`` the copy's multicast queue, ``src`` the frame's ``tuser.src``, ``port`` the egress
+  port. A multicast frame's fate counts only ``RX_*``, ``DROP[reason]`` and ``DROP_*``; its
+  queue counters count its copies.
+* ``len`` = 128 × (beats − 1) + popcount(last ``tkeep``), saturated at 16,383 (giants).
+* ``Q_DROP`` of a unicast queue therefore counts frames never enqueued (SOP and EOP drops)
+  and drained ones: ``Q_ENQ_FRAMES`` = ``Q_TX_FRAMES`` + drained + frames lost to a queue
+  cut + frames queued.
+* Lag: an event is in a counter read whose setup phase is 16 or more cycles after the
+  event's cycle (48 for ``XOFF_CNT`` and ``PAUSE_CNT``, which are swept one port a cycle).
+  The other counters of the register map (``DROP[r]``, ``ECC_*``, ``DBL_*``, ``AUDIT_ERR``,
+  ``SUP_*``, ``CPY_DROP``, ``CREDIT_OVF``, ``Q_CUT``) are 64 bits with the same lag.
+* ``DBL_FREE``, ``DBL_ALLOC``: every refused free or allocation counts, two in one cycle
+  count two. ``AUDIT_ERR``: once per new mismatch (Error containment).
+
+Reading
+~~~~~~~
+
+* A 64-bit counter is a pair of words: low at +0, high at +4. A read of a low word
+  (also through the 32-bit addresses at 0x3000 … 0x33FF) takes the whole 64-bit value at
+  one cycle and latches its high word; a read of any high-word address returns the high
+  word latched by the last low-word read (0 after reset). Read low, then high.
+* Reads in 0x6000 … 0xFFFF and of the counters at 0x3000 … 0x33FF have 3 wait states
+  (``PREADY`` low in the first 3 cycles of the access phase); every other access, and
+  every write, has none. Counter updates never wait for a read.
+* Counters clear in the cycles after reset, inside the free-list build; ``o_init_done``
+  rises only when both are done, and reads before that return 0.
+
+Watermarks and PG state
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``PG_CELLS[i][g]``: P[i][g] and HR[i][g] as the accounting holds them (one cycle late).
+* ``PG_HR_WM[i][g]``: the highest HR[i][g] since reset or since the last write to it; a
+  write (any value) sets it to the current HR. Bit 31 is XOFF(i,g).
+* ``QDEPTH_WM[q]``: the highest U[q] (as ``QDEPTH`` shows it) since reset or the last
+  write to it; a write sets it to the current U[q].
+* Watermarks sample the counters every cycle, one cycle late.
+
+Statistics registers
+~~~~~~~~~~~~~~~~~~~~
+
+====================================  ====  =============================================
+address                               type  content
+====================================  ====  =============================================
+0x6000 + 0x40q + 8k ``Q_CNT[q][k]``   RO    queue q (0 … NUM_QUEUES − 1), k: 0
+                                            ``Q_ENQ_FRAMES``, 1 ``Q_ENQ_BYTES``, 2
+                                            ``Q_TX_FRAMES``, 3 ``Q_TX_BYTES``, 4
+                                            ``Q_DROP_FRAMES``, 5 ``Q_DROP_BYTES``, 6
+                                            ``Q_ECN_FRAMES``, 7 reads 0
+0x9000 + 0x40i + 8k ``P_CNT[i][k]``   RO    port i, k: 0 ``RX_FRAMES``, 1 ``RX_BYTES``, 2
+                                            ``TX_FRAMES``, 3 ``TX_BYTES``, 4
+                                            ``DROP_FRAMES``, 5 ``DROP_BYTES``, 6 and 7
+                                            read 0
+0x9400 + 8r ``DROP64[r]``             RO    ``DROP[r]``, r = 0 … 13
+0x9480 + 8m ``ECC_CORR64[m]``         RO    ``ECC_CORR[m]``, m = 0 … 3
+0x94A0 + 8m ``ECC_UNCORR64[m]``       RO    ``ECC_UNCORR[m]``
+0x94C0 … 0x94F8                       RO    ``DBL_FREE``, ``DBL_ALLOC``, ``AUDIT_ERR``,
+                                            ``SUP_SRC``, ``SUP_DIS``, ``CPY_DROP``,
+                                            ``CREDIT_OVF``, ``Q_CUT`` (8 bytes each, in
+                                            that order)
+0x9800 + 0x40i + 4g ``PG_CELLS``      RO    [15:0] P[i][g], [31:16] HR[i][g]
+0x9820 + 0x40i + 4g ``PG_HR_WM``      RW    [15:0] HR watermark, [31] XOFF(i,g) (RO);
+                                            write clears
+0x9C00 + 4q ``QDEPTH_WM[q]``          RW    [15:0] U[q] watermark; write clears
+0xA000 + 0x80i + 8g ``XOFF_CNT``      RO    rises of ``o_pfc_xoff[i][g]``
+0xA040 + 0x80i + 8g ``PAUSE_CNT``     RO    rises of ``i_pfc_pause[i][g]``
+====================================  ====  =============================================
+
+Other addresses in 0x6000 … 0xFFFF give ``PSLVERR``; writes to RO registers are ignored.
+The 0x3xxx counters read the low word of: ``RX_FRAMES[i]`` = ``P_CNT[i][0]``,
+``TX_FRAMES[i]`` = ``P_CNT[i][2]``, ``DROP_FRAMES[i]`` = ``P_CNT[i][4]``, ``DROP[r]`` =
+``DROP64[r]``, and so on; ``RX_FRAMES`` now counts at the last ingress beat.
+
+Configuration rules
+~~~~~~~~~~~~~~~~~~~
+
+* ``LOSSLESS_TC``: the queue manager accounts at most ``QM_LL_SLOTS`` = 2 lossless queues
+  per port. A write with more than two bits set is refused (``PSLVERR``, old value kept).
+  A write to ``LOSSLESS_TC`` or ``TC_QMAP`` that changes the queue of a lossless TC, or
+  the lossless set, is refused while ``LL_USED`` or ``HR_USED`` is not 0.
+* ``MIN_RSV``: ``QMIN[q]`` resets to 0 for a unicast queue that the reset ``TC_QMAP`` feeds
+  only from TCs of the reset ``LOSSLESS_TC`` (their cells never use MIN), 8 for the others.
 
 Error containment
 -----------------
@@ -436,7 +558,8 @@ any leak above                             its cells are added to ``LEAKED`` whe
                                            cell
 double free or double allocation           refused, counted, cell logged, IRQ bits 2/3
 credit overflow                            saturated, counted, IRQ bit 5
-audit mismatch                             counted, IRQ bit 4
+audit mismatch: free + held + LEAKED ≠     counted once per new mismatch, IRQ bit 4; a
+cells                                      leak that LEAKED counts is not a mismatch
 =========================================  ==================================================
 
 Reset and initialization
@@ -447,7 +570,8 @@ Reset and initialization
 * After reset the free lists are built, one cell per bank per cycle (``NC / NB`` cycles),
   then ``o_init_done`` rises and ``o_ig_tready`` may rise. Registers are accessible from
   the first cycle after reset.
-* Counters and status registers read 0 after reset.
+* Counters and status registers read 0 after reset. The counter RAMs are cleared one row
+  a cycle (at most 160 cycles), inside the free-list build; ``o_init_done`` waits for both.
 
 Register map
 ------------
@@ -455,9 +579,11 @@ Register map
 APB4, 32-bit data, byte addresses (``PADDR[1:0]`` ignored), ``PSTRB`` honoured on RW
 registers. Pool, threshold and depth fields are ``log2(NC) + 1`` bits wide in each build;
 bits above read 0 and are not stored, as are ``TC_QMAP`` bits above ``log2(QPP)``. Alpha
-values below −6 act as −6. ``DROP[r]`` exists for r = 0 … 13. ``PREADY`` is high in the access phase of every transfer (no wait states).
-``PSLVERR`` is set for an address outside the map. Counters are 32 bits, wrap, and clear
-only at reset. ``W1C``: write 1 to clear.
+values below −6 act as −6. ``DROP[r]`` exists for r = 0 … 13. ``PREADY`` is high in the
+first cycle of the access phase, except for counter reads (3 wait states, Statistics).
+``PSLVERR`` is set for an address outside the map and for a refused write (Statistics,
+configuration rules). The counters at 0x3000 … 0x33FF are the low words of 64-bit
+counters (Statistics). ``W1C``: write 1 to clear.
 
 =======================  =====  ======================================  =============
 address                  type   fields                                  reset
@@ -475,7 +601,7 @@ address                  type   fields                                  reset
 0x0014 IRQ_ENABLE        RW     same bits; ``o_irq`` = any enabled      0
                                 status bit
 0x0018 PORT_EN           RW     [NPORT-1:0]                             all ones
-0x001C LOSSLESS_TC       RW     [7:0]                                   0x18
+0x001C LOSSLESS_TC       RW     [7:0], at most two bits (Statistics)    0x18
 0x0020 TC_QMAP           RW     [3k+2:3k] queue of TC k (low QPP bits)  see defaults
 0x0024 TC_MCQMAP         RW     [7:0] multicast queue of TC k           0xF0
 0x0028 ALPHA_MC          RW     [3:0] signed log2 alpha, −6 … 3         0
@@ -504,14 +630,14 @@ CAL[p][s]
 CREDIT_INIT[i]
 0x1000 + 0x10q QCFG[q]   RW     [3:0] signed log2 alpha, [4] SP, [5]    0
                                 ECN enable
-0x1004 + 0x10q QMIN[q]   RW     [15:0] (unicast queues; multicast read  8 / 0
+0x1004 + 0x10q QMIN[q]   RW     [15:0] (unicast queues; multicast read  see defaults
                                 0, writes ignored)
 0x1008 + 0x10q           RW     [15:0] bytes                            9,216
 QUANTUM[q]
 0x100C + 0x10q ECN_TH[q] RW     [15:0] cells; mark when U[q] ≥ ECN_TH   all ones
 0x2000 + 4q QDEPTH[q]    RO     [15:0] U[q]                             0
-0x3000 + 0x10i           RO     frames whose first beat was taken from  0
-RX_FRAMES[i]                    port i (admitted or dropped)
+0x3000 + 0x10i           RO     frames from port i (admitted or         0
+RX_FRAMES[i]                    dropped), at their last beat
 0x3004 + 0x10i           RO     frames whose last beat left port i      0
 TX_FRAMES[i]
 0x3008 + 0x10i           RO     frames from port i dropped              0
