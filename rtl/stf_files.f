@@ -29,5 +29,7 @@ rtl/units/stf_mcr_pool.sv
 rtl/units/stf_mcr_rc.sv
 rtl/units/stf_mcr_walk.sv
 rtl/units/stf_mcr.sv
+rtl/units/stf_csr_ctr.sv
+rtl/units/stf_csr_stats.sv
 rtl/units/stf_csr.sv
 rtl/stf_top.sv

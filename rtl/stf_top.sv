@@ -186,6 +186,8 @@ module stf_top
   cnt_t        [ADM_NUM_LEAK-1:0] leak_cells;
   logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0] rd_stop;
   cnt_t        [NUM_QUEUES-1:0] qdepth;
+  cnt_t        [NUM_PG-1:0]     pg_p;
+  cnt_t        [NUM_PG-1:0]     pg_hr;
 
   // ---------------------------------------------------------------------------
   // Ingress and egress pipes
@@ -419,6 +421,8 @@ module stf_top
     .i_cng_mark     (cng_mark),
     .i_cng_drop     (cng_drop),
     .o_pfc_xoff     (o_pfc_xoff),
+    .o_pg_p         (pg_p),
+    .o_pg_hr        (pg_hr),
     .o_qdepth       (qdepth),
     .o_status       (adm_status)
   );
@@ -532,6 +536,10 @@ module stf_top
     .i_adm_status   (adm_status),
     .i_qdepth       (qdepth),
     .i_q_cut        (q_cut),
+    .i_pg_p         (pg_p),
+    .i_pg_hr        (pg_hr),
+    .i_pfc_xoff     (o_pfc_xoff),
+    .i_pfc_pause    (i_pfc_pause),
     .o_ureq         (csr_ureq),
     .i_ursp         (csr_ursp)
   );

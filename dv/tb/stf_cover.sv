@@ -114,7 +114,7 @@ module stf_cover
   function automatic logic ing_drop(input ing_evt_t [NUM_PIPES-1:0] evt, input drop_e reason);
     logic hit;
     hit = 1'b0;
-    for (int p = 0; p < NUM_PIPES; p++) hit = hit || (evt[p].drop && evt[p].reason == reason);
+    for (int p = 0; p < NUM_PIPES; p++) hit = hit || (evt[p].fate.valid && evt[p].fate.drop && evt[p].fate.reason == reason);
     return hit;
   endfunction
 
@@ -144,7 +144,7 @@ module stf_cover
       mc_copy_drained = mc_copy_drained || (job_valid[p] && job_drain[p] && job[p].info.mc);
       link_uncorr_send = link_uncorr_send || (rsp_valid[p] && rsp[p].link_err && !rsp[p].drain);
       ecn_ce_sent = ecn_ce_sent || (o_eg_tvalid[p] && i_eg_tready[p] && o_eg_tuser[p].ecn_ce);
-      drain_frame[p] = rd_evt[p].drain;
+      drain_frame[p] = rd_evt[p].drain.valid && !rd_evt[p].drain.mc;
     end
   end
 

@@ -373,27 +373,78 @@ package stf_pkg;
   } csr_rsp_t;
 
   // ---------------------------------------------------------------------------
+  // Statistics event records (interface specification, "Statistics")
+  // ---------------------------------------------------------------------------
+  localparam int STAT_W = 64;  // every statistics counter
+
+  // Interrupt events found by the statistics block, one cycle each
+  typedef struct packed {
+    logic ecc_corr;
+    logic ecc_uncorr;
+    logic dbl_free;
+    logic dbl_alloc;
+    logic audit;
+    logic credit_ovf;
+    logic q_cut;
+    logic inj_done;
+  } stat_irq_t;
+
+  // One per frame taken at ingress, at its last beat (stf_ing stage 6)
+  typedef struct packed {
+    logic valid;
+    logic drop;       // dropped at SOP or EOP, with reason
+    drop_e reason;
+    logic q_known;    // unicast and not a SOP BAD_SIDEBAND drop: queue counters count it
+    queue_t queue;
+    port_t src;
+    logic ecn;        // kept unicast frame marked CE
+    len_t len;        // saturated at 2^LEN_W - 1
+  } stat_fate_t;
+
+  // One per checked (not suppressed) copy, at its queue check answer (stf_mcr S3)
+  typedef struct packed {
+    logic valid;
+    logic ok;         // enqueued; else refused by its queue check
+    logic ecn;
+    queue_t queue;
+    len_t len;
+  } stat_copy_t;
+
+  // A frame's last egress beat accepted (stf_rd, with its release)
+  typedef struct packed {
+    logic valid;
+    queue_t queue;
+    port_t port;      // egress port, global
+    len_t len;
+  } stat_tx_t;
+
+  // A drained frame's release (stf_rd drain FIFO); copies count in queue counters only
+  typedef struct packed {
+    logic valid;
+    logic mc;
+    drop_e reason;    // DR_DRAIN_DISABLED, DR_DRAIN_WATCHDOG
+    queue_t queue;
+    port_t src;
+    len_t len;
+  } stat_drain_t;
+
+  // ---------------------------------------------------------------------------
   // Events and status to stf_csr
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic rx;          // a frame's first beat left the skid FIFO
-    port_t rx_port;
-    logic drop;        // a frame was dropped; one reason
-    port_t drop_port;
-    drop_e reason;
+    stat_fate_t fate;  // frame fate at its last ingress beat
   } ing_evt_t;
 
   typedef struct packed {
-    logic drain;       // a drained unicast frame's last cell freed
-    port_t drain_port;  // its ingress port
-    logic tx;          // last beat of a frame accepted at egress
-    port_t tx_port;
+    stat_tx_t tx;        // excludes drains: one of the two a cycle (one release a cycle)
+    stat_drain_t drain;
   } rd_evt_t;
 
   typedef struct packed {
     logic [1:0] sup_src;   // per copy lane: copy suppressed to the source port
     logic [1:0] sup_dis;   // per copy lane: copy suppressed to a disabled port
     logic [1:0] cpy_drop;  // per copy lane: copy refused by its queue's check
+    stat_copy_t [1:0] copy;  // per copy lane: outcome of a checked copy
   } mcr_evt_t;
 
   typedef struct packed {
@@ -403,8 +454,8 @@ package stf_pkg;
   } ecc_evt_t;
 
   typedef struct packed {
-    logic dbl_free;
-    logic dbl_alloc;
+    logic [2:0] dbl_free;   // refused frees this cycle (4 free ports)
+    logic [BANK_W:0] dbl_alloc;  // refused allocations this cycle (one per bank)
     cell_ptr_t ptr;
     logic audit_err;   // allocated count differs from the bitmap or the holders
     logic inj_done;    // free-list error injection applied
@@ -486,6 +537,7 @@ package stf_pkg;
     logic giant;        // length > MAX_FRAME_BYTES
     logic runt;         // length < MIN_FRAME_BYTES
     logic err;          // tuser.err on the last beat
+    logic len_sat;      // length above what len_t holds (statistics saturate)
     len_t len;
   } ing_eop_t;
 
@@ -545,6 +597,7 @@ package stf_pkg;
     logic wait_free;  // unicast: after the flagged free has gone to stf_fcm
     release_t rel;
     cpy_done_t cpy;   // multicast: the copy completes when its release leaves
+    len_t len;        // statistics: drop bytes
   } rd_drel_t;
 
   // Global egress port of a queue

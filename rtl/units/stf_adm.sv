@@ -45,6 +45,8 @@ module stf_adm
     // PFC and status
     output logic        [ NUM_PORTS-1:0][NUM_TC-1:0] o_pfc_xoff,
     output cnt_t        [NUM_QUEUES-1:0]             o_qdepth,
+    output cnt_t        [    NUM_PG-1:0]             o_pg_p,   // statistics: P and HR
+    output cnt_t        [    NUM_PG-1:0]             o_pg_hr,
     output adm_status_t                              o_status
 );
 
@@ -210,6 +212,7 @@ module stf_adm
       .i_rel        (pg_rel),
       .o_xoff       (xoff),
       .o_hr         (hr),
+      .o_p          (o_pg_p),
       .o_ll_used    (ll_used),
       .o_hr_used    (hr_used)
   );
@@ -463,6 +466,7 @@ module stf_adm
   assign o_rsp = rsp_r;
   assign o_chg_bucket = chg_bucket_r;
   assign o_pfc_xoff = xoff;
+  assign o_pg_hr = hr;
 
   always_comb begin
     for (int q = 0; q < NUM_UC_QUEUES; q++) o_qdepth[q] = u_uc[q];

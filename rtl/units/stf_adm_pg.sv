@@ -16,6 +16,7 @@ module stf_adm_pg
     // Registers, this cycle
     output logic        [     NUM_PG-1:0]            o_xoff,
     output cnt_t        [     NUM_PG-1:0]            o_hr,
+    output cnt_t        [     NUM_PG-1:0]            o_p,
     // Totals as of the previous cycle's counters
     output cnt_t                                     o_ll_used,
     output cnt_t                                     o_hr_used
@@ -183,6 +184,7 @@ module stf_adm_pg
 
   assign o_xoff = xoff_r;
   assign o_hr = hr_r;
+  assign o_p = p_r;
   assign o_ll_used = ll_used_r;
   assign o_hr_used = hr_used_r;
 

@@ -1,6 +1,6 @@
-// Registers: APB4 slave, configuration to every unit, status, counters, error
-// logs and interrupts. Register map: interface specification, "Register map".
-// Address decode and read data are registered in the setup phase; no wait states.
+// Registers: APB4 slave, configuration to every unit, status and interrupts; statistics
+// in stf_csr_stats. Register map: interface specification, "Register map". Decode and read
+// data are registered in the setup phase; counter reads wait for stf_csr_stats.
 
 module stf_csr
   import stf_pkg::*;
@@ -34,6 +34,10 @@ module stf_csr
     input  adm_status_t                    i_adm_status,
     input  cnt_t        [  NUM_QUEUES-1:0] i_qdepth,
     input  logic        [  NUM_QUEUES-1:0] i_q_cut,
+    input  cnt_t        [      NUM_PG-1:0] i_pg_p,
+    input  cnt_t        [      NUM_PG-1:0] i_pg_hr,
+    input  logic        [   NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_xoff,
+    input  logic        [   NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_pause,
     // Register windows kept by units (stf_cng, stf_sch per pipe)
     output csr_req_t                       o_ureq,
     input  csr_rsp_t    [   CSR_UNITS-1:0] i_ursp
@@ -76,15 +80,6 @@ module stf_csr
   localparam logic [7:0] A_LEAKED = 8'h98;
   localparam logic [7:0] A_RECLAIM = 8'h9C;
   localparam logic [7:0] A_INJ_CTRL = 8'hA0;
-  localparam logic [7:0] A_DBL_FREE = 8'h40;  // error page 0x33xx
-  localparam logic [7:0] A_DBL_ALLOC = 8'h44;
-  localparam logic [7:0] A_ERR_CELL = 8'h48;
-  localparam logic [7:0] A_AUDIT_ERR = 8'h4C;
-  localparam logic [7:0] A_SUP_SRC = 8'h50;
-  localparam logic [7:0] A_SUP_DIS = 8'h54;
-  localparam logic [7:0] A_CPY_DROP = 8'h58;
-  localparam logic [7:0] A_CREDIT_OVF = 8'h5C;
-  localparam logic [7:0] A_Q_CUT = 8'h60;
 
 
   // Write target, decoded in the setup phase
@@ -126,17 +121,8 @@ module stf_csr
   localparam int HR_LIMIT_W = CCNT_W + 2;
   localparam int INJ_MEM_W = 3;
   localparam int CAL_W = $clog2(CAL_SLOTS);
-  localparam int DROP_W = $clog2(NUM_DROP_REASONS);
-  localparam int ECC_ADDR_W = 31;
-  localparam int ERR_CELL_W = 16;
-  localparam int CTR_W = 32;
-  localparam int PORT_INC_W = 2;  // events of both pipes in one cycle
-  localparam int DROP_INC_W = $clog2(2 * NUM_PIPES + 1);  // ingress drops and drains of both pipes
-  localparam int COV_INC_W = $clog2(NUM_PIPES * NUM_PORTS + 1);
-  localparam int CUT_GROUP = 16;  // q_cut popcount: groups, then their sum
-  localparam int CUT_GROUPS = (NUM_QUEUES + CUT_GROUP - 1) / CUT_GROUP;
-  localparam int CUT_GRP_W = $clog2(CUT_GROUP + 1);
-  localparam int CUT_INC_W = $clog2(NUM_QUEUES + 1);
+  localparam int LL_TC_MAX = QM_LL_SLOTS;  // lossless TCs stf_qm can account per port
+  localparam int STATS_RD_WAIT = 3;  // wait states of a statistics read
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -188,47 +174,15 @@ module stf_csr
   logic                                                          init_done_r;
   logic                                                          irq_r;
 
-  // Events, registered on arrival
-  ing_evt_t  [       NUM_PIPES-1:0]                              ing_evt_r;
-  rd_evt_t   [       NUM_PIPES-1:0]                              rd_evt_r;
-  mcr_evt_t                                                      mcr_evt_r;
-  logic      [       NUM_PIPES-1:0][ NUM_PORTS-1:0]              credit_ovf_r;
-  logic                                                          dbl_free_r;
-  logic                                                          dbl_alloc_r;
-  cell_ptr_t                                                     err_ptr_r;
-  logic                                                          audit_err_r;
-  ecc_evt_t  [    NUM_ECC_MEMS-1:0]                              ecc_evt_r;
-  logic                                                          inj_done_r;
-  logic      [      NUM_QUEUES-1:0]                              q_cut_r;
-
-  // Counter increments, one stage after the events
-  logic      [       NUM_PORTS-1:0][PORT_INC_W-1:0]              rx_inc_r;
-  logic      [       NUM_PORTS-1:0][PORT_INC_W-1:0]              tx_inc_r;
-  logic      [       NUM_PORTS-1:0][DROP_INC_W-1:0]              port_drop_inc_r;
-  logic      [NUM_DROP_REASONS-1:0][DROP_INC_W-1:0]              drop_inc_r;
-  logic      [       COV_INC_W-1:0]                              cov_inc_r;
-  logic      [      CUT_GROUPS-1:0][ CUT_GRP_W-1:0]              cut_grp_r;
-  logic      [       CUT_INC_W-1:0]                              cut_inc_r;
-
-  // Counters and logs
-  logic      [       NUM_PORTS-1:0][     CTR_W-1:0]              rx_cnt_r;
-  logic      [       NUM_PORTS-1:0][     CTR_W-1:0]              tx_cnt_r;
-  logic      [       NUM_PORTS-1:0][     CTR_W-1:0]              port_drop_cnt_r;
-  logic      [NUM_DROP_REASONS-1:0][     CTR_W-1:0]              drop_cnt_r;
-  logic      [    NUM_ECC_MEMS-1:0][     CTR_W-1:0]              ecc_corr_cnt_r;
-  logic      [    NUM_ECC_MEMS-1:0][     CTR_W-1:0]              ecc_uncorr_cnt_r;
-  logic      [    NUM_ECC_MEMS-1:0]                              ecc_addr_valid_r;
-  logic      [    NUM_ECC_MEMS-1:0][    NODE_W-1:0]              ecc_addr_r;
-  logic      [           CTR_W-1:0]                              dbl_free_cnt_r;
-  logic      [           CTR_W-1:0]                              dbl_alloc_cnt_r;
-  logic                                                          err_cell_valid_r;
-  cell_ptr_t                                                     err_cell_r;
-  logic      [           CTR_W-1:0]                              audit_cnt_r;
-  logic      [           CTR_W-1:0]                              sup_src_cnt_r;
-  logic      [           CTR_W-1:0]                              sup_dis_cnt_r;
-  logic      [           CTR_W-1:0]                              cpy_drop_cnt_r;
-  logic      [           CTR_W-1:0]                              credit_ovf_cnt_r;
-  logic      [           CTR_W-1:0]                              q_cut_cnt_r;
+  // Statistics and refused writes
+  logic                                                          stats_hit;
+  logic                                                          stats_rd_done;
+  logic      [                31:0]                              stats_rdata;
+  logic                                                          stats_clear_done;
+  stat_irq_t                                                     stats_irq;
+  logic                                                          dec_refuse;
+  logic                                                          ll_busy;
+  logic      [                31:0]                              wr_image;
 
   logic      [           IRQ_W-1:0]                              irq_set;
   logic      [           IRQ_W-1:0]                              irq_clear;
@@ -388,49 +342,32 @@ module stf_csr
           dec_rdata = 32'(i_qdepth[addr[2+:QUEUE_W]]);
         end
       end
-      4'h3: begin
-        if (addr[11:8] == 4'h0) begin  // RX, TX, DROP frames of port i
-          if (int'(addr[7:4]) < NUM_PORTS && addr[3:2] != 2'd3) begin
-            dec_hit = 1'b1;
-            unique case (addr[3:2])
-              2'd0: dec_rdata = rx_cnt_r[addr[4+:PORT_W]];
-              2'd1: dec_rdata = tx_cnt_r[addr[4+:PORT_W]];
-              default: dec_rdata = port_drop_cnt_r[addr[4+:PORT_W]];
-            endcase
-          end
-        end else if (addr[11:8] == 4'h2) begin  // DROP[r]
-          if (int'(addr[7:2]) < NUM_DROP_REASONS) begin
-            dec_hit   = 1'b1;
-            dec_rdata = drop_cnt_r[addr[2+:DROP_W]];
-          end
-        end else if (addr[11:8] == 4'h3) begin
-          dec_hit = 1'b1;
-          if (addr[7:5] == 3'b000) begin  // ECC_CORR[m], ECC_UNCORR[m]
-            dec_rdata = addr[2] ? ecc_uncorr_cnt_r[addr[4:3]] : ecc_corr_cnt_r[addr[4:3]];
-          end else if (addr[7:4] == 4'h2) begin  // ECC_ADDR[m]
-            dec_rdata = {ecc_addr_valid_r[addr[3:2]], ECC_ADDR_W'(ecc_addr_r[addr[3:2]])};
-          end else begin
-            unique case (addr[7:0])
-              A_DBL_FREE: dec_rdata = dbl_free_cnt_r;
-              A_DBL_ALLOC: dec_rdata = dbl_alloc_cnt_r;
-              A_ERR_CELL: dec_rdata = {err_cell_valid_r, 15'd0, ERR_CELL_W'(err_cell_r)};
-              A_AUDIT_ERR: dec_rdata = audit_cnt_r;
-              A_SUP_SRC: dec_rdata = sup_src_cnt_r;
-              A_SUP_DIS: dec_rdata = sup_dis_cnt_r;
-              A_CPY_DROP: dec_rdata = cpy_drop_cnt_r;
-              A_CREDIT_OVF: dec_rdata = credit_ovf_cnt_r;
-              A_Q_CUT: dec_rdata = q_cut_cnt_r;
-              default: dec_hit = 1'b0;
-            endcase
-          end
-        end
-      end
       default: ;
     endcase
     if (!dec_hit) begin
       dec_rdata = '0;
       dec_wsel  = W_NONE;
       if (addr[15:12] == 4'h4 || addr[15:12] == 4'h5) dec_rsv = 1'b1;  // shaper, WRED windows
+    end
+  end
+
+  // Writes the design cannot account are refused (PSLVERR, old value kept): stf_qm tracks
+  // LL_TC_MAX lossless queues per port, and a lossless queue must not move while it holds
+  // cells (interface specification, "Statistics", configuration rules).
+  assign ll_busy = (i_adm_status.ll_used != '0) || (i_adm_status.hr_used != '0);
+  always_comb begin
+    dec_refuse = 1'b0;
+    wr_image = '0;
+    if (setup && i_pwrite && dec_wsel == W_LOSSLESS_TC) begin
+      wr_image = merge(32'(lossless_tc_r), i_pwdata, i_pstrb);
+      dec_refuse = ($countones(wr_image[NUM_TC-1:0]) > LL_TC_MAX) ||
+          (ll_busy && wr_image[NUM_TC-1:0] != lossless_tc_r);
+    end
+    if (setup && i_pwrite && dec_wsel == W_TC_QMAP) begin
+      wr_image = merge(tc_qmap_image(tc_qmap_r), i_pwdata, i_pstrb);
+      for (int k = 0; k < NUM_TC; k++) begin
+        if (ll_busy && lossless_tc_r[k] && wr_image[3*k+:QPP_W] != tc_qmap_r[k]) dec_refuse = 1'b1;
+      end
     end
   end
 
@@ -467,12 +404,16 @@ module stf_csr
       wsel_r <= W_NONE;
       addr_r <= '0;
     end else begin
-      pready_r  <= setup;  // high in the access phase
-      pslverr_r <= setup && ((!dec_hit && !unit_hit && !dec_rsv) || (unit_hit && i_pwrite && unit_err));
+      // High in the first access cycle, or when a statistics read has its data
+      pready_r <= (setup && !(stats_hit && !i_pwrite)) || stats_rd_done;
+      pslverr_r <= setup && ((!dec_hit && !unit_hit && !dec_rsv && !stats_hit) ||
+                             (unit_hit && i_pwrite && unit_err) || dec_refuse);
       if (setup) begin
         prdata_r <= i_pwrite ? '0 : (dec_rdata | unit_rdata);
-        wsel_r   <= i_pwrite ? dec_wsel : W_NONE;
+        wsel_r   <= (i_pwrite && !dec_refuse) ? dec_wsel : W_NONE;
         addr_r   <= addr;
+      end else if (stats_rd_done) begin
+        prdata_r <= stats_rdata;
       end
     end
   end
@@ -619,16 +560,14 @@ module stf_csr
   // ---------------------------------------------------------------------------
   always_comb begin
     irq_set = '0;
-    for (int m = 0; m < NUM_ECC_MEMS; m++) begin
-      irq_set[IRQ_ECC_CORR]   = irq_set[IRQ_ECC_CORR] | (ecc_evt_r[m].corr != '0);
-      irq_set[IRQ_ECC_UNCORR] = irq_set[IRQ_ECC_UNCORR] | (ecc_evt_r[m].uncorr != '0);
-    end
-    irq_set[IRQ_DBL_FREE] = dbl_free_r;
-    irq_set[IRQ_DBL_ALLOC] = dbl_alloc_r;
-    irq_set[IRQ_AUDIT] = audit_err_r;
-    irq_set[IRQ_CREDIT_OVF] = |credit_ovf_r;
-    irq_set[IRQ_Q_CUT] = |q_cut_r;
-    irq_set[IRQ_INJ_DONE] = inj_done_r;
+    irq_set[IRQ_ECC_CORR] = stats_irq.ecc_corr;
+    irq_set[IRQ_ECC_UNCORR] = stats_irq.ecc_uncorr;
+    irq_set[IRQ_DBL_FREE] = stats_irq.dbl_free;
+    irq_set[IRQ_DBL_ALLOC] = stats_irq.dbl_alloc;
+    irq_set[IRQ_AUDIT] = stats_irq.audit;
+    irq_set[IRQ_CREDIT_OVF] = stats_irq.credit_ovf;
+    irq_set[IRQ_Q_CUT] = stats_irq.q_cut;
+    irq_set[IRQ_INJ_DONE] = stats_irq.inj_done;
   end
 
   always_ff @(posedge i_clk) begin
@@ -639,7 +578,7 @@ module stf_csr
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;  // a new event wins over W1C
       irq_r <= |(irq_status_r & irq_enable_r);
-      init_done_r <= i_fcm_init_done;
+      init_done_r <= i_fcm_init_done && stats_clear_done;  // free lists and counter RAMs
     end
   end
 
@@ -647,148 +586,31 @@ module stf_csr
   assign o_irq = irq_r;
 
   // ---------------------------------------------------------------------------
-  // Counters: events registered, increments registered, then one 32-bit add
+  // Statistics
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ing_evt_r <= '0;
-      rd_evt_r <= '0;
-      mcr_evt_r <= '0;
-      credit_ovf_r <= '0;
-      dbl_free_r <= 1'b0;
-      dbl_alloc_r <= 1'b0;
-      err_ptr_r <= '0;
-      audit_err_r <= 1'b0;
-      ecc_evt_r <= '0;
-      inj_done_r <= 1'b0;
-      q_cut_r <= '0;
-    end else begin
-      ing_evt_r <= i_ing_evt;
-      rd_evt_r  <= i_rd_evt;
-      mcr_evt_r <= i_mcr_evt;
-      for (int p = 0; p < NUM_PIPES; p++) credit_ovf_r[p] <= i_sch_evt[p].credit_ovf;
-      dbl_free_r <= i_fcm_evt.dbl_free;
-      dbl_alloc_r <= i_fcm_evt.dbl_alloc;
-      err_ptr_r <= i_fcm_evt.ptr;
-      audit_err_r <= i_fcm_evt.audit_err;
-      ecc_evt_r <= i_ecc_evt;
-      inj_done_r <= i_inj_done || i_fcm_evt.inj_done;
-      q_cut_r <= i_q_cut;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rx_inc_r <= '0;
-      tx_inc_r <= '0;
-      port_drop_inc_r <= '0;
-      drop_inc_r <= '0;
-      cov_inc_r <= '0;
-      cut_grp_r <= '0;
-      cut_inc_r <= '0;
-    end else begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        logic [PORT_INC_W-1:0] rx;
-        logic [PORT_INC_W-1:0] tx;
-        logic [DROP_INC_W-1:0] dropped;
-        rx = '0;
-        tx = '0;
-        dropped = '0;
-        for (int p = 0; p < NUM_PIPES; p++) begin
-          rx = rx + PORT_INC_W'(ing_evt_r[p].rx && int'(ing_evt_r[p].rx_port) == i);
-          tx = tx + PORT_INC_W'(rd_evt_r[p].tx && int'(rd_evt_r[p].tx_port) == i);
-          dropped = dropped + DROP_INC_W'(ing_evt_r[p].drop && int'(ing_evt_r[p].drop_port) == i) +
-              DROP_INC_W'(rd_evt_r[p].drain && int'(rd_evt_r[p].drain_port) == i);
-        end
-        rx_inc_r[i] <= rx;
-        tx_inc_r[i] <= tx;
-        port_drop_inc_r[i] <= dropped;
-      end
-      for (int r = 0; r < NUM_DROP_REASONS; r++) begin
-        logic [DROP_INC_W-1:0] n;
-        n = '0;
-        for (int p = 0; p < NUM_PIPES; p++) begin
-          n = n + DROP_INC_W'(ing_evt_r[p].drop && int'(ing_evt_r[p].reason) == r);
-          if (r == int'(DR_DRAIN_DISABLED)) n = n + DROP_INC_W'(rd_evt_r[p].drain);
-        end
-        drop_inc_r[r] <= n;
-      end
-      begin
-        logic [COV_INC_W-1:0] n;
-        n = '0;
-        for (int p = 0; p < NUM_PIPES; p++) begin
-          for (int i = 0; i < NUM_PORTS; i++) n = n + COV_INC_W'(credit_ovf_r[p][i]);
-        end
-        cov_inc_r <= n;
-      end
-      for (int g = 0; g < CUT_GROUPS; g++) begin
-        logic [CUT_GRP_W-1:0] n;
-        n = '0;
-        for (int k = 0; k < CUT_GROUP; k++) begin
-          if (g * CUT_GROUP + k < NUM_QUEUES) n = n + CUT_GRP_W'(q_cut_r[g*CUT_GROUP+k]);
-        end
-        cut_grp_r[g] <= n;
-      end
-      begin
-        logic [CUT_INC_W-1:0] n;
-        n = '0;
-        for (int g = 0; g < CUT_GROUPS; g++) n = n + CUT_INC_W'(cut_grp_r[g]);
-        cut_inc_r <= n;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rx_cnt_r <= '0;
-      tx_cnt_r <= '0;
-      port_drop_cnt_r <= '0;
-      drop_cnt_r <= '0;
-      ecc_corr_cnt_r <= '0;
-      ecc_uncorr_cnt_r <= '0;
-      ecc_addr_valid_r <= '0;
-      ecc_addr_r <= '0;
-      dbl_free_cnt_r <= '0;
-      dbl_alloc_cnt_r <= '0;
-      err_cell_valid_r <= 1'b0;
-      err_cell_r <= '0;
-      audit_cnt_r <= '0;
-      sup_src_cnt_r <= '0;
-      sup_dis_cnt_r <= '0;
-      cpy_drop_cnt_r <= '0;
-      credit_ovf_cnt_r <= '0;
-      q_cut_cnt_r <= '0;
-    end else begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        rx_cnt_r[i] <= rx_cnt_r[i] + CTR_W'(rx_inc_r[i]);
-        tx_cnt_r[i] <= tx_cnt_r[i] + CTR_W'(tx_inc_r[i]);
-        port_drop_cnt_r[i] <= port_drop_cnt_r[i] + CTR_W'(port_drop_inc_r[i]);
-      end
-      for (int r = 0; r < NUM_DROP_REASONS; r++) begin
-        drop_cnt_r[r] <= drop_cnt_r[r] + CTR_W'(drop_inc_r[r]);
-      end
-      for (int m = 0; m < NUM_ECC_MEMS; m++) begin
-        ecc_corr_cnt_r[m]   <= ecc_corr_cnt_r[m] + CTR_W'(ecc_evt_r[m].corr);
-        ecc_uncorr_cnt_r[m] <= ecc_uncorr_cnt_r[m] + CTR_W'(ecc_evt_r[m].uncorr);
-        if (!ecc_addr_valid_r[m] && (ecc_evt_r[m].corr != '0 || ecc_evt_r[m].uncorr != '0)) begin
-          ecc_addr_valid_r[m] <= 1'b1;
-          ecc_addr_r[m] <= ecc_evt_r[m].addr;
-        end
-      end
-      dbl_free_cnt_r  <= dbl_free_cnt_r + CTR_W'(dbl_free_r);
-      dbl_alloc_cnt_r <= dbl_alloc_cnt_r + CTR_W'(dbl_alloc_r);
-      if (!err_cell_valid_r && (dbl_free_r || dbl_alloc_r)) begin
-        err_cell_valid_r <= 1'b1;
-        err_cell_r <= err_ptr_r;
-      end
-      audit_cnt_r <= audit_cnt_r + CTR_W'(audit_err_r);
-      sup_src_cnt_r <= sup_src_cnt_r + CTR_W'(mcr_evt_r.sup_src[0]) + CTR_W'(mcr_evt_r.sup_src[1]);
-      sup_dis_cnt_r <= sup_dis_cnt_r + CTR_W'(mcr_evt_r.sup_dis[0]) + CTR_W'(mcr_evt_r.sup_dis[1]);
-      cpy_drop_cnt_r <= cpy_drop_cnt_r + CTR_W'(mcr_evt_r.cpy_drop[0]) + CTR_W'(mcr_evt_r.cpy_drop[1]);
-      credit_ovf_cnt_r <= credit_ovf_cnt_r + CTR_W'(cov_inc_r);
-      q_cut_cnt_r <= q_cut_cnt_r + CTR_W'(cut_inc_r);
-    end
-  end
+  stf_csr_stats u_stats (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_clear_done(stats_clear_done),
+      .i_req       (o_ureq),
+      .o_hit       (stats_hit),
+      .o_rd_done   (stats_rd_done),
+      .o_rd_data   (stats_rdata),
+      .i_ing_evt   (i_ing_evt),
+      .i_rd_evt    (i_rd_evt),
+      .i_mcr_evt   (i_mcr_evt),
+      .i_sch_evt   (i_sch_evt),
+      .i_fcm_evt   (i_fcm_evt),
+      .i_ecc_evt   (i_ecc_evt),
+      .i_inj_done  (i_inj_done),
+      .i_q_cut     (i_q_cut),
+      .i_qdepth    (i_qdepth),
+      .i_pg_p      (i_pg_p),
+      .i_pg_hr     (i_pg_hr),
+      .i_pfc_xoff  (i_pfc_xoff),
+      .i_pfc_pause (i_pfc_pause),
+      .o_irq       (stats_irq)
+  );
 
   assign unused_inputs = ^{i_pprot, addr_r[15:12], addr_r[3:0], ll_pool_r, hr_pool_r,
                            ll_floor_r, xoff_th_r, xon_th_r, qmin_r, ecn_th_r};
@@ -796,7 +618,7 @@ module stf_csr
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  if (CNT_W > REG_W || CELL_W > ERR_CELL_W || NODE_W > ECC_ADDR_W) begin : g_width_check
+  if (CNT_W > REG_W) begin : g_width_check
     $error("stf_csr: a field of the register map is narrower than its source");
   end
 
@@ -814,8 +636,21 @@ module stf_csr
   ));
   a_apb_setup_to_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> i_psel && i_penable);
+  // Wait states only for statistics reads: PREADY within STATS_RD_WAIT + 1 access cycles
+  int access_waits;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(i_psel && i_penable) || o_pready) access_waits <= 0;
+    else access_waits <= access_waits + 1;
+  end
   a_pready_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && !o_pready |-> access_waits < STATS_RD_WAIT);
+  a_wait_only_stats_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && !o_pready && !(stats_hit && !i_pwrite) |=> o_pready);
+  a_refused_write_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && dec_refuse |=> ##1 $stable(lossless_tc_r) && $stable(tc_qmap_r));
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
   a_inj_arm_pulse :

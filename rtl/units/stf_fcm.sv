@@ -156,8 +156,8 @@ module stf_fcm
   logic inj_pend_r;
   logic [SECDED_MAX-1:0] inj_mask_r;
   logic inj_apply;
-  logic evt_dbl_free_r;
-  logic evt_dbl_alloc_r;
+  logic [2:0] evt_dbl_free_r;  // refusals this cycle: every one is counted
+  logic [BANK_W:0] evt_dbl_alloc_r;
   cell_ptr_t evt_ptr_r;
   logic evt_inj_done_r;
   ecc_evt_t ecc_evt_r;
@@ -542,15 +542,15 @@ module stf_fcm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      evt_dbl_free_r <= 1'b0;
-      evt_dbl_alloc_r <= 1'b0;
+      evt_dbl_free_r <= '0;
+      evt_dbl_alloc_r <= '0;
       evt_ptr_r <= '0;
       evt_inj_done_r <= 1'b0;
       ecc_evt_r <= '0;
     end else begin
       logic found;
-      evt_dbl_free_r  <= (s1_dbl != '0);
-      evt_dbl_alloc_r <= (bank_dbl_alloc != '0);
+      evt_dbl_free_r  <= 3'($countones(s1_dbl));
+      evt_dbl_alloc_r <= (BANK_W + 1)'($countones(bank_dbl_alloc));
       evt_inj_done_r  <= inj_apply;
       // One pointer a cycle: the first refused free, else the lowest bank's refusal
       found = 1'b0;

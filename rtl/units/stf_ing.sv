@@ -240,6 +240,7 @@ module stf_ing
     s4_chk.giant = s4_len_full > LEN_FULL_W'(MAX_FRAME_BYTES);
     s4_chk.runt = s4_len_full < LEN_FULL_W'(MIN_FRAME_BYTES);
     s4_chk.err = s4_side_r.tuser.err;
+    s4_chk.len_sat = s4_len_full > LEN_FULL_W'({LEN_W{1'b1}});
     s4_chk.len = len_t'(s4_len_full);  // exact for every frame that is not a giant
   end
 
@@ -550,6 +551,8 @@ module stf_ing
   logic     [HOLD_CNT_W-1:0] hold_cnt_r;
   ing_evt_t                  evt_nxt;
   ing_evt_t                  evt_r;
+  drop_e                     fate_sop_reason_r;
+  drop_e                     fate_reason;
 
   assign busy = push || port_in_frame_r || skid_valid || s2_valid_r || s3_valid_r ||
       s4_valid_r || s5_valid_r;
@@ -567,12 +570,23 @@ module stf_ing
 
   assign o_pa_hold = hold_r;
 
+  // Statistics: one fate per frame at its last beat; a SOP drop keeps its reason to then
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fate_sop_reason_r <= DR_NONE;
+    else if (sop_drop) fate_sop_reason_r <= s6_sop_reason_r;
+  end
+
   always_comb begin
-    evt_nxt.rx = skid_valid && skid_beat.sop;
-    evt_nxt.rx_port = skid_beat.tuser.src;
-    evt_nxt.drop = sop_drop || eop_bad;
-    evt_nxt.drop_port = frame_r.src;
-    evt_nxt.reason = sop_drop ? s6_sop_reason_r : eop_reason;
+    fate_reason = s6_sop_r ? s6_sop_reason_r : fate_sop_reason_r;
+    if (s6_admit_r) fate_reason = eop_reason;
+    evt_nxt.fate.valid = s6_valid_r && s6_eop_r;
+    evt_nxt.fate.drop = fate_reason != DR_NONE;
+    evt_nxt.fate.reason = fate_reason;
+    evt_nxt.fate.q_known = !frame_r.mc && !(fate_reason == DR_BAD_SIDEBAND && !s6_admit_r);
+    evt_nxt.fate.queue = frame_r.queue;
+    evt_nxt.fate.src = frame_r.src;
+    evt_nxt.fate.ecn = frame_r.ecn && s6_admit_r;
+    evt_nxt.fate.len = s6_chk_r.len_sat ? '1 : s6_chk_r.len;
   end
 
   always_ff @(posedge i_clk) begin
@@ -586,13 +600,6 @@ module stf_ing
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic frame_dropped_r;  // the frame in stage 6 has had its drop event
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) frame_dropped_r <= 1'b0;
-    else if (s6_valid_r) frame_dropped_r <= evt_nxt.drop || (!s6_sop_r && frame_dropped_r);
-  end
-
   // Skid FIFO: never pushed full; with no stall behind it, it never backs up,
   // so the cycle table holds for every beat.
   a_skid_overflow :
@@ -636,12 +643,18 @@ module stf_ing
   a_fate_at_eop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_enq_valid || o_mc_job_valid || o_rel_valid |-> eop_now);
-  a_one_drop :
+  // Statistics: the fate of a frame is its EOP outcome, or its SOP drop reason
+  a_fate_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s6_valid_r && !s6_sop_r && evt_nxt.drop |-> !frame_dropped_r);
-  a_drop_reason :
+    eop_good |-> evt_nxt.fate.valid && !evt_nxt.fate.drop);
+  a_fate_eop_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    evt_nxt.drop |-> evt_nxt.reason != DR_NONE);
+    eop_bad |-> evt_nxt.fate.valid && evt_nxt.fate.drop && evt_nxt.fate.reason == eop_reason);
+  a_fate_sop_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s6_valid_r && s6_eop_r && !s6_admit_r |-> evt_nxt.fate.drop);
+  a_fate_sop_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sop_drop |-> s6_sop_reason_r != DR_NONE);
   a_good_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) eop_good |-> s6_ncells_r == frame_cells(
       s6_chk_r.len

@@ -323,6 +323,12 @@ module stf_mcr
       o_evt.sup_src[l] = s3_valid_r && s3_r.lane[l].sup_src;
       o_evt.sup_dis[l] = s3_valid_r && s3_r.lane[l].sup_dis;
       o_evt.cpy_drop[l] = (s3_valid_r && s3_r.lane[l].dt_drop) || s3_fail[l];
+      // Statistics: every copy not suppressed, enqueued or refused
+      o_evt.copy[l].valid = s3_ok[l] || o_evt.cpy_drop[l];
+      o_evt.copy[l].ok = s3_ok[l];
+      o_evt.copy[l].ecn = s3_ok[l] && i_chk[l].ecn;
+      o_evt.copy[l].queue = mc_queue_idx(s3_r.lane[l].mcq);
+      o_evt.copy[l].len = s3_r.info.len;
     end
   end
 

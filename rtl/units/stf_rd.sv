@@ -89,6 +89,13 @@ module stf_rd
     return port_t'(PIPE * PORTS_PER_PIPE) + port_t'(p);
   endfunction
 
+  // Frame length from the last beat's ROB entry: whole cells and the tail
+  function automatic len_t frame_len(input ccnt_t ncells, input logic [TAIL_W-1:0] tail);
+    len_t last;
+    last = (tail == '0) ? len_t'(CELL_BYTES) : len_t'(tail);
+    return ((len_t'(ncells) - len_t'(1)) << TAIL_W) + last;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Per-port frame state
   // ---------------------------------------------------------------------------
@@ -329,6 +336,7 @@ module stf_rd
   assign drel_in.wait_free = !rsp_frame.info.mc;
   assign drel_in.cpy.pkt = rsp_frame.info.pkt;
   assign drel_in.cpy.node = rsp_frame.node;
+  assign drel_in.len = rsp_frame.info.len;
   assign drel_in.rel = frame_release(
       rsp_frame.info.mc,
       rsp_frame.queue,
@@ -586,12 +594,18 @@ module stf_rd
         cpy_r <= drel_out.cpy;
       end
 
-      evt_r.tx <= eg_rel;
-      evt_r.tx_port <= global_port(eg_meta_r.port);
-      // A drained unicast frame is counted when its release leaves (last cell freed);
-      // a drained multicast copy is not a frame drop
-      evt_r.drain <= drel_pop && drel_out.wait_free;
-      evt_r.drain_port <= drel_out.rel.src;
+      // Statistics: a sent frame at its release; a drained one when its release leaves
+      // (last cell freed); a drained copy counts in its queue's counters only
+      evt_r.tx.valid <= eg_rel;
+      evt_r.tx.queue <= eg_meta_r.queue;
+      evt_r.tx.port <= global_port(eg_meta_r.port);
+      evt_r.tx.len <= frame_len(eg_meta_r.ncells, eg_meta_r.tail);
+      evt_r.drain.valid <= drel_pop;
+      evt_r.drain.mc <= !drel_out.wait_free;
+      evt_r.drain.reason <= DR_DRAIN_DISABLED;
+      evt_r.drain.queue <= drel_out.rel.queue;
+      evt_r.drain.src <= drel_out.rel.src;
+      evt_r.drain.len <= drel_out.len;
 
       held_r <= free_hs ? held_base_m1 : held_base;
       unlock_r <= unlock_r + DREL_CNT_W'(free_hs && free_out.rel) -
@@ -621,7 +635,7 @@ module stf_rd
   // Only PORT_EN is used (frames cut by a disable); the egress register keeps last and
   // tkeep decoded
   logic unused_in;
-  assign unused_in = ^{i_cfg, eg_meta_r.last, eg_meta_r.tail};
+  assign unused_in = ^{i_cfg, eg_meta_r.last};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -450,7 +450,7 @@ module tb_stf_fcm;
       cycle++;
       if (cycle > TIMEOUT) fail("timeout");
       returned = step_pa();
-      dbl_alloc_prev = evt.dbl_alloc;
+      dbl_alloc_prev = (evt.dbl_alloc != '0);
       step_events();
       // Free plus in use equals the total; frees of the last two cycles are in flight
       expect_free = NUM_CELLS - n_notfree - frees_prev - frees_prev2 - returned -

@@ -1,0 +1,794 @@
+// Statistics of stf_csr: per-queue and per-port 64-bit counters in counter RAMs (one bank
+// per event lane), PFC transition counters, error counters and logs, PG state and
+// watermarks, and their register reads (interface specification, "Statistics").
+
+module stf_csr_stats
+  import stf_pkg::*;
+(
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    output logic                                         o_clear_done,
+    // Register access from stf_csr: hit and wait answered in the setup phase; a read's
+    // data comes with o_rd_done, RD_WAIT cycles into the access phase
+    input  csr_req_t                                     i_req,
+    output logic                                         o_hit,
+    output logic                                         o_rd_done,
+    output logic        [                  31:0]         o_rd_data,
+    // Events and state
+    input  ing_evt_t    [         NUM_PIPES-1:0]         i_ing_evt,
+    input  rd_evt_t     [         NUM_PIPES-1:0]         i_rd_evt,
+    input  mcr_evt_t                                     i_mcr_evt,
+    input  sch_evt_t    [         NUM_PIPES-1:0]         i_sch_evt,
+    input  fcm_evt_t                                     i_fcm_evt,
+    input  ecc_evt_t    [      NUM_ECC_MEMS-1:0]         i_ecc_evt,
+    input  logic                                         i_inj_done,
+    input  logic        [        NUM_QUEUES-1:0]         i_q_cut,
+    input  cnt_t        [        NUM_QUEUES-1:0]         i_qdepth,
+    input  cnt_t        [            NUM_PG-1:0]         i_pg_p,
+    input  cnt_t        [            NUM_PG-1:0]         i_pg_hr,
+    input  logic        [         NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_xoff,
+    input  logic        [         NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_pause,
+    // Interrupt events, registered
+    output stat_irq_t                                    o_irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Lanes and fields
+  // ---------------------------------------------------------------------------
+  localparam int EQ_ROWS = PORTS_PER_PIPE * QUEUES_PER_PORT_ALL;  // queues of one pipe's ports
+  localparam int EQ_W = $clog2(EQ_ROWS);
+  localparam int MQ_W = $clog2(NUM_MC_QUEUES);
+  localparam int PEND_W = $clog2(NUM_PORTS + 1);  // rises between two sweeps of a port
+  localparam int PFC_FIELDS = 2 * NUM_TC;  // XOFF rises per TC, then pause rises per TC
+
+  // Frame-fate and copy queue lanes, and fate port lanes
+  localparam int F_ENQ_FRAMES = 0;
+  localparam int F_ENQ_BYTES = 1;
+  localparam int F_DROP_FRAMES = 2;
+  localparam int F_DROP_BYTES = 3;
+  localparam int F_ECN_FRAMES = 4;
+  localparam int F_RX_FRAMES = 0;
+  localparam int F_RX_BYTES = 1;
+  localparam int FQ_FIELDS = 5;
+  localparam int FP_FIELDS = 4;
+  // Egress queue and port lanes
+  localparam int F_TX_FRAMES = 0;
+  localparam int F_TX_BYTES = 1;
+  localparam int E_FIELDS = 4;
+
+  // Register index k of Q_CNT and P_CNT
+  localparam int K_ENQ_FRAMES = 0;
+  localparam int K_ENQ_BYTES = 1;
+  localparam int K_TX_FRAMES = 2;
+  localparam int K_TX_BYTES = 3;
+  localparam int K_DROP_FRAMES = 4;
+  localparam int K_DROP_BYTES = 5;
+  localparam int K_ECN_FRAMES = 6;
+  localparam int K_RX_FRAMES = 0;
+  localparam int K_RX_BYTES = 1;
+
+  // 64-bit flop counters, by DROP64 window index (addr[7:3] of 0x94xx)
+  localparam int C_ECC_CORR = 16;
+  localparam int C_ECC_UNCORR = 20;
+  localparam int C_DBL_FREE = 24;
+  localparam int C_DBL_ALLOC = 25;
+  localparam int C_AUDIT = 26;
+  localparam int C_SUP_SRC = 27;
+  localparam int C_SUP_DIS = 28;
+  localparam int C_CPY_DROP = 29;
+  localparam int C_CREDIT_OVF = 30;
+  localparam int C_Q_CUT = 31;
+  localparam int NUM_FLOP_CTR = 32;
+  localparam int FC_W = $clog2(NUM_FLOP_CTR);
+  localparam int FC_INC_W = 5;  // credit overflows: up to NUM_PORTS a cycle
+
+  localparam int CUT_GROUP = 16;  // q_cut popcount: groups, then their sum
+  localparam int CUT_GROUPS = (NUM_QUEUES + CUT_GROUP - 1) / CUT_GROUP;
+  localparam int CUT_GRP_W = $clog2(CUT_GROUP + 1);
+  localparam int ECC_ADDR_W = 31;
+  localparam int ERR_CELL_W = 16;
+
+  // Read kinds, decoded in the setup phase
+  typedef enum logic [2:0] {
+    RK_ZERO = 3'd0,  // mapped, reads 0
+    RK_QCNT = 3'd1,
+    RK_PCNT = 3'd2,
+    RK_PFC  = 3'd3,
+    RK_VAL  = 3'd4   // flop counter or 32-bit register, value taken at setup
+  } rd_kind_e;
+
+  typedef struct packed {
+    rd_kind_e kind;
+    logic ctr;    // 64-bit counter: a low-word read latches the high word
+    logic high;   // high-word address: returns the latch
+    logic [2:0] k;
+    logic mc;     // queue counter of a multicast queue
+    logic [PIPE_W-1:0] pipe;  // pipe of the queue
+    logic [$clog2(PFC_FIELDS)-1:0] pfc_field;
+  } rd_ctl_t;
+
+  typedef logic [STAT_W-1:0] stat_t;
+
+  // ---------------------------------------------------------------------------
+  // Events, registered on arrival
+  // ---------------------------------------------------------------------------
+  stat_fate_t  [NUM_PIPES-1:0]                fate_r;
+  stat_copy_t  [          1:0]                copy_r;
+  stat_tx_t    [NUM_PIPES-1:0]                tx_r;
+  stat_drain_t [NUM_PIPES-1:0]                drain_r;
+  logic        [          1:0]                sup_src_r;
+  logic        [          1:0]                sup_dis_r;
+  logic        [          1:0]                cpy_drop_r;
+  logic        [NUM_PIPES-1:0][NUM_PORTS-1:0] credit_ovf_r;
+  fcm_evt_t                                   fcm_evt_r;
+  ecc_evt_t    [NUM_ECC_MEMS-1:0]             ecc_evt_r;
+  logic                                       inj_done_r;
+  logic        [NUM_QUEUES-1:0]               q_cut_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fate_r <= '0;
+      copy_r <= '0;
+      tx_r <= '0;
+      drain_r <= '0;
+      sup_src_r <= '0;
+      sup_dis_r <= '0;
+      cpy_drop_r <= '0;
+      credit_ovf_r <= '0;
+      fcm_evt_r <= '0;
+      ecc_evt_r <= '0;
+      inj_done_r <= 1'b0;
+      q_cut_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        fate_r[p] <= i_ing_evt[p].fate;
+        tx_r[p] <= i_rd_evt[p].tx;
+        drain_r[p] <= i_rd_evt[p].drain;
+        credit_ovf_r[p] <= i_sch_evt[p].credit_ovf;
+      end
+      copy_r <= i_mcr_evt.copy;
+      sup_src_r <= i_mcr_evt.sup_src;
+      sup_dis_r <= i_mcr_evt.sup_dis;
+      cpy_drop_r <= i_mcr_evt.cpy_drop;
+      fcm_evt_r <= i_fcm_evt;
+      ecc_evt_r <= i_ecc_evt;
+      inj_done_r <= i_inj_done || i_fcm_evt.inj_done;
+      q_cut_r <= i_q_cut;
+    end
+  end
+
+  always_comb begin
+    o_irq = '0;
+    for (int m = 0; m < NUM_ECC_MEMS; m++) begin
+      o_irq.ecc_corr   = o_irq.ecc_corr | (ecc_evt_r[m].corr != '0);
+      o_irq.ecc_uncorr = o_irq.ecc_uncorr | (ecc_evt_r[m].uncorr != '0);
+    end
+    o_irq.dbl_free = fcm_evt_r.dbl_free != '0;
+    o_irq.dbl_alloc = fcm_evt_r.dbl_alloc != '0;
+    o_irq.audit = fcm_evt_r.audit_err;
+    o_irq.credit_ovf = |credit_ovf_r;
+    o_irq.q_cut = |q_cut_r;
+    o_irq.inj_done = inj_done_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter lanes
+  // ---------------------------------------------------------------------------
+  // Row of a queue in its pipe's egress lane: unicast queues, then multicast
+  function automatic logic [EQ_W-1:0] eq_row(input queue_t q);
+    logic [PPORT_W:0] mc_local;  // {port in pipe, multicast queue}
+    mc_local = (PPORT_W + 1)'(q - queue_t'(NUM_UC_QUEUES));
+    if (int'(q) < NUM_UC_QUEUES) return EQ_W'(q[PPORT_W+QPP_W-1:0]);
+    return EQ_W'(PORTS_PER_PIPE * QUEUES_PER_PORT) + EQ_W'(mc_local);
+  endfunction
+
+  logic [NUM_PIPES-1:0]                                  fq_valid;
+  logic [NUM_PIPES-1:0][ FQ_FIELDS-1:0][     LEN_W-1:0]  fq_inc;
+  logic [NUM_PIPES-1:0][ FP_FIELDS-1:0][     LEN_W-1:0]  fp_inc;
+  logic [          1:0][ FQ_FIELDS-1:0][     LEN_W-1:0]  cq_inc;
+  logic [NUM_PIPES-1:0]                                  eq_valid;
+  logic [NUM_PIPES-1:0][      EQ_W-1:0]                  eq_row_sel;
+  logic [NUM_PIPES-1:0][  E_FIELDS-1:0][     LEN_W-1:0]  eq_inc;
+  logic [NUM_PIPES-1:0]                                  ep_valid;
+  port_t [NUM_PIPES-1:0]                                 ep_row_sel;
+  logic [NUM_PIPES-1:0][  E_FIELDS-1:0][     LEN_W-1:0]  ep_inc;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      fq_valid[p] = fate_r[p].valid && fate_r[p].q_known;
+      fq_inc[p] = '0;
+      fq_inc[p][F_ENQ_FRAMES] = LEN_W'(!fate_r[p].drop);
+      fq_inc[p][F_ENQ_BYTES] = fate_r[p].drop ? '0 : fate_r[p].len;
+      fq_inc[p][F_DROP_FRAMES] = LEN_W'(fate_r[p].drop);
+      fq_inc[p][F_DROP_BYTES] = fate_r[p].drop ? fate_r[p].len : '0;
+      fq_inc[p][F_ECN_FRAMES] = LEN_W'(!fate_r[p].drop && fate_r[p].ecn);
+      fp_inc[p] = '0;
+      fp_inc[p][F_RX_FRAMES] = LEN_W'(1);
+      fp_inc[p][F_RX_BYTES] = fate_r[p].len;
+      fp_inc[p][F_DROP_FRAMES] = LEN_W'(fate_r[p].drop);
+      fp_inc[p][F_DROP_BYTES] = fate_r[p].drop ? fate_r[p].len : '0;
+
+      // A pipe's transmit and drain never meet: both leave with its one release a cycle
+      eq_valid[p] = tx_r[p].valid || drain_r[p].valid;
+      eq_row_sel[p] = tx_r[p].valid ? eq_row(tx_r[p].queue) : eq_row(drain_r[p].queue);
+      eq_inc[p] = '0;
+      eq_inc[p][F_TX_FRAMES] = LEN_W'(tx_r[p].valid);
+      eq_inc[p][F_TX_BYTES] = tx_r[p].valid ? tx_r[p].len : '0;
+      eq_inc[p][F_DROP_FRAMES] = LEN_W'(!tx_r[p].valid && drain_r[p].valid);
+      eq_inc[p][F_DROP_BYTES] = (!tx_r[p].valid && drain_r[p].valid) ? drain_r[p].len : '0;
+      ep_valid[p] = tx_r[p].valid || (drain_r[p].valid && !drain_r[p].mc);
+      ep_row_sel[p] = tx_r[p].valid ? tx_r[p].port : drain_r[p].src;
+      ep_inc[p] = eq_inc[p];
+    end
+    for (int l = 0; l < 2; l++) begin
+      cq_inc[l] = '0;
+      cq_inc[l][F_ENQ_FRAMES] = LEN_W'(copy_r[l].ok);
+      cq_inc[l][F_ENQ_BYTES] = copy_r[l].ok ? copy_r[l].len : '0;
+      cq_inc[l][F_DROP_FRAMES] = LEN_W'(!copy_r[l].ok);
+      cq_inc[l][F_DROP_BYTES] = copy_r[l].ok ? '0 : copy_r[l].len;
+      cq_inc[l][F_ECN_FRAMES] = LEN_W'(copy_r[l].ecn);
+    end
+  end
+
+  // Register reads: every lane reads its mirror in the setup phase
+  logic                                                  rd_start;
+  queue_t                                                rd_queue;
+  port_t                                                 rd_port;
+  logic [NUM_PIPES-1:0][ FQ_FIELDS-1:0][    STAT_W-1:0]  fq_rd;
+  logic [NUM_PIPES-1:0][ FP_FIELDS-1:0][    STAT_W-1:0]  fp_rd;
+  logic [          1:0][ FQ_FIELDS-1:0][    STAT_W-1:0]  cq_rd;
+  logic [NUM_PIPES-1:0][  E_FIELDS-1:0][    STAT_W-1:0]  eq_rd;
+  logic [NUM_PIPES-1:0][  E_FIELDS-1:0][    STAT_W-1:0]  ep_rd;
+  logic [PFC_FIELDS-1:0][   STAT_W-1:0]                  pfc_rd;
+  logic [NUM_PIPES-1:0]                                  fq_done;
+  logic [NUM_PIPES-1:0]                                  fp_done;
+  logic [          1:0]                                  cq_done;
+  logic [NUM_PIPES-1:0]                                  eq_done;
+  logic [NUM_PIPES-1:0]                                  ep_done;
+  logic                                                  pfc_done;
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe_lane
+    stf_csr_ctr #(
+        .ROWS  (NUM_UC_QUEUES),
+        .FIELDS(FQ_FIELDS),
+        .INC_W (LEN_W)
+    ) u_fq (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .o_clear_done(fq_done[p]),
+        .i_evt_valid (fq_valid[p]),
+        .i_evt_row   (fate_r[p].queue[UCQ_W-1:0]),
+        .i_evt_inc   (fq_inc[p]),
+        .i_rd_valid  (rd_start),
+        .i_rd_row    (rd_queue[UCQ_W-1:0]),
+        .o_rd_data   (fq_rd[p])
+    );
+
+    stf_csr_ctr #(
+        .ROWS  (NUM_PORTS),
+        .FIELDS(FP_FIELDS),
+        .INC_W (LEN_W)
+    ) u_fp (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .o_clear_done(fp_done[p]),
+        .i_evt_valid (fate_r[p].valid),
+        .i_evt_row   (fate_r[p].src),
+        .i_evt_inc   (fp_inc[p]),
+        .i_rd_valid  (rd_start),
+        .i_rd_row    (rd_port),
+        .o_rd_data   (fp_rd[p])
+    );
+
+    stf_csr_ctr #(
+        .ROWS  (EQ_ROWS),
+        .FIELDS(E_FIELDS),
+        .INC_W (LEN_W)
+    ) u_eq (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .o_clear_done(eq_done[p]),
+        .i_evt_valid (eq_valid[p]),
+        .i_evt_row   (eq_row_sel[p]),
+        .i_evt_inc   (eq_inc[p]),
+        .i_rd_valid  (rd_start),
+        .i_rd_row    (eq_row(rd_queue)),
+        .o_rd_data   (eq_rd[p])
+    );
+
+    stf_csr_ctr #(
+        .ROWS  (NUM_PORTS),
+        .FIELDS(E_FIELDS),
+        .INC_W (LEN_W)
+    ) u_ep (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .o_clear_done(ep_done[p]),
+        .i_evt_valid (ep_valid[p]),
+        .i_evt_row   (ep_row_sel[p]),
+        .i_evt_inc   (ep_inc[p]),
+        .i_rd_valid  (rd_start),
+        .i_rd_row    (rd_port),
+        .o_rd_data   (ep_rd[p])
+    );
+  end
+
+  for (genvar l = 0; l < 2; l++) begin : g_copy_lane
+    stf_csr_ctr #(
+        .ROWS  (NUM_MC_QUEUES),
+        .FIELDS(FQ_FIELDS),
+        .INC_W (LEN_W)
+    ) u_cq (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .o_clear_done(cq_done[l]),
+        .i_evt_valid (copy_r[l].valid),
+        .i_evt_row   (MQ_W'(copy_r[l].queue - queue_t'(NUM_UC_QUEUES))),
+        .i_evt_inc   (cq_inc[l]),
+        .i_rd_valid  (rd_start),
+        .i_rd_row    (MQ_W'(rd_queue - queue_t'(NUM_UC_QUEUES))),
+        .o_rd_data   (cq_rd[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // PFC transitions: rises pend per port and TC, swept into the RAM one port a cycle
+  // ---------------------------------------------------------------------------
+  logic  [NUM_PORTS-1:0][NUM_TC-1:0]             xoff_prev_r;
+  logic  [NUM_PORTS-1:0][NUM_TC-1:0]             pause_in_r;
+  logic  [NUM_PORTS-1:0][NUM_TC-1:0]             pause_prev_r;
+  logic  [NUM_PORTS-1:0][PFC_FIELDS-1:0][PEND_W-1:0] pend_r;
+  logic  [NUM_PORTS-1:0][PFC_FIELDS-1:0]         rise;
+  port_t                                         sweep_port_r;
+  logic  [PFC_FIELDS-1:0][PEND_W-1:0]            sweep_inc;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int g = 0; g < NUM_TC; g++) begin
+        rise[i][g] = i_pfc_xoff[i][g] && !xoff_prev_r[i][g];
+        rise[i][NUM_TC+g] = pause_in_r[i][g] && !pause_prev_r[i][g];
+      end
+    end
+    sweep_inc = pend_r[sweep_port_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xoff_prev_r <= '0;
+      pause_in_r <= '0;
+      pause_prev_r <= '0;
+      pend_r <= '0;
+      sweep_port_r <= '0;
+    end else begin
+      xoff_prev_r <= i_pfc_xoff;
+      pause_in_r <= i_pfc_pause;
+      pause_prev_r <= pause_in_r;
+      if (pfc_done) sweep_port_r <= (int'(sweep_port_r) == NUM_PORTS - 1) ? '0 : sweep_port_r + 1'b1;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int f = 0; f < PFC_FIELDS; f++) begin
+          pend_r[i][f] <= ((pfc_done && sweep_port_r == port_t'(i)) ? '0 : pend_r[i][f]) +
+              PEND_W'(rise[i][f]);
+        end
+      end
+    end
+  end
+
+  stf_csr_ctr #(
+      .ROWS  (NUM_PORTS),
+      .FIELDS(PFC_FIELDS),
+      .INC_W (PEND_W)
+  ) u_pfc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_clear_done(pfc_done),
+      .i_evt_valid (pfc_done),
+      .i_evt_row   (sweep_port_r),
+      .i_evt_inc   (sweep_inc),
+      .i_rd_valid  (rd_start),
+      .i_rd_row    (rd_port),
+      .o_rd_data   (pfc_rd)
+  );
+
+  assign o_clear_done = (&fq_done) && (&fp_done) && (&cq_done) && (&eq_done) && (&ep_done) &&
+      pfc_done;
+
+  // ---------------------------------------------------------------------------
+  // Flop counters (64 bits: fewer than a RAM lane would need) and error logs
+  // ---------------------------------------------------------------------------
+  logic      [NUM_FLOP_CTR-1:0][FC_INC_W-1:0] fc_inc_r;
+  stat_t     [NUM_FLOP_CTR-1:0]               fc_r;
+  logic      [  CUT_GROUPS-1:0][CUT_GRP_W-1:0] cut_grp_r;
+  logic      [NUM_ECC_MEMS-1:0]               ecc_addr_valid_r;
+  logic      [NUM_ECC_MEMS-1:0][   NODE_W-1:0] ecc_addr_r;
+  logic                                       err_cell_valid_r;
+  cell_ptr_t                                  err_cell_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fc_inc_r <= '0;
+      cut_grp_r <= '0;
+    end else begin
+      for (int r = 0; r < NUM_DROP_REASONS; r++) begin
+        logic [FC_INC_W-1:0] n;
+        n = '0;
+        for (int p = 0; p < NUM_PIPES; p++) begin
+          n = n + FC_INC_W'(fate_r[p].valid && fate_r[p].drop && int'(fate_r[p].reason) == r);
+          n = n + FC_INC_W'(drain_r[p].valid && !drain_r[p].mc && int'(drain_r[p].reason) == r);
+        end
+        fc_inc_r[r] <= n;
+      end
+      for (int r = NUM_DROP_REASONS; r < C_ECC_CORR; r++) fc_inc_r[r] <= '0;
+      for (int m = 0; m < NUM_ECC_MEMS; m++) begin
+        fc_inc_r[C_ECC_CORR+m]   <= FC_INC_W'(ecc_evt_r[m].corr);
+        fc_inc_r[C_ECC_UNCORR+m] <= FC_INC_W'(ecc_evt_r[m].uncorr);
+      end
+      fc_inc_r[C_DBL_FREE] <= FC_INC_W'(fcm_evt_r.dbl_free);
+      fc_inc_r[C_DBL_ALLOC] <= FC_INC_W'(fcm_evt_r.dbl_alloc);
+      fc_inc_r[C_AUDIT] <= FC_INC_W'(fcm_evt_r.audit_err);
+      fc_inc_r[C_SUP_SRC] <= FC_INC_W'(sup_src_r[0]) + FC_INC_W'(sup_src_r[1]);
+      fc_inc_r[C_SUP_DIS] <= FC_INC_W'(sup_dis_r[0]) + FC_INC_W'(sup_dis_r[1]);
+      fc_inc_r[C_CPY_DROP] <= FC_INC_W'(cpy_drop_r[0]) + FC_INC_W'(cpy_drop_r[1]);
+      begin
+        logic [FC_INC_W:0] n;
+        n = '0;
+        for (int p = 0; p < NUM_PIPES; p++) begin
+          for (int i = 0; i < NUM_PORTS; i++) n = n + (FC_INC_W + 1)'(credit_ovf_r[p][i]);
+        end
+        fc_inc_r[C_CREDIT_OVF] <= FC_INC_W'(n);  // one pipe's ports a cycle: at most NUM_PORTS
+      end
+      for (int g = 0; g < CUT_GROUPS; g++) begin
+        logic [CUT_GRP_W-1:0] n;
+        n = '0;
+        for (int k = 0; k < CUT_GROUP; k++) begin
+          if (g * CUT_GROUP + k < NUM_QUEUES) n = n + CUT_GRP_W'(q_cut_r[g*CUT_GROUP+k]);
+        end
+        cut_grp_r[g] <= n;
+      end
+      begin
+        logic [FC_INC_W-1:0] n;
+        n = '0;
+        for (int g = 0; g < CUT_GROUPS; g++) n = n + FC_INC_W'(cut_grp_r[g]);
+        fc_inc_r[C_Q_CUT] <= n;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fc_r <= '0;
+      ecc_addr_valid_r <= '0;
+      ecc_addr_r <= '0;
+      err_cell_valid_r <= 1'b0;
+      err_cell_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_FLOP_CTR; c++) fc_r[c] <= fc_r[c] + STAT_W'(fc_inc_r[c]);
+      for (int m = 0; m < NUM_ECC_MEMS; m++) begin
+        if (!ecc_addr_valid_r[m] && (ecc_evt_r[m].corr != '0 || ecc_evt_r[m].uncorr != '0)) begin
+          ecc_addr_valid_r[m] <= 1'b1;
+          ecc_addr_r[m] <= ecc_evt_r[m].addr;
+        end
+      end
+      if (!err_cell_valid_r && (fcm_evt_r.dbl_free != '0 || fcm_evt_r.dbl_alloc != '0)) begin
+        err_cell_valid_r <= 1'b1;
+        err_cell_r <= fcm_evt_r.ptr;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watermarks: sampled every cycle; a register write restarts one at the current value
+  // ---------------------------------------------------------------------------
+  cnt_t  [    NUM_PG-1:0] hr_wm_r;
+  cnt_t  [NUM_QUEUES-1:0] q_wm_r;
+  logic                   wm_hr_clr;
+  logic                   wm_q_clr;
+  pg_t                    wm_pg;
+  queue_t                 wm_queue;
+
+  assign wm_hr_clr = i_req.wr && i_req.addr[15:10] == 6'b100110 && i_req.addr[5] &&
+      int'(i_req.addr[9:6]) < NUM_PORTS;
+  assign wm_q_clr = i_req.wr && i_req.addr[15:10] == 6'b100111 &&
+      int'(i_req.addr[9:2]) < NUM_QUEUES;
+  assign wm_pg = pg_t'({i_req.addr[6+:PORT_W], i_req.addr[2+:TC_W]});
+  assign wm_queue = queue_t'(i_req.addr[9:2]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hr_wm_r <= '0;
+      q_wm_r  <= '0;
+    end else begin
+      for (int g = 0; g < NUM_PG; g++) begin
+        if (wm_hr_clr && wm_pg == pg_t'(g)) hr_wm_r[g] <= i_pg_hr[g];
+        else if (i_pg_hr[g] > hr_wm_r[g]) hr_wm_r[g] <= i_pg_hr[g];
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (wm_q_clr && wm_queue == queue_t'(q)) q_wm_r[q] <= i_qdepth[q];
+        else if (i_qdepth[q] > q_wm_r[q]) q_wm_r[q] <= i_qdepth[q];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register decode, setup phase
+  // ---------------------------------------------------------------------------
+  logic     [15:0] addr;
+  logic            dec_hit;
+  rd_ctl_t         dec_ctl;
+  stat_t           dec_val;
+  pg_t             dec_pg;
+
+  assign addr = i_req.addr;
+
+  always_comb begin
+    dec_hit = 1'b0;
+    dec_ctl = '0;
+    dec_ctl.kind = RK_ZERO;
+    dec_val = '0;
+    rd_queue = '0;
+    rd_port = '0;
+    dec_pg = pg_t'({addr[6+:PORT_W], addr[2+:TC_W]});
+    if (addr[15:12] >= 4'h6 && addr[15:12] <= 4'h8) begin  // Q_CNT[q][k]
+      logic [9:0] qidx;
+      qidx = 10'(addr[15:6] - 10'h180);  // (addr - 0x6000) / 0x40
+      rd_queue = queue_t'(qidx);
+      if (int'(qidx) < NUM_QUEUES) begin
+        dec_hit = 1'b1;
+        dec_ctl.ctr = 1'b1;
+        dec_ctl.high = addr[2];
+        dec_ctl.k = addr[5:3];
+        dec_ctl.kind = (addr[5:3] == 3'd7) ? RK_ZERO : RK_QCNT;
+        dec_ctl.mc = int'(qidx) >= NUM_UC_QUEUES;
+        dec_ctl.pipe = port_pipe(queue_port(rd_queue));
+      end
+    end else if (addr[15:10] == 6'b100100) begin  // 0x9000: P_CNT[i][k]
+      rd_port = port_t'(addr[9:6]);
+      if (int'(addr[9:6]) < NUM_PORTS) begin
+        dec_hit = 1'b1;
+        dec_ctl.ctr = 1'b1;
+        dec_ctl.high = addr[2];
+        dec_ctl.k = addr[5:3];
+        dec_ctl.kind = (addr[5:3] >= 3'd6) ? RK_ZERO : RK_PCNT;
+      end
+    end else if (addr[15:8] == 8'h94) begin  // 0x9400: 64-bit flop counters
+      if (int'(addr[7:3]) < NUM_DROP_REASONS || int'(addr[7:3]) >= C_ECC_CORR) begin
+        dec_hit = 1'b1;
+        dec_ctl.ctr = 1'b1;
+        dec_ctl.high = addr[2];
+        dec_ctl.kind = RK_VAL;
+        dec_val = fc_r[addr[7:3]];
+      end
+    end else if (addr[15:10] == 6'b100110) begin  // 0x9800: PG_CELLS, PG_HR_WM
+      if (int'(addr[9:6]) < NUM_PORTS) begin
+        dec_hit = 1'b1;
+        dec_ctl.kind = RK_VAL;
+        if (addr[5]) dec_val = {32'd0, i_pfc_xoff[addr[6+:PORT_W]][addr[2+:TC_W]], 15'd0,
+                                16'(hr_wm_r[dec_pg])};
+        else dec_val = {32'd0, 16'(i_pg_hr[dec_pg]), 16'(i_pg_p[dec_pg])};
+      end
+    end else if (addr[15:10] == 6'b100111) begin  // 0x9C00: QDEPTH_WM[q]
+      if (int'(addr[9:2]) < NUM_QUEUES) begin
+        dec_hit = 1'b1;
+        dec_ctl.kind = RK_VAL;
+        dec_val = STAT_W'(q_wm_r[addr[2+:QUEUE_W]]);
+      end
+    end else if (addr[15:11] == 5'b10100) begin  // 0xA000: XOFF_CNT, PAUSE_CNT
+      rd_port = port_t'(addr[10:7]);
+      if (int'(addr[10:7]) < NUM_PORTS) begin
+        dec_hit = 1'b1;
+        dec_ctl.ctr = 1'b1;
+        dec_ctl.high = addr[2];
+        dec_ctl.kind = RK_PFC;
+        dec_ctl.pfc_field = addr[6:3];
+      end
+    end else if (addr[15:8] == 8'h30) begin  // RX/TX/DROP_FRAMES[i]: low words of P_CNT
+      rd_port = port_t'(addr[7:4]);
+      if (int'(addr[7:4]) < NUM_PORTS && addr[3:2] != 2'd3) begin
+        dec_hit = 1'b1;
+        dec_ctl.ctr = 1'b1;
+        dec_ctl.kind = RK_PCNT;
+        dec_ctl.k = (addr[3:2] == 2'd0) ? 3'(K_RX_FRAMES) :
+                    (addr[3:2] == 2'd1) ? 3'(K_TX_FRAMES) : 3'(K_DROP_FRAMES);
+      end
+    end else if (addr[15:8] == 8'h32) begin  // DROP[r]
+      if (int'(addr[7:2]) < NUM_DROP_REASONS) begin
+        dec_hit = 1'b1;
+        dec_ctl.ctr = 1'b1;
+        dec_ctl.kind = RK_VAL;
+        dec_val = fc_r[addr[2+:FC_W]];
+      end
+    end else if (addr[15:8] == 8'h33) begin  // ECC and error page
+      dec_hit = 1'b1;
+      dec_ctl.kind = RK_VAL;
+      dec_ctl.ctr = 1'b1;
+      if (addr[7:5] == 3'b000) begin  // ECC_CORR[m], ECC_UNCORR[m]
+        dec_val = fc_r[(addr[2] ? C_ECC_UNCORR : C_ECC_CORR)+int'(addr[4:3])];
+      end else if (addr[7:4] == 4'h2) begin  // ECC_ADDR[m]
+        dec_ctl.ctr = 1'b0;
+        dec_val = STAT_W'({ecc_addr_valid_r[addr[3:2]], ECC_ADDR_W'(ecc_addr_r[addr[3:2]])});
+      end else begin
+        unique case (addr[7:0])
+          8'h40: dec_val = fc_r[C_DBL_FREE];
+          8'h44: dec_val = fc_r[C_DBL_ALLOC];
+          8'h48: begin
+            dec_ctl.ctr = 1'b0;
+            dec_val = STAT_W'({err_cell_valid_r, 15'd0, ERR_CELL_W'(err_cell_r)});
+          end
+          8'h4C: dec_val = fc_r[C_AUDIT];
+          8'h50: dec_val = fc_r[C_SUP_SRC];
+          8'h54: dec_val = fc_r[C_SUP_DIS];
+          8'h58: dec_val = fc_r[C_CPY_DROP];
+          8'h5C: dec_val = fc_r[C_CREDIT_OVF];
+          8'h60: dec_val = fc_r[C_Q_CUT];
+          default: dec_hit = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  assign o_hit = i_req.setup && dec_hit;
+  assign rd_start = o_hit && !i_req.write;
+
+  // ---------------------------------------------------------------------------
+  // Read pipeline: R1 lane data, operands; R2 pair sums; R3 total, latch
+  // ---------------------------------------------------------------------------
+  logic    rd1_valid_r;
+  logic    rd2_valid_r;
+  logic    rd3_valid_r;
+  rd_ctl_t rd1_ctl_r;
+  logic    [1:0] rd2_ctl_r;  // {ctr, high}
+  logic    [1:0] rd3_ctl_r;
+  stat_t   rd1_val_r;
+  stat_t   [3:0] opnd;
+  stat_t   [3:0] opnd_r;
+  stat_t   sum_ab_r;
+  stat_t   sum_cd_r;
+  stat_t   total;
+  logic    [31:0] hi_latch_r;
+  logic    clear_done_r;
+
+  // Field of lane data for register index k, or 0 where the lane keeps no such counter
+  function automatic stat_t fq_field(input logic [FQ_FIELDS-1:0][STAT_W-1:0] d,
+                                     input logic [2:0] k);
+    unique case (int'(k))
+      K_ENQ_FRAMES: return d[F_ENQ_FRAMES];
+      K_ENQ_BYTES: return d[F_ENQ_BYTES];
+      K_DROP_FRAMES: return d[F_DROP_FRAMES];
+      K_DROP_BYTES: return d[F_DROP_BYTES];
+      K_ECN_FRAMES: return d[F_ECN_FRAMES];
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic stat_t p_field(input logic [FP_FIELDS-1:0][STAT_W-1:0] d,
+                                    input logic [2:0] k);
+    unique case (int'(k))
+      K_RX_FRAMES: return d[F_RX_FRAMES];
+      K_RX_BYTES: return d[F_RX_BYTES];
+      K_DROP_FRAMES: return d[F_DROP_FRAMES];
+      K_DROP_BYTES: return d[F_DROP_BYTES];
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic stat_t e_field(input logic [E_FIELDS-1:0][STAT_W-1:0] d,
+                                    input logic [2:0] k);
+    unique case (int'(k))
+      K_TX_FRAMES: return d[F_TX_FRAMES];
+      K_TX_BYTES: return d[F_TX_BYTES];
+      K_DROP_FRAMES: return d[F_DROP_FRAMES];
+      K_DROP_BYTES: return d[F_DROP_BYTES];
+      default: return '0;
+    endcase
+  endfunction
+
+  always_comb begin
+    opnd = '0;
+    unique case (rd1_ctl_r.kind)
+      RK_QCNT: begin
+        for (int p = 0; p < NUM_PIPES; p++) begin
+          opnd[p] = rd1_ctl_r.mc ? fq_field(cq_rd[p], rd1_ctl_r.k) : fq_field(fq_rd[p], rd1_ctl_r.k);
+        end
+        opnd[2] = e_field(eq_rd[rd1_ctl_r.pipe], rd1_ctl_r.k);
+      end
+      RK_PCNT: begin
+        for (int p = 0; p < NUM_PIPES; p++) begin
+          opnd[p]   = p_field(fp_rd[p], rd1_ctl_r.k);
+          opnd[2+p] = e_field(ep_rd[p], rd1_ctl_r.k);
+        end
+      end
+      RK_PFC: opnd[0] = pfc_rd[rd1_ctl_r.pfc_field];
+      RK_VAL: opnd[0] = rd1_val_r;
+      default: ;
+    endcase
+  end
+
+  assign total = sum_ab_r + sum_cd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd1_valid_r <= 1'b0;
+      rd2_valid_r <= 1'b0;
+      rd3_valid_r <= 1'b0;
+      hi_latch_r <= '0;
+      clear_done_r <= 1'b0;
+    end else begin
+      rd1_valid_r <= rd_start;
+      rd2_valid_r <= rd1_valid_r;
+      rd3_valid_r <= rd2_valid_r;
+      clear_done_r <= o_clear_done;
+      if (rd3_valid_r && rd3_ctl_r[1] && !rd3_ctl_r[0]) hi_latch_r <= total[63:32];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd1_ctl_r <= dec_ctl;
+    rd1_val_r <= dec_val;
+    rd2_ctl_r <= {rd1_ctl_r.ctr, rd1_ctl_r.high};
+    opnd_r <= opnd;
+    rd3_ctl_r <= rd2_ctl_r;
+    sum_ab_r <= opnd_r[0] + opnd_r[1];
+    sum_cd_r <= opnd_r[2] + opnd_r[3];
+  end
+
+  assign o_rd_done = rd3_valid_r;
+  always_comb begin
+    if (!clear_done_r) o_rd_data = '0;  // counter RAMs not yet cleared
+    else if (rd3_ctl_r[0]) o_rd_data = hi_latch_r;
+    else o_rd_data = total[31:0];
+  end
+
+  // Write data is not stored here (watermark writes clear); free_cells is read in stf_csr
+  logic unused_in;
+  assign unused_in = ^{i_req.wdata, i_req.strb, i_req.write, fcm_evt_r.free_cells,
+                       fcm_evt_r.inj_done, i_mcr_evt.copy};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  if (NUM_PORTS > (1 << FC_INC_W) - 1 || CNT_W > 16 || CELL_W > ERR_CELL_W ||
+      NODE_W > ECC_ADDR_W || NUM_QUEUES > 256) begin : g_width_check
+    $error("stf_csr_stats: a field of the register map is narrower than its source");
+  end
+
+`ifndef SYNTHESIS
+  // Lane event never dropped: one egress event per pipe a cycle, events in range
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_lane_check
+    a_tx_drain_exclusive :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tx_r[p].valid && drain_r[p].valid));
+    a_tx_queue_of_pipe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tx_r[p].valid |-> port_pipe(queue_port(tx_r[p].queue)) == PIPE_W'(p));
+    a_drain_queue_of_pipe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_r[p].valid |-> port_pipe(queue_port(drain_r[p].queue)) == PIPE_W'(p));
+    a_fate_uc_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fate_r[p].valid && fate_r[p].q_known |-> int'(fate_r[p].queue) < NUM_UC_QUEUES);
+  end
+  for (genvar l = 0; l < 2; l++) begin : g_copy_check
+    a_copy_mc_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      copy_r[l].valid |-> int'(copy_r[l].queue) >= NUM_UC_QUEUES);
+  end
+  a_events_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|{fate_r[0].valid, fate_r[NUM_PIPES-1].valid, copy_r[0].valid, copy_r[1].valid,
+       tx_r[0].valid, tx_r[NUM_PIPES-1].valid}) |-> o_clear_done);
+  // Pending PFC rises never wrap before their sweep
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_pend_check
+    for (genvar f = 0; f < PFC_FIELDS; f++) begin : g_field
+      a_pend_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(pend_r[i][f]) < (1 << PEND_W) - 1);
+    end
+  end
+  // APB read consistency: one read in flight; a high word returns the latch of the pair
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_start |-> !rd1_valid_r && !rd2_valid_r && !rd3_valid_r);
+  a_high_from_latch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd3_valid_r && rd3_ctl_r[0] && clear_done_r |-> o_rd_data == hi_latch_r);
+`endif
+
+endmodule
