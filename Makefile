@@ -1,6 +1,6 @@
 # Stonefish-TM: lint, test and elaboration of every shipped build.
 BUILDS      := default reduced mixed_a mixed_b
-UNITS       := stf_fcm stf_qm
+UNITS       := stf_fcm stf_qm stf_csr_stats
 JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
 VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique \

@@ -185,7 +185,7 @@
 
 #define STF_QDEPTH(q)           (0x2000u + 4u * (q))
 
-/* ---- Counters (32-bit, wrap, cleared at reset) --------------------------- */
+/* ---- Counters: low words of the 64-bit counters (Statistics), 3 wait states --- */
 #define STF_RX_FRAMES(port)     (0x3000u + 0x10u * (port))
 #define STF_TX_FRAMES(port)     (0x3004u + 0x10u * (port))
 #define STF_DROP_FRAMES(port)   (0x3008u + 0x10u * (port))
@@ -244,6 +244,51 @@
 
 /* ---- PFC watchdog (stf_cng) ------------------------------------------------- */
 
-/* ---- Statistics (stf_csr) --------------------------------------------------- */
+/* ---- Statistics (stf_csr) --------------------------------------------------- *
+ * 64-bit counters: low word at +0, high at +4. A low-word read latches the high word;
+ * a high-word read returns the latch. Reads have 3 wait states. Not cleared by software. */
+#define STF_Q_CNT(q, k)         (0x6000u + 0x40u * (q) + 8u * (k))
+#define STF_Q_ENQ_FRAMES        0u
+#define STF_Q_ENQ_BYTES         1u
+#define STF_Q_TX_FRAMES         2u
+#define STF_Q_TX_BYTES          3u
+#define STF_Q_DROP_FRAMES       4u
+#define STF_Q_DROP_BYTES        5u
+#define STF_Q_ECN_FRAMES        6u
+#define STF_Q_CNT_FIELDS        8u   /* k = 7 reads 0 */
+
+#define STF_P_CNT(port, k)      (0x9000u + 0x40u * (port) + 8u * (k))
+#define STF_P_RX_FRAMES         0u
+#define STF_P_RX_BYTES          1u
+#define STF_P_TX_FRAMES         2u
+#define STF_P_TX_BYTES          3u
+#define STF_P_DROP_FRAMES       4u
+#define STF_P_DROP_BYTES        5u
+#define STF_P_CNT_FIELDS        8u   /* k = 6, 7 read 0 */
+
+#define STF_DROP64(reason)      (0x9400u + 8u * (reason))
+#define STF_ECC_CORR64(mem)     (0x9480u + 8u * (mem))
+#define STF_ECC_UNCORR64(mem)   (0x94A0u + 8u * (mem))
+#define STF_DBL_FREE64          0x94C0u
+#define STF_DBL_ALLOC64         0x94C8u
+#define STF_AUDIT_ERR64         0x94D0u
+#define STF_SUP_SRC64           0x94D8u
+#define STF_SUP_DIS64           0x94E0u
+#define STF_CPY_DROP64          0x94E8u
+#define STF_CREDIT_OVF64        0x94F0u
+#define STF_Q_CUT64             0x94F8u
+
+#define STF_PG_CELLS(port, tc)  (0x9800u + 0x40u * (port) + 4u * (tc))
+#define STF_PG_CELLS_P_SHIFT    0
+#define STF_PG_CELLS_HR_SHIFT   16
+#define STF_PG_HR_WM(port, tc)  (0x9820u + 0x40u * (port) + 4u * (tc))
+#define STF_PG_HR_WM_FIELD      0x0000FFFFu
+#define STF_PG_XOFF             (1u << 31)
+#define STF_QDEPTH_WM(q)        (0x9C00u + 4u * (q))   /* write clears */
+
+#define STF_XOFF_CNT(port, tc)  (0xA000u + 0x80u * (port) + 8u * (tc))
+#define STF_PAUSE_CNT(port, tc) (0xA040u + 0x80u * (port) + 8u * (tc))
+
+#define STF_STATS_RD_WAIT       3u
 
 #endif /* STF_REGS_H */

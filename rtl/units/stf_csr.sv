@@ -623,10 +623,10 @@ module stf_csr
   end
 
 `ifndef SYNTHESIS
-  // APB4: an access phase follows its setup phase with the same transfer
+  // APB4: an access phase follows its setup phase, or its own cycle with PREADY low
   a_apb_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $past(
-      i_psel && !i_penable
+      i_psel && (!i_penable || !o_pready)
   ));
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $stable(

@@ -80,7 +80,7 @@ module stf_csr_stats
   localparam int C_Q_CUT = 31;
   localparam int NUM_FLOP_CTR = 32;
   localparam int FC_W = $clog2(NUM_FLOP_CTR);
-  localparam int FC_INC_W = 5;  // credit overflows: up to NUM_PORTS a cycle
+  localparam int FC_INC_W = $clog2(NUM_QUEUES + 1);  // queue cuts: any number a cycle
 
   localparam int CUT_GROUP = 16;  // q_cut popcount: groups, then their sum
   localparam int CUT_GROUPS = (NUM_QUEUES + CUT_GROUP - 1) / CUT_GROUP;
@@ -429,12 +429,12 @@ module stf_csr_stats
       fc_inc_r[C_SUP_DIS] <= FC_INC_W'(sup_dis_r[0]) + FC_INC_W'(sup_dis_r[1]);
       fc_inc_r[C_CPY_DROP] <= FC_INC_W'(cpy_drop_r[0]) + FC_INC_W'(cpy_drop_r[1]);
       begin
-        logic [FC_INC_W:0] n;
+        logic [FC_INC_W-1:0] n;
         n = '0;
         for (int p = 0; p < NUM_PIPES; p++) begin
-          for (int i = 0; i < NUM_PORTS; i++) n = n + (FC_INC_W + 1)'(credit_ovf_r[p][i]);
+          for (int i = 0; i < NUM_PORTS; i++) n = n + FC_INC_W'(credit_ovf_r[p][i]);
         end
-        fc_inc_r[C_CREDIT_OVF] <= FC_INC_W'(n);  // one pipe's ports a cycle: at most NUM_PORTS
+        fc_inc_r[C_CREDIT_OVF] <= n;
       end
       for (int g = 0; g < CUT_GROUPS; g++) begin
         logic [CUT_GRP_W-1:0] n;
@@ -745,7 +745,7 @@ module stf_csr_stats
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  if (NUM_PORTS > (1 << FC_INC_W) - 1 || CNT_W > 16 || CELL_W > ERR_CELL_W ||
+  if (CNT_W > 16 || CELL_W > ERR_CELL_W ||
       NODE_W > ECC_ADDR_W || NUM_QUEUES > 256) begin : g_width_check
     $error("stf_csr_stats: a field of the register map is narrower than its source");
   end
