@@ -204,5 +204,89 @@ Multicast (stf_mcr)
 Configuration and events (stf_csr)
 ----------------------------------
 
-``cfg_t`` is registered in stf_csr and fans out to every unit. Event records are pulses
-sampled by stf_csr every cycle; counters in stf_csr count them.
+``cfg_t`` is registered in stf_csr and fans out to every unit. Event records
+(``stf_pkg``, "Statistics event records") are pulses sampled by stf_csr every cycle and
+counted in ``stf_csr_stats``.
+
+* APB: decode and read data registered in the setup phase; no wait states, except reads
+  of counters (0x3000 … 0x33FF, 0x6000 … 0xFFFF): the setup phase starts the read in
+  stf_csr_stats, whose data is ready 3 cycles later (``PREADY`` in the 4th access cycle).
+  A refused write (``LOSSLESS_TC``, ``TC_QMAP``) is decided in the setup phase from the
+  write data and ``LL_USED``/``HR_USED``.
+* ``o_init_done`` = free lists built and counter RAMs cleared (a row a cycle, 128 cycles
+  in the default build).
+
+Statistics (stf_csr_stats)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================  =========================  ======================================
+record                  source, cycle              events a cycle at peak
+======================  =========================  ======================================
+``stat_fate_t`` × 2     stf_ing stage 6, last beat  1 per pipe (a frame of one beat)
+                        (``o_evt``, registered)
+``stat_copy_t`` × 2     stf_mcr S3 (answer of the   1 per copy lane
+                        queue check)
+``stat_tx_t`` × 2       stf_rd, cycle after the     1 per pipe, either a transmit or a
+``stat_drain_t`` × 2    last egress beat / drained  drain: both go with the pipe's one
+                        release leaving             release a cycle
+XOFF, pause state       stf_adm, ``i_pfc_pause``    up to 256 rises; pending counts,
+                                                    swept one port a cycle
+======================  =========================  ======================================
+
+Peak: 2 fates + 2 copies + 2 egress events every cycle, each touching a queue row and
+(fates, egress) a port row. One counter RAM per lane and kind of row, so each RAM has at
+most one read-modify-write a cycle; a register read adds the lanes that can touch the
+counter.
+
+=========  ==========================  =======================  ===========  =============
+RAM        lane                        rows (default)           word         read sums
+=========  ==========================  =======================  ===========  =============
+FQ × 2     fate, pipe p                unicast queues (128)     5 × 64       Q: FQ0 + FQ1
+FP × 2     fate, pipe p                ports (16)               4 × 64       + EQ(pipe of
+CQ × 2     copy lane l                 multicast queues (32)    5 × 64       q), or CQ0 +
+EQ × 2     egress, pipe p (a queue's   the pipe's queues (80)   4 × 64       CQ1 + EQ;
+           events come from its pipe)                                        P: FP0 + FP1 +
+EP × 2     egress, pipe p: tx row      ports (16)               4 × 64       EP0 + EP1
+           egress port, drain row src
+PFC        sweep                       ports (16)               16 × 64      one lane
+=========  ==========================  =======================  ===========  =============
+
+FQ/CQ fields: enqueued frames, bytes, dropped frames, bytes, ECN frames; FP: received
+frames, bytes, dropped frames, bytes; EQ/EP: transmitted frames, bytes, dropped
+(drained) frames, bytes. Each RAM is ``stf_ram_tp`` twice: the main copy for the
+read-modify-write and a mirror written with the same word, whose read port serves
+register reads, so a read never takes an update's read slot. A one-port RAM cannot do a
+read and a write every cycle, so it cannot sustain one read-modify-write a cycle; a read
+port shared with register reads would starve them at a sustained event a cycle. Default
+build: 344 Kbit of counter RAM including mirrors; FP and EP (4,096 bits each) stay flops.
+
+Read-modify-write (``stf_csr_ctr``), event in cycle c at the lane input (one cycle after
+the unit's record):
+
+======  ==============================================================================
+cycle   what happens
+======  ==============================================================================
+c       main RAM read of the row
+c + 1   read data; forwarding: the sum in stage c + 2 of the same row (previous event),
+        else the word written in c + 1 of the same row (event before), else the RAM word
+c + 2   each field + its increment (a ≤ 14-bit add into 64 bits); main and mirror written
+======  ==============================================================================
+
+So an event on a stf_csr_stats input in cycle c is in a register read whose setup phase
+is at c + 4 or later (``tb_stf_csr_stats`` checks this exactly), and in the read of the
+interface specification's "16 cycles after the event".
+
+Register read: setup phase s, every lane's mirror read at its row; s + 1 field select
+into four 64-bit operands; s + 2 two pair sums; s + 3 total, low word out, high word
+latched (a low-word read) or the latch out (a high-word read). The whole 64-bit value is
+one snapshot of all lanes at the edge ending s.
+
+PFC transitions: per port and TC, rises of ``o_pfc_xoff`` and of ``i_pfc_pause``
+(registered once) add to a pending count (``log2(NPORT + 1)`` bits); each cycle one port's
+pending counts go into the PFC RAM row by row, round-robin, so a port waits at most NPORT
+cycles. The 64-bit error and drop counters are flops (30 of them; a RAM lane with its
+pipeline is larger); their increments are registered from the events, then added.
+
+Watermarks: ``HR`` and ``P`` per PG come from ``stf_adm`` (``o_pg_hr``, ``o_pg_p``,
+registers), U from ``o_qdepth``; each watermark flop takes the max every cycle, and a
+register write in its access phase loads the current value.

@@ -1,6 +1,6 @@
 // Header check of stf_csr: every register of sw/stf_regs.h read, written and swept over
-// APB against the header's offsets, masks and reset values; counters, logs and interrupts.
-// Event inputs are packed by hand from the stf_pkg records (MSB-first packed structs).
+// APB against the header's offsets, masks and reset values; counters, logs, interrupts and
+// refused writes. Event inputs are packed by hand from the stf_pkg records (MSB first).
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -26,15 +26,31 @@ constexpr int PORT_W = clog2(STF_NUM_PORTS);
 constexpr int CELL_W = clog2(STF_NUM_CELLS);
 constexpr int CNT_W = CELL_W + 1;
 constexpr int NODE_W = clog2(STF_NUM_CELLS + STF_NUM_CELLS / 4);
-constexpr int ING_W = 6 + 2 * PORT_W;  // {rx, rx_port, drop, drop_port, reason[4]}
-constexpr int RD_W = 2 + 2 * PORT_W;   // {drain, drain_port, tx, tx_port}
+constexpr int QUEUE_W = clog2(STF_NUM_QUEUES);
+constexpr int BANK_W = clog2(STF_NUM_BANKS);
+constexpr int LEN_W = 14;
+// stat_fate_t {valid, drop, reason[4], q_known, queue, src, ecn, len}
+constexpr int FATE_W = 8 + QUEUE_W + PORT_W + LEN_W;
+// rd_evt_t {tx {valid, queue, port, len}, drain {valid, mc, reason[4], queue, src, len}}
+constexpr int DRAIN_W = 6 + QUEUE_W + PORT_W + LEN_W;
+constexpr int TX_W = 1 + QUEUE_W + PORT_W + LEN_W;
+constexpr int RD_W = TX_W + DRAIN_W;
+// mcr_evt_t {sup_src[2], sup_dis[2], cpy_drop[2], copy[1:0] {valid, ok, ecn, queue, len}}
+constexpr int COPY_W = 3 + QUEUE_W + LEN_W;
+constexpr int MCR_FLAGS = 2 * COPY_W;
+// fcm_evt_t {dbl_free[3], dbl_alloc[BANK_W+1], ptr, audit_err, inj_done, free_cells}
+constexpr int FCM_PTR = CNT_W + 2;
+constexpr int FCM_DBL_ALLOC = FCM_PTR + CELL_W;
+constexpr int FCM_DBL_FREE = FCM_DBL_ALLOC + BANK_W + 1;
 constexpr int ECC_W = 8 + NODE_W;      // {corr[4], uncorr[4], addr}
+constexpr int MAX_WAITS = STF_STATS_RD_WAIT;
 constexpr int CFG_INJ_MASK = 0;        // cfg_t ends {inj_arm, inj_mem[3], inj_mask[8]}
 constexpr int CFG_INJ_MEM = 8;
 constexpr int CFG_INJ_ARM = 11;
 
 Vstf_csr* dut;
 int fails;
+int last_waits;
 std::mt19937 rng;
 
 void fail(const std::string& what, uint32_t addr, uint32_t exp, uint32_t got) {
@@ -84,7 +100,7 @@ void clear_events() {
   clear(dut->i_rd_evt);
   clear(dut->i_mcr_evt);
   clear(dut->i_sch_evt);
-  set_bits(dut->i_fcm_evt, CNT_W, CELL_W + 4, 0);  // all but free_cells
+  set_bits(dut->i_fcm_evt, CNT_W, FCM_DBL_FREE + 3 - CNT_W, 0);  // all but free_cells
   clear(dut->i_ecc_evt);
   dut->i_inj_done = 0;
   clear(dut->i_q_cut);
@@ -116,7 +132,15 @@ Apb apb(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xF) {
   tick();
   dut->i_penable = 1;
   dut->eval();
-  if (!dut->o_pready) fail("PREADY low in access phase", addr, 1, 0);
+  // Counter reads have wait states; writes and other reads none
+  int waits = 0;
+  while (!dut->o_pready && waits <= MAX_WAITS) {
+    tick();
+    waits++;
+  }
+  if (!dut->o_pready) fail("PREADY low after the wait states", addr, 1, 0);
+  if (waits > 0 && write) fail("wait state on a write", addr, 0, waits);
+  last_waits = waits;
   Apb r{dut->o_prdata, dut->o_pslverr != 0};
   tick();
   dut->i_psel = 0;
@@ -210,6 +234,42 @@ void build_table() {
   add("CPY_DROP", STF_CPY_DROP, 0, 0, RO);
   add("CREDIT_OVF", STF_CREDIT_OVF, 0, 0, RO);
   add("Q_CUT", STF_Q_CUT, 0, 0, RO);
+  // Statistics window: every 64-bit word pair, and the PG and watermark registers
+  for (int q = 0; q < STF_NUM_QUEUES; q++) {
+    for (uint32_t k = 0; k < STF_Q_CNT_FIELDS; k++) {
+      add("Q_CNT[" + std::to_string(q) + "][" + std::to_string(k) + "]", STF_Q_CNT(q, k), 0, 0, RO);
+      add("Q_CNT_HI", STF_Q_CNT(q, k) + 4, 0, 0, RO);
+    }
+    add(idx("QDEPTH_WM", q), STF_QDEPTH_WM(q), 0, 0, RO);  // a write restarts it
+  }
+  for (int i = 0; i < STF_NUM_PORTS; i++) {
+    for (uint32_t k = 0; k < STF_P_CNT_FIELDS; k++) {
+      add("P_CNT[" + std::to_string(i) + "][" + std::to_string(k) + "]", STF_P_CNT(i, k), 0, 0, RO);
+      add("P_CNT_HI", STF_P_CNT(i, k) + 4, 0, 0, RO);
+    }
+    for (int g = 0; g < STF_NUM_TC; g++) {
+      add("PG_CELLS", STF_PG_CELLS(i, g), 0, 0, RO);
+      add("PG_HR_WM", STF_PG_HR_WM(i, g), 0, 0, RO);
+      add("XOFF_CNT", STF_XOFF_CNT(i, g), 0, 0, RO);
+      add("XOFF_CNT_HI", STF_XOFF_CNT(i, g) + 4, 0, 0, RO);
+      add("PAUSE_CNT", STF_PAUSE_CNT(i, g), 0, 0, RO);
+      add("PAUSE_CNT_HI", STF_PAUSE_CNT(i, g) + 4, 0, 0, RO);
+    }
+  }
+  std::vector<uint32_t> c64;
+  for (int r = 0; r < STF_NUM_DROP_REASONS; r++) c64.push_back(STF_DROP64(r));
+  for (int m = 0; m < STF_NUM_ECC_MEMS; m++) {
+    c64.push_back(STF_ECC_CORR64(m));
+    c64.push_back(STF_ECC_UNCORR64(m));
+  }
+  for (uint32_t a : {STF_DBL_FREE64, STF_DBL_ALLOC64, STF_AUDIT_ERR64, STF_SUP_SRC64,
+                     STF_SUP_DIS64, STF_CPY_DROP64, STF_CREDIT_OVF64, STF_Q_CUT64}) {
+    c64.push_back(a);
+  }
+  for (uint32_t a : c64) {
+    add("CTR64", a, 0, 0, RO);
+    add("CTR64_HI", a + 4, 0, 0, RO);
+  }
 }
 
 Reg* find(uint32_t addr) {
@@ -247,7 +307,7 @@ void test_rw() {
       if (w.err) fail(r.name + " PSLVERR on write", r.addr, 0, 1);
       check_reg(r, "RO write");
     }
-    if (r.kind != RW) continue;
+    if (r.kind != RW || r.addr == STF_LOSSLESS_TC) continue;  // test_lossless
     uint32_t pats[4] = {0xFFFFFFFFu, 0u, (uint32_t)rng(), (uint32_t)rng()};
     for (uint32_t p : pats) {
       wr(r.addr, p);
@@ -267,6 +327,53 @@ void test_rw() {
     wr(r.addr, r.reset);
     r.cur = r.reset;
   }
+}
+
+void settle() {
+  for (int i = 0; i < 6; i++) tick();
+}
+
+// LOSSLESS_TC: more than two bits refused; while lossless cells are held, a change of the
+// lossless set or of a lossless TC's queue is refused (PSLVERR, old value kept)
+void test_lossless() {
+  Reg* ll = find(STF_LOSSLESS_TC);
+  Reg* qmap = find(STF_TC_QMAP);
+  struct Case {
+    uint32_t value;
+    bool ok;
+  };
+  const Case cases[] = {{0x07u, false}, {0x81u, true}, {0xFFu, false}, {0x01u, true},
+                        {0x00u, true},  {0x70u, false}, {0x18u, true}};
+  for (const Case& c : cases) {
+    Apb w = apb(true, STF_LOSSLESS_TC, c.value);
+    if (w.err == c.ok) fail("LOSSLESS_TC PSLVERR", STF_LOSSLESS_TC, !c.ok, w.err);
+    if (c.ok) ll->cur = c.value;
+    check_reg(*ll, "refusal");
+  }
+  // Lossless cells held: LL_USED (status word 5) not 0
+  const uint32_t cmask = (1u << CNT_W) - 1;
+  set_bits(dut->i_adm_status, 5 * CNT_W, CNT_W, 3 & cmask);
+  settle();
+  Apb w = apb(true, STF_LOSSLESS_TC, 0x08u);
+  if (!w.err) fail("LOSSLESS_TC change while lossless cells held", STF_LOSSLESS_TC, 1, 0);
+  w = apb(true, STF_LOSSLESS_TC, 0x18u);
+  if (w.err) fail("LOSSLESS_TC same value while lossless cells held", STF_LOSSLESS_TC, 0, 1);
+  check_reg(*ll, "busy");
+  // TC 3 is lossless: moving it is refused, moving TC 0 is not
+  uint32_t moved3 = qmap->cur ^ (1u << 9);
+  w = apb(true, STF_TC_QMAP, moved3);
+  if (!w.err) fail("TC_QMAP moves a lossless TC while busy", STF_TC_QMAP, 1, 0);
+  check_reg(*qmap, "busy");
+  uint32_t moved0 = qmap->cur ^ 1u;
+  w = apb(true, STF_TC_QMAP, moved0);
+  if (w.err) fail("TC_QMAP moves a lossy TC while busy", STF_TC_QMAP, 0, 1);
+  qmap->cur = moved0 & qmap->mask;
+  check_reg(*qmap, "busy lossy");
+  wr(STF_TC_QMAP, qmap->reset);
+  qmap->cur = qmap->reset;
+  set_bits(dut->i_adm_status, 5 * CNT_W, CNT_W, 0);
+  settle();
+  check_reg(*qmap, "restored");
 }
 
 // Every word address: mapped ones answer without PSLVERR with their value, reserved ones
@@ -295,13 +402,31 @@ void test_sweep() {
   printf("sweep: %d mapped, %d reserved, %d unmapped\n", mapped, rsv, unmapped);
 }
 
-void ing_event(int pipe, bool rx, int rx_port, bool drop, int drop_port, int reason) {
-  int b = pipe * ING_W;
-  set_bits(dut->i_ing_evt, b + 0, 4, reason);
-  set_bits(dut->i_ing_evt, b + 4, PORT_W, drop_port);
-  set_bits(dut->i_ing_evt, b + 4 + PORT_W, 1, drop);
-  set_bits(dut->i_ing_evt, b + 5 + PORT_W, PORT_W, rx_port);
-  set_bits(dut->i_ing_evt, b + 5 + 2 * PORT_W, 1, rx);
+void fate_event(int pipe, int src, bool drop, int reason, int len) {
+  int b = pipe * FATE_W;
+  set_bits(dut->i_ing_evt, b, LEN_W, len);
+  set_bits(dut->i_ing_evt, b + LEN_W + 1, PORT_W, src);
+  set_bits(dut->i_ing_evt, b + LEN_W + 1 + PORT_W + QUEUE_W + 1, 4, reason);
+  set_bits(dut->i_ing_evt, b + LEN_W + 1 + PORT_W + QUEUE_W + 5, 1, drop);
+  set_bits(dut->i_ing_evt, b + FATE_W - 1, 1, 1);
+}
+
+// Transmit of a frame of queue q to its port on pipe p (tx sits above drain)
+void tx_event(int pipe, int q, int port, int len) {
+  int b = pipe * RD_W + DRAIN_W;
+  set_bits(dut->i_rd_evt, b, LEN_W, len);
+  set_bits(dut->i_rd_evt, b + LEN_W, PORT_W, port);
+  set_bits(dut->i_rd_evt, b + LEN_W + PORT_W, QUEUE_W, q);
+  set_bits(dut->i_rd_evt, b + TX_W - 1, 1, 1);
+}
+
+void drain_event(int pipe, int q, int src, int reason, int len) {
+  int b = pipe * RD_W;
+  set_bits(dut->i_rd_evt, b, LEN_W, len);
+  set_bits(dut->i_rd_evt, b + LEN_W, PORT_W, src);
+  set_bits(dut->i_rd_evt, b + LEN_W + PORT_W, QUEUE_W, q);
+  set_bits(dut->i_rd_evt, b + LEN_W + PORT_W + QUEUE_W, 4, reason);
+  set_bits(dut->i_rd_evt, b + DRAIN_W - 1, 1, 1);
 }
 
 void ecc_event(int mem, int corr, int uncorr, uint32_t addr) {
@@ -311,40 +436,34 @@ void ecc_event(int mem, int corr, int uncorr, uint32_t addr) {
   set_bits(dut->i_ecc_evt, b + NODE_W + 4, 4, corr);
 }
 
-void settle() {
-  for (int i = 0; i < 6; i++) tick();
-}
-
 void test_counters() {
   const int P = STF_NUM_PORTS;
   int a = 1 % P, b = (P - 1), c = P / 2;
-  // Both pipes report rx on port a in one cycle, then a and b
-  ing_event(0, true, a, false, 0, 0);
-  ing_event(1, true, a, false, 0, 0);
+  // Frame fates: two from port a in one cycle, then drops from a and b, then from b
+  fate_event(0, a, false, 0, 64);
+  fate_event(1, a, false, 0, 200);
   tick();
-  ing_event(0, true, a, true, c, STF_DR_RUNT);
-  ing_event(1, true, b, true, c, STF_DR_RUNT);
+  fate_event(0, a, true, STF_DR_RUNT, 40);
+  fate_event(1, b, true, STF_DR_RUNT, 50);
   tick();
-  ing_event(1, false, 0, true, b, STF_DR_DT_LIMIT);
+  fate_event(1, b, true, STF_DR_DT_LIMIT, 9216);
   tick();
-  // tx on pipe 1's last port, twice
+  // Transmits to pipe 1's last port, twice
   for (int k = 0; k < 2; k++) {
-    set_bits(dut->i_rd_evt, RD_W, PORT_W, b);
-    set_bits(dut->i_rd_evt, RD_W + PORT_W, 1, 1);
+    tx_event(1, STF_QUEUE_UC(b, 0), b, 1000);
     tick();
   }
   // Drained frames from port a, one on each pipe in the same cycle
   for (int p = 0; p < 2; p++) {
-    set_bits(dut->i_rd_evt, p * RD_W + PORT_W + 1, PORT_W, a);
-    set_bits(dut->i_rd_evt, p * RD_W + 2 * PORT_W + 1, 1, 1);
+    drain_event(p, STF_QUEUE_UC(p * STF_PORTS_PER_PIPE, 1), a, STF_DR_DRAIN_DISABLED, 300);
   }
   tick();
   // Multicast copy events: one bit per copy lane
-  set_bits(dut->i_mcr_evt, 4, 2, 2);  // sup_src
-  set_bits(dut->i_mcr_evt, 2, 2, 1);  // sup_dis
-  set_bits(dut->i_mcr_evt, 0, 2, 3);  // cpy_drop
+  set_bits(dut->i_mcr_evt, MCR_FLAGS + 4, 2, 2);  // sup_src
+  set_bits(dut->i_mcr_evt, MCR_FLAGS + 2, 2, 1);  // sup_dis
+  set_bits(dut->i_mcr_evt, MCR_FLAGS, 2, 3);      // cpy_drop
   tick();
-  set_bits(dut->i_mcr_evt, 4, 2, 1);
+  set_bits(dut->i_mcr_evt, MCR_FLAGS + 4, 2, 1);
   tick();
   // ECC: corrected errors in NEXT, then an uncorrectable one; first address is kept
   ecc_event(STF_MEM_NEXT, 3, 0, 0x123 & ((1u << NODE_W) - 1));
@@ -360,25 +479,34 @@ void test_counters() {
   set_bits(dut->i_q_cut, STF_NUM_QUEUES - 1, 1, 1);
   tick();
   // Free-list errors: the first refused cell is logged
-  int fcm_ptr = CNT_W + 2;
-  set_bits(dut->i_fcm_evt, fcm_ptr, CELL_W, 0x2A5);
-  set_bits(dut->i_fcm_evt, fcm_ptr + CELL_W + 1, 1, 1);  // dbl_free
+  set_bits(dut->i_fcm_evt, FCM_PTR, CELL_W, 0x2A5);
+  set_bits(dut->i_fcm_evt, FCM_DBL_FREE, 3, 1);
   tick();
-  set_bits(dut->i_fcm_evt, fcm_ptr, CELL_W, 0x011);
-  set_bits(dut->i_fcm_evt, fcm_ptr + CELL_W, 1, 1);      // dbl_alloc
+  set_bits(dut->i_fcm_evt, FCM_PTR, CELL_W, 0x011);
+  set_bits(dut->i_fcm_evt, FCM_DBL_ALLOC, BANK_W + 1, 1);
   set_bits(dut->i_fcm_evt, CNT_W + 1, 1, 1);             // audit_err
+  tick();
+  // Two refused frees and two refused allocations in one cycle count two each
+  set_bits(dut->i_fcm_evt, FCM_DBL_FREE, 3, 2);
+  set_bits(dut->i_fcm_evt, FCM_DBL_ALLOC, BANK_W + 1, 2);
   tick();
   settle();
 
   expect("RX_FRAMES[a]", STF_RX_FRAMES(a), 3);
-  expect("RX_FRAMES[b]", STF_RX_FRAMES(b), 1);
+  expect("RX_FRAMES[b]", STF_RX_FRAMES(b), 2);
   expect("RX_FRAMES[c]", STF_RX_FRAMES(c), 0);
-  expect("DROP_FRAMES[c]", STF_DROP_FRAMES(c), 2);
-  expect("DROP_FRAMES[b]", STF_DROP_FRAMES(b), 1);
+  expect("DROP_FRAMES[c]", STF_DROP_FRAMES(c), 0);
+  expect("DROP_FRAMES[b]", STF_DROP_FRAMES(b), 2);
+  expect("RX_BYTES[a]", STF_P_CNT(a, STF_P_RX_BYTES), 64 + 200 + 40);
+  expect("DROP_BYTES[b]", STF_P_CNT(b, STF_P_DROP_BYTES), 50 + 9216);
+  expect("DROP_BYTES[a]", STF_P_CNT(a, STF_P_DROP_BYTES), 40 + 2 * 300);
+  expect("TX_BYTES[b]", STF_P_CNT(b, STF_P_TX_BYTES), 2000);
+  expect("Q_TX_FRAMES", STF_Q_CNT(STF_QUEUE_UC(b, 0), STF_Q_TX_FRAMES), 2);
+  expect("Q_DROP_FRAMES pipe 1", STF_Q_CNT(STF_QUEUE_UC(STF_PORTS_PER_PIPE, 1), STF_Q_DROP_FRAMES), 1);
   expect("DROP[RUNT]", STF_DROP(STF_DR_RUNT), 2);
   expect("DROP[DT_LIMIT]", STF_DROP(STF_DR_DT_LIMIT), 1);
   expect("DROP[ERROR]", STF_DROP(STF_DR_ERROR), 0);
-  expect("DROP_FRAMES[a]", STF_DROP_FRAMES(a), 2);
+  expect("DROP_FRAMES[a]", STF_DROP_FRAMES(a), 3);
   expect("DROP[DRAIN_DISABLED]", STF_DROP(STF_DR_DRAIN_DISABLED), 2);
   expect("TX_FRAMES[b]", STF_TX_FRAMES(b), 2);
   expect("TX_FRAMES[a]", STF_TX_FRAMES(a), 0);
@@ -394,8 +522,8 @@ void test_counters() {
   expect("ECC_ADDR[LINK]", STF_ECC_ADDR(STF_MEM_LINK), 0);
   expect("CREDIT_OVF", STF_CREDIT_OVF, 3);
   expect("Q_CUT", STF_Q_CUT, 2);
-  expect("DBL_FREE", STF_DBL_FREE, 1);
-  expect("DBL_ALLOC", STF_DBL_ALLOC, 1);
+  expect("DBL_FREE", STF_DBL_FREE, 3);
+  expect("DBL_ALLOC", STF_DBL_ALLOC, 3);
   expect("ERR_CELL", STF_ERR_CELL, STF_ERR_CELL_VALID | 0x2A5);
   expect("AUDIT_ERR", STF_AUDIT_ERR, 1);
   expect("IRQ_STATUS", STF_IRQ_STATUS,
@@ -507,6 +635,10 @@ int main(int argc, char** argv) {
   clear(dut->i_adm_status);
   clear(dut->i_qdepth);
   clear(dut->i_fcm_evt);
+  clear(dut->i_pg_p);
+  clear(dut->i_pg_hr);
+  clear(dut->i_pfc_xoff);
+  clear(dut->i_pfc_pause);
   clear_events();
   for (int i = 0; i < 4; i++) tick();
   dut->i_rst_n = 1;
@@ -515,6 +647,7 @@ int main(int argc, char** argv) {
   for (auto& r : regs) check_reg(r, "reset");
   if (dut->o_irq || dut->o_init_done) fail("o_irq / o_init_done after reset", 0, 0, 1);
   test_rw();
+  test_lossless();
   test_sweep();
   test_counters();
   test_irq();
