@@ -342,6 +342,12 @@ whenever ``tready`` has been high.
 * Releases of one cycle to one lossless PG together take min(HR, their cells) from
   HEADROOM as HR stood at the start of that cycle; a HEADROOM cell charged in the same
   cycle stays in HR.
+* A pool or threshold write whose access phase (``PREADY`` high) is cycle ``a``: ``LL_POOL``
+  and ``HR_POOL`` are in SHFREE (the register and SOP decisions) from cycle ``a + 2``;
+  ``XOFF_TH``, ``XON_TH``, ``LL_FLOOR``, ``LL_POOL`` and ``LOSSLESS_TC`` set or clear
+  ``o_pfc_xoff`` from cycle ``a + 2``; ``HR_LIMIT``, ``HR_POOL`` (HEADROOM test) and
+  ``ALPHA_MC`` apply to SOP decisions that sample (``t + 2``) in cycle ``a`` or later,
+  ``QCFG`` alpha to those that sample in ``a + 1`` or later.
 * A QMIN write: a lowered QMIN applies at once to the MIN bucket and the SOP test; a
   raised one, and MIN_RSV for either change, 3 cycles after the register write takes
   effect (one more per further queue changed at once). Tests that check SHFREE exactly

@@ -173,7 +173,12 @@
 
 #define STF_QMIN(q)             (0x1004u + 0x10u * (q))
 #define STF_QMIN_MASK(q)        ((q) < STF_NUM_UC_QUEUES ? STF_CELLS_MASK : 0u)
-#define STF_QMIN_RESET(q)       ((q) < STF_NUM_UC_QUEUES ? 8u : 0u)
+/* 0 for a queue fed only by lossless TCs under the reset maps (TC 3 and 4 lossless,
+ * TC_QMAP tc x QPP / 8): queues 3 and 4 of each port at QPP 8; none at QPP 4 */
+#define STF_QMIN_LL_ONLY(q)     \
+  (STF_QUEUES_PER_PORT == 8 && ((q) % 8 == 3 || (q) % 8 == 4))
+#define STF_QMIN_RESET(q)       \
+  ((q) < STF_NUM_UC_QUEUES && !STF_QMIN_LL_ONLY(q) ? 8u : 0u)
 
 #define STF_QUANTUM(q)          (0x1008u + 0x10u * (q))
 #define STF_QUANTUM_MASK        0x0000FFFFu

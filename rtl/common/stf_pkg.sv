@@ -509,6 +509,29 @@ package stf_pkg;
   localparam int DEF_LL_FLOOR = DEF_LL_POOL / 8;
   localparam int DEF_QMIN = 8;
   localparam int DEF_LOSSLESS_TC = 'h18;  // TC 3 and TC 4
+
+  // QMIN at reset of the unicast queue selected by sel: 0 when the reset TC_QMAP feeds it
+  // only from lossless TCs (their cells never use MIN), else DEF_QMIN
+  function automatic int def_qmin(input int sel);
+    int fed;
+    int lossy;
+    fed = 0;
+    lossy = 0;
+    for (int k = 0; k < NUM_TC; k++) begin
+      if (k * QUEUES_PER_PORT / NUM_TC == sel) begin
+        fed++;
+        if (((DEF_LOSSLESS_TC >> k) & 1) == 0) lossy++;
+      end
+    end
+    return (fed != 0 && lossy == 0) ? 0 : DEF_QMIN;
+  endfunction
+
+  function automatic int def_min_rsv();
+    int sum;
+    sum = 0;
+    for (int sel = 0; sel < QUEUES_PER_PORT; sel++) sum += NUM_PORTS * def_qmin(sel);
+    return sum;
+  endfunction
   localparam int DEF_CREDIT = 8;
   localparam int DEF_QUANTUM = MAX_FRAME_BYTES;
 

@@ -25,7 +25,7 @@ module stf_adm_q
 );
 
   localparam int SUM_W = UMC_W + 4;  // signed per-counter sum of this cycle's updates
-  localparam int RSV_RESET = NUM_UC_QUEUES * DEF_QMIN;
+  localparam int RSV_RESET = def_min_rsv();
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [UCQ_W-1:0] ucq_t;
@@ -175,7 +175,7 @@ module stf_adm_q
       u_uc_r <= '0;
       u_mc_r <= '0;
       umin_r <= '0;
-      for (int q = 0; q < NUM_UC_QUEUES; q++) qmin_shadow_r[q] <= cnt_t'(DEF_QMIN);
+      for (int q = 0; q < NUM_UC_QUEUES; q++) qmin_shadow_r[q] <= cnt_t'(def_qmin(q % QUEUES_PER_PORT));
       min_rsv_r <= RSV_W'(RSV_RESET);
       adj_need_r <= '0;
       adj_valid_r <= 1'b0;

@@ -493,7 +493,7 @@ module stf_csr
       q_alpha_r <= '0;
       q_sp_r <= '0;
       q_ecn_en_r <= '0;
-      qmin_r <= {NUM_UC_QUEUES{REG_W'(DEF_QMIN)}};
+      for (int q = 0; q < NUM_UC_QUEUES; q++) qmin_r[q] <= REG_W'(def_qmin(q % QUEUES_PER_PORT));
       quantum_r <= {NUM_QUEUES{REG_W'(DEF_QUANTUM)}};
       ecn_th_r <= '1;
     end else if (wr_en) begin
