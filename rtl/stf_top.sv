@@ -334,6 +334,7 @@ module stf_top
     .i_held_qm       (held_qm),
     .i_held_rd       (held_rd),
     .i_held_mcr      (held_mcr),
+    .i_leaked        (adm_status.leaked),
     .o_evt           (fcm_evt),
     .o_ecc_evt       (fcm_ecc_evt),
     .o_leak_valid    (leak_valid[4]),

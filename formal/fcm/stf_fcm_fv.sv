@@ -46,6 +46,7 @@ module stf_fcm_fv
   ecc_evt_t ecc_evt;
   logic leak_valid;
   cnt_t leak_cells;
+  cnt_t leaked_r;  // LEAKED as stf_adm keeps it
 
   assign cfg = '0;  // no error injection
   assign held_zero = '0;
@@ -79,6 +80,7 @@ module stf_fcm_fv
       .i_held_qm       (held_cnt_r),
       .i_held_rd       (held_zero),
       .i_held_mcr      ('0),
+      .i_leaked        (leaked_r),
       .o_evt           (evt),
       .o_ecc_evt       (ecc_evt),
       .o_leak_valid    (leak_valid),
@@ -190,6 +192,11 @@ module stf_fcm_fv
   cell_ptr_t refused_ptr_2_r;
 
   assign flight_a = (SLOT_CNT_W + 1)'(n_ok_r) + (SLOT_CNT_W + 1)'(n_ret);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) leaked_r <= '0;
+    else if (leak_valid) leaked_r <= leaked_r + leak_cells;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

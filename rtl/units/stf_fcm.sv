@@ -33,6 +33,7 @@ module stf_fcm
     input  cnt_t                      i_held_qm,
     input  cnt_t      [NUM_PIPES-1:0] i_held_rd,
     input  cnt_t                      i_held_mcr,
+    input  cnt_t                      i_leaked,      // LEAKED (stf_adm), this unit's too
     output fcm_evt_t                  o_evt,
     output ecc_evt_t                  o_ecc_evt,
     // Free cells discarded for an uncorrectable free-list word (to LEAKED)
@@ -59,7 +60,11 @@ module stf_fcm
   localparam int PEND_W = $clog2(2 * FREE_PORTS + 1);
   localparam int ADD_W = $clog2(FREE_PORTS + 1);
   localparam int ROOM_TH = CACHE_DEPTH - FREE_PORTS;
-  localparam int HELD_W = CNT_W + 3;  // sum of eight cell counts
+  localparam int HELD_W = CNT_W + 4;  // sum of eight cell counts and LEAKED
+  // A holders' mismatch counts once it has stood this long with one value: leak reports
+  // reach LEAKED a few cycles after the holders drop the cells
+  localparam int AUDIT_SETTLE = 8;
+  localparam int AUDIT_AGE_W = $clog2(AUDIT_SETTLE + 1);
   localparam int ECC_CNT_W = 4;
   localparam int OWN_W = $clog2(2 * NUM_PIPES + FREE_PORTS + 1);
   localparam int ALLOC_W = $clog2(NUM_PIPES + 1);
@@ -151,6 +156,16 @@ module stf_fcm
   logic snap_valid_r;
   logic sum_valid_r;
   logic held_err_r;
+  logic sweep_pass;
+  logic sweep_bad_r;  // the last sweep pass mismatched: counted once
+  logic [HELD_W-1:0] snap_leak_r;
+  cnt_t uncorr_lost_r;  // cells this unit discarded and reported to LEAKED
+  logic [HELD_W-1:0] held_diff;
+  logic [HELD_W-1:0] mis_diff_r;  // the mismatch being timed
+  logic [AUDIT_AGE_W-1:0] mis_age_r;
+  logic mis_counted_r;  // that mismatch has been counted
+  logic held_mis;
+  logic sweep_new;
 
   // Injection and events
   logic inj_pend_r;
@@ -458,7 +473,8 @@ module stf_fcm
       .i_set_valid (alloc),
       .i_set_ptr   (alloc_ptr),
       .o_alloc_cnt (alloc_cnt),
-      .o_audit_err (sweep_err)
+      .o_audit_err (sweep_err),
+      .o_audit_pass(sweep_pass)
   );
 
   // ---------------------------------------------------------------------------
@@ -498,28 +514,62 @@ module stf_fcm
     end
   end
 
-  // Holders' audit: snapshot, two partial sums, compare
+  // Holders' audit: free + held + LEAKED = cells. Snapshot, partial sums, compare; a
+  // mismatch is counted once, when it has stood AUDIT_SETTLE cycles with one value
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_ext_a_r <= '0;
       snap_ext_b_r <= '0;
       snap_alloc_r <= '0;
       snap_own_r   <= '0;
+      snap_leak_r  <= '0;
       snap_valid_r <= 1'b0;
       held_sum_r   <= '0;
       held_alloc_r <= '0;
       sum_valid_r  <= 1'b0;
-      held_err_r   <= 1'b0;
+      uncorr_lost_r <= '0;
     end else begin
       snap_ext_a_r <= HELD_W'(i_held_ing[0]) + HELD_W'(i_held_ing[1]) + HELD_W'(i_held_qm);
       snap_ext_b_r <= HELD_W'(i_held_rd[0]) + HELD_W'(i_held_rd[1]) + HELD_W'(i_held_mcr);
       snap_alloc_r <= HELD_W'(alloc_cnt);
       snap_own_r   <= HELD_W'(own_cnt);
+      // Cells discarded here are in LEAKED but not allocated (modulo arithmetic)
+      snap_leak_r  <= HELD_W'(i_leaked) - HELD_W'(uncorr_lost_r);
       snap_valid_r <= init_done_r;
-      held_sum_r   <= snap_ext_a_r + snap_ext_b_r + snap_own_r;
+      held_sum_r   <= snap_ext_a_r + snap_ext_b_r + snap_own_r + snap_leak_r;
       held_alloc_r <= snap_alloc_r;
       sum_valid_r  <= snap_valid_r;
-      held_err_r   <= sum_valid_r && (held_sum_r != held_alloc_r);
+      uncorr_lost_r <= uncorr_lost_r + cnt_t'(n_uncorr);
+    end
+  end
+
+  assign held_diff = held_alloc_r - held_sum_r;
+  assign held_mis = sum_valid_r && (held_diff != '0);
+  assign sweep_new = sweep_err && !sweep_bad_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mis_diff_r <= '0;
+      mis_age_r <= '0;
+      mis_counted_r <= 1'b0;
+      held_err_r <= 1'b0;
+      sweep_bad_r <= 1'b0;
+    end else begin
+      held_err_r <= 1'b0;
+      if (!held_mis) begin
+        mis_age_r <= '0;
+        mis_counted_r <= 1'b0;
+      end else if (held_diff != mis_diff_r) begin
+        mis_diff_r <= held_diff;  // a new value: time it again
+        mis_age_r <= '0;
+        mis_counted_r <= 1'b0;
+      end else if (int'(mis_age_r) < AUDIT_SETTLE) begin
+        mis_age_r <= mis_age_r + 1'b1;
+      end else if (!mis_counted_r) begin
+        held_err_r <= 1'b1;
+        mis_counted_r <= 1'b1;
+      end
+      if (sweep_pass) sweep_bad_r <= sweep_err;
     end
   end
 
@@ -583,7 +633,7 @@ module stf_fcm
     o_evt.dbl_free = evt_dbl_free_r;
     o_evt.dbl_alloc = evt_dbl_alloc_r;
     o_evt.ptr = evt_ptr_r;
-    o_evt.audit_err = sweep_err || held_err_r;
+    o_evt.audit_err = sweep_new || held_err_r;
     o_evt.inj_done = evt_inj_done_r;
     o_evt.free_cells = free_total_r;
   end

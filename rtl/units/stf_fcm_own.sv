@@ -23,7 +23,8 @@ module stf_fcm_own
     input  cell_ptr_t [SET_PORTS-1:0]            i_set_ptr,
     // Allocated cells and the sweep result
     output cnt_t                                 o_alloc_cnt,
-    output logic                                 o_audit_err
+    output logic                                 o_audit_err,
+    output logic                                 o_audit_pass  // a sweep pass compared
 );
 
   localparam int NUM_SLICES = NUM_CELLS / SLICE_W;
@@ -53,6 +54,7 @@ module stf_fcm_own
   logic signed [SCNT_W-1:0] corr_hold_r;  // corrections of the last finished sweep
   cnt_t alloc_hold_r;  // allocated count at the end of that sweep
   logic audit_err_r;
+  logic audit_pass_r;
 
   logic signed [DELTA_W-1:0] delta;
   logic signed [SCNT_W-1:0] corr_sum;
@@ -153,6 +155,7 @@ module stf_fcm_own
       corr_hold_r <= '0;
       alloc_hold_r <= '0;
       audit_err_r <= 1'b0;
+      audit_pass_r <= 1'b0;
     end else begin
       scan_r <= scan_r + SLICE_IDX_W'(1);
       slice_r <= bitmap_r[scan_r];
@@ -170,11 +173,13 @@ module stf_fcm_own
         alloc_hold_r <= alloc_cnt_nxt;
       end
       audit_err_r <= sweep_mismatch;
+      audit_pass_r <= pop_valid_r && pop_last_r;
     end
   end
 
   assign o_alloc_cnt = alloc_cnt_r;
   assign o_audit_err = audit_err_r;
+  assign o_audit_pass = audit_pass_r;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < SET_PORTS; p++) begin : g_set_chk

@@ -83,9 +83,21 @@ module tb_stf_fcm;
       .i_held_qm       (held_qm),
       .i_held_rd       (held_rd),
       .i_held_mcr      (held_mcr),
+      .i_leaked        (leaked),
       .o_evt           (evt),
-      .o_ecc_evt       (ecc_evt)
+      .o_ecc_evt       (ecc_evt),
+      .o_leak_valid    (leak_valid),
+      .o_leak_cells    (leak_cells)
   );
+
+  // LEAKED as stf_adm keeps it: the sum of the leak reports
+  logic leak_valid;
+  cnt_t leak_cells;
+  cnt_t leaked;
+  always_ff @(posedge clk) begin
+    if (!rst_n) leaked <= '0;
+    else if (leak_valid) leaked <= leaked + leak_cells;
+  end
 
   initial begin
     clk = 1'b0;
