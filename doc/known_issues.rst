@@ -17,8 +17,6 @@ Features not yet built
 * WRED (``stf_cng`` returns no drop verdict; LFSRs not built) and the ``WRED`` reason.
 * PFC watchdog (storm detect, ``WATCHDOG`` drops, drain, restore) and the
   ``DRAIN_WATCHDOG`` reason.
-* Per-PG headroom watermark registers.
-* Counter RAMs: the counters of ``stf_csr`` are flops.
 * The RAM wrapper ``stf_ram_sp`` has its simulation model only; its mapping to the ASAP7
   fakeram macros for synthesis is not written yet.
 * ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
@@ -59,10 +57,12 @@ Weaknesses
 * ``stf_qm`` write queues are 16 deep with near-full at 8 free; that this covers the
   enqueues already inside the ingress pipelines when near-full rises is a rate argument,
   not a proof; a test with all enqueues on one node bank is missing.
-* ``stf_qm`` tracks per-ingress-port cells for two lossless queues per port; a third
-  lossless queue on a port would leak P/HR on a cut.
-* ``stf_fcm`` reports one refusal a cycle: two refused frees or allocations in one cycle
-  are counted once. ECC events give the address of the lowest-bank error only.
+* ``stf_qm`` tracks per-ingress-port cells for two lossless queues per port. ``LOSSLESS_TC``
+  refuses more than two TCs, and ``LOSSLESS_TC``/``TC_QMAP`` writes that move a lossless
+  queue are refused while ``LL_USED`` or ``HR_USED`` is not 0; a write in the 4 cycles
+  between a lossless frame's SOP decision and its first charge is not refused, so that
+  frame can still take a third slot (reasoning, no test).
+* ECC events give the address of the lowest-bank error only.
 * ``stf_mcr`` stalls replication (instead of dropping copies) when copy nodes run out,
   and keeps a copy-node-to-queue map because the copy completion record carries no queue.
 * The reference model does not predict ``NO_CELL`` or the job-FIFO part of ``MC_FULL``,
@@ -77,17 +77,24 @@ Weaknesses
   The per-completion release table adds four 512 × 14 single-port tables.
 * SHFREE is one registered 7-term sum with two max selections (pool overruns); its
   timing at 425 MHz is unproven until synthesis runs.
-* MIN_RSV holds QMIN (reset 8) for lossless queues too, whose cells never use MIN: 256
-  cells of the default build are reserved unused unless software sets those QMIN to 0.
-* The lag from a pool or threshold register write to SHFREE and XOFF is not stated in the
-  interface specification; tests write them before traffic.
+* QMIN resets to 0 only for queues that the reset maps feed from lossless TCs alone; after
+  software changes ``LOSSLESS_TC`` or ``TC_QMAP``, QMIN of the queues concerned is its to
+  set (MIN_RSV counts every unicast queue's QMIN).
 * ``port_disable_mc`` runs only on the default build: with 4 ports per pipe the disabled
   port is one of its sources, and the copies suppressed to it count as ``SUP_SRC``.
 * The coverage build reads a few unit-internal signals by hierarchical name
   (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
 * The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
-* After a leak (an uncorrectable link word), ``AUDIT_ERR`` counts once per audit pass, so
-  it grows by thousands; ``ecc_inject`` prints it and does not check it.
+* The holders' audit counts a mismatch once it has stood 8 cycles with one value (leak
+  reports reach LEAKED a few cycles after the holders drop the cells); a mismatch that
+  lasts less is not reported. The sweep audit counts once per run of mismatching passes.
+* Counter RAMs are kept twice (a mirror per lane for register reads): 344 Kbit in the
+  default build. The PFC transition RAM (16 rows of 1,024 bits) maps onto 128-row macros
+  with most rows unused; a narrower sweep (one port and TC group a cycle) would fit better.
+* The statistics read path (four 64-bit operands, two adds) and the 64-bit field adds of
+  the counter lanes are untimed until synthesis runs.
+* Drained multicast copies count in their queue's ``Q_DROP`` counters but not in
+  ``DROP[13]`` or ``DROP_FRAMES`` (as before); ``len`` of a giant saturates at 16,383.
 * Throughput with uniform 64 … 9,216 B frames: lowest port 24.74 Gb/s (98.9 %) over a
   window of about 47 frames a port; not yet shown whether the shortfall is the block's
   or the window's.

@@ -175,7 +175,9 @@ module stf_adm_q
       u_uc_r <= '0;
       u_mc_r <= '0;
       umin_r <= '0;
-      for (int q = 0; q < NUM_UC_QUEUES; q++) qmin_shadow_r[q] <= cnt_t'(def_qmin(q % QUEUES_PER_PORT));
+      for (int q = 0; q < NUM_UC_QUEUES; q++) begin
+        qmin_shadow_r[q] <= cnt_t'(def_qmin(q % QUEUES_PER_PORT));
+      end
       min_rsv_r <= RSV_W'(RSV_RESET);
       adj_need_r <= '0;
       adj_valid_r <= 1'b0;

@@ -11,41 +11,41 @@ module stf_csr_ctr
     localparam int IDX_W  = (ROWS > 1) ? $clog2(ROWS) : 1,
     localparam int WORD_W = FIELDS * STAT_W
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    output logic                               o_clear_done,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    output logic                          o_clear_done,
     // Event: add i_evt_inc[f] to field f of row i_evt_row
-    input  logic                               i_evt_valid,
-    input  logic [ IDX_W-1:0]                  i_evt_row,
-    input  logic [FIELDS-1:0][INC_W-1:0]       i_evt_inc,
+    input  logic                          i_evt_valid,
+    input  logic [ IDX_W-1:0]             i_evt_row,
+    input  logic [FIELDS-1:0][ INC_W-1:0] i_evt_inc,
     // Register read: the row as written up to this cycle, the next cycle
-    input  logic                               i_rd_valid,
-    input  logic [ IDX_W-1:0]                  i_rd_row,
-    output logic [FIELDS-1:0][STAT_W-1:0]      o_rd_data
+    input  logic                          i_rd_valid,
+    input  logic [ IDX_W-1:0]             i_rd_row,
+    output logic [FIELDS-1:0][STAT_W-1:0] o_rd_data
 );
 
   typedef logic [FIELDS-1:0][STAT_W-1:0] word_t;
   typedef logic [FIELDS-1:0][INC_W-1:0] inc_t;
 
   // Stages: S0 event in, main RAM read; S1 read data, forwarding; S2 add, write both RAMs
-  logic             clear_done_r;
-  logic [IDX_W-1:0] clear_row_r;
-  logic             s1_valid_r;
-  logic [IDX_W-1:0] s1_row_r;
-  inc_t             s1_inc_r;
-  logic             s2_valid_r;
-  logic [IDX_W-1:0] s2_row_r;
-  inc_t             s2_inc_r;
-  word_t            s2_base_r;
-  word_t            s2_sum;
-  logic             last_valid_r;  // the write of the previous cycle
-  logic [IDX_W-1:0] last_row_r;
-  word_t            last_word_r;
-  word_t            main_rdata;
-  word_t            s1_base;
-  logic             ram_we;
-  logic [IDX_W-1:0] ram_waddr;
-  word_t            ram_wdata;
+  logic              clear_done_r;
+  logic  [IDX_W-1:0] clear_row_r;
+  logic              s1_valid_r;
+  logic  [IDX_W-1:0] s1_row_r;
+  inc_t              s1_inc_r;
+  logic              s2_valid_r;
+  logic  [IDX_W-1:0] s2_row_r;
+  inc_t              s2_inc_r;
+  word_t             s2_base_r;
+  word_t             s2_sum;
+  logic              last_valid_r;  // the write of the previous cycle
+  logic  [IDX_W-1:0] last_row_r;
+  word_t             last_word_r;
+  word_t             main_rdata;
+  word_t             s1_base;
+  logic              ram_we;
+  logic  [IDX_W-1:0] ram_waddr;
+  word_t             ram_wdata;
 
   stf_ram_tp #(
       .DEPTH(ROWS),
@@ -92,17 +92,17 @@ module stf_csr_ctr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_done_r <= 1'b0;
-      clear_row_r <= '0;
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
+      clear_row_r  <= '0;
+      s1_valid_r   <= 1'b0;
+      s2_valid_r   <= 1'b0;
       last_valid_r <= 1'b0;
     end else begin
       if (!clear_done_r) begin
-        clear_row_r <= clear_row_r + 1'b1;
+        clear_row_r  <= clear_row_r + 1'b1;
         clear_done_r <= (int'(clear_row_r) == ROWS - 1);
       end
-      s1_valid_r <= i_evt_valid;
-      s2_valid_r <= s1_valid_r;
+      s1_valid_r   <= i_evt_valid;
+      s2_valid_r   <= s1_valid_r;
       last_valid_r <= s2_valid_r;
     end
   end
@@ -130,11 +130,13 @@ module stf_csr_ctr
   // Lane event never dropped: each event is written two cycles later, to its row
   a_event_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_evt_valid |-> ##2 ram_we && ram_waddr == $past(i_evt_row, 2));
+    i_evt_valid |-> ##2 ram_we && ram_waddr == $past(
+      i_evt_row, 2
+  ));
 
   // RMW hazard: a reference copy of the counters, updated in event order, must equal
   // every word written (forwarding from the two writes in flight)
-  word_t ref_mem[ROWS];
+  word_t ref_mem  [ROWS];
   word_t ref_s1_r;
   word_t ref_s2_r;
   always_ff @(posedge i_clk) begin

@@ -5,31 +5,31 @@
 module stf_csr_stats
   import stf_pkg::*;
 (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    output logic                                         o_clear_done,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    output logic                                     o_clear_done,
     // Register access from stf_csr: hit and wait answered in the setup phase; a read's
     // data comes with o_rd_done, RD_WAIT cycles into the access phase
-    input  csr_req_t                                     i_req,
-    output logic                                         o_hit,
-    output logic                                         o_rd_done,
-    output logic        [                  31:0]         o_rd_data,
+    input  csr_req_t                                 i_req,
+    output logic                                     o_hit,
+    output logic                                     o_rd_done,
+    output logic      [            31:0]             o_rd_data,
     // Events and state
-    input  ing_evt_t    [         NUM_PIPES-1:0]         i_ing_evt,
-    input  rd_evt_t     [         NUM_PIPES-1:0]         i_rd_evt,
-    input  mcr_evt_t                                     i_mcr_evt,
-    input  sch_evt_t    [         NUM_PIPES-1:0]         i_sch_evt,
-    input  fcm_evt_t                                     i_fcm_evt,
-    input  ecc_evt_t    [      NUM_ECC_MEMS-1:0]         i_ecc_evt,
-    input  logic                                         i_inj_done,
-    input  logic        [        NUM_QUEUES-1:0]         i_q_cut,
-    input  cnt_t        [        NUM_QUEUES-1:0]         i_qdepth,
-    input  cnt_t        [            NUM_PG-1:0]         i_pg_p,
-    input  cnt_t        [            NUM_PG-1:0]         i_pg_hr,
-    input  logic        [         NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_xoff,
-    input  logic        [         NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_pause,
+    input  ing_evt_t  [   NUM_PIPES-1:0]             i_ing_evt,
+    input  rd_evt_t   [   NUM_PIPES-1:0]             i_rd_evt,
+    input  mcr_evt_t                                 i_mcr_evt,
+    input  sch_evt_t  [   NUM_PIPES-1:0]             i_sch_evt,
+    input  fcm_evt_t                                 i_fcm_evt,
+    input  ecc_evt_t  [NUM_ECC_MEMS-1:0]             i_ecc_evt,
+    input  logic                                     i_inj_done,
+    input  logic      [  NUM_QUEUES-1:0]             i_q_cut,
+    input  cnt_t      [  NUM_QUEUES-1:0]             i_qdepth,
+    input  cnt_t      [      NUM_PG-1:0]             i_pg_p,
+    input  cnt_t      [      NUM_PG-1:0]             i_pg_hr,
+    input  logic      [   NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_xoff,
+    input  logic      [   NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_pause,
     // Interrupt events, registered
-    output stat_irq_t                                    o_irq
+    output stat_irq_t                                o_irq
 );
 
   // ---------------------------------------------------------------------------
@@ -99,10 +99,10 @@ module stf_csr_stats
 
   typedef struct packed {
     rd_kind_e kind;
-    logic ctr;    // 64-bit counter: a low-word read latches the high word
-    logic high;   // high-word address: returns the latch
+    logic ctr;  // 64-bit counter: a low-word read latches the high word
+    logic high;  // high-word address: returns the latch
     logic [2:0] k;
-    logic mc;     // queue counter of a multicast queue
+    logic mc;  // queue counter of a multicast queue
     logic [PIPE_W-1:0] pipe;  // pipe of the queue
     logic [$clog2(PFC_FIELDS)-1:0] pfc_field;
   } rd_ctl_t;
@@ -112,18 +112,18 @@ module stf_csr_stats
   // ---------------------------------------------------------------------------
   // Events, registered on arrival
   // ---------------------------------------------------------------------------
-  stat_fate_t  [NUM_PIPES-1:0]                fate_r;
-  stat_copy_t  [          1:0]                copy_r;
-  stat_tx_t    [NUM_PIPES-1:0]                tx_r;
-  stat_drain_t [NUM_PIPES-1:0]                drain_r;
-  logic        [          1:0]                sup_src_r;
-  logic        [          1:0]                sup_dis_r;
-  logic        [          1:0]                cpy_drop_r;
-  logic        [NUM_PIPES-1:0][NUM_PORTS-1:0] credit_ovf_r;
-  fcm_evt_t                                   fcm_evt_r;
-  ecc_evt_t    [NUM_ECC_MEMS-1:0]             ecc_evt_r;
-  logic                                       inj_done_r;
-  logic        [NUM_QUEUES-1:0]               q_cut_r;
+  stat_fate_t  [   NUM_PIPES-1:0]                fate_r;
+  stat_copy_t  [             1:0]                copy_r;
+  stat_tx_t    [   NUM_PIPES-1:0]                tx_r;
+  stat_drain_t [   NUM_PIPES-1:0]                drain_r;
+  logic        [             1:0]                sup_src_r;
+  logic        [             1:0]                sup_dis_r;
+  logic        [             1:0]                cpy_drop_r;
+  logic        [   NUM_PIPES-1:0][NUM_PORTS-1:0] credit_ovf_r;
+  fcm_evt_t                                      fcm_evt_r;
+  ecc_evt_t    [NUM_ECC_MEMS-1:0]                ecc_evt_r;
+  logic                                          inj_done_r;
+  logic        [  NUM_QUEUES-1:0]                q_cut_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,16 +182,16 @@ module stf_csr_stats
     return EQ_W'(PORTS_PER_PIPE * QUEUES_PER_PORT) + EQ_W'(mc_local);
   endfunction
 
-  logic [NUM_PIPES-1:0]                                  fq_valid;
-  logic [NUM_PIPES-1:0][ FQ_FIELDS-1:0][     LEN_W-1:0]  fq_inc;
-  logic [NUM_PIPES-1:0][ FP_FIELDS-1:0][     LEN_W-1:0]  fp_inc;
-  logic [          1:0][ FQ_FIELDS-1:0][     LEN_W-1:0]  cq_inc;
-  logic [NUM_PIPES-1:0]                                  eq_valid;
-  logic [NUM_PIPES-1:0][      EQ_W-1:0]                  eq_row_sel;
-  logic [NUM_PIPES-1:0][  E_FIELDS-1:0][     LEN_W-1:0]  eq_inc;
-  logic [NUM_PIPES-1:0]                                  ep_valid;
-  port_t [NUM_PIPES-1:0]                                 ep_row_sel;
-  logic [NUM_PIPES-1:0][  E_FIELDS-1:0][     LEN_W-1:0]  ep_inc;
+  logic  [NUM_PIPES-1:0]                           fq_valid;
+  logic  [NUM_PIPES-1:0][FQ_FIELDS-1:0][LEN_W-1:0] fq_inc;
+  logic  [NUM_PIPES-1:0][FP_FIELDS-1:0][LEN_W-1:0] fp_inc;
+  logic  [          1:0][FQ_FIELDS-1:0][LEN_W-1:0] cq_inc;
+  logic  [NUM_PIPES-1:0]                           eq_valid;
+  logic  [NUM_PIPES-1:0][     EQ_W-1:0]            eq_row_sel;
+  logic  [NUM_PIPES-1:0][ E_FIELDS-1:0][LEN_W-1:0] eq_inc;
+  logic  [NUM_PIPES-1:0]                           ep_valid;
+  port_t [NUM_PIPES-1:0]                           ep_row_sel;
+  logic  [NUM_PIPES-1:0][ E_FIELDS-1:0][LEN_W-1:0] ep_inc;
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -231,21 +231,21 @@ module stf_csr_stats
   end
 
   // Register reads: every lane reads its mirror in the setup phase
-  logic                                                  rd_start;
-  queue_t                                                rd_queue;
-  port_t                                                 rd_port;
-  logic [NUM_PIPES-1:0][ FQ_FIELDS-1:0][    STAT_W-1:0]  fq_rd;
-  logic [NUM_PIPES-1:0][ FP_FIELDS-1:0][    STAT_W-1:0]  fp_rd;
-  logic [          1:0][ FQ_FIELDS-1:0][    STAT_W-1:0]  cq_rd;
-  logic [NUM_PIPES-1:0][  E_FIELDS-1:0][    STAT_W-1:0]  eq_rd;
-  logic [NUM_PIPES-1:0][  E_FIELDS-1:0][    STAT_W-1:0]  ep_rd;
-  logic [PFC_FIELDS-1:0][   STAT_W-1:0]                  pfc_rd;
-  logic [NUM_PIPES-1:0]                                  fq_done;
-  logic [NUM_PIPES-1:0]                                  fp_done;
-  logic [          1:0]                                  cq_done;
-  logic [NUM_PIPES-1:0]                                  eq_done;
-  logic [NUM_PIPES-1:0]                                  ep_done;
-  logic                                                  pfc_done;
+  logic                                               rd_start;
+  queue_t                                             rd_queue;
+  port_t                                              rd_port;
+  logic   [ NUM_PIPES-1:0][FQ_FIELDS-1:0][STAT_W-1:0] fq_rd;
+  logic   [ NUM_PIPES-1:0][FP_FIELDS-1:0][STAT_W-1:0] fp_rd;
+  logic   [           1:0][FQ_FIELDS-1:0][STAT_W-1:0] cq_rd;
+  logic   [ NUM_PIPES-1:0][ E_FIELDS-1:0][STAT_W-1:0] eq_rd;
+  logic   [ NUM_PIPES-1:0][ E_FIELDS-1:0][STAT_W-1:0] ep_rd;
+  logic   [PFC_FIELDS-1:0][   STAT_W-1:0]             pfc_rd;
+  logic   [ NUM_PIPES-1:0]                            fq_done;
+  logic   [ NUM_PIPES-1:0]                            fp_done;
+  logic   [           1:0]                            cq_done;
+  logic   [ NUM_PIPES-1:0]                            eq_done;
+  logic   [ NUM_PIPES-1:0]                            ep_done;
+  logic                                               pfc_done;
 
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe_lane
     stf_csr_ctr #(
@@ -334,13 +334,13 @@ module stf_csr_stats
   // ---------------------------------------------------------------------------
   // PFC transitions: rises pend per port and TC, swept into the RAM one port a cycle
   // ---------------------------------------------------------------------------
-  logic  [NUM_PORTS-1:0][NUM_TC-1:0]             xoff_prev_r;
-  logic  [NUM_PORTS-1:0][NUM_TC-1:0]             pause_in_r;
-  logic  [NUM_PORTS-1:0][NUM_TC-1:0]             pause_prev_r;
-  logic  [NUM_PORTS-1:0][PFC_FIELDS-1:0][PEND_W-1:0] pend_r;
-  logic  [NUM_PORTS-1:0][PFC_FIELDS-1:0]         rise;
-  port_t                                         sweep_port_r;
-  logic  [PFC_FIELDS-1:0][PEND_W-1:0]            sweep_inc;
+  logic  [ NUM_PORTS-1:0][    NUM_TC-1:0]             xoff_prev_r;
+  logic  [ NUM_PORTS-1:0][    NUM_TC-1:0]             pause_in_r;
+  logic  [ NUM_PORTS-1:0][    NUM_TC-1:0]             pause_prev_r;
+  logic  [ NUM_PORTS-1:0][PFC_FIELDS-1:0][PEND_W-1:0] pend_r;
+  logic  [ NUM_PORTS-1:0][PFC_FIELDS-1:0]             rise;
+  port_t                                              sweep_port_r;
+  logic  [PFC_FIELDS-1:0][    PEND_W-1:0]             sweep_inc;
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -360,10 +360,11 @@ module stf_csr_stats
       pend_r <= '0;
       sweep_port_r <= '0;
     end else begin
-      xoff_prev_r <= i_pfc_xoff;
-      pause_in_r <= i_pfc_pause;
+      xoff_prev_r  <= i_pfc_xoff;
+      pause_in_r   <= i_pfc_pause;
       pause_prev_r <= pause_in_r;
-      if (pfc_done) sweep_port_r <= (int'(sweep_port_r) == NUM_PORTS - 1) ? '0 : sweep_port_r + 1'b1;
+      if (pfc_done)
+        sweep_port_r <= (int'(sweep_port_r) == NUM_PORTS - 1) ? '0 : sweep_port_r + 1'b1;
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int f = 0; f < PFC_FIELDS; f++) begin
           pend_r[i][f] <= ((pfc_done && sweep_port_r == port_t'(i)) ? '0 : pend_r[i][f]) +
@@ -395,17 +396,17 @@ module stf_csr_stats
   // ---------------------------------------------------------------------------
   // Flop counters (64 bits: fewer than a RAM lane would need) and error logs
   // ---------------------------------------------------------------------------
-  logic      [NUM_FLOP_CTR-1:0][FC_INC_W-1:0] fc_inc_r;
-  stat_t     [NUM_FLOP_CTR-1:0]               fc_r;
+  logic      [NUM_FLOP_CTR-1:0][ FC_INC_W-1:0] fc_inc_r;
+  stat_t     [NUM_FLOP_CTR-1:0]                fc_r;
   logic      [  CUT_GROUPS-1:0][CUT_GRP_W-1:0] cut_grp_r;
-  logic      [NUM_ECC_MEMS-1:0]               ecc_addr_valid_r;
+  logic      [NUM_ECC_MEMS-1:0]                ecc_addr_valid_r;
   logic      [NUM_ECC_MEMS-1:0][   NODE_W-1:0] ecc_addr_r;
-  logic                                       err_cell_valid_r;
-  cell_ptr_t                                  err_cell_r;
+  logic                                        err_cell_valid_r;
+  cell_ptr_t                                   err_cell_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fc_inc_r <= '0;
+      fc_inc_r  <= '0;
       cut_grp_r <= '0;
     end else begin
       for (int r = 0; r < NUM_DROP_REASONS; r++) begin
@@ -478,12 +479,12 @@ module stf_csr_stats
   // ---------------------------------------------------------------------------
   // Watermarks: sampled every cycle; a register write restarts one at the current value
   // ---------------------------------------------------------------------------
-  cnt_t  [    NUM_PG-1:0] hr_wm_r;
-  cnt_t  [NUM_QUEUES-1:0] q_wm_r;
-  logic                   wm_hr_clr;
-  logic                   wm_q_clr;
-  pg_t                    wm_pg;
-  queue_t                 wm_queue;
+  cnt_t   [    NUM_PG-1:0] hr_wm_r;
+  cnt_t   [NUM_QUEUES-1:0] q_wm_r;
+  logic                    wm_hr_clr;
+  logic                    wm_q_clr;
+  pg_t                     wm_pg;
+  queue_t                  wm_queue;
 
   assign wm_hr_clr = i_req.wr && i_req.addr[15:10] == 6'b100110 && i_req.addr[5] &&
       int'(i_req.addr[9:6]) < NUM_PORTS;
@@ -511,11 +512,11 @@ module stf_csr_stats
   // ---------------------------------------------------------------------------
   // Register decode, setup phase
   // ---------------------------------------------------------------------------
-  logic     [15:0] addr;
-  logic            dec_hit;
-  rd_ctl_t         dec_ctl;
-  stat_t           dec_val;
-  pg_t             dec_pg;
+  logic    [15:0] addr;
+  logic           dec_hit;
+  rd_ctl_t        dec_ctl;
+  stat_t          dec_val;
+  pg_t            dec_pg;
 
   assign addr = i_req.addr;
 
@@ -561,8 +562,10 @@ module stf_csr_stats
       if (int'(addr[9:6]) < NUM_PORTS) begin
         dec_hit = 1'b1;
         dec_ctl.kind = RK_VAL;
-        if (addr[5]) dec_val = {32'd0, i_pfc_xoff[addr[6+:PORT_W]][addr[2+:TC_W]], 15'd0,
-                                16'(hr_wm_r[dec_pg])};
+        if (addr[5])
+          dec_val = {
+            32'd0, i_pfc_xoff[addr[6+:PORT_W]][addr[2+:TC_W]], 15'd0, 16'(hr_wm_r[dec_pg])
+          };
         else dec_val = {32'd0, 16'(i_pg_hr[dec_pg]), 16'(i_pg_p[dec_pg])};
       end
     end else if (addr[15:10] == 6'b100111) begin  // 0x9C00: QDEPTH_WM[q]
@@ -601,24 +604,24 @@ module stf_csr_stats
       dec_ctl.kind = RK_VAL;
       dec_ctl.ctr = 1'b1;
       if (addr[7:5] == 3'b000) begin  // ECC_CORR[m], ECC_UNCORR[m]
-        dec_val = fc_r[(addr[2] ? C_ECC_UNCORR : C_ECC_CORR)+int'(addr[4:3])];
+        dec_val = fc_r[(addr[2]?C_ECC_UNCORR : C_ECC_CORR)+int'(addr[4:3])];
       end else if (addr[7:4] == 4'h2) begin  // ECC_ADDR[m]
         dec_ctl.ctr = 1'b0;
         dec_val = STAT_W'({ecc_addr_valid_r[addr[3:2]], ECC_ADDR_W'(ecc_addr_r[addr[3:2]])});
       end else begin
         unique case (addr[7:0])
-          8'h40: dec_val = fc_r[C_DBL_FREE];
-          8'h44: dec_val = fc_r[C_DBL_ALLOC];
+          8'h40:   dec_val = fc_r[C_DBL_FREE];
+          8'h44:   dec_val = fc_r[C_DBL_ALLOC];
           8'h48: begin
             dec_ctl.ctr = 1'b0;
             dec_val = STAT_W'({err_cell_valid_r, 15'd0, ERR_CELL_W'(err_cell_r)});
           end
-          8'h4C: dec_val = fc_r[C_AUDIT];
-          8'h50: dec_val = fc_r[C_SUP_SRC];
-          8'h54: dec_val = fc_r[C_SUP_DIS];
-          8'h58: dec_val = fc_r[C_CPY_DROP];
-          8'h5C: dec_val = fc_r[C_CREDIT_OVF];
-          8'h60: dec_val = fc_r[C_Q_CUT];
+          8'h4C:   dec_val = fc_r[C_AUDIT];
+          8'h50:   dec_val = fc_r[C_SUP_SRC];
+          8'h54:   dec_val = fc_r[C_SUP_DIS];
+          8'h58:   dec_val = fc_r[C_CPY_DROP];
+          8'h5C:   dec_val = fc_r[C_CREDIT_OVF];
+          8'h60:   dec_val = fc_r[C_Q_CUT];
           default: dec_hit = 1'b0;
         endcase
       end
@@ -659,8 +662,7 @@ module stf_csr_stats
     endcase
   endfunction
 
-  function automatic stat_t p_field(input logic [FP_FIELDS-1:0][STAT_W-1:0] d,
-                                    input logic [2:0] k);
+  function automatic stat_t p_field(input logic [FP_FIELDS-1:0][STAT_W-1:0] d, input logic [2:0] k);
     unique case (int'(k))
       K_RX_FRAMES: return d[F_RX_FRAMES];
       K_RX_BYTES: return d[F_RX_BYTES];
@@ -670,8 +672,7 @@ module stf_csr_stats
     endcase
   endfunction
 
-  function automatic stat_t e_field(input logic [E_FIELDS-1:0][STAT_W-1:0] d,
-                                    input logic [2:0] k);
+  function automatic stat_t e_field(input logic [E_FIELDS-1:0][STAT_W-1:0] d, input logic [2:0] k);
     unique case (int'(k))
       K_TX_FRAMES: return d[F_TX_FRAMES];
       K_TX_BYTES: return d[F_TX_BYTES];
@@ -686,7 +687,8 @@ module stf_csr_stats
     unique case (rd1_ctl_r.kind)
       RK_QCNT: begin
         for (int p = 0; p < NUM_PIPES; p++) begin
-          opnd[p] = rd1_ctl_r.mc ? fq_field(cq_rd[p], rd1_ctl_r.k) : fq_field(fq_rd[p], rd1_ctl_r.k);
+          opnd[p] = rd1_ctl_r.mc ? fq_field(cq_rd[p], rd1_ctl_r.k) :
+              fq_field(fq_rd[p], rd1_ctl_r.k);
         end
         opnd[2] = e_field(eq_rd[rd1_ctl_r.pipe], rd1_ctl_r.k);
       end
@@ -696,8 +698,8 @@ module stf_csr_stats
           opnd[2+p] = e_field(ep_rd[p], rd1_ctl_r.k);
         end
       end
-      RK_PFC: opnd[0] = pfc_rd[rd1_ctl_r.pfc_field];
-      RK_VAL: opnd[0] = rd1_val_r;
+      RK_PFC:  opnd[0] = pfc_rd[rd1_ctl_r.pfc_field];
+      RK_VAL:  opnd[0] = rd1_val_r;
       default: ;
     endcase
   end
@@ -706,15 +708,15 @@ module stf_csr_stats
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd1_valid_r <= 1'b0;
-      rd2_valid_r <= 1'b0;
-      rd3_valid_r <= 1'b0;
-      hi_latch_r <= '0;
+      rd1_valid_r  <= 1'b0;
+      rd2_valid_r  <= 1'b0;
+      rd3_valid_r  <= 1'b0;
+      hi_latch_r   <= '0;
       clear_done_r <= 1'b0;
     end else begin
-      rd1_valid_r <= rd_start;
-      rd2_valid_r <= rd1_valid_r;
-      rd3_valid_r <= rd2_valid_r;
+      rd1_valid_r  <= rd_start;
+      rd2_valid_r  <= rd1_valid_r;
+      rd3_valid_r  <= rd2_valid_r;
       clear_done_r <= o_clear_done;
       if (rd3_valid_r && rd3_ctl_r[1] && !rd3_ctl_r[0]) hi_latch_r <= total[63:32];
     end
@@ -756,11 +758,13 @@ module stf_csr_stats
     a_tx_drain_exclusive :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tx_r[p].valid && drain_r[p].valid));
     a_tx_queue_of_pipe :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tx_r[p].valid |-> port_pipe(queue_port(tx_r[p].queue)) == PIPE_W'(p));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_r[p].valid |-> port_pipe(
+        queue_port(tx_r[p].queue)
+    ) == PIPE_W'(p));
     a_drain_queue_of_pipe :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain_r[p].valid |-> port_pipe(queue_port(drain_r[p].queue)) == PIPE_W'(p));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r[p].valid |-> port_pipe(
+        queue_port(drain_r[p].queue)
+    ) == PIPE_W'(p));
     a_fate_uc_queue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fate_r[p].valid && fate_r[p].q_known |-> int'(fate_r[p].queue) < NUM_UC_QUEUES);

@@ -33,7 +33,7 @@ module stf_fcm
     input  cnt_t                      i_held_qm,
     input  cnt_t      [NUM_PIPES-1:0] i_held_rd,
     input  cnt_t                      i_held_mcr,
-    input  cnt_t                      i_leaked,      // LEAKED (stf_adm), this unit's too
+    input  cnt_t                      i_leaked,          // LEAKED (stf_adm), this unit's too
     output fcm_evt_t                  o_evt,
     output ecc_evt_t                  o_ecc_evt,
     // Free cells discarded for an uncorrectable free-list word (to LEAKED)
@@ -521,30 +521,30 @@ module stf_fcm
       snap_ext_a_r <= '0;
       snap_ext_b_r <= '0;
       snap_alloc_r <= '0;
-      snap_own_r   <= '0;
-      snap_leak_r  <= '0;
+      snap_own_r <= '0;
+      snap_leak_r <= '0;
       snap_valid_r <= 1'b0;
-      held_sum_r   <= '0;
+      held_sum_r <= '0;
       held_alloc_r <= '0;
-      sum_valid_r  <= 1'b0;
+      sum_valid_r <= 1'b0;
       uncorr_lost_r <= '0;
     end else begin
       snap_ext_a_r <= HELD_W'(i_held_ing[0]) + HELD_W'(i_held_ing[1]) + HELD_W'(i_held_qm);
       snap_ext_b_r <= HELD_W'(i_held_rd[0]) + HELD_W'(i_held_rd[1]) + HELD_W'(i_held_mcr);
       snap_alloc_r <= HELD_W'(alloc_cnt);
-      snap_own_r   <= HELD_W'(own_cnt);
+      snap_own_r <= HELD_W'(own_cnt);
       // Cells discarded here are in LEAKED but not allocated (modulo arithmetic)
-      snap_leak_r  <= HELD_W'(i_leaked) - HELD_W'(uncorr_lost_r);
+      snap_leak_r <= HELD_W'(i_leaked) - HELD_W'(uncorr_lost_r);
       snap_valid_r <= init_done_r;
-      held_sum_r   <= snap_ext_a_r + snap_ext_b_r + snap_own_r + snap_leak_r;
+      held_sum_r <= snap_ext_a_r + snap_ext_b_r + snap_own_r + snap_leak_r;
       held_alloc_r <= snap_alloc_r;
-      sum_valid_r  <= snap_valid_r;
+      sum_valid_r <= snap_valid_r;
       uncorr_lost_r <= uncorr_lost_r + cnt_t'(n_uncorr);
     end
   end
 
   assign held_diff = held_alloc_r - held_sum_r;
-  assign held_mis = sum_valid_r && (held_diff != '0);
+  assign held_mis  = sum_valid_r && (held_diff != '0);
   assign sweep_new = sweep_err && !sweep_bad_r;
 
   always_ff @(posedge i_clk) begin

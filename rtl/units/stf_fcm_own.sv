@@ -24,7 +24,7 @@ module stf_fcm_own
     // Allocated cells and the sweep result
     output cnt_t                                 o_alloc_cnt,
     output logic                                 o_audit_err,
-    output logic                                 o_audit_pass  // a sweep pass compared
+    output logic                                 o_audit_pass   // a sweep pass compared
 );
 
   localparam int NUM_SLICES = NUM_CELLS / SLICE_W;
@@ -172,13 +172,13 @@ module stf_fcm_own
         corr_hold_r  <= corr_sum;
         alloc_hold_r <= alloc_cnt_nxt;
       end
-      audit_err_r <= sweep_mismatch;
+      audit_err_r  <= sweep_mismatch;
       audit_pass_r <= pop_valid_r && pop_last_r;
     end
   end
 
-  assign o_alloc_cnt = alloc_cnt_r;
-  assign o_audit_err = audit_err_r;
+  assign o_alloc_cnt  = alloc_cnt_r;
+  assign o_audit_err  = audit_err_r;
   assign o_audit_pass = audit_pass_r;
 
 `ifndef SYNTHESIS
