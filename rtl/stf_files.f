@@ -30,6 +30,8 @@ rtl/units/stf_mcr_rc.sv
 rtl/units/stf_mcr_walk.sv
 rtl/units/stf_mcr.sv
 rtl/units/stf_csr_ctr.sv
+rtl/units/stf_csr_pfc.sv
+rtl/units/stf_csr_errs.sv
 rtl/units/stf_csr_stats.sv
 rtl/units/stf_csr.sv
 rtl/stf_top.sv

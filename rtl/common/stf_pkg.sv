@@ -376,6 +376,20 @@ package stf_pkg;
   // Statistics event records (interface specification, "Statistics")
   // ---------------------------------------------------------------------------
   localparam int STAT_W = 64;  // every statistics counter
+  localparam int PFC_FIELDS = 2 * NUM_TC;  // PFC counters per port: XOFF rises, pause rises
+
+  // 64-bit flop counters by index in the DROP64 window (0x9400 + 8 x index): DROP[r] at r
+  localparam int STAT_C_ECC_CORR = 16;
+  localparam int STAT_C_ECC_UNCORR = 20;
+  localparam int STAT_C_DBL_FREE = 24;
+  localparam int STAT_C_DBL_ALLOC = 25;
+  localparam int STAT_C_AUDIT = 26;
+  localparam int STAT_C_SUP_SRC = 27;
+  localparam int STAT_C_SUP_DIS = 28;
+  localparam int STAT_C_CPY_DROP = 29;
+  localparam int STAT_C_CREDIT_OVF = 30;
+  localparam int STAT_C_Q_CUT = 31;
+  localparam int STAT_ERR_CTRS = 32;
 
   // Interrupt events found by the statistics block, one cycle each
   typedef struct packed {

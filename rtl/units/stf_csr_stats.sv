@@ -38,8 +38,6 @@ module stf_csr_stats
   localparam int EQ_ROWS = PORTS_PER_PIPE * QUEUES_PER_PORT_ALL;  // queues of one pipe's ports
   localparam int EQ_W = $clog2(EQ_ROWS);
   localparam int MQ_W = $clog2(NUM_MC_QUEUES);
-  localparam int PEND_W = $clog2(NUM_PORTS + 1);  // rises between two sweeps of a port
-  localparam int PFC_FIELDS = 2 * NUM_TC;  // XOFF rises per TC, then pause rises per TC
 
   // Frame-fate and copy queue lanes, and fate port lanes
   localparam int F_ENQ_FRAMES = 0;
@@ -67,24 +65,8 @@ module stf_csr_stats
   localparam int K_RX_FRAMES = 0;
   localparam int K_RX_BYTES = 1;
 
-  // 64-bit flop counters, by DROP64 window index (addr[7:3] of 0x94xx)
-  localparam int C_ECC_CORR = 16;
-  localparam int C_ECC_UNCORR = 20;
-  localparam int C_DBL_FREE = 24;
-  localparam int C_DBL_ALLOC = 25;
-  localparam int C_AUDIT = 26;
-  localparam int C_SUP_SRC = 27;
-  localparam int C_SUP_DIS = 28;
-  localparam int C_CPY_DROP = 29;
-  localparam int C_CREDIT_OVF = 30;
-  localparam int C_Q_CUT = 31;
-  localparam int NUM_FLOP_CTR = 32;
-  localparam int FC_W = $clog2(NUM_FLOP_CTR);
-  localparam int FC_INC_W = $clog2(NUM_QUEUES + 1);  // queue cuts: any number a cycle
+  localparam int FC_W = $clog2(STAT_ERR_CTRS);
 
-  localparam int CUT_GROUP = 16;  // q_cut popcount: groups, then their sum
-  localparam int CUT_GROUPS = (NUM_QUEUES + CUT_GROUP - 1) / CUT_GROUP;
-  localparam int CUT_GRP_W = $clog2(CUT_GROUP + 1);
   localparam int ECC_ADDR_W = 31;
   localparam int ERR_CELL_W = 16;
 
@@ -230,22 +212,28 @@ module stf_csr_stats
     end
   end
 
+  stat_t     [STAT_ERR_CTRS-1:0]                            fc_r;
+  logic      [ NUM_ECC_MEMS-1:0]                            ecc_addr_valid_r;
+  logic      [ NUM_ECC_MEMS-1:0][   NODE_W-1:0]             ecc_addr_r;
+  logic                                                     err_cell_valid_r;
+  cell_ptr_t                                                err_cell_r;
+
   // Register reads: every lane reads its mirror in the setup phase
-  logic                                               rd_start;
-  queue_t                                             rd_queue;
-  port_t                                              rd_port;
-  logic   [ NUM_PIPES-1:0][FQ_FIELDS-1:0][STAT_W-1:0] fq_rd;
-  logic   [ NUM_PIPES-1:0][FP_FIELDS-1:0][STAT_W-1:0] fp_rd;
-  logic   [           1:0][FQ_FIELDS-1:0][STAT_W-1:0] cq_rd;
-  logic   [ NUM_PIPES-1:0][ E_FIELDS-1:0][STAT_W-1:0] eq_rd;
-  logic   [ NUM_PIPES-1:0][ E_FIELDS-1:0][STAT_W-1:0] ep_rd;
-  logic   [PFC_FIELDS-1:0][   STAT_W-1:0]             pfc_rd;
-  logic   [ NUM_PIPES-1:0]                            fq_done;
-  logic   [ NUM_PIPES-1:0]                            fp_done;
-  logic   [           1:0]                            cq_done;
-  logic   [ NUM_PIPES-1:0]                            eq_done;
-  logic   [ NUM_PIPES-1:0]                            ep_done;
-  logic                                               pfc_done;
+  logic                                                     rd_start;
+  queue_t                                                   rd_queue;
+  port_t                                                    rd_port;
+  logic      [    NUM_PIPES-1:0][FQ_FIELDS-1:0][STAT_W-1:0] fq_rd;
+  logic      [    NUM_PIPES-1:0][FP_FIELDS-1:0][STAT_W-1:0] fp_rd;
+  logic      [              1:0][FQ_FIELDS-1:0][STAT_W-1:0] cq_rd;
+  logic      [    NUM_PIPES-1:0][ E_FIELDS-1:0][STAT_W-1:0] eq_rd;
+  logic      [    NUM_PIPES-1:0][ E_FIELDS-1:0][STAT_W-1:0] ep_rd;
+  logic      [   PFC_FIELDS-1:0][   STAT_W-1:0]             pfc_rd;
+  logic      [    NUM_PIPES-1:0]                            fq_done;
+  logic      [    NUM_PIPES-1:0]                            fp_done;
+  logic      [              1:0]                            cq_done;
+  logic      [    NUM_PIPES-1:0]                            eq_done;
+  logic      [    NUM_PIPES-1:0]                            ep_done;
+  logic                                                     pfc_done;
 
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe_lane
     stf_csr_ctr #(
@@ -332,149 +320,40 @@ module stf_csr_stats
   end
 
   // ---------------------------------------------------------------------------
-  // PFC transitions: rises pend per port and TC, swept into the RAM one port a cycle
+  // PFC transitions and flop counters
   // ---------------------------------------------------------------------------
-  logic  [ NUM_PORTS-1:0][    NUM_TC-1:0]             xoff_prev_r;
-  logic  [ NUM_PORTS-1:0][    NUM_TC-1:0]             pause_in_r;
-  logic  [ NUM_PORTS-1:0][    NUM_TC-1:0]             pause_prev_r;
-  logic  [ NUM_PORTS-1:0][PFC_FIELDS-1:0][PEND_W-1:0] pend_r;
-  logic  [ NUM_PORTS-1:0][PFC_FIELDS-1:0]             rise;
-  port_t                                              sweep_port_r;
-  logic  [PFC_FIELDS-1:0][    PEND_W-1:0]             sweep_inc;
-
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int g = 0; g < NUM_TC; g++) begin
-        rise[i][g] = i_pfc_xoff[i][g] && !xoff_prev_r[i][g];
-        rise[i][NUM_TC+g] = pause_in_r[i][g] && !pause_prev_r[i][g];
-      end
-    end
-    sweep_inc = pend_r[sweep_port_r];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      xoff_prev_r <= '0;
-      pause_in_r <= '0;
-      pause_prev_r <= '0;
-      pend_r <= '0;
-      sweep_port_r <= '0;
-    end else begin
-      xoff_prev_r  <= i_pfc_xoff;
-      pause_in_r   <= i_pfc_pause;
-      pause_prev_r <= pause_in_r;
-      if (pfc_done)
-        sweep_port_r <= (int'(sweep_port_r) == NUM_PORTS - 1) ? '0 : sweep_port_r + 1'b1;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int f = 0; f < PFC_FIELDS; f++) begin
-          pend_r[i][f] <= ((pfc_done && sweep_port_r == port_t'(i)) ? '0 : pend_r[i][f]) +
-              PEND_W'(rise[i][f]);
-        end
-      end
-    end
-  end
-
-  stf_csr_ctr #(
-      .ROWS  (NUM_PORTS),
-      .FIELDS(PFC_FIELDS),
-      .INC_W (PEND_W)
-  ) u_pfc (
+  stf_csr_pfc u_pfc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .o_clear_done(pfc_done),
-      .i_evt_valid (pfc_done),
-      .i_evt_row   (sweep_port_r),
-      .i_evt_inc   (sweep_inc),
+      .i_pfc_xoff  (i_pfc_xoff),
+      .i_pfc_pause (i_pfc_pause),
       .i_rd_valid  (rd_start),
-      .i_rd_row    (rd_port),
+      .i_rd_port   (rd_port),
       .o_rd_data   (pfc_rd)
   );
 
   assign o_clear_done = (&fq_done) && (&fp_done) && (&cq_done) && (&eq_done) && (&ep_done) &&
       pfc_done;
 
-  // ---------------------------------------------------------------------------
-  // Flop counters (64 bits: fewer than a RAM lane would need) and error logs
-  // ---------------------------------------------------------------------------
-  logic      [NUM_FLOP_CTR-1:0][ FC_INC_W-1:0] fc_inc_r;
-  stat_t     [NUM_FLOP_CTR-1:0]                fc_r;
-  logic      [  CUT_GROUPS-1:0][CUT_GRP_W-1:0] cut_grp_r;
-  logic      [NUM_ECC_MEMS-1:0]                ecc_addr_valid_r;
-  logic      [NUM_ECC_MEMS-1:0][   NODE_W-1:0] ecc_addr_r;
-  logic                                        err_cell_valid_r;
-  cell_ptr_t                                   err_cell_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fc_inc_r  <= '0;
-      cut_grp_r <= '0;
-    end else begin
-      for (int r = 0; r < NUM_DROP_REASONS; r++) begin
-        logic [FC_INC_W-1:0] n;
-        n = '0;
-        for (int p = 0; p < NUM_PIPES; p++) begin
-          n = n + FC_INC_W'(fate_r[p].valid && fate_r[p].drop && int'(fate_r[p].reason) == r);
-          n = n + FC_INC_W'(drain_r[p].valid && !drain_r[p].mc && int'(drain_r[p].reason) == r);
-        end
-        fc_inc_r[r] <= n;
-      end
-      for (int r = NUM_DROP_REASONS; r < C_ECC_CORR; r++) fc_inc_r[r] <= '0;
-      for (int m = 0; m < NUM_ECC_MEMS; m++) begin
-        fc_inc_r[C_ECC_CORR+m]   <= FC_INC_W'(ecc_evt_r[m].corr);
-        fc_inc_r[C_ECC_UNCORR+m] <= FC_INC_W'(ecc_evt_r[m].uncorr);
-      end
-      fc_inc_r[C_DBL_FREE] <= FC_INC_W'(fcm_evt_r.dbl_free);
-      fc_inc_r[C_DBL_ALLOC] <= FC_INC_W'(fcm_evt_r.dbl_alloc);
-      fc_inc_r[C_AUDIT] <= FC_INC_W'(fcm_evt_r.audit_err);
-      fc_inc_r[C_SUP_SRC] <= FC_INC_W'(sup_src_r[0]) + FC_INC_W'(sup_src_r[1]);
-      fc_inc_r[C_SUP_DIS] <= FC_INC_W'(sup_dis_r[0]) + FC_INC_W'(sup_dis_r[1]);
-      fc_inc_r[C_CPY_DROP] <= FC_INC_W'(cpy_drop_r[0]) + FC_INC_W'(cpy_drop_r[1]);
-      begin
-        logic [FC_INC_W-1:0] n;
-        n = '0;
-        for (int p = 0; p < NUM_PIPES; p++) begin
-          for (int i = 0; i < NUM_PORTS; i++) n = n + FC_INC_W'(credit_ovf_r[p][i]);
-        end
-        fc_inc_r[C_CREDIT_OVF] <= n;
-      end
-      for (int g = 0; g < CUT_GROUPS; g++) begin
-        logic [CUT_GRP_W-1:0] n;
-        n = '0;
-        for (int k = 0; k < CUT_GROUP; k++) begin
-          if (g * CUT_GROUP + k < NUM_QUEUES) n = n + CUT_GRP_W'(q_cut_r[g*CUT_GROUP+k]);
-        end
-        cut_grp_r[g] <= n;
-      end
-      begin
-        logic [FC_INC_W-1:0] n;
-        n = '0;
-        for (int g = 0; g < CUT_GROUPS; g++) n = n + FC_INC_W'(cut_grp_r[g]);
-        fc_inc_r[C_Q_CUT] <= n;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fc_r <= '0;
-      ecc_addr_valid_r <= '0;
-      ecc_addr_r <= '0;
-      err_cell_valid_r <= 1'b0;
-      err_cell_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_FLOP_CTR; c++) fc_r[c] <= fc_r[c] + STAT_W'(fc_inc_r[c]);
-      for (int m = 0; m < NUM_ECC_MEMS; m++) begin
-        if (!ecc_addr_valid_r[m] && (ecc_evt_r[m].corr != '0 || ecc_evt_r[m].uncorr != '0)) begin
-          ecc_addr_valid_r[m] <= 1'b1;
-          ecc_addr_r[m] <= ecc_evt_r[m].addr;
-        end
-      end
-      if (!err_cell_valid_r && (fcm_evt_r.dbl_free != '0 || fcm_evt_r.dbl_alloc != '0)) begin
-        err_cell_valid_r <= 1'b1;
-        err_cell_r <= fcm_evt_r.ptr;
-      end
-    end
-  end
+  stf_csr_errs u_errs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_fate          (fate_r),
+      .i_drain         (drain_r),
+      .i_sup_src       (sup_src_r),
+      .i_sup_dis       (sup_dis_r),
+      .i_cpy_drop      (cpy_drop_r),
+      .i_credit_ovf    (credit_ovf_r),
+      .i_fcm_evt       (fcm_evt_r),
+      .i_ecc_evt       (ecc_evt_r),
+      .i_q_cut         (q_cut_r),
+      .o_ctr           (fc_r),
+      .o_ecc_addr_valid(ecc_addr_valid_r),
+      .o_ecc_addr      (ecc_addr_r),
+      .o_err_cell_valid(err_cell_valid_r),
+      .o_err_cell      (err_cell_r)
+  );
 
   // ---------------------------------------------------------------------------
   // Watermarks: sampled every cycle; a register write restarts one at the current value
@@ -551,7 +430,7 @@ module stf_csr_stats
         dec_ctl.kind = (addr[5:3] >= 3'd6) ? RK_ZERO : RK_PCNT;
       end
     end else if (addr[15:8] == 8'h94) begin  // 0x9400: 64-bit flop counters
-      if (int'(addr[7:3]) < NUM_DROP_REASONS || int'(addr[7:3]) >= C_ECC_CORR) begin
+      if (int'(addr[7:3]) < NUM_DROP_REASONS || int'(addr[7:3]) >= STAT_C_ECC_CORR) begin
         dec_hit = 1'b1;
         dec_ctl.ctr = 1'b1;
         dec_ctl.high = addr[2];
@@ -604,24 +483,24 @@ module stf_csr_stats
       dec_ctl.kind = RK_VAL;
       dec_ctl.ctr = 1'b1;
       if (addr[7:5] == 3'b000) begin  // ECC_CORR[m], ECC_UNCORR[m]
-        dec_val = fc_r[(addr[2]?C_ECC_UNCORR : C_ECC_CORR)+int'(addr[4:3])];
+        dec_val = fc_r[(addr[2]?STAT_C_ECC_UNCORR : STAT_C_ECC_CORR)+int'(addr[4:3])];
       end else if (addr[7:4] == 4'h2) begin  // ECC_ADDR[m]
         dec_ctl.ctr = 1'b0;
         dec_val = STAT_W'({ecc_addr_valid_r[addr[3:2]], ECC_ADDR_W'(ecc_addr_r[addr[3:2]])});
       end else begin
         unique case (addr[7:0])
-          8'h40:   dec_val = fc_r[C_DBL_FREE];
-          8'h44:   dec_val = fc_r[C_DBL_ALLOC];
+          8'h40:   dec_val = fc_r[STAT_C_DBL_FREE];
+          8'h44:   dec_val = fc_r[STAT_C_DBL_ALLOC];
           8'h48: begin
             dec_ctl.ctr = 1'b0;
             dec_val = STAT_W'({err_cell_valid_r, 15'd0, ERR_CELL_W'(err_cell_r)});
           end
-          8'h4C:   dec_val = fc_r[C_AUDIT];
-          8'h50:   dec_val = fc_r[C_SUP_SRC];
-          8'h54:   dec_val = fc_r[C_SUP_DIS];
-          8'h58:   dec_val = fc_r[C_CPY_DROP];
-          8'h5C:   dec_val = fc_r[C_CREDIT_OVF];
-          8'h60:   dec_val = fc_r[C_Q_CUT];
+          8'h4C:   dec_val = fc_r[STAT_C_AUDIT];
+          8'h50:   dec_val = fc_r[STAT_C_SUP_SRC];
+          8'h54:   dec_val = fc_r[STAT_C_SUP_DIS];
+          8'h58:   dec_val = fc_r[STAT_C_CPY_DROP];
+          8'h5C:   dec_val = fc_r[STAT_C_CREDIT_OVF];
+          8'h60:   dec_val = fc_r[STAT_C_Q_CUT];
           default: dec_hit = 1'b0;
         endcase
       end
@@ -778,14 +657,6 @@ module stf_csr_stats
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (|{fate_r[0].valid, fate_r[NUM_PIPES-1].valid, copy_r[0].valid, copy_r[1].valid,
        tx_r[0].valid, tx_r[NUM_PIPES-1].valid}) |-> o_clear_done);
-  // Pending PFC rises never wrap before their sweep
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_pend_check
-    for (genvar f = 0; f < PFC_FIELDS; f++) begin : g_field
-      a_pend_bound :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(pend_r[i][f]) < (1 << PEND_W) - 1);
-    end
-  end
   // APB read consistency: one read in flight; a high word returns the latch of the pair
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
