@@ -577,7 +577,7 @@ Reset and initialization
   then ``o_init_done`` rises and ``o_ig_tready`` may rise. Registers are accessible from
   the first cycle after reset.
 * Counters and status registers read 0 after reset. The counter RAMs are cleared one row
-  a cycle (at most 160 cycles), inside the free-list build; ``o_init_done`` waits for both.
+  a cycle (at most 128 cycles), inside the free-list build; ``o_init_done`` waits for both.
 
 Register map
 ------------

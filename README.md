@@ -72,7 +72,7 @@ not in the Makefile yet (see the known issues).
 | Multicast: replication two copies a cycle, suppression, refcounts, whole-packet release at a fixed lag after the last copy, 16-context reclaim walker | built, tested |
 | ECN marking on queue depth | built, tested |
 | WRED, PFC watchdog | not built |
-| Registers (APB4), counters, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
+| Registers (APB4), 64-bit statistics in counter RAMs (per queue, per port, PFC transitions), PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested (unit testbenches of stf_csr and its statistics) |
 
 ## Measured results
 
