@@ -595,14 +595,13 @@ module tb_stf_csr_stats;
 
     $display("%0d live reads checked", reads_checked);
     if (errors == 0) $display("TEST PASS tb_stf_csr_stats");
-    else $display("TEST FAIL tb_stf_csr_stats: %0d errors", errors);
+    else $fatal(1, "TEST FAIL tb_stf_csr_stats: %0d errors", errors);
     $finish;
   end
 
   initial begin
     #20000000;
-    $display("TEST FAIL tb_stf_csr_stats: time-out");
-    $finish;
+    $fatal(1, "TEST FAIL tb_stf_csr_stats: time-out");
   end
 
 endmodule
