@@ -459,7 +459,8 @@ pause received     ``i_pfc_pause[i][g]`` rises       ``PAUSE_CNT[i][g]`` +1
   ``m`` the copy's multicast queue, ``src`` the frame's ``tuser.src``, ``port`` the egress
   port. A multicast frame's fate counts only ``RX_*``, ``DROP[reason]`` and ``DROP_*``; its
   queue counters count its copies.
-* ``len`` = 128 × (beats − 1) + popcount(last ``tkeep``), saturated at 16,383 (giants).
+* ``len`` = 128 × (beats − 1) + popcount(last ``tkeep``), saturated at 16,383 (giants). A
+  frame ended early by an uncorrectable link word counts as transmitted with its length.
 * ``Q_DROP`` of a unicast queue therefore counts frames never enqueued (SOP and EOP drops)
   and drained ones: ``Q_ENQ_FRAMES`` = ``Q_TX_FRAMES`` + drained + frames lost to a queue
   cut + frames queued.
@@ -477,7 +478,7 @@ Reading
   (also through the 32-bit addresses at 0x3000 … 0x33FF) takes the whole 64-bit value at
   one cycle and latches its high word; a read of any high-word address returns the high
   word latched by the last low-word read (0 after reset). Read low, then high.
-* Reads in 0x6000 … 0xFFFF and of the counters at 0x3000 … 0x33FF have 3 wait states
+* Reads in 0x6000 … 0xFFFF and in 0x3000 … 0x33FF (counters and error logs) have 3 wait states
   (``PREADY`` low in the first 3 cycles of the access phase); every other access, and
   every write, has none. Counter updates never wait for a read.
 * Counters clear in the cycles after reset, inside the free-list build; ``o_init_done``
