@@ -143,8 +143,8 @@ class stf_tests_csr extends stf_test_base;
         'h0FFC,
         'h300C,
         'h3400,
-        'h6000,
-        'h8000,
+        'h9470,
+        'hB000,
         'hFFFC
     };
     foreach (unmapped[i]) begin
@@ -155,8 +155,8 @@ class stf_tests_csr extends stf_test_base;
     begin
       bit [31:0] rd;
       bit ok;
-      env.apb.transfer(1, 16'h6000, 32'h1, 4'hF, rd, err, ok);
-      if (!err) stf_status::soft_error("write to unmapped 0x6000: no PSLVERR");
+      env.apb.transfer(1, 16'h9470, 32'h1, 4'hF, rd, err, ok);
+      if (!err) stf_status::soft_error("write to unmapped 0x9470: no PSLVERR");
       env.apb.transfer(0, 16'h0018, 0, 0, rd, err, ok);
       if (err) stf_status::soft_error("PSLVERR stuck after an unmapped access");
     end
