@@ -8,7 +8,23 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-None: every test in ``dv/tests/tests.list`` is listed as ``pass``.
+Every test in ``dv/tests/tests.list`` is listed as ``pass``. Three specification changes
+of the statistics work wait for the reference model and two test checks, which this
+branch does not edit; until they change, these fail:
+
+* every top-level test of the default and mixed_b builds, on ``SHFREE``: the model keeps
+  QMIN 8 at reset for every unicast queue (``reg_info``, ``reset_shfree``), the block now
+  resets QMIN to 0 for queues fed only by lossless TCs (MIN_RSV 768, not 1,024, in the
+  default build; 384, not 512, in mixed_b); ``env_model`` checks the model against the old
+  figures (6,308 and 2,996; now 6,564 and 3,124);
+* ``csr_access``: the same QMIN reset values, and random ``LOSSLESS_TC`` values with more
+  than two bits, now refused (the model's ``reg_write`` applies them);
+* ``cut_leak``: it requires ``AUDIT_ERR`` > 0 after the cut, but a leak that LEAKED counts
+  is no longer an audit error (it must now read 0).
+
+With those model and test lines changed in a scratch copy (not committed), the default
+build's ``smoke``, ``bad_input``, ``multicast_basic``, ``csr_access``, ``ecc_inject``,
+``cut_leak``, ``incast_lossless`` and ``env_model`` pass.
 
 Features not yet built
 ----------------------
