@@ -260,6 +260,13 @@ read and a write every cycle, so it cannot sustain one read-modify-write a cycle
 port shared with register reads would starve them at a sustained event a cycle. Default
 build: 344 Kbit of counter RAM including mirrors; FP and EP (4,096 bits each) stay flops.
 
+Files: ``stf_csr_stats`` (lanes, register decode and read path, watermarks),
+``stf_csr_ctr`` (one lane's RAMs and read-modify-write), ``stf_csr_pfc`` (PFC sweep),
+``stf_csr_errs`` (flop counters and first-error logs). ``dv/unit/stf_csr_stats`` drives
+every lane every cycle (hot rows for same-row updates) and checks reads against an
+independent count, exactly at the lag below, across 2^32 on one byte counter, and after a
+reset with counts in the RAMs.
+
 Read-modify-write (``stf_csr_ctr``), event in cycle c at the lane input (one cycle after
 the unit's record):
 
