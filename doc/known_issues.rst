@@ -15,11 +15,27 @@ Failing tests
 * ``csr_access`` (default, reduced): the reference model's register table still has
   ``ECN_TH`` and ``QCFG`` bit 5, so the ``QCFG`` read-back expects bit 5. Same cause.
 
+Every test in ``dv/tests/tests.list`` is listed as ``pass``. Three specification changes
+of the statistics work wait for the reference model and two test checks, which this
+branch does not edit; until they change, these fail:
+
+* every top-level test of the default and mixed_b builds, on ``SHFREE``: the model keeps
+  QMIN 8 at reset for every unicast queue (``reg_info``, ``reset_shfree``), the block now
+  resets QMIN to 0 for queues fed only by lossless TCs (MIN_RSV 768, not 1,024, in the
+  default build; 384, not 512, in mixed_b); ``env_model`` checks the model against the old
+  figures (6,308 and 2,996; now 6,564 and 3,124);
+* ``csr_access``: the same QMIN reset values, and random ``LOSSLESS_TC`` values with more
+  than two bits, now refused (the model's ``reg_write`` applies them);
+* ``cut_leak``: it requires ``AUDIT_ERR`` > 0 after the cut, but a leak that LEAKED counts
+  is no longer an audit error (it must now read 0).
+
+With those model and test lines changed in a scratch copy (not committed), the default
+build's ``smoke``, ``bad_input``, ``multicast_basic``, ``csr_access``, ``ecc_inject``,
+``cut_leak``, ``incast_lossless`` and ``env_model`` pass.
+
 Features not yet built
 ----------------------
 
-* Per-PG headroom watermark registers.
-* Counter RAMs: the counters of ``stf_csr`` are flops.
 * The RAM wrapper ``stf_ram_sp`` has its simulation model only; its mapping to the ASAP7
   fakeram macros for synthesis is not written yet.
 * ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
@@ -83,10 +99,12 @@ Weaknesses
 * ``stf_qm`` write queues are 16 deep with near-full at 8 free; that this covers the
   enqueues already inside the ingress pipelines when near-full rises is a rate argument,
   not a proof; a test with all enqueues on one node bank is missing.
-* ``stf_qm`` tracks per-ingress-port cells for two lossless queues per port; a third
-  lossless queue on a port would leak P/HR on a cut.
-* ``stf_fcm`` reports one refusal a cycle: two refused frees or allocations in one cycle
-  are counted once. ECC events give the address of the lowest-bank error only.
+* ``stf_qm`` tracks per-ingress-port cells for two lossless queues per port. ``LOSSLESS_TC``
+  refuses more than two TCs, and ``LOSSLESS_TC``/``TC_QMAP`` writes that move a lossless
+  queue are refused while ``LL_USED`` or ``HR_USED`` is not 0; a write in the 4 cycles
+  between a lossless frame's SOP decision and its first charge is not refused, so that
+  frame can still take a third slot (reasoning, no test).
+* ECC events give the address of the lowest-bank error only.
 * ``stf_mcr`` stalls replication (instead of dropping copies) when copy nodes run out,
   and keeps a copy-node-to-queue map because the copy completion record carries no queue.
 * The reference model does not predict ``NO_CELL`` or the job-FIFO part of ``MC_FULL``,
@@ -109,10 +127,9 @@ Weaknesses
   unit alone.
 * SHFREE is one registered 7-term sum with two max selections (pool overruns); its
   timing at 425 MHz is unproven until synthesis runs.
-* MIN_RSV holds QMIN (reset 8) for lossless queues too, whose cells never use MIN: 256
-  cells of the default build are reserved unused unless software sets those QMIN to 0.
-* The lag from a pool or threshold register write to SHFREE and XOFF is not stated in the
-  interface specification; tests write them before traffic.
+* QMIN resets to 0 only for queues that the reset maps feed from lossless TCs alone; after
+  software changes ``LOSSLESS_TC`` or ``TC_QMAP``, QMIN of the queues concerned is its to
+  set (MIN_RSV counts every unicast queue's QMIN).
 * ``port_disable_mc`` runs only on the default build: with 4 ports per pipe the disabled
   port is one of its sources, and the copies suppressed to it count as ``SUP_SRC``.
 * The coverage build reads a few unit-internal signals by hierarchical name
@@ -127,6 +144,16 @@ Weaknesses
 * Shapers: the window bound is stated for charges, not for egress bytes; a frame is
   charged at its dequeue, so a port's egress lags its charges by the frame in flight.
 * ``tb_stf_sch_shp`` runs on the default build only (as the other unit testbenches).
+* The holders' audit counts a mismatch once it has stood 8 cycles with one value (leak
+  reports reach LEAKED a few cycles after the holders drop the cells); a mismatch that
+  lasts less is not reported. The sweep audit counts once per run of mismatching passes.
+* Counter RAMs are kept twice (a mirror per lane for register reads): 344 Kbit in the
+  default build. The PFC transition RAM (16 rows of 1,024 bits) maps onto 128-row macros
+  with most rows unused; a narrower sweep (one port and TC group a cycle) would fit better.
+* The statistics read path (four 64-bit operands, two adds) and the 64-bit field adds of
+  the counter lanes are untimed until synthesis runs.
+* Drained multicast copies count in their queue's ``Q_DROP`` counters but not in
+  ``DROP[13]`` or ``DROP_FRAMES`` (as before); ``len`` of a giant saturates at 16,383.
 * Throughput with uniform 64 … 9,216 B frames: lowest port 24.74 Gb/s (98.9 %) over a
   window of about 47 frames a port; not yet shown whether the shortfall is the block's
   or the window's.

@@ -195,6 +195,8 @@ module stf_top
   cnt_t        [ADM_NUM_LEAK-1:0] leak_cells;
   logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0] rd_stop;
   cnt_t        [NUM_QUEUES-1:0] qdepth;
+  cnt_t        [NUM_PG-1:0]     pg_p;
+  cnt_t        [NUM_PG-1:0]     pg_hr;
 
   // ---------------------------------------------------------------------------
   // Ingress and egress pipes
@@ -352,6 +354,7 @@ module stf_top
     .i_held_qm       (held_qm),
     .i_held_rd       (held_rd),
     .i_held_mcr      (held_mcr),
+    .i_leaked        (adm_status.leaked),
     .o_evt           (fcm_evt),
     .o_ecc_evt       (fcm_ecc_evt),
     .o_leak_valid    (leak_valid[4]),
@@ -440,6 +443,8 @@ module stf_top
     .i_cng_drop     (cng_drop),
     .i_storm        (storm),
     .o_pfc_xoff     (o_pfc_xoff),
+    .o_pg_p         (pg_p),
+    .o_pg_hr        (pg_hr),
     .o_qdepth       (qdepth),
     .o_status       (adm_status)
   );
@@ -559,6 +564,10 @@ module stf_top
     .i_qdepth       (qdepth),
     .i_q_cut        (q_cut),
     .i_wd_evt       (wd_evt),
+    .i_pg_p         (pg_p),
+    .i_pg_hr        (pg_hr),
+    .i_pfc_xoff     (o_pfc_xoff),
+    .i_pfc_pause    (i_pfc_pause),
     .o_ureq         (csr_ureq),
     .i_ursp         (csr_ursp)
   );

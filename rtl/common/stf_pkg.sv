@@ -374,24 +374,86 @@ package stf_pkg;
   } csr_rsp_t;
 
   // ---------------------------------------------------------------------------
+  // Statistics event records (interface specification, "Statistics")
+  // ---------------------------------------------------------------------------
+  localparam int STAT_W = 64;  // every statistics counter
+  localparam int PFC_FIELDS = 2 * NUM_TC;  // PFC counters per port: XOFF rises, pause rises
+
+  // 64-bit flop counters by index in the DROP64 window (0x9400 + 8 x index): DROP[r] at r
+  localparam int STAT_C_CPY_WRED = 14;
+  localparam int STAT_C_ECC_CORR = 16;
+  localparam int STAT_C_ECC_UNCORR = 20;
+  localparam int STAT_C_DBL_FREE = 24;
+  localparam int STAT_C_DBL_ALLOC = 25;
+  localparam int STAT_C_AUDIT = 26;
+  localparam int STAT_C_SUP_SRC = 27;
+  localparam int STAT_C_SUP_DIS = 28;
+  localparam int STAT_C_CPY_DROP = 29;
+  localparam int STAT_C_CREDIT_OVF = 30;
+  localparam int STAT_C_Q_CUT = 31;
+  localparam int STAT_ERR_CTRS = 32;
+
+  // Interrupt events found by the statistics block, one cycle each
+  typedef struct packed {
+    logic ecc_corr;
+    logic ecc_uncorr;
+    logic dbl_free;
+    logic dbl_alloc;
+    logic audit;
+    logic credit_ovf;
+    logic q_cut;
+    logic inj_done;
+  } stat_irq_t;
+
+  // One per frame taken at ingress, at its last beat (stf_ing stage 6)
+  typedef struct packed {
+    logic valid;
+    logic drop;       // dropped at SOP or EOP, with reason
+    drop_e reason;
+    logic q_known;    // unicast and not a SOP BAD_SIDEBAND drop: queue counters count it
+    queue_t queue;
+    port_t src;
+    logic ecn;        // kept unicast frame marked CE
+    len_t len;        // saturated at 2^LEN_W - 1
+  } stat_fate_t;
+
+  // One per checked (not suppressed) copy, at its queue check answer (stf_mcr S3)
+  typedef struct packed {
+    logic valid;
+    logic ok;         // enqueued; else refused by its queue check
+    logic ecn;
+    queue_t queue;
+    len_t len;
+  } stat_copy_t;
+
+  // A frame's last egress beat accepted (stf_rd, with its release)
+  typedef struct packed {
+    logic valid;
+    queue_t queue;
+    port_t port;      // egress port, global
+    len_t len;
+  } stat_tx_t;
+
+  // A drained frame's release (stf_rd drain FIFO); copies count in queue counters only
+  typedef struct packed {
+    logic valid;
+    logic mc;
+    drop_e reason;    // DR_DRAIN_DISABLED, DR_DRAIN_WATCHDOG
+    queue_t queue;
+    port_t src;
+    len_t len;
+  } stat_drain_t;
+
+  // ---------------------------------------------------------------------------
   // Events and status to stf_csr
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic rx;          // a frame's first beat left the skid FIFO
-    port_t rx_port;
-    logic drop;        // a frame was dropped; one reason
-    port_t drop_port;
-    drop_e reason;
+    stat_fate_t fate;  // frame fate at its last ingress beat
   } ing_evt_t;
 
   typedef struct packed {
-    logic drain;       // a drained unicast frame's last cell freed
-    port_t drain_port;  // its ingress port
-    drop_e drain_reason;  // DR_DRAIN_DISABLED or DR_DRAIN_WATCHDOG
-    queue_t drain_queue;
-    len_t drain_len;
-    logic tx;          // last beat of a frame accepted at egress
-    port_t tx_port;
+    stat_tx_t tx;        // excludes drains: one of the two a cycle (one release a cycle)
+    stat_drain_t drain;
   } rd_evt_t;
 
   typedef struct packed {
@@ -399,6 +461,7 @@ package stf_pkg;
     logic [1:0] sup_dis;   // per copy lane: copy suppressed to a disabled port
     logic [1:0] cpy_drop;  // per copy lane: copy refused by its queue's check
     logic [1:0] wred;      // per copy lane: of cpy_drop, refused by WRED
+    stat_copy_t [1:0] copy;  // per copy lane: outcome of a checked copy
   } mcr_evt_t;
 
   typedef struct packed {
@@ -408,8 +471,8 @@ package stf_pkg;
   } ecc_evt_t;
 
   typedef struct packed {
-    logic dbl_free;
-    logic dbl_alloc;
+    logic [2:0] dbl_free;   // refused frees this cycle (4 free ports)
+    logic [BANK_W:0] dbl_alloc;  // refused allocations this cycle (one per bank)
     cell_ptr_t ptr;
     logic audit_err;   // allocated count differs from the bitmap or the holders
     logic inj_done;    // free-list error injection applied
@@ -463,6 +526,29 @@ package stf_pkg;
   localparam int DEF_LL_FLOOR = DEF_LL_POOL / 8;
   localparam int DEF_QMIN = 8;
   localparam int DEF_LOSSLESS_TC = 'h18;  // TC 3 and TC 4
+
+  // QMIN at reset of the unicast queue selected by sel: 0 when the reset TC_QMAP feeds it
+  // only from lossless TCs (their cells never use MIN), else DEF_QMIN
+  function automatic int def_qmin(input int sel);
+    int fed;
+    int lossy;
+    fed = 0;
+    lossy = 0;
+    for (int k = 0; k < NUM_TC; k++) begin
+      if (k * QUEUES_PER_PORT / NUM_TC == sel) begin
+        fed++;
+        if (((DEF_LOSSLESS_TC >> k) & 1) == 0) lossy++;
+      end
+    end
+    return (fed != 0 && lossy == 0) ? 0 : DEF_QMIN;
+  endfunction
+
+  function automatic int def_min_rsv();
+    int sum;
+    sum = 0;
+    for (int sel = 0; sel < QUEUES_PER_PORT; sel++) sum += NUM_PORTS * def_qmin(sel);
+    return sum;
+  endfunction
   localparam int DEF_CREDIT = 8;
   localparam int DEF_QUANTUM = MAX_FRAME_BYTES;
 
@@ -491,6 +577,7 @@ package stf_pkg;
     logic giant;        // length > MAX_FRAME_BYTES
     logic runt;         // length < MIN_FRAME_BYTES
     logic err;          // tuser.err on the last beat
+    logic len_sat;      // length above what len_t holds (statistics saturate)
     len_t len;
   } ing_eop_t;
 

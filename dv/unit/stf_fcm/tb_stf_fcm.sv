@@ -83,9 +83,21 @@ module tb_stf_fcm;
       .i_held_qm       (held_qm),
       .i_held_rd       (held_rd),
       .i_held_mcr      (held_mcr),
+      .i_leaked        (leaked),
       .o_evt           (evt),
-      .o_ecc_evt       (ecc_evt)
+      .o_ecc_evt       (ecc_evt),
+      .o_leak_valid    (leak_valid),
+      .o_leak_cells    (leak_cells)
   );
+
+  // LEAKED as stf_adm keeps it: the sum of the leak reports
+  logic leak_valid;
+  cnt_t leak_cells;
+  cnt_t leaked;
+  always_ff @(posedge clk) begin
+    if (!rst_n) leaked <= '0;
+    else if (leak_valid) leaked <= leaked + leak_cells;
+  end
 
   initial begin
     clk = 1'b0;
@@ -450,7 +462,7 @@ module tb_stf_fcm;
       cycle++;
       if (cycle > TIMEOUT) fail("timeout");
       returned = step_pa();
-      dbl_alloc_prev = evt.dbl_alloc;
+      dbl_alloc_prev = (evt.dbl_alloc != '0);
       step_events();
       // Free plus in use equals the total; frees of the last two cycles are in flight
       expect_free = NUM_CELLS - n_notfree - frees_prev - frees_prev2 - returned -

@@ -72,7 +72,7 @@ not in the Makefile yet (see the known issues).
 | Multicast: replication two copies a cycle, suppression, refcounts, whole-packet release at a fixed lag after the last copy, 16-context reclaim walker | built, tested |
 | WRED and ECN: per-queue profiles (min, max, slope, WRED/ECN enable), one LFSR per evaluation point, lossless frames marked only | built, unit testbench; top-level WRED test pending |
 | PFC watchdog: storm timer per unicast queue on a prescaled tick, `WATCHDOG` drops at SOP, a drain context per pipe (no credit, no ROB slot, free cycles only), restore after the pause clears, entry and exit interrupts | built, directed tests (`wd_bringup`, `wd_bringup_rate`); model-based tests not yet |
-| Registers (APB4), counters, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
+| Registers (APB4), 64-bit statistics in counter RAMs (per queue, per port, PFC transitions), PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested (unit testbenches of stf_csr and its statistics) |
 
 ## Measured results
 
