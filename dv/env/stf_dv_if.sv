@@ -145,11 +145,17 @@ interface stf_apb_if (
     assert_errors++;
   end
 
-  // No wait states: PREADY in the access phase of every transfer
-  a_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready)
+  // Wait states: none for a write, at most 3 for a read (counter reads)
+  int access_waits;
+  always @(posedge clk) begin
+    if (!rst_n || !(psel && penable) || pready) access_waits <= 0;
+    else access_waits <= access_waits + 1;
+  end
+  a_wait_states :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && !pready |-> !pwrite && access_waits < 3)
   else begin
-    $display("ASSERT %m: PREADY low in an access phase");
+    $display("ASSERT %m: PREADY low in an access phase (write, or a fourth wait state)");
     assert_errors++;
   end
 endinterface

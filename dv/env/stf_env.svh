@@ -43,6 +43,12 @@ class stf_env;
   // had outstanding, as the credits seen at the ports count them
   int credit_track_port = -1;
   int peak_outstanding;
+  // Statistics: every 64-bit counter against the model after the drain; a test that
+  // cannot predict a group of counters names it with its reason (printed when skipped)
+  bit stats_on = 1;
+  string stats_skip[string];
+  int stats_checked;
+  bit last_write_err;  // PSLVERR of the last csr_write
 
   function new(virtual stf_sys_if sys, virtual stf_ig_if ig0, virtual stf_ig_if ig1,
                virtual stf_eg_if eg0, virtual stf_eg_if eg1, virtual stf_port_if port_vif,
@@ -189,7 +195,10 @@ class stf_env;
     for (int i = 0; i < NUM_PORTS; i++) begin
       bit ready = eg_vif[pipe_of(i)].tready && credit_view[i] > 0;
       for (int g = 0; g < NUM_TC; g++) begin
-        if (pause.level[i][g] && !pause_seen[i][g]) pause_count[i][g] = 0;
+        if (pause.level[i][g] && !pause_seen[i][g]) begin
+          pause_count[i][g] = 0;
+          model.pause_rise(i, g);
+        end
         else if (pause.level[i][g] && ready) pause_count[i][g]++;
       end
     end
@@ -239,13 +248,25 @@ class stf_env;
 
   task csr_write(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     bit [31:0] rdata;
-    bit err, ok;
+    bit err, ok, refuse;
     if (stf_status::dev_run) begin
       model.reg_write(addr, data, strb);
       return;
     end
+    refuse = model.write_would_refuse(addr, data, strb);
     apb.transfer(1, 16'(addr), data, strb, rdata, err, ok);
     if (!ok) stf_status::fail($sformatf("APB write 0x%04h: no PREADY", addr));
+    if (refuse != err && (addr & 'hFFFC) inside {'h001C, 'h0020})
+      stf_status::soft_error($sformatf(
+                             "write 0x%08h to 0x%04h: PSLVERR %0d, LOSSLESS_TC rule says %0d (model LL_USED %0d HR_USED %0d)",
+                             data,
+                             addr,
+                             err,
+                             refuse,
+                             model.ll_used,
+                             model.hr_used
+                             ));
+    last_write_err = err;
     model.reg_write(addr, data, strb);
     if (addr == 'h0200 || (addr > 'h0200 && addr < 'h0200 + 4 * NUM_PORTS)) begin
       foreach (credit_view[i])
@@ -368,8 +389,87 @@ class stf_env;
     for (int qq = 0; qq < NUM_QUEUES; qq++)
       check_reg('h2000 + 4 * qq, 0, $sformatf("QDEPTH[%0d]", qq), 32'hFFFF);
     check_counters();
+    check_stats();
     check_reclaim_peak();
     stf_status::checkpoint();
+  endtask
+
+  // ------------------------------------------------------------------ statistics
+
+  // A 64-bit counter: the low word latches the high word, read next
+  task read64(int addr, output longint value, output bit err);
+    bit [31:0] lo, hi;
+    bit err_lo, err_hi;
+    csr_read(addr, lo, err_lo);
+    csr_read(addr + 4, hi, err_hi);
+    value = {hi, lo};
+    err = err_lo || err_hi;
+  endtask
+
+  task check64(int addr, longint want, string name, string group);
+    longint got;
+    bit err;
+    if (stats_skip.exists(group)) return;
+    read64(addr, got, err);
+    stats_checked++;
+    if (err) stf_status::soft_error($sformatf("%s (0x%04h): PSLVERR", name, addr));
+    else if (got != want)
+      stf_status::soft_error($sformatf(
+                             "%s (0x%04h) = %0d, model %0d", name, addr, got, want));
+  endtask
+
+  function void skip_stats(string group, string reason);
+    stats_skip[group] = reason;
+  endfunction
+
+  // Every per-queue and per-port counter, DROP64 and the error counters, XOFF_CNT and
+  // PAUSE_CNT against the model (lag 16 cycles, 48 for the swept PFC counts)
+  task check_stats();
+    string names_q[7] = '{"ENQ_FRAMES", "ENQ_BYTES", "TX_FRAMES", "TX_BYTES", "DROP_FRAMES",
+                          "DROP_BYTES", "ECN_FRAMES"};
+    string names_p[6] = '{"RX_FRAMES", "RX_BYTES", "TX_FRAMES", "TX_BYTES", "DROP_FRAMES",
+                          "DROP_BYTES"};
+    longint errs[8];
+    if (!stats_on) begin
+      $display("STATS counter check off in this test");
+      return;
+    end
+    if (!check_xoff && !stats_skip.exists("XOFF_CNT"))
+      skip_stats("XOFF_CNT", "o_pfc_xoff not predicted (XOFF check off)");
+    foreach (stats_skip[g]) $display("STATS %s not checked: %s", g, stats_skip[g]);
+    stats_checked = 0;
+    wait_cycles(60);
+    for (int qq = 0; qq < NUM_QUEUES; qq++) begin
+      for (int k = 0; k < 7; k++)
+      check64('h6000 + 'h40 * qq + 8 * k, model.q_cnt[qq][k], $sformatf("Q_%s[%0d]", names_q[k], qq),
+              (qq >= NUM_UC_QUEUES) ? "Q_CNT_MC" : "Q_CNT");
+      check64('h6000 + 'h40 * qq + 'h38, 0, $sformatf("Q_CNT[%0d][7]", qq), "Q_CNT");
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int k = 0; k < 6; k++)
+      check64('h9000 + 'h40 * i + 8 * k, model.p_cnt[i][k], $sformatf("P_%s[%0d]", names_p[k], i),
+              "P_CNT");
+      check64('h9000 + 'h40 * i + 'h30, 0, $sformatf("P_CNT[%0d][6]", i), "P_CNT");
+      check64('h9000 + 'h40 * i + 'h38, 0, $sformatf("P_CNT[%0d][7]", i), "P_CNT");
+    end
+    for (int r = 0; r < NUM_DROP_REASONS; r++)
+      check64('h9400 + 8 * r, model.drop_cnt[r], $sformatf("DROP64[%0d]", r), "DROP64");
+    for (int mm = 0; mm < 4; mm++)
+      check64('h94A0 + 8 * mm, expect_uncorr[mm], $sformatf("ECC_UNCORR64[%0d]", mm), "ERR64");
+    errs = '{0, 0, 0, model.sup_src, model.sup_dis, model.cpy_drop, expect_credit_ovf,
+             model.frames_cut};
+    for (int k = 0; k < 8; k++)
+      if (k != 2 || !audit_unchecked)
+        check64('h94C0 + 8 * k, errs[k], $sformatf("error counter 0x%04h", 'h94C0 + 8 * k), "ERR64");
+    wait_cycles(48);
+    for (int i = 0; i < NUM_PORTS; i++)
+    for (int g = 0; g < NUM_TC; g++) begin
+      check64('hA000 + 'h80 * i + 8 * g, model.xoff_cnt[i][g], $sformatf("XOFF_CNT[%0d][%0d]", i, g),
+              "XOFF_CNT");
+      check64('hA040 + 'h80 * i + 8 * g, model.pause_cnt[i][g],
+              $sformatf("PAUSE_CNT[%0d][%0d]", i, g), "PAUSE_CNT");
+    end
+    $display("STATS %0d 64-bit counters read against the model", stats_checked);
   endtask
 
   // The model takes RECLAIM as within RECLAIM_ALLOW (no SHFREE term): a run whose reclaim

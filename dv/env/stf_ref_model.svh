@@ -227,7 +227,7 @@ class stf_ref_model;
         0: mask = 32'h3F;
         4: begin
           mask = (qq < NUM_UC_QUEUES) ? 32'hFFFF : 32'h0;
-          rst  = (qq < NUM_UC_QUEUES) ? 8 : 0;
+          rst  = reset_qmin(qq);
         end
         8: begin
           mask = 32'hFFFF;
@@ -246,7 +246,7 @@ class stf_ref_model;
     if (addr >= 'h3200 && addr < 'h3200 + 4 * NUM_DROP_REASONS) return 2;
     if (addr >= 'h3300 && addr < 'h3320) return 2;
     if (addr >= 'h3320 && addr < 'h3330) return 2;
-    return 0;
+    return stat_reg_info(addr);
   endfunction
 
   function bit [31:0] build_id();
@@ -260,8 +260,23 @@ class stf_ref_model;
     return (full < cap) ? full : cap;
   endfunction
 
+  // MIN_RSV rule: QMIN resets to 0 for a unicast queue the reset TC_QMAP feeds only from
+  // TCs of the reset LOSSLESS_TC, 8 for the others
+  function int reset_qmin(int qq);
+    bit fed = 0, lossy = 0;
+    if (qq >= NUM_UC_QUEUES) return 0;
+    for (int tc = 0; tc < NUM_TC; tc++)
+    if ((tc * QUEUES_PER_PORT) / NUM_TC == qq % QUEUES_PER_PORT) begin
+      fed = 1;
+      if (!DEF_LOSSLESS_TC[tc]) lossy = 1;
+    end
+    return (fed && !lossy) ? 0 : 8;
+  endfunction
+
   function int reset_shfree();
-    return NUM_CELLS - NUM_CELLS / 8 - def_hr_pool() - 8 * NUM_UC_QUEUES - SKID;
+    int rsv = 0;
+    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) rsv += reset_qmin(qq);
+    return NUM_CELLS - NUM_CELLS / 8 - def_hr_pool() - rsv - SKID;
   endfunction
 
   function bit [31:0] reg_value(int addr);
@@ -278,9 +293,11 @@ class stf_ref_model;
     int kind;
     addr = addr & 'hFFFC;
     kind = reg_info(addr, mask, rst);
+    if (kind == 5) stat_wm_write(addr);
     if (kind != 1) return;
     old = reg_value(addr);
     for (int b = 0; b < 4; b++) bytes[b*8+:8] = strb[b] ? 8'hFF : 8'h00;
+    if (write_refused(addr, ((old & ~bytes) | (data & bytes)) & mask)) return;
     regs[addr] = ((old & ~bytes) | (data & bytes)) & mask;
     apply_regs();
     if (addr == 'h0018) drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
@@ -313,6 +330,7 @@ class stf_ref_model;
           ev.exp_entry = e;
           ev.at = adm_cycle;
           rel_q.push_back(ev);
+          stat_drain(e);
         end
       end
     end
@@ -468,6 +486,7 @@ class stf_ref_model;
         else if (hr[i][g] == 0 && pcnt[i][g] <= xon_th[g]) nxt = 0;
         if (nxt != xoff[i][g]) begin
           xoff[i][g] = nxt;
+          if (nxt) xoff_cnt[i][g]++;
           // a register write reaches the XOFF logic after an unstated delay: give it 16
           xoff_changed[i][g] = cfg_dirty ? adm_cycle + 16 : adm_cycle;
         end
@@ -479,7 +498,7 @@ class stf_ref_model;
 
   function void count_drop(stf_frame f, drop_e r);
     f.reason = r;
-    dropped[f.id] = f;
+    if (keep_dropped) dropped[f.id] = f;
     drop_cnt[r]++;
     drop_frames[f.sb.src]++;
   endfunction
@@ -731,6 +750,7 @@ class stf_ref_model;
     by_key.delete(key(e.port, e.frame.id));
     queued_frames--;
     tx_frames[e.port]++;
+    stat_tx(e);
     ev.exp_entry = e;
     ev.at = edge_cycle;
     rel_q.push_back(ev);
@@ -773,11 +793,17 @@ class stf_ref_model;
       release_frame(pf);
     end
     if (cut_watch.size() > 0) check_cut_watch();
+    if (stat_pending.size() > 0) stat_resolve();
     if (dirty || cfg_dirty) update_xoff();
     cfg_dirty = 0;
     while (sop_q.size() > 0 && sop_q[0].at <= a - 1) sop_decide(sop_q.pop_front().frame);
-    while (eop_q.size() > 0 && eop_q[0].at <= a - 1) eop_decide(eop_q.pop_front().frame);
+    while (eop_q.size() > 0 && eop_q[0].at <= a - 1) begin
+      stf_frame ef = eop_q.pop_front().frame;
+      eop_decide(ef);
+      stat_fate(ef);
+    end
     shfree_hist[a%HIST] = shfree();
+    stat_sample();
     if (tracing())
       $display("MT %0d end: SHFREE %0d SHARED %0d MC_USED %0d", a, shfree_hist[a%HIST], shared_used,
                mc_used);
@@ -810,6 +836,229 @@ class stf_ref_model;
     if (min_rsv != want_min_rsv)
       return $sformatf("model MIN_RSV %0d, want %0d", min_rsv, want_min_rsv);
     return "";
+  endfunction
+
+  // ===================================================================== statistics
+  // The Statistics section: 64-bit counters per queue and port, XOFF and received-pause
+  // rises, watermarks, and the LOSSLESS_TC register rule. Counted at each event's fate:
+  // frame fate after its EOP decision (a MIN-only frame still being charged waits for
+  // its last charge), copy outcomes with it, transmit at the last egress beat, drain at
+  // the drain.
+
+  localparam int QK_ENQ_FRAMES = 0, QK_ENQ_BYTES = 1, QK_TX_FRAMES = 2, QK_TX_BYTES = 3;
+  localparam int QK_DROP_FRAMES = 4, QK_DROP_BYTES = 5, QK_ECN_FRAMES = 6;
+  localparam int PK_RX_FRAMES = 0, PK_RX_BYTES = 1, PK_TX_FRAMES = 2, PK_TX_BYTES = 3;
+  localparam int PK_DROP_FRAMES = 4, PK_DROP_BYTES = 5;
+  localparam int STAT_LEN_MAX = 16383;  // len saturates here (giants)
+
+  longint q_cnt[NUM_QUEUES][8];
+  longint p_cnt[NUM_PORTS][8];
+  longint xoff_cnt[NUM_PORTS][NUM_TC];
+  longint pause_cnt[NUM_PORTS][NUM_TC];
+  int qdepth_wm[NUM_QUEUES];  // highest U[q] since reset or the last write
+  int hr_wm[NUM_PORTS][NUM_TC];  // highest HR[i][g] since reset or the last write
+  int u_peak[NUM_QUEUES];  // since reset, never cleared (test diagnostics)
+  stf_frame stat_pending[$];  // kept MIN-only frames whose last cells are still charged
+  bit stat_pending_ecn[$];
+  int refused_writes;
+  bit keep_dropped = 1;  // off in long runs: dropped frames are kept only for diagnostics
+
+  function int stat_len(stf_frame f);
+    int len = f.length();
+    return (len > STAT_LEN_MAX) ? STAT_LEN_MAX : len;
+  endfunction
+
+  function void stat_q(int qq, int k, longint n);
+    q_cnt[qq][k] += n;
+  endfunction
+
+  function int dest_of(stf_frame f);
+    for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) return p;
+    return 0;
+  endfunction
+
+  function void stat_kept_uc(stf_frame f, bit ecn);
+    stat_q(f.queue, QK_ENQ_FRAMES, 1);
+    stat_q(f.queue, QK_ENQ_BYTES, stat_len(f));
+    if (ecn) stat_q(f.queue, QK_ECN_FRAMES, 1);
+  endfunction
+
+  function void stat_dropped(stf_frame f, bit at_sop);
+    int src = f.sb.src;
+    p_cnt[src][PK_DROP_FRAMES]++;
+    p_cnt[src][PK_DROP_BYTES] += stat_len(f);
+    // unicast frames have a queue unless dropped BAD_SIDEBAND at SOP
+    if (!f.mc && f.queue >= 0 && !(at_sop && f.reason == DR_BAD_SIDEBAND)) begin
+      stat_q(f.queue, QK_DROP_FRAMES, 1);
+      stat_q(f.queue, QK_DROP_BYTES, stat_len(f));
+    end
+  endfunction
+
+  // Frame fate at its last ingress beat; copies of a kept multicast frame with it
+  function void stat_fate(stf_frame f);
+    int src = f.sb.src;
+    p_cnt[src][PK_RX_FRAMES]++;
+    p_cnt[src][PK_RX_BYTES] += stat_len(f);
+    if (f.reason != DR_NONE) begin
+      stat_dropped(f, !f.sop_admit);
+      return;
+    end
+    if (!f.mc) begin
+      stf_exp e = lookup(dest_of(f), f.id);
+      bit ecn = (e != null) ? e.ecn : f.ecn;
+      foreach (cut_watch[i])
+      if (cut_watch[i] == f) begin
+        stat_pending.push_back(f);
+        stat_pending_ecn.push_back(ecn);
+        return;
+      end
+      stat_kept_uc(f, ecn);
+      return;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int qq;
+      stf_exp e;
+      if (!f.sb.bitmap[p] || p == src || !port_en[p]) continue;  // suppressed: SUP_* only
+      qq = mc_queue(p, f.sb.tc);
+      e  = lookup(p, f.id);
+      if (e != null) begin
+        stat_q(qq, QK_ENQ_FRAMES, 1);
+        stat_q(qq, QK_ENQ_BYTES, stat_len(f));
+        if (e.ecn) stat_q(qq, QK_ECN_FRAMES, 1);
+      end else begin
+        stat_q(qq, QK_DROP_FRAMES, 1);  // refused by its queue check
+        stat_q(qq, QK_DROP_BYTES, stat_len(f));
+      end
+    end
+  endfunction
+
+  // A kept MIN-only frame: dropped DT_LIMIT after all, or kept once its last cell is charged
+  function void stat_resolve();
+    for (int i = stat_pending.size() - 1; i >= 0; i--) begin
+      stf_frame f = stat_pending[i];
+      if (f.reason != DR_NONE) stat_dropped(f, 0);
+      else if (f.beats_charged >= f.nbeats()) stat_kept_uc(f, stat_pending_ecn[i]);
+      else continue;
+      stat_pending.delete(i);
+      stat_pending_ecn.delete(i);
+    end
+  endfunction
+
+  function void stat_tx(stf_exp e);
+    int len = stat_len(e.frame);
+    stat_q(e.queue, QK_TX_FRAMES, 1);
+    stat_q(e.queue, QK_TX_BYTES, len);
+    p_cnt[e.port][PK_TX_FRAMES]++;
+    p_cnt[e.port][PK_TX_BYTES] += len;
+  endfunction
+
+  // Drained frame or copy (its release; the model drains at the write)
+  function void stat_drain(stf_exp e);
+    int len = stat_len(e.frame);
+    stat_q(e.queue, QK_DROP_FRAMES, 1);
+    stat_q(e.queue, QK_DROP_BYTES, len);
+    if (!e.copy) begin
+      p_cnt[e.frame.sb.src][PK_DROP_FRAMES]++;
+      p_cnt[e.frame.sb.src][PK_DROP_BYTES] += len;
+    end
+  endfunction
+
+  function void pause_rise(int port, int tc);
+    pause_cnt[port][tc]++;
+  endfunction
+
+  // Watermarks: end-of-cycle U and HR, as the registers sample them
+  function void stat_sample();
+    for (int qq = 0; qq < NUM_QUEUES; qq++) begin
+      if (u[qq] > qdepth_wm[qq]) qdepth_wm[qq] = u[qq];
+      if (u[qq] > u_peak[qq]) u_peak[qq] = u[qq];
+    end
+    foreach (hr[i, g]) if (hr[i][g] > hr_wm[i][g]) hr_wm[i][g] = hr[i][g];
+  endfunction
+
+  function bit stat_wm_addr(int addr);
+    if (addr >= 'h9820 && addr < 'h9800 + 'h40 * NUM_PORTS && (addr % 'h40) >= 'h20) return 1;
+    if (addr >= 'h9C00 && addr < 'h9C00 + 4 * NUM_QUEUES) return 1;
+    return 0;
+  endfunction
+
+  // A watermark write (any value) sets it to the current value
+  function void stat_wm_write(int addr);
+    if (addr >= 'h9C00) begin
+      int qq = (addr - 'h9C00) / 4;
+      qdepth_wm[qq] = u[qq];
+    end else begin
+      int i = (addr - 'h9800) / 'h40;
+      int g = ((addr - 'h9800) % 'h40 - 'h20) / 4;
+      hr_wm[i][g] = hr[i][g];
+    end
+  endfunction
+
+  // Statistics window: 2 RO, 5 watermark (RW, a write clears), 0 unmapped
+  function int stat_reg_info(int addr);
+    if (addr >= 'h6000 && addr < 'h6000 + 'h40 * NUM_QUEUES) return 2;
+    if (addr >= 'h9000 && addr < 'h9000 + 'h40 * NUM_PORTS) return 2;
+    if (addr >= 'h9400 && addr < 'h9400 + 8 * NUM_DROP_REASONS) return 2;
+    if (addr >= 'h9480 && addr < 'h9500) return 2;
+    if (stat_wm_addr(addr)) return 5;
+    if (addr >= 'h9800 && addr < 'h9800 + 'h40 * NUM_PORTS && (addr % 'h40) < 'h20) return 2;
+    if (addr >= 'hA000 && addr < 'hA000 + 'h80 * NUM_PORTS) return 2;
+    return 0;
+  endfunction
+
+  // LOSSLESS_TC rule: more than two lossless TCs, or a change of the lossless set or of a
+  // lossless TC's queue while LL_USED or HR_USED is not 0, is refused (PSLVERR)
+  function bit write_refused(int addr, bit [31:0] merged);
+    bit [NUM_TC-1:0] set_new = lossless_tc;
+    bit moved = 0;
+    if (addr != 'h001C && addr != 'h0020) return 0;
+    if (addr == 'h001C) begin
+      set_new = merged[NUM_TC-1:0];
+      if ($countones(set_new) > 2) begin
+        refused_writes++;
+        return 1;
+      end
+      moved = set_new != lossless_tc;
+    end else begin
+      for (int k = 0; k < NUM_TC; k++)
+      if (lossless_tc[k] && ((merged >> (3 * k)) & ((1 << QPP_W) - 1)) != tc_qmap[k]) moved = 1;
+    end
+    if (moved && (ll_used != 0 || hr_used != 0)) begin
+      refused_writes++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // The PSLVERR a write should get from the rule (the model's configuration unchanged)
+  function bit write_would_refuse(int addr, bit [31:0] data, bit [3:0] strb);
+    bit [31:0] mask, rst, old, bytes;
+    bit r;
+    addr = addr & 'hFFFC;
+    if (addr != 'h001C && addr != 'h0020) return 0;
+    void'(reg_info(addr, mask, rst));
+    old = reg_value(addr);
+    for (int b = 0; b < 4; b++) bytes[b*8+:8] = strb[b] ? 8'hFF : 8'h00;
+    r = write_refused(addr, ((old & ~bytes) | (data & bytes)) & mask);
+    if (r) refused_writes--;
+    return r;
+  endfunction
+
+  function void stat_reset();
+    foreach (q_cnt[qq, k]) q_cnt[qq][k] = 0;
+    foreach (p_cnt[i, k]) p_cnt[i][k] = 0;
+    foreach (xoff_cnt[i, g]) begin
+      xoff_cnt[i][g]  = 0;
+      pause_cnt[i][g] = 0;
+      hr_wm[i][g] = 0;
+    end
+    foreach (qdepth_wm[qq]) begin
+      qdepth_wm[qq] = 0;
+      u_peak[qq] = 0;
+    end
+    stat_pending.delete();
+    stat_pending_ecn.delete();
+    refused_writes = 0;
   endfunction
 
   // Block reset: control state, counters and configuration back to reset values
@@ -861,6 +1110,7 @@ class stf_ref_model;
     copies_planned = 0;
     frames_drained = 0;
     copies_drained = 0;
+    stat_reset();
     apply_regs();
     foreach (shfree_hist[h]) shfree_hist[h] = shfree();
   endfunction

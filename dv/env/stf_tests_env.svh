@@ -57,10 +57,10 @@ class stf_tests_env extends stf_test_base;
     int base;
     int first_drop;
     // SHFREE from reset, as the interface specification states it per build
-    if (PORTS_PER_PIPE == 8 && NUM_CELLS == 16384) doc_shfree = 6308;
+    if (PORTS_PER_PIPE == 8 && NUM_CELLS == 16384) doc_shfree = 6564;
     else if (PORTS_PER_PIPE == 4 && NUM_CELLS == 4096) doc_shfree = 1246;
     else if (PORTS_PER_PIPE == 8 && NUM_CELLS == 4096) doc_shfree = 990;
-    else doc_shfree = 2996;
+    else doc_shfree = 3124;
     if (m.shfree() != doc_shfree)
       stf_status::soft_error(
           $sformatf("model SHFREE from reset %0d, specification %0d", m.shfree(), doc_shfree));
