@@ -30,7 +30,7 @@ Features not yet built
 * Tests not written yet: NEXT/INFO double-bit errors (queue cut) of a lossless queue
   under incast (``cut_leak`` cuts a lossy queue), a watchdog drain with credits held at
   zero (the watchdog is not built; ``disable_zero_credit`` covers the disabled port),
-  full-rate two-copy multicast, a multicast walk stopped by an uncorrectable link word
+  a multicast walk stopped by an uncorrectable link word
   (its leak report to ``LEAKED``); see the design review table.
 
 Verification limits
@@ -46,6 +46,18 @@ Verification limits
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
 * ``make mutants`` is not built (see above).
+* ``counter_read_atomic`` needs 16.8 M cycles: no counter can take more than 256 bytes a
+  cycle (one 128-byte beat per pipe) and the specification offers no preload, so the
+  2^32 carry of a low word is reached only by a long run. It is in
+  ``dv/tests/long.list``, not in ``make test``; at the measured simulation speed it takes
+  hours. Until it has run, the 64-bit read rule across a carry is unchecked.
+* Statistics checks not made: ``ECC_CORR64`` (its count depends on reads of the flipped
+  word), watermarks of multicast queues (replication time is not visible), the
+  SOP-decision side of the pool-write lag, and a ``LOSSLESS_TC`` refusal with HR_USED
+  above 0 and LL_USED 0 (no stimulus found that holds headroom without LOSSLESS cells).
+* This branch's statistics tests ran against the statistics branch's RTL as it stands
+  (``stats``), not against a merge with the WRED RTL: that merge conflicts in
+  ``stf_csr``, ``stf_mcr`` and ``stf_pkg`` and is not resolved here.
 
 Targets not yet measured
 ------------------------
@@ -91,8 +103,9 @@ Weaknesses
   timing at 425 MHz is unproven until synthesis runs.
 * MIN_RSV holds QMIN (reset 8) for lossless queues too, whose cells never use MIN: 256
   cells of the default build are reserved unused unless software sets those QMIN to 0.
-* The lag from a pool or threshold register write to SHFREE and XOFF is not stated in the
-  interface specification; tests write them before traffic.
+* The lag from a pool or threshold register write to XOFF (a + 2) is checked at the
+  ports by ``reg_write_lag``; the environment's XOFF check still allows 16 cycles after
+  a write.
 * ``port_disable_mc`` runs only on the default build: with 4 ports per pipe the disabled
   port is one of its sources, and the copies suppressed to it count as ``SUP_SRC``.
 * The coverage build reads a few unit-internal signals by hierarchical name

@@ -211,14 +211,27 @@ class stf_tests_stats extends stf_test_base;
              env.model.qdepth_wm[qq]);
     if (env.model.hr_wm[peak_src][tc] == 0) stf_status::fail("the incast used no headroom");
     check_watermarks(srcs, tc, qq, "held");
-    // phase 2: release some, hold again; the watermarks keep the peak, a write takes HR now
-    env.pause.set(target, tc, 0);
-    env.wait_cycles(600);
-    env.pause.set(target, tc, 1);
-    env.wait_cycles(300);
+    // phase 2: release some until a PG's HR is below its peak, hold again; the watermarks
+    // keep the peak, a write takes HR now
+    for (int slice = 0; slice < 40; slice++) begin
+      bit lower = 0;
+      foreach (srcs[k])
+        if (env.model.hr[srcs[k]][tc] < env.model.hr_wm[srcs[k]][tc]) lower = 1;
+      if (lower) break;
+      env.pause.set(target, tc, 0);
+      env.wait_cycles(200);
+      env.pause.set(target, tc, 1);
+      env.wait_cycles(100);
+    end
     for (int c = 0; c < 20000 && (env.igmon[0].cur != null || env.igmon[1].cur != null); c++)
       env.wait_cycles(1);
     env.wait_cycles(50);
+    foreach (srcs[k])
+      if (env.model.hr_wm[srcs[k]][tc] - env.model.hr[srcs[k]][tc] >
+          env.model.hr_wm[peak_src][tc] - env.model.hr[peak_src][tc])
+        peak_src = srcs[k];
+    if (env.model.hr[peak_src][tc] == env.model.hr_wm[peak_src][tc])
+      stf_status::fail("no PG's headroom fell below its peak: the write would not show");
     check_watermarks(srcs, tc, qq, "after partial drain");
     foreach (srcs[k]) env.csr_write('h9820 + 'h40 * srcs[k] + 4 * tc, 32'h1234);
     env.csr_write('h9C00 + 4 * qq, 0);
@@ -401,7 +414,7 @@ class stf_tests_stats extends stf_test_base;
     $display("LAG port 1 TC 3 holds %0d cells (XOFF_TH %0d)", held, env.model.xoff_th[3]);
     if (held == 0 || env.model.xoff[1][3]) stf_status::fail("set-up: PG 1/3 empty or in XOFF");
     lag_write('h0040 + 4 * 3, held, 1, 3, 1, "XOFF_TH[3] down to P");
-    lag_write('h0060 + 4 * 3, held, 1, 3, 0, "XON_TH[3] up to P (XOFF_TH still P: stays)");
+    lag_write('h0060 + 4 * 3, held, 1, 3, 1, "XON_TH[3] up to P (XOFF_TH still P: stays)");
     lag_write('h0040 + 4 * 3, env.model.reg_value('h0040), 1, 3, 0,
               "XOFF_TH[3] back (XON_TH = P: clears)");
     lag_write('h0060 + 4 * 3, env.model.reg_value('h0060), 1, 3, 0, "XON_TH[3] back");
