@@ -111,8 +111,8 @@ Weaknesses
 * The coverage build reads a few unit-internal signals by hierarchical name
   (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
 * The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
-* After a leak (an uncorrectable link word), ``AUDIT_ERR`` counts once per audit pass, so
-  it grows by thousands; ``ecc_inject`` prints it and does not check it.
+* ``ecc_inject`` prints ``AUDIT_ERR`` after its link-word cut and does not check it;
+  ``audit_known_leak`` and ``cut_leak`` check at most one per known leak.
 * Throughput with uniform 64 … 9,216 B frames: lowest port 24.74 Gb/s (98.9 %) over a
   window of about 47 frames a port; not yet shown whether the shortfall is the block's
   or the window's.
