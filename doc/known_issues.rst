@@ -70,6 +70,15 @@ Verification limits
 * ``make coverage`` was not re-run with the shapers. The top-level tests leave every
   bucket unlimited, so the charge, refill-merge and register paths of ``stf_sch_shp`` are
   exercised only by ``tb_stf_sch_shp`` (not a coverage run) until the shaper tests exist.
+* ``counter_read_atomic`` needs 16.8 M cycles: no counter can take more than 256 bytes a
+  cycle (one 128-byte beat per pipe) and the specification offers no preload, so the
+  2^32 carry of a low word is reached only by a long run. It is in
+  ``dv/tests/long.list``, not in ``make test``; at the measured simulation speed it takes
+  hours. Until it has run, the 64-bit read rule across a carry is unchecked.
+* Statistics checks not made: ``ECC_CORR64`` (its count depends on reads of the flipped
+  word), watermarks of multicast queues (replication time is not visible), the
+  SOP-decision side of the pool-write lag, and a ``LOSSLESS_TC`` refusal with HR_USED
+  above 0 and LL_USED 0 (no stimulus found that holds headroom without LOSSLESS cells).
 
 Targets not yet measured
 ------------------------
@@ -130,13 +139,14 @@ Weaknesses
 * QMIN resets to 0 only for queues that the reset maps feed from lossless TCs alone; after
   software changes ``LOSSLESS_TC`` or ``TC_QMAP``, QMIN of the queues concerned is its to
   set (MIN_RSV counts every unicast queue's QMIN).
+* The lag from a pool or threshold register write to XOFF (a + 2) is checked at the
+  ports by ``reg_write_lag``; the environment's XOFF check still allows 16 cycles after
+  a write.
 * ``port_disable_mc`` runs only on the default build: with 4 ports per pipe the disabled
   port is one of its sources, and the copies suppressed to it count as ``SUP_SRC``.
 * The coverage build reads a few unit-internal signals by hierarchical name
   (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
 * The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
-* After a leak (an uncorrectable link word), ``AUDIT_ERR`` counts once per audit pass, so
-  it grows by thousands; ``ecc_inject`` prints it and does not check it.
 * Shapers: T ≥ −2 × (9,216 + OVERHEAD) (assertion ``a_tok_floor``) holds for one RATE
   change from unlimited to a rate between a frame's dequeue and its charge; software that
   toggles a bucket between unlimited and a rate every few cycles can take T lower (one
@@ -154,6 +164,8 @@ Weaknesses
   the counter lanes are untimed until synthesis runs.
 * Drained multicast copies count in their queue's ``Q_DROP`` counters but not in
   ``DROP[13]`` or ``DROP_FRAMES`` (as before); ``len`` of a giant saturates at 16,383.
+* ``ecc_inject`` prints ``AUDIT_ERR`` after its link-word cut and does not check it;
+  ``audit_known_leak`` and ``cut_leak`` check at most one per known leak.
 * Throughput with uniform 64 … 9,216 B frames: lowest port 24.74 Gb/s (98.9 %) over a
   window of about 47 frames a port; not yet shown whether the shortfall is the block's
   or the window's.
