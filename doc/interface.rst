@@ -439,7 +439,7 @@ frame fate         the frame's last ingress beat     every frame: ``RX_FRAMES[sr
 copy outcome       replication reaches the copy      copy enqueued: ``Q_ENQ_FRAMES[m]`` +1,
                    (its queue check)                 ``Q_ENQ_BYTES[m]`` +len,
                                                      ``Q_ECN_FRAMES[m]`` +1 if marked; refused
-                                                     by its queue check: ``CPY_DROP`` +1,
+                                                     by its queue check or WRED: ``CPY_DROP`` +1,
                                                      ``Q_DROP_FRAMES[m]`` +1, ``Q_DROP_BYTES[m]``
                                                      +len; suppressed: ``SUP_SRC`` or
                                                      ``SUP_DIS`` +1 only
@@ -533,7 +533,8 @@ Configuration rules
 ~~~~~~~~~~~~~~~~~~~
 
 * ``LOSSLESS_TC``: the queue manager accounts at most ``QM_LL_SLOTS`` = 2 lossless queues
-  per port. A write with more than two bits set is refused (``PSLVERR``, old value kept).
+  per port. A write that would leave more than two bits set (after the ``PSTRB`` merge)
+  is refused (``PSLVERR``, old value kept).
   A write to ``LOSSLESS_TC`` or ``TC_QMAP`` that changes the queue of a lossless TC, or
   the lossless set, is refused while ``LL_USED`` or ``HR_USED`` is not 0.
 * ``MIN_RSV``: ``QMIN[q]`` resets to 0 for a unicast queue that the reset ``TC_QMAP`` feeds
