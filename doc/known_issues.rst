@@ -22,9 +22,11 @@ branch does not edit; until they change, these fail:
 * ``cut_leak``: it requires ``AUDIT_ERR`` > 0 after the cut, but a leak that LEAKED counts
   is no longer an audit error (it must now read 0).
 
-With those model and test lines changed in a scratch copy (not committed), the default
-build's ``smoke``, ``bad_input``, ``multicast_basic``, ``csr_access``, ``ecc_inject``,
-``cut_leak``, ``incast_lossless`` and ``env_model`` pass.
+With those model and test lines changed in a scratch copy (not committed), these pass:
+default ``smoke``, ``bad_input``, ``multicast_basic``, ``csr_access``, ``ecc_inject``,
+``cut_leak``, ``incast_lossless``, ``env_model``; reduced ``smoke``, ``bad_input``,
+``csr_access``, ``ecc_inject``, ``cut_leak``, ``env_model``; mixed_b ``smoke``,
+``multicast_basic``, ``env_model``; mixed_a ``smoke``, ``env_model``.
 
 Features not yet built
 ----------------------
