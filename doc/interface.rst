@@ -158,6 +158,12 @@ Pause bound derivation: pause into the choice 3, dequeue to job 1, calendar 2 ×
 bank queue wait 6, read loop 6, ROB behind older reads 15, egress register 2: 49, stated as
 50.
 
+Work gap (proposed figure, not yet agreed): a port that has a unicast frame in a queue whose
+head frame's TC is not paused, that frame's last ingress beat accepted 7 or more cycles
+before (ingress 5, queue 2), and two or more credits (one is kept), offers a beat within
+``WORK_GAP = 50`` cycles, counted as the pause bound counts (cycles with the pipe's
+``tready`` high). 50: the pause bound's path from the choice to the egress register.
+
 Ordering
 --------
 

@@ -50,8 +50,6 @@ Targets not yet measured
   deepest paths: ``stf_adm`` LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank
   schedule into the RAM address, the ``stf_csr`` counter add, ``stf_qm`` corrected node
   data into the per-queue state without a register.
-* Lossless incast is measured with the incast port's MAC draining at three times line
-  rate to keep the run short (still 5:1 oversubscribed).
 
 Weaknesses
 ----------
@@ -85,9 +83,24 @@ Weaknesses
   port is one of its sources, and the copies suppressed to it count as ``SUP_SRC``.
 * The coverage build reads a few unit-internal signals by hierarchical name
   (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
-* The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
 * After a leak (an uncorrectable link word), ``AUDIT_ERR`` counts once per audit pass, so
   it grows by thousands; ``ecc_inject`` prints it and does not check it.
-* Throughput with uniform 64 … 9,216 B frames: lowest port 24.74 Gb/s (98.9 %) over a
-  window of about 47 frames a port; not yet shown whether the shortfall is the block's
-  or the window's.
+* The line-rate checks (work gap, egress lag, Gb/s while backlogged) leave multicast copies
+  out, as replication time is not visible at the ports; the egress-lag check is off in
+  tests with pauses, credit stalls or port disables (its ideal port ignores them), so it
+  runs only in the permutation, mesh and incast tests. The work-gap bound (50) is a
+  proposed figure in the interface specification, not yet agreed.
+* The environment's DWRR check uses windows of whole frames, not whole rounds (rounds are
+  not visible at the ports), so its bound is 2 × (9,216 + the largest quantum) rather than
+  the specification's 9,216; ``dwrr_shares`` keeps the tight check on its own traffic.
+* The free-plus-in-use check bounds cells in use between Σ P − (2 × 78 + credits + beats
+  sent of the frames in progress) and Σ P + SKID, as no tighter figure is visible; it is
+  held 5,000 cycles after a port disable and off after a double-bit flip or queue cut.
+* ``incast_line_rate`` sets XOFF_TH 32 and XON_TH 16 on TCs 3 and 4 (the reduced build's
+  reset values) so that ten XOFF/XON cycles per PG fit in about 650,000 cycles; at the
+  default build's 128 / 64 the sustained incast is not run. The headroom a PG takes after
+  XOFF (peer delay, frame in progress) does not depend on the threshold.
+* ``soak`` keeps multicast queues and ``ALPHA_MC`` at alpha ≥ 2, ECN off on multicast
+  queues, disables a port only after every frame to it has been taken at ingress (and
+  sends it nothing while disabled), and never resets the block: the model is exact only
+  away from the multicast thresholds and does not follow a drain in progress.

@@ -13,6 +13,7 @@ package stf_dv_pkg;
   `include "stf_port_bfm.svh"
   `include "stf_ref_model.svh"
   `include "stf_scoreboard.svh"
+  `include "stf_env_checks.svh"
   `include "stf_env.svh"
   `include "stf_test_base.svh"
   `include "stf_tests_traffic.svh"
@@ -23,6 +24,8 @@ package stf_dv_pkg;
   `include "stf_tests_errors.svh"
   `include "stf_tests_csr.svh"
   `include "stf_tests_env.svh"
+  `include "stf_tests_linerate.svh"
+  `include "stf_tests_soak.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

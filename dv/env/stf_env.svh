@@ -19,6 +19,9 @@ class stf_env;
   stf_mac_bfm mac;
   stf_pause_driver pause;
   stf_apb_driver apb;
+  stf_env_checks checks;  // work conservation, lag, DWRR shares, free cells (stf_env_checks.svh)
+  bit apb_busy;  // a transfer in progress (tests and the free-cell check share the APB)
+  longint apb_last;  // cycle the last transfer ended
 
   longint max_cycles = 400000;  // hang watchdog
   int unsigned next_id = 1;
@@ -66,6 +69,7 @@ class stf_env;
     pause = new(port_vif);
     apb   = new(apb_vif);
     apb.idle();
+    checks = new(this);
     reset_components();
   endfunction
 
@@ -80,6 +84,7 @@ class stf_env;
     pause.reset();
     peer.reset();
     model.reset();
+    checks.reset();
     foreach (credit_view[i]) credit_view[i] = model.credit_init[i];
     pause_seen = '0;
   endfunction
@@ -148,8 +153,13 @@ class stf_env;
             model.credit_init[gport] - credit_view[gport] > peak_outstanding)
           peak_outstanding = model.credit_init[gport] - credit_view[gport];
       end
-      while (egmon[p].done.size() > 0) sb.egress_frame(egmon[p].done.pop_front());
+      while (egmon[p].done.size() > 0) begin
+        stf_eg_frame ef = egmon[p].done.pop_front();
+        if (!loopback) checks.frame_out(ef);
+        sb.egress_frame(ef);
+      end
     end
+    if (!loopback) checks.sample(edge_cycle);
     peer.sample(edge_cycle, port_vif.pfc_xoff);
     if (check_xoff && !loopback) check_xoff_state(edge_cycle);
     if (model.errors.size() > 0) stf_status::error(model.errors.pop_front());
@@ -217,6 +227,7 @@ class stf_env;
     fork
       run();
       run_sample();
+      checks.free_poll();
     join_none
   endtask
 
@@ -227,6 +238,7 @@ class stf_env;
   // Reset the block for n cycles, then wait for o_init_done
   task reset_dut(int n = 8, bit wait_init = 1);
     int limit = NUM_CELLS / NUM_BANKS + 2000;
+    while (apb_busy) @(negedge sys.clk);  // the free-cell check's read ends first
     reset_left = n;
     while (reset_left > 0 || in_reset) @(negedge sys.clk);
     if (!wait_init || stf_status::dev_run) return;
@@ -244,7 +256,11 @@ class stf_env;
       model.reg_write(addr, data, strb);
       return;
     end
+    while (apb_busy) @(negedge sys.clk);
+    apb_busy = 1;
     apb.transfer(1, 16'(addr), data, strb, rdata, err, ok);
+    apb_busy = 0;
+    apb_last = sys.cycle;
     if (!ok) stf_status::fail($sformatf("APB write 0x%04h: no PREADY", addr));
     model.reg_write(addr, data, strb);
     if (addr == 'h0200 || (addr > 'h0200 && addr < 'h0200 + 4 * NUM_PORTS)) begin
@@ -260,7 +276,11 @@ class stf_env;
       err  = 0;
       return;
     end
+    while (apb_busy) @(negedge sys.clk);
+    apb_busy = 1;
     apb.transfer(0, 16'(addr), 0, 0, data, err, ok);
+    apb_busy = 0;
+    apb_last = sys.cycle;
     if (!ok) stf_status::fail($sformatf("APB read 0x%04h: no PREADY", addr));
   endtask
 
@@ -350,6 +370,7 @@ class stf_env;
     bit [31:0] v;
     bit err;
     string m = model.idle_error();
+    checks.report_env();
     if (m != "") stf_status::soft_error({"model not idle after drain: ", m});
     // multicast reclaim lags the last copy: wait for the free count to settle
     for (int c = 0; c < 100; c++) begin

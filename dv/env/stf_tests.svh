@@ -14,6 +14,8 @@ class stf_tests extends stf_test_base;
     stf_tests_errors errors_tests;
     stf_tests_csr csr_tests;
     stf_tests_env env_tests;
+    stf_tests_linerate linerate_tests;
+    stf_tests_soak soak_tests;
     super.new(env);
     traffic_tests = new(env);
     areas.push_back(traffic_tests);
@@ -31,6 +33,10 @@ class stf_tests extends stf_test_base;
     areas.push_back(csr_tests);
     env_tests = new(env);
     areas.push_back(env_tests);
+    linerate_tests = new(env);
+    areas.push_back(linerate_tests);
+    soak_tests = new(env);
+    areas.push_back(soak_tests);
   endfunction
 
   task run(string test);

@@ -41,9 +41,13 @@ class stf_tests_traffic extends stf_test_base;
   endtask
 
   task unicast(int size, int cycles);
+    string label = (size == 0) ? "uniform 64..9216" : $sformatf("%0d B", size);
+    env.checks.line_rate_on();
     unicast_traffic(size, cycles, 100);
     run_traffic();
-    env.sb.print_throughput((size == 0) ? "uniform 64..9216" : $sformatf("%0d B", size));
+    env.sb.print_throughput(label);
+    env.checks.report({"perm ", label});
+    env.checks.print_ingress(label);
     env.print_drops();
     for (int r = 1; r < NUM_DROP_REASONS; r++)
       if (env.model.drop_cnt[r] > 0)
