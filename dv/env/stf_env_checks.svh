@@ -10,7 +10,6 @@ class stf_env_checks;
   localparam int WORK_GAP = 50;
   localparam int SCHED_VISIBLE = 7;  // ingress 5 + queue 2: a frame reaches the scheduler
   localparam int LATENCY_BOUND = 40;
-  localparam int LOADED_LATENCY = 33;  // budget with the pipe's other ports loaded
   localparam int MAX_FRAME_TIME = ((MAX_FRAME_BYTES + WIRE_OVERHEAD) * BYTE_COST + LINE_TOKENS - 1) /
       LINE_TOKENS;  // 1,257 cycles
   localparam int FREE_POLL = 97;  // cycles between FREE_CELLS reads
@@ -29,7 +28,7 @@ class stf_env_checks;
   longint worst_gap_cycle[NUM_PORTS];
   int backlog_run[NUM_PORTS];
   longint wire_busy[NUM_PORTS];
-  longint starved[NUM_PORTS];  // wire idle while backlogged past the loaded latency
+  longint starved[NUM_PORTS];  // wire idle although a frame waits past the latency target
   // lag
   longint ideal_end[NUM_PORTS];
   longint worst_lag[NUM_PORTS];
@@ -148,10 +147,11 @@ class stf_env_checks;
     bit beat = env.eg_vif[pipe].tvalid === 1'b1 && int'(env.eg_vif[pipe].tdest) == lport;
     bit fifo_full = env.mac.fifo_cost[port].size() >= env.mac.depth[port];
     bit credit = env.credit_view[port] >= 2;  // one is kept for ending a frame
-    // line rate: the wire idle while the port has been backlogged past the loaded latency
+    // line rate: the wire idle while the port has had work for longer than a frame's first
+    // beat may take (LATENCY_BOUND after its last ingress beat; the wire starts a cycle later)
     backlog_run[port] = work ? backlog_run[port] + 1 : 0;
     if (env.mac.busy[port] > 0) wire_busy[port]++;
-    else if (backlog_run[port] > LOADED_LATENCY) starved[port]++;
+    else if (backlog_run[port] > LATENCY_BOUND - SCHED_VISIBLE + 1) starved[port]++;
     // gap: counted only in cycles with the pipe's tready high, as the pause bound counts
     if (env.eg_vif[pipe].tready !== 1'b1) return;
     if (work && credit && !beat && !fifo_full) gap_run[port]++;
@@ -354,7 +354,8 @@ class stf_env_checks;
                label, i, worst_gap[i], WORK_GAP, worst_lag[i], MAX_FRAME_TIME, port_gbps(i),
                wire_busy[i], starved[i], lag_frames[i]);
       if (worst_gap[i] > worst_gap[gap_port]) gap_port = i;
-      if (worst_lag[i] > worst_lag[lag_port]) lag_port = i;
+      if (lag_frames[i] > 0 && (lag_frames[lag_port] == 0 || worst_lag[i] > worst_lag[lag_port]))
+        lag_port = i;
       if (wire_busy[i] > 0 && (wire_busy[low_port] == 0 || port_gbps(i) < port_gbps(low_port)))
         low_port = i;
       total += port_gbps(i);

@@ -41,6 +41,8 @@ class stf_tests_sched extends stf_test_base;
                    64, 2500)
                ), srcs[k]);
     end
+    // The environment's DWRR check stays on, but pauses toggled every few cycles cut its
+    // backlogged stretches short: it checks little on port_y here
     env.pause.toggle(port_x, 1, 1500);
     env.pause.toggle(port_y, 5, 700);
     env.pause.toggle(port_y, 0, 3);  // toggling every few cycles
@@ -174,6 +176,7 @@ class stf_tests_sched extends stf_test_base;
         sent++;
       end
     end
+    // pauses every 2..9 cycles: the environment's DWRR check sees only short stretches
     for (int g = 0; g < NUM_TC; g++) env.pause.toggle(dests[0], g, 2 + g);  // all TCs
     for (int g = 0; g < 4; g++) env.pause.toggle(dests[1], g, 3);
     env.pause.toggle(dests[2], 3, 2);  // lossless TC

@@ -171,11 +171,11 @@ class stf_tests_soak extends stf_test_base;
   // One epoch's frames from every source at a random load; the disabled port (if any)
   // takes none, not even copies (replication time is not visible)
   function void epoch_traffic();
-    hot_port = (urange(0, 99) < 30) ? urange(0, NUM_PORTS - 1) : -1;
+    hot_port = (urange(0, 99) < 50) ? urange(0, NUM_PORTS - 1) : -1;
     if (hot_port == disabled_port) hot_port = -1;
     if (hot_port >= 0) n_hot++;
     for (int src = 0; src < NUM_PORTS; src++) begin
-      int load = urange(10, 80);
+      int load = urange(30, 100);
       longint budget = (longint'(EPOCH) * LINE_TOKENS * load) / (100 * BYTE_COST);
       longint bytes = 0;
       if (env.igdrv[pipe_of(src)].pending[src%PORTS_PER_PIPE].size() > 40) continue;
@@ -196,7 +196,7 @@ class stf_tests_soak extends stf_test_base;
         end else begin
           int d;
           do
-            d = (hot_port >= 0 && urange(0, 1)) ? hot_port : urange(0, NUM_PORTS - 1);
+            d = (hot_port >= 0 && urange(0, 2) > 0) ? hot_port : urange(0, NUM_PORTS - 1);
           while (d == disabled_port);
           f = env.new_frame(src, urange(0, NUM_TC - 1), port_map_t'(1) << d, len, kind);
         end

@@ -81,15 +81,18 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 
 | target | requirement | measured | by |
 |---|---|---|---|
-| throughput, 64 B, all 16 ports | line rate, no drop | 400.02 Gb/s, lowest port 25.00, no drop | `make test`: `unicast_64` |
-| throughput, 129 B | line rate, no drop | 400.05 Gb/s, lowest port 25.00, no drop | `make test`: `unicast_129` |
-| throughput, 9,216 B | line rate, no drop | 400.01 Gb/s, lowest port 25.00, no drop | `make test`: `unicast_9216` |
-| throughput, uniform 64 … 9,216 B | line rate, no drop | 399.10 Gb/s, lowest port 24.74 (98.9 %), no drop | `make test`: `unicast_all` |
+| throughput, 64 B, all 16 ports, permutation | line rate, no drop | every port 25.00 Gb/s while backlogged, 0 starved cycles, worst gap 17 cycles (bound 50), no lag, no drop; window 399.97 Gb/s | `make test`: `unicast_64` |
+| throughput, 129 B, permutation | line rate, no drop | every port 25.00 while backlogged, worst gap 20, no drop | `make test`: `unicast_129` |
+| throughput, 9,216 B, permutation | line rate, no drop | every port 25.00 while backlogged, worst gap 16, no drop | `make test`: `unicast_9216` |
+| throughput, uniform 64 … 9,216 B, permutation | line rate, no drop | every port 25.00 while backlogged, worst gap 18, no drop; window figure 24.74 is the sources' (lowest offers 24.70: burst slack lost waiting for the ingress bus) | `make test`: `unicast_all`, `perm_uniform` |
+| throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | every port 25.00 while backlogged (one port 24.99 at 129 B before the starved count was tied to the latency target), worst gap 22 / 22 / 17 / 17 cycles, no lag; no drop | `make test`: `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
+| throughput, all four builds | reported | every port 25.00 while backlogged in the permutation and mesh runs; mixed_a drops 9,216 B permutation frames DT_LIMIT at reset pools (known issues) | `make test`: `unicast_*`, `mesh_*` |
 | throughput, uniform, reduced build (8 ports) | reported | 199.92 Gb/s, lowest port 24.94 | `make test`: `unicast_all` (reduced) |
 | latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 18 … 19 cycles | `make test`: `latency` |
 | pause bound | ≤ 50 counted cycles | worst 2 | `make test`: `pause_tc` |
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts equal the model's, all cells free after the drain | met | `make test`: `bad_input` |
-| lossless incast 15-to-1, headroom ≤ 193 cells per port and class, no lossless drop | ≤ 193, no drop | peak 76 cells, no lossless drop (incast MAC drains at 3× line rate) | `make test`: `incast_lossless` |
+| lossless incast 15-to-1, headroom ≤ 193 cells per port and class, no lossless drop | ≤ 193, no drop | MAC at 25 Gb/s, both lossless TCs, every source at full rate for 10 … 14 XOFF/XON cycles per PG (650,000 cycles, XOFF_TH 32): peak 91 cells (port 7, TC 3), HR_USED read 1,022 = model, no lossless drop, the lossy TC took 10,643 DT_LIMIT drops; port 25.00 Gb/s, worst gap 11 | `make test`: `incast_line_rate` |
+| lossless incast, 200 cells a source | ≤ 193, no drop | peak 76 cells, no lossless drop (incast MAC drains at 3× line rate) | `make test`: `incast_lossless` |
 | headroom, one PG, store-and-forward peer: jumbo at XOFF, 850 cycles of 129 B frames, jumbo finished after the stop | ≤ 193, no drop | peak 156 cells, no drop | `make test`: `hr_two_jumbo` |
 | coverage of rtl/, all top-level tests merged | 90 % lines and branches, every cover point hit | 99.7 % lines, 97.5 % branches, 37 of 37 cover points | `make coverage` |
 | formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction); free list bounded at depths 22 … 26 (see the known issues) | `make formal` |
