@@ -85,7 +85,7 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | throughput, 129 B, permutation | line rate, no drop | every port 25.00 while backlogged, worst gap 20, no drop | `make test`: `unicast_129` |
 | throughput, 9,216 B, permutation | line rate, no drop | every port 25.00 while backlogged, worst gap 16, no drop | `make test`: `unicast_9216` |
 | throughput, uniform 64 … 9,216 B, permutation | line rate, no drop | every port 25.00 while backlogged, worst gap 18, no drop; window figure 24.74 is the sources' (lowest offers 24.70: burst slack lost waiting for the ingress bus) | `make test`: `unicast_all`, `perm_uniform` |
-| throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | every port 25.00 while backlogged (one port 24.99 at 129 B before the starved count was tied to the latency target), worst gap 22 / 22 / 17 / 17 cycles, no lag; no drop | `make test`: `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
+| throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | every port 25.00 while backlogged except 24.99 on one port at 129 B (6 starved cycles, counted from 33 cycles of work in that run; the count now starts at the 40-cycle latency target, not re-run), worst gap 22 / 22 / 17 / 17 cycles (bound 50), lag never positive; no drop | `make test`: `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
 | throughput, all four builds | reported | every port 25.00 while backlogged in the permutation and mesh runs; mixed_a drops 9,216 B permutation frames DT_LIMIT at reset pools (known issues) | `make test`: `unicast_*`, `mesh_*` |
 | throughput, uniform, reduced build (8 ports) | reported | 199.92 Gb/s, lowest port 24.94 | `make test`: `unicast_all` (reduced) |
 | latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 18 … 19 cycles | `make test`: `latency` |
