@@ -8,6 +8,12 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
+* ``soak`` on default (seed 80): a frame queued to port 2 leaves whole after ``PORT_EN``
+  cleared the port (the model drained it at the write); the specification does not say
+  what happens to a frame already read when the disable takes effect.
+* ``soak`` on reduced (seed 83): ``o_pfc_xoff[0][1]`` stays high some 1,300 cycles after
+  the model's XOFF cleared (lossless TC 1 sharing a queue with lossy TCs, port disables in
+  the run); not yet known whether the block or the model is wrong.
 * ``unicast_9216`` on mixed_a (seed 26): 9,216-byte lossy line-rate permutation traffic at
   reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this
