@@ -15,25 +15,16 @@ Failing tests
 * ``csr_access`` (default, reduced): the reference model's register table still has
   ``ECN_TH`` and ``QCFG`` bit 5, so the ``QCFG`` read-back expects bit 5. Same cause.
 
-Every test in ``dv/tests/tests.list`` is listed as ``pass``. Three specification changes
-of the statistics work wait for the reference model and two test checks, which this
-branch does not edit; until they change, these fail:
-
-* every top-level test of the default and mixed_b builds, on ``SHFREE``: the model keeps
-  QMIN 8 at reset for every unicast queue (``reg_info``, ``reset_shfree``), the block now
-  resets QMIN to 0 for queues fed only by lossless TCs (MIN_RSV 768, not 1,024, in the
-  default build; 384, not 512, in mixed_b); ``env_model`` checks the model against the old
-  figures (6,308 and 2,996; now 6,564 and 3,124);
-* ``csr_access``: the same QMIN reset values, and random ``LOSSLESS_TC`` values with more
-  than two bits, now refused (the model's ``reg_write`` applies them);
-* ``cut_leak``: it requires ``AUDIT_ERR`` > 0 after the cut, but a leak that LEAKED counts
-  is no longer an audit error (it must now read 0).
-
-With those model and test lines changed in a scratch copy (not committed), these pass:
-default ``smoke``, ``bad_input``, ``multicast_basic``, ``csr_access``, ``ecc_inject``,
-``cut_leak``, ``incast_lossless``, ``env_model``; reduced ``smoke``, ``bad_input``,
-``csr_access``, ``ecc_inject``, ``cut_leak``, ``env_model``; mixed_b ``smoke``,
-``multicast_basic``, ``env_model``; mixed_a ``smoke``, ``env_model``.
+* ``soak`` on default (seed 80): a frame queued to port 2 leaves whole after ``PORT_EN``
+  cleared the port (the model drained it at the write); the specification does not say
+  what happens to a frame already read when the disable takes effect.
+* ``soak`` on reduced (seed 83): ``o_pfc_xoff[0][1]`` stays high some 1,300 cycles after
+  the model's XOFF cleared (lossless TC 1 sharing a queue with lossy TCs, port disables in
+  the run); not yet known whether the block or the model is wrong.
+* ``unicast_9216`` on mixed_a (seed 26): 9,216-byte lossy line-rate permutation traffic at
+  reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
+  990 cells while store and forward keeps about 144 cells a port accounted. Whether this
+  build must carry it at reset pools is an open question to the specification.
 
 Features not yet built
 ----------------------
@@ -89,8 +80,6 @@ Targets not yet measured
   deepest paths: ``stf_adm`` LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank
   schedule into the RAM address, the ``stf_csr`` counter add, ``stf_qm`` corrected node
   data into the per-queue state without a register.
-* Lossless incast is measured with the incast port's MAC draining at three times line
-  rate to keep the run short (still 5:1 oversubscribed).
 
 Weaknesses
 ----------
@@ -148,7 +137,6 @@ Weaknesses
   port is one of its sources, and the copies suppressed to it count as ``SUP_SRC``.
 * The coverage build reads a few unit-internal signals by hierarchical name
   (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
-* The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.
 * Shapers: T ≥ −2 × (9,216 + OVERHEAD) (assertion ``a_tok_floor``) holds for one RATE
   change from unlimited to a rate between a frame's dequeue and its charge; software that
   toggles a bucket between unlimited and a rate every few cycles can take T lower (one
@@ -168,6 +156,22 @@ Weaknesses
   ``DROP[13]`` or ``DROP_FRAMES`` (as before); ``len`` of a giant saturates at 16,383.
 * ``ecc_inject`` prints ``AUDIT_ERR`` after its link-word cut and does not check it;
   ``audit_known_leak`` and ``cut_leak`` check at most one per known leak.
-* Throughput with uniform 64 … 9,216 B frames: lowest port 24.74 Gb/s (98.9 %) over a
-  window of about 47 frames a port; not yet shown whether the shortfall is the block's
-  or the window's.
+* The line-rate checks (work gap, egress lag, Gb/s while backlogged) leave multicast copies
+  out, as replication time is not visible at the ports; the egress-lag check is off in
+  tests with pauses, credit stalls or port disables (its ideal port ignores them), so it
+  runs only in the permutation, mesh and incast tests. The work-gap bound (50) is a
+  proposed figure in the interface specification, not yet agreed.
+* The environment's DWRR check uses windows of whole frames, not whole rounds (rounds are
+  not visible at the ports), so its bound is 2 × (9,216 + the largest quantum) rather than
+  the specification's 9,216; ``dwrr_shares`` keeps the tight check on its own traffic.
+* The free-plus-in-use check bounds cells in use between Σ P − (2 × 78 + credits + beats
+  sent of the frames in progress) and Σ P + SKID, as no tighter figure is visible; it is
+  held 5,000 cycles after a port disable and off after a double-bit flip or queue cut.
+* ``incast_line_rate`` sets XOFF_TH 32 and XON_TH 16 on TCs 3 and 4 (the reduced build's
+  reset values) so that ten XOFF/XON cycles per PG fit in about 650,000 cycles; at the
+  default build's 128 / 64 the sustained incast is not run. The headroom a PG takes after
+  XOFF (peer delay, frame in progress) does not depend on the threshold.
+* ``soak`` keeps multicast queues and ``ALPHA_MC`` at alpha ≥ 2, ECN off on multicast
+  queues, disables a port only after every frame to it has been taken at ingress (and
+  sends it nothing while disabled), and never resets the block: the model is exact only
+  away from the multicast thresholds and does not follow a drain in progress.

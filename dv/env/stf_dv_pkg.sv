@@ -13,6 +13,7 @@ package stf_dv_pkg;
   `include "stf_port_bfm.svh"
   `include "stf_ref_model.svh"
   `include "stf_scoreboard.svh"
+  `include "stf_env_checks.svh"
   `include "stf_env.svh"
   `include "stf_test_base.svh"
   `include "stf_tests_traffic.svh"
@@ -25,6 +26,8 @@ package stf_dv_pkg;
   `include "stf_tests_env.svh"
   `include "stf_tests_wd_bringup.svh"
   `include "stf_tests_stats.svh"
+  `include "stf_tests_linerate.svh"
+  `include "stf_tests_soak.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

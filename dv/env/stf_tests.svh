@@ -16,6 +16,8 @@ class stf_tests extends stf_test_base;
     stf_tests_env env_tests;
     stf_tests_wd_bringup wd_tests;
     stf_tests_stats stats_tests;
+    stf_tests_linerate linerate_tests;
+    stf_tests_soak soak_tests;
     super.new(env);
     traffic_tests = new(env);
     areas.push_back(traffic_tests);
@@ -37,6 +39,10 @@ class stf_tests extends stf_test_base;
     areas.push_back(wd_tests);
     stats_tests = new(env);
     areas.push_back(stats_tests);
+    linerate_tests = new(env);
+    areas.push_back(linerate_tests);
+    soak_tests = new(env);
+    areas.push_back(soak_tests);
   endfunction
 
   task run(string test);
