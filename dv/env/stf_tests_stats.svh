@@ -233,11 +233,11 @@ class stf_tests_stats extends stf_test_base;
     if (env.model.hr[peak_src][tc] == env.model.hr_wm[peak_src][tc])
       stf_status::fail("no PG's headroom fell below its peak: the write would not show");
     check_watermarks(srcs, tc, qq, "after partial drain");
+    $display("HR_WM write: model HR %0d at port %0d (peak %0d), U[%0d] %0d (peak %0d)",
+             env.model.hr[peak_src][tc], peak_src, env.model.hr_wm[peak_src][tc], qq,
+             env.model.u[qq], env.model.qdepth_wm[qq]);
     foreach (srcs[k]) env.csr_write('h9820 + 'h40 * srcs[k] + 4 * tc, 32'h1234);
     env.csr_write('h9C00 + 4 * qq, 0);
-    $display("HR_WM written: model HR now %0d at port %0d (peak was %0d), U[%0d] %0d",
-             env.model.hr[peak_src][tc], peak_src, env.model.hr_wm[peak_src][tc], qq,
-             env.model.u[qq]);
     check_watermarks(srcs, tc, qq, "after the write");
     // phase 3: everything leaves; the watermarks keep the values of the write
     env.pause.reset();
