@@ -49,8 +49,9 @@ Verification limits
 * ``counter_read_atomic`` needs 16.8 M cycles: no counter can take more than 256 bytes a
   cycle (one 128-byte beat per pipe) and the specification offers no preload, so the
   2^32 carry of a low word is reached only by a long run. It is in
-  ``dv/tests/long.list``, not in ``make test``; at the measured simulation speed it takes
-  hours. Until it has run, the 64-bit read rule across a carry is unchecked.
+  ``dv/tests/long.list``, not in ``make test``; a short probe of its traffic ran at about
+  2,500 cycles/s, so the full run takes about 2 h. It has not been run to the carry:
+  until it has, the 64-bit read rule across a carry is unchecked.
 * Statistics checks not made: ``ECC_CORR64`` (its count depends on reads of the flipped
   word), watermarks of multicast queues (replication time is not visible), the
   SOP-decision side of the pool-write lag, and a ``LOSSLESS_TC`` refusal with HR_USED
