@@ -326,6 +326,19 @@ decision sees:
   ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` for a bitmap of n ports (12 for two, 19 for sixteen);
   behind other jobs it is later. Replication takes a job's bitmap two ports a cycle
   in port order; each copy's check uses U[q] and SHFREE as replication reaches it.
+* Replication (proposed figures, to be confirmed): with ``z`` the cycle a multicast
+  frame's last beat is accepted, an idle replicator checks the job's first two bitmap
+  ports at ``c = z + 9`` and the next two each cycle after; a job waits for the one ahead,
+  starting the cycle after its last pair. A copy check at ``c`` sees U[q] with every egress
+  release whose last beat was accepted at or before ``c − 1`` and every copy charged by a
+  check at or before ``c − 2`` (not the job just ahead's copy of the cycle before); SHFREE
+  as an SOP decision at ``t = c − 1`` sees it; C[q] and the free copy nodes with every copy
+  checked before it and every copy whose last beat was accepted at or before ``c − 1``.
+  A packet completed by the end of its replication (no copy enqueued, or its copies done
+  while replication stalled) is seen released by the SOP decision at ``t`` when its last
+  pair was checked at or before ``t − 3`` (with ``c = z + 9`` this is MC_NOCOPY_LAG).
+  ``MC_FULL`` (job FIFO) when 8 jobs wait for the replicator at the frame's last beat
+  plus one cycle, not counting the job being replicated.
 * The reclaim walker frees a released packet's cells afterwards (RECLAIM above).
 * A drained copy completes when its last drain read is back (its release then leaves in
   the first cycle without an egress release), which the ports do not show:

@@ -8,7 +8,17 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-None: every test in ``dv/tests/tests.list`` is listed as ``pass``.
+* ``mc_overload`` with ``+MC_BURST=5`` (default build, seed 4): five wide one-cell jobs per
+  source and burst fill the multicast job FIFO harder; the block keeps jobs that the
+  model, counting 8 waiting jobs at the frame's last beat plus one cycle, takes as
+  ``MC_FULL``, and a model with a deeper FIFO keeps jobs the block refuses. The job
+  FIFO's depth and when an entry frees are not stated (question in the case file for the
+  existing design); with three jobs per burst (seed 2, listed ``pass``) the counts match.
+* ``mc_full_rate`` (default build, seed 1): the model takes a two-copy 64-byte job as
+  ``MC_FULL`` that the block keeps: at 0.7 jobs a cycle about six jobs are between their
+  last beat and the replicator, and the model counts them as waiting in the job FIFO
+  (entry 8 cycles before the first pair). When a job enters the FIFO is the same open
+  question; ``+MC_FIFO_LEAD=`` moves the entry for probes.
 
 Features not yet built
 ----------------------
@@ -26,8 +36,9 @@ Features not yet built
 * Tests not written yet: NEXT/INFO double-bit errors (queue cut) of a lossless queue
   under incast (``cut_leak`` cuts a lossy queue), a watchdog drain with credits held at
   zero (the watchdog is not built; ``disable_zero_credit`` covers the disabled port),
-  full-rate two-copy multicast, a multicast walk stopped by an uncorrectable link word
-  (its leak report to ``LEAKED``); see the design review table.
+  a multicast walk stopped by an uncorrectable link word (its leak report to
+  ``LEAKED``), all enqueues on one ``stf_qm`` node bank; see the design review table.
+  ``mc_full_rate`` is written and fails on the model's ``MC_FULL`` (above).
 
 Verification limits
 -------------------
@@ -65,9 +76,16 @@ Weaknesses
   are counted once. ECC events give the address of the lowest-bank error only.
 * ``stf_mcr`` stalls replication (instead of dropping copies) when copy nodes run out,
   and keeps a copy-node-to-queue map because the copy completion record carries no queue.
-* The reference model does not predict ``NO_CELL`` or the job-FIFO part of ``MC_FULL``,
-  and replicates at the last ingress beat: multicast copy checks, copy ECN and multicast
-  ``DT_LIMIT`` are exact only away from their thresholds. It drains a disabled port's
+* The reference model replicates multicast jobs in job order two bitmap ports a cycle
+  with the replication lags proposed in the interface specification ("Lags", marked
+  proposed; not yet confirmed): ``mc_overload`` matches every copy check, copy ECN mark,
+  multicast ``DT_LIMIT`` and ``MC_FULL`` at the thresholds on seeds 1 … 6 with three
+  wide jobs per burst, not with five (failing tests above). Replication stalls (copy
+  nodes or node-map write buffers at their mark, queue-manager back-pressure) are not
+  visible at the ports and not modelled; a packet whose copies complete before its
+  replication ends is released as the proposed figure says. ``NO_CELL`` is predicted as
+  never (SKID covers every frame in progress while RECLAIM is within RECLAIM_ALLOW) and
+  checked as 0. It drains a disabled port's
   frames at the ``PORT_EN`` write, not at the block's drain reads, so admission that
   depends on SHFREE during a drain is not predicted (the interface specification says
   so).
@@ -81,8 +99,6 @@ Weaknesses
   cells of the default build are reserved unused unless software sets those QMIN to 0.
 * The lag from a pool or threshold register write to SHFREE and XOFF is not stated in the
   interface specification; tests write them before traffic.
-* ``port_disable_mc`` runs only on the default build: with 4 ports per pipe the disabled
-  port is one of its sources, and the copies suppressed to it count as ``SUP_SRC``.
 * The coverage build reads a few unit-internal signals by hierarchical name
   (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
 * The DWRR share check runs only in ``dwrr_shares`` (small quanta), not in every test.

@@ -23,6 +23,7 @@ package stf_dv_pkg;
   `include "stf_tests_errors.svh"
   `include "stf_tests_csr.svh"
   `include "stf_tests_env.svh"
+  `include "stf_tests_mcx.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

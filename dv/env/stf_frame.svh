@@ -40,6 +40,11 @@ class stf_frame;
   bit min_only;  // lossy unicast admitted by its MIN alone
   bit dt_cut;  // MIN-only frame reached SHARED: nothing more stored, DT_LIMIT at EOP
   int copies_left;  // multicast copies not yet sent
+  // multicast replication (model): earliest adm cycle of its first pair, adm cycle of its
+  // last pair (-1 while replicating), adm cycle its last copy's U[q] was released (-1: none)
+  longint rep_at = -1;
+  longint rep_end = -1;
+  longint copies_done_at = -1;
   int beats_charged;  // beats whose charge time has passed
   longint eop_adm;  // model cycle of its EOP decision
   longint wire_start;

@@ -7,7 +7,9 @@
 // SOP decision of a frame whose first beat was taken at t is made at a = t + 1 and sees
 // everything applied up to then; SHFREE is the value at the end of a = t - 1. A multicast
 // packet whose last copy's last egress beat is at y is released at y + 6; one with no copy
-// enqueued, last ingress beat at z, at z + MC_NOCOPY_LAG + 1.
+// enqueued, last ingress beat at z, at z + MC_NOCOPY_LAG + 1. Multicast jobs are replicated
+// after their EOP decision in job order, two bitmap ports a cycle (see "multicast
+// replication" below).
 
 class stf_event;
   stf_frame frame;
@@ -24,6 +26,15 @@ class stf_ref_model;
   // A packet with no copy enqueued: its release is seen by SOP decisions MC_NOCOPY_LAG
   // cycles after its last ingress beat, 11 + ceil(n / 2) for a bitmap of n ports
   localparam int MC_NOCOPY_BASE = 11;
+  // Proposed figures (interface specification, "Lags", marked proposed): an idle
+  // replicator's first pair MC_REP_START cycles after the EOP decision, copy checks on
+  // SHFREE MC_SH_LAG cycles old, MC_JOB_FIFO jobs waiting at most
+  localparam int MC_REP_START = 8;
+  localparam int PKT_REL_LAG = 5;  // a packet's release after its last copy's (stated)
+  localparam int MC_SH_LAG = 2;
+  localparam int MC_JOB_FIFO = 8;
+  localparam int MC_U_LAG = 2;
+  localparam int MC_FULL_AHEAD = 0;
   localparam int HIST = 4;
 
   // --- configuration mirror (register values as written) ---
@@ -85,6 +96,30 @@ class stf_ref_model;
   int frames_drained, copies_drained;
   int frames_cut;  // queue cuts told to the model
 
+  // --- multicast replication ---
+  // Jobs wait in EOP order; the replicator takes one job's bitmap two ports a cycle in port
+  // order, each copy checked as replication reaches it. The figures the interface
+  // specification does not state are its proposed ones ("Lags"); +MC_REP_START=,
+  // +MC_SH_LAG= and +MC_JOB_DEPTH= override them for probes.
+  int mc_rep_start;  // adm cycles from the EOP decision to an idle replicator's first pair
+  int mc_end_lag;  // a packet completed by its replication's end: released this many
+                   // adm cycles after its last pair (MC_NOCOPY_LAG = 11 + pairs)
+  int mc_sh_lag;  // a copy check sees SHFREE as at the end of adm cycle a - mc_sh_lag
+  int mc_u_lag;  // a kept copy's U[q] charge applies this many adm cycles after its check
+  stf_event cpy_q[$];  // copy charges to U[q] not yet applied
+  int mc_full_ahead;  // the job FIFO test counts jobs still waiting this many cycles on
+  int mc_fifo_lead;  // a job enters the job FIFO this many cycles before its earliest pair
+  int mc_job_depth;  // jobs waiting (not started) beyond which an EOP takes MC_FULL
+  stf_frame mc_jobs[$];  // mc_jobs[0] may be replicating
+  int mc_next_port;  // next bitmap port of mc_jobs[0]
+  int mc_nodes_held;  // copy nodes held by queued copies
+  int mc_dt_drops;  // multicast frames dropped at SOP by DT_LIMIT
+  int mc_full_job, mc_full_pkt;  // MC_FULL by the job FIFO, by the packet table
+  int ecn_marks_uc, ecn_marks_mc;  // frames and copies enqueued with the CE request
+  string copy_seen[longint];  // what each refused copy's check saw, by key (diagnostics)
+  int copy_close_calls;  // copy checks within the packet's cells of the U[q] limit, or
+                         // with C[q] one below a node or entry limit
+
   // --- errors found by the model itself ---
   string errors[$];
 
@@ -93,6 +128,19 @@ class stf_ref_model;
 
   function new();
     string arg;
+    mc_rep_start = MC_REP_START;
+    mc_sh_lag = MC_SH_LAG;
+    mc_job_depth = MC_JOB_FIFO;
+    void'($value$plusargs("MC_REP_START=%d", mc_rep_start));
+    void'($value$plusargs("MC_SH_LAG=%d", mc_sh_lag));
+    void'($value$plusargs("MC_JOB_DEPTH=%d", mc_job_depth));
+    mc_full_ahead = MC_FULL_AHEAD;
+    mc_fifo_lead = MC_REP_START;
+    void'($value$plusargs("MC_FIFO_LEAD=%d", mc_fifo_lead));
+    void'($value$plusargs("MC_FULL_AHEAD=%d", mc_full_ahead));
+    mc_u_lag = MC_U_LAG;
+    void'($value$plusargs("MC_U_LAG=%d", mc_u_lag));
+    mc_end_lag = MC_NOCOPY_BASE + 1 - mc_rep_start;
     reset();
     if ($value$plusargs("MODEL_TRACE=%s", arg)) begin
       int colon = -1;
@@ -535,6 +583,7 @@ class stf_ref_model;
       f.min_only = over_dt;  // admitted by its MIN alone
     end else begin
       if (mc_used >= scaled(alpha_mc, sh)) begin
+        mc_dt_drops++;
         count_drop(f, DR_DT_LIMIT);
         return;
       end
@@ -550,7 +599,7 @@ class stf_ref_model;
     if (f.reason != DR_NONE) return;  // dropped at SOP: no cell taken
     if (f.malformed_keep()) r = DR_BAD_SIDEBAND;
     else if (f.dt_cut) r = DR_DT_LIMIT;
-    else if (f.mc && mc_packets >= MC_PKTS) r = DR_MC_FULL;
+    else if (f.mc && mc_job_full()) r = DR_MC_FULL;
     else if (len > MAX_FRAME_BYTES) r = DR_GIANT;
     else if (len < MIN_FRAME_BYTES) r = DR_RUNT;
     else if (f.err) r = DR_ERROR;
@@ -567,46 +616,138 @@ class stf_ref_model;
       int dest = 0;
       for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;
       enqueue(f, dest, f.queue, 0, f.ecn);
+      if (f.ecn) ecn_marks_uc++;
       // its last cells are charged up to 5 cycles from now: one may still cut it
       if (f.min_only && f.beats_charged < f.nbeats()) begin
         f.eop_adm = adm_cycle;
         cut_watch.push_back(f);
       end
     end else begin
-      int sh = shfree_hist[(adm_cycle-1)%HIST];
-      int free_nodes = MC_NODES;
-      int free_pkts;
+      // a job for the replicator; its packet entry is taken now
       mc_packets++;
-      free_pkts = MC_PKTS - mc_packets;  // this packet's entry is taken at its job start
-      // copy nodes are held by queued copies until their last egress beat
-      for (int qq = NUM_UC_QUEUES; qq < NUM_QUEUES; qq++) free_nodes -= q[qq].size();
       f.copies_left = 0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        int qq;
-        if (!f.sb.bitmap[p]) continue;
-        qq = mc_queue(p, f.sb.tc);
-        if (p == f.sb.src) sup_src++;
-        else if (!port_en[p]) sup_dis++;
-        else if (!(q[qq].size() < scaled(alpha[qq], free_nodes) &&
-                   q[qq].size() < scaled(alpha[qq], free_pkts) &&
-                   u[qq] < scaled(alpha[qq], sh)))
-          cpy_drop++;
-        else begin
-          bit mark = ecn_en[qq] && u[qq] >= ecn_th[qq];
-          free_nodes--;
-          u[qq] += f.cells_stored();
-          f.copies_left++;
-          copies_planned++;
-          enqueue(f, p, qq, 1, mark);
-        end
+      f.rep_at = adm_cycle + mc_rep_start;
+      f.rep_end = -1;
+      f.copies_done_at = -1;
+      mc_jobs.push_back(f);
+    end
+  endfunction
+
+  // ===================================================================== multicast
+
+  // Jobs in the job FIFO that will still be waiting for the replicator at adm cycle
+  // a + ahead (not started by then), from the pairs each job ahead of them takes
+  function int mc_jobs_waiting(int ahead);
+    longint t = adm_cycle;
+    int n = 0;
+    foreach (mc_jobs[j]) begin
+      stf_frame f = mc_jobs[j];
+      int pairs = 0;
+      longint start = (f.rep_at > t) ? f.rep_at : t;
+      for (int p = (j == 0) ? mc_next_port : 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) pairs++;
+      pairs = (pairs + 1) / 2;
+      // in the FIFO from mc_fifo_lead cycles before it can reach the replicator
+      if (!(j == 0 && mc_next_port > 0) && start > adm_cycle + ahead &&
+          f.rep_at - mc_fifo_lead <= adm_cycle)
+        n++;
+      t = start + pairs;
+    end
+    return n;
+  endfunction
+
+  // MC_FULL at an EOP decision: the job FIFO or the packet table full
+  function bit mc_job_full();
+    if (mc_jobs_waiting(mc_full_ahead) >= mc_job_depth) begin
+      mc_full_job++;
+      return 1;
+    end
+    if (mc_packets >= MC_PKTS) begin
+      mc_full_pkt++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // One adm cycle of the replicator: up to two bitmap ports of the job at the head
+  function void replicate();
+    stf_frame f;
+    int lanes = 0;
+    if (mc_jobs.size() == 0) return;
+    f = mc_jobs[0];
+    if (f.rep_at > adm_cycle) return;
+    while (lanes < 2 && mc_next_port < NUM_PORTS) begin
+      if (f.sb.bitmap[mc_next_port]) begin
+        copy_check(f, mc_next_port);
+        lanes++;
       end
-      if (f.copies_left == 0) begin
-        // no copy enqueued: the packet completes when its replication ends
+      mc_next_port++;
+    end
+    while (mc_next_port < NUM_PORTS && !f.sb.bitmap[mc_next_port]) mc_next_port++;
+    if (mc_next_port < NUM_PORTS) return;
+    // last pair of the job: the packet completes now if no copy is left
+    void'(mc_jobs.pop_front());
+    mc_next_port = 0;
+    f.rep_end = adm_cycle;
+    if (f.copies_left == 0) begin
+      stf_event ev = new();
+      ev.frame = f;
+      ev.at = adm_cycle + mc_end_lag;
+      if (f.copies_done_at >= 0 && f.copies_done_at + PKT_REL_LAG > ev.at)
+        ev.at = f.copies_done_at + PKT_REL_LAG;
+      insert_event(pkt_q, ev);
+    end
+  endfunction
+
+  // The copy of packet f to port p as replication reaches it: suppressed, refused by its
+  // queue check (C[q] against free copy nodes and packet entries, U[q] against SHFREE), or
+  // enqueued with its ECN request
+  function void copy_check(stf_frame f, int p);
+    int qq = mc_queue(p, f.sb.tc);
+    int sh = shfree_hist[(adm_cycle-mc_sh_lag)%HIST];
+    int free_nodes = MC_NODES - mc_nodes_held;
+    int free_pkts = MC_PKTS - mc_packets;
+    int c = q[qq].size();
+    int lim_u = scaled(alpha[qq], sh);
+    int lim_n = scaled(alpha[qq], free_nodes);
+    int lim_p = scaled(alpha[qq], free_pkts);
+    if (p == f.sb.src) begin
+      sup_src++;
+      return;
+    end
+    if (!port_en[p]) begin
+      sup_dis++;
+      return;
+    end
+    if ((u[qq] < lim_u && u[qq] + f.cells_stored() >= lim_u) || (u[qq] >= lim_u && u[qq] - f.cells_stored() < lim_u) ||
+        c == lim_n - 1 || c == lim_p - 1 || c == lim_n || c == lim_p)
+      copy_close_calls++;
+    if (tracing())
+      $display("MT %0d copy id %0d port %0d queue %0d C %0d U %0d SHFREE(a-%0d) %0d nodes %0d pkts %0d",
+               adm_cycle, f.id, p, qq, c, u[qq], mc_sh_lag, sh, free_nodes, free_pkts);
+    if (!(c < lim_n && c < lim_p && u[qq] < lim_u)) begin
+      cpy_drop++;
+      copy_seen[key(p, f.id)] = $sformatf(
+          "copy refused at adm %0d (EOP %0d): queue %0d C %0d U %0d SHFREE %0d, nodes %0d packets %0d free",
+          adm_cycle, f.eop_cycle, qq, c, u[qq], sh, free_nodes, free_pkts);
+    end else begin
+      bit mark = ecn_en[qq] && u[qq] >= ecn_th[qq];
+      dirty = 1;
+      mc_nodes_held++;
+      if (mc_u_lag == 0) begin
+        u[qq] += f.cells_stored();
+      end else begin
+        stf_exp ce = new();
         stf_event ev = new();
-        ev.frame = f;
-        ev.at = adm_cycle - 1 + mc_nocopy_lag($countones(f.sb.bitmap)) + 1;
-        insert_event(pkt_q, ev);
+        ce.frame = f;
+        ce.queue = qq;
+        ev.exp_entry = ce;
+        ev.at = adm_cycle + mc_u_lag;
+        cpy_q.push_back(ev);
       end
+      f.copies_left++;
+      copies_planned++;
+      if (mark) ecn_marks_mc++;
+      enqueue(f, p, qq, 1, mark);
     end
   endfunction
 
@@ -659,6 +800,7 @@ class stf_ref_model;
       lost += e.frame.charged;
       if (e.copy) begin
         u[qq] -= e.frame.cells_stored();
+        mc_nodes_held--;
         if (--e.frame.copies_left == 0) release_frame(e.frame);
       end else begin
         release_frame(e.frame);
@@ -731,6 +873,7 @@ class stf_ref_model;
     by_key.delete(key(e.port, e.frame.id));
     queued_frames--;
     tx_frames[e.port]++;
+    if (tracing()) $display("MT %0d egress id %0d port %0d queue %0d last beat at %0d", adm_cycle, e.frame.id, e.port, e.queue, edge_cycle);
     ev.exp_entry = e;
     ev.at = edge_cycle;
     rel_q.push_back(ev);
@@ -745,6 +888,11 @@ class stf_ref_model;
     // A charge's bucket sees the counters at the start of its cycle (not the cycle's
     // releases), and a release takes HEADROOM as it stood then (not the cycle's charges).
     hr_new = '{default: 0};
+    while (cpy_q.size() > 0 && cpy_q[0].at <= a) begin
+      stf_exp ce = cpy_q.pop_front().exp_entry;
+      u[ce.queue] += ce.frame.cells_stored();
+      dirty = 1;
+    end
     while (beat_q.size() > 0 && beat_q[0].at <= a - 5) begin
       stf_event ev = beat_q.pop_front();
       charge(ev.frame, ev.beat);
@@ -753,13 +901,18 @@ class stf_ref_model;
       stf_exp e = rel_q.pop_front().exp_entry;
       if (e.copy) begin
         u[e.queue] -= e.frame.cells_stored();
+        mc_nodes_held--;
         dirty = 1;
         if (--e.frame.copies_left == 0) begin
-          // the packet's release applies 5 cycles after its last copy's
-          stf_event pev = new();
-          pev.frame = e.frame;
-          pev.at = a + 5;
-          insert_event(pkt_q, pev);
+          if (e.frame.rep_end >= 0) begin
+            // the packet's release applies 5 cycles after its last copy's
+            stf_event pev = new();
+            pev.frame = e.frame;
+            pev.at = a + PKT_REL_LAG;
+            insert_event(pkt_q, pev);
+          end else begin
+            e.frame.copies_done_at = a;  // completes when its replication ends
+          end
         end
       end else begin
         release_frame(e.frame);
@@ -777,6 +930,7 @@ class stf_ref_model;
     cfg_dirty = 0;
     while (sop_q.size() > 0 && sop_q[0].at <= a - 1) sop_decide(sop_q.pop_front().frame);
     while (eop_q.size() > 0 && eop_q[0].at <= a - 1) eop_decide(eop_q.pop_front().frame);
+    replicate();
     shfree_hist[a%HIST] = shfree();
     if (tracing())
       $display("MT %0d end: SHFREE %0d SHARED %0d MC_USED %0d", a, shfree_hist[a%HIST], shared_used,
@@ -785,7 +939,7 @@ class stf_ref_model;
 
   function bit events_pending();
     return sop_q.size() + beat_q.size() + eop_q.size() + rel_q.size() + rb_q.size() +
-        pkt_q.size() + cut_watch.size() > 0;
+        pkt_q.size() + cut_watch.size() + mc_jobs.size() + cpy_q.size() > 0;
   endfunction
 
   // Everything admitted has left and every tally is back to zero
@@ -861,6 +1015,17 @@ class stf_ref_model;
     copies_planned = 0;
     frames_drained = 0;
     copies_drained = 0;
+    mc_jobs.delete();
+    copy_seen.delete();
+    cpy_q.delete();
+    mc_next_port = 0;
+    mc_nodes_held = 0;
+    mc_dt_drops = 0;
+    mc_full_job = 0;
+    mc_full_pkt = 0;
+    ecn_marks_uc = 0;
+    ecn_marks_mc = 0;
+    copy_close_calls = 0;
     apply_regs();
     foreach (shfree_hist[h]) shfree_hist[h] = shfree();
   endfunction

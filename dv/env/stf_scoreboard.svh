@@ -109,6 +109,7 @@ class stf_scoreboard;
     end
     if (e == null) begin
       string fate = "";
+      if (model.copy_seen.exists(model.key(ef.port, id))) fate = {"; ", model.copy_seen[model.key(ef.port, id)]};
       if (model.dropped.exists(id)) begin
         stf_frame d = model.dropped[id];
         fate = $sformatf(

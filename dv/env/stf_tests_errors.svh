@@ -19,8 +19,8 @@ class stf_tests_errors extends stf_test_base;
   // Port disabled with multicast copies and unicast queued to it (held by a pause): new
   // copies suppressed, new unicast dropped at SOP, queued frames drained, others unaffected
   task port_disable_mc();
-    int port_d = 5;
     int srcs[4] = '{0, 1, PORTS_PER_PIPE + 1, PORTS_PER_PIPE + 2};
+    int port_d = (PORTS_PER_PIPE == 8) ? 5 : 3;  // not a source: its copies count SUP_DIS
     int others_sent = 0;
     int uc_queued, copies_queued, sup_dis_before;
     for (int g = 0; g < NUM_TC; g++) env.pause.set(port_d, g, 1);
