@@ -57,8 +57,10 @@ whose covering test does not exist yet says so; the known-issues list carries it
      - serious
      - Per-queue cell sums and, per lossless queue, per-ingress-port sums; a cut
        releases exactly.
-     - Not yet: injected NEXT/INFO double-bit error under incast (``ecc_inject`` covers
-       single-bit errors in every memory and a double-bit link error).
+     - ``cut_lossless_incast`` (NEXT and INFO double-bit error in a paused lossless queue
+       under a six-source incast with headroom in use: no PG left in XOFF, HR_USED 0,
+       the port's other lossless queue intact); ``ecc_inject`` covers single-bit errors
+       in every memory and a double-bit link error.
    * - 6
      - TC-to-queue map changed while TC 3 is paused: frames queued under the old map
        leave during the pause.

@@ -8,17 +8,21 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-* ``mc_overload`` with ``+MC_BURST=5`` (default build, seed 4): five wide one-cell jobs per
-  source and burst fill the multicast job FIFO harder; the block keeps jobs that the
+* ``mc_overload`` with ``+MC_BURST=5 +MC_ALPHA_MC=1`` (default build, seed 4): five wide
+  one-cell jobs per source and burst, ``ALPHA_MC`` 2 so that fewer of them are dropped at
+  SOP, fill the multicast job FIFO harder; the block keeps jobs that the
   model, counting 8 waiting jobs at the frame's last beat plus one cycle, takes as
   ``MC_FULL``, and a model with a deeper FIFO keeps jobs the block refuses. The job
   FIFO's depth and when an entry frees are not stated (question in the case file for the
   existing design); with three jobs per burst (seed 2, listed ``pass``) the counts match.
-* ``mc_full_rate`` (default build, seed 1): the model takes a two-copy 64-byte job as
-  ``MC_FULL`` that the block keeps: at 0.7 jobs a cycle about six jobs are between their
-  last beat and the replicator, and the model counts them as waiting in the job FIFO
-  (entry 8 cycles before the first pair). When a job enters the FIFO is the same open
-  question; ``+MC_FIFO_LEAD=`` moves the entry for probes.
+* ``mc_full_rate`` (default build, seed 1): the model takes a two-copy 64-byte job of the
+  first frames (sixteen sources starting together) as ``MC_FULL`` that the block keeps;
+  with the job FIFO entered 4 or fewer cycles before the first pair
+  (``+MC_FIFO_LEAD=``) it keeps one the block refuses. Same open question as above; the
+  sources' starts are now spread over two frame times (not yet rerun).
+* ``mc_walk_leak``: ``ECC_UNCORR[0]`` reads 3 for one flipped link word (two copies and the
+  walk read it); the specification does not say whether each detection counts, so the
+  test accepts 1 … 3. ``AUDIT_ERR`` is checked above 0 only (printed: 99).
 
 Features not yet built
 ----------------------
@@ -33,12 +37,10 @@ Features not yet built
   fakeram macros for synthesis is not written yet.
 * ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
   Makefile yet.
-* Tests not written yet: NEXT/INFO double-bit errors (queue cut) of a lossless queue
-  under incast (``cut_leak`` cuts a lossy queue), a watchdog drain with credits held at
-  zero (the watchdog is not built; ``disable_zero_credit`` covers the disabled port),
-  a multicast walk stopped by an uncorrectable link word (its leak report to
-  ``LEAKED``), all enqueues on one ``stf_qm`` node bank; see the design review table.
-  ``mc_full_rate`` is written and fails on the model's ``MC_FULL`` (above).
+* Tests not written yet: a watchdog drain with credits held at zero (the watchdog is not
+  built; ``disable_zero_credit`` covers the disabled port), all enqueues on one ``stf_qm``
+  node bank (``qm_one_bank``); see the design review table. ``mc_full_rate`` is written
+  and fails on the model's ``MC_FULL`` (above).
 
 Verification limits
 -------------------

@@ -1,5 +1,6 @@
 // Top-level tests: multicast at its thresholds (copy checks, MC_FULL, multicast DT_LIMIT,
-// copy ECN, packet release) and full-rate replication.
+// copy ECN, packet release), full-rate replication; containment: a reclaim walk cut by a
+// bad link word, a lossless queue cut under incast.
 
 class stf_tests_mcx extends stf_test_base;
 
@@ -12,6 +13,8 @@ class stf_tests_mcx extends stf_test_base;
     case (test)
       "mc_overload": mc_overload();
       "mc_full_rate": mc_full_rate();
+      "mc_walk_leak": mc_walk_leak();
+      "cut_lossless_incast": cut_lossless_incast();
       default: found = 0;
     endcase
   endtask
@@ -38,10 +41,12 @@ class stf_tests_mcx extends stf_test_base;
     int n_uc = 0, n_mc = 0, burst = 0;
     int marked = 0;
     int wide_jobs = 3;  // per source and burst; +MC_BURST=5 fills the job FIFO harder
+    int alpha_mc_log2 = 0;  // +MC_ALPHA_MC=1: ALPHA_MC 2, fewer wide jobs dropped at SOP
     void'($value$plusargs("MC_BURST=%d", wide_jobs));
+    void'($value$plusargs("MC_ALPHA_MC=%d", alpha_mc_log2));
     // SHFREE from reset cut to 600 cells by a larger HR_POOL (no lossless traffic here)
     env.csr_write('h0034, env.model.hr_pool + (env.model.reset_shfree() - base));
-    env.csr_write('h0028, 32'h0);  // ALPHA_MC 1
+    env.csr_write('h0028, 32'(alpha_mc_log2) & 32'hF);  // ALPHA_MC
     foreach (dests[k]) begin
       for (int g = 0; g < 2; g++) begin
         int uq = env.model.uc_queue(dests[k], g == 0 ? 0 : 7);
@@ -142,6 +147,15 @@ class stf_tests_mcx extends stf_test_base;
     shuffle(order);
     // port order[k] sends to order[k + shift1] and order[k + shift2]: each egress port
     // takes two streams at half line rate
+    // no burst credit from the idle time before: each source starts empty and may run
+    // ahead of its rate by one frame only (both pipes at once can give two jobs a cycle,
+    // which is over the replicator's stated rate)
+    foreach (env.igdrv[p]) begin
+      env.igdrv[p].token_cap = 2 * (64 + WIRE_OVERHEAD) * BYTE_COST;
+      // starts spread over two frame times: sixteen first frames at once would be two
+      // jobs a cycle for eight cycles
+      foreach (env.igdrv[p].tokens[i]) env.igdrv[p].tokens[i] = -urange(0, 2 * (129 + WIRE_OVERHEAD) * BYTE_COST);
+    end
     foreach (phase_len[ph]) begin
       for (int k = 0; k < NUM_PORTS; k++) begin
         int src = order[k];
@@ -181,6 +195,172 @@ class stf_tests_mcx extends stf_test_base;
     // at line rate a queue holds a few frames; a backlog that grows means copies fall behind
     if (peak_u > 64)
       stf_status::soft_error($sformatf("multicast queue backlog reached %0d cells", peak_u));
+    env.final_checks();
+  endtask
+
+  // Double-bit flip in the link word of a multicast packet's first cell, armed with the
+  // block idle: both copies end at that cell with err, the packet is released whole, the
+  // reclaim walk stops there and the other cells are reported to LEAKED; audit reports it
+  task mc_walk_leak();
+    bit [31:0] v;
+    bit err;
+    int uncorr;
+    int leak;
+    stf_frame f;
+    port_map_t bm = (port_map_t'(1) << 1) | (port_map_t'(1) << (PORTS_PER_PIPE + 2));
+    env.csr_write('h0014, 32'h2);  // IRQ_ENABLE: uncorrectable
+    // multicast and unicast first, so the walker and the link words have been used
+    for (int n = 0; n < 10; n++) env.send(env.new_frame(0, 0, bm, urange(64, 3000)), 0);
+    ecc_traffic(30);
+    run_traffic();
+    env.sb.cuts_allowed = 2;
+    env.csr_write('h00A0, 32'h8000_0300);  // link memory, code word bits 0 and 1
+    f = env.new_frame(0, 0, bm, urange(8 * 128 + 1, 20 * 128));
+    env.send(f, 0);
+    run_traffic();
+    env.print_drops();
+    $display("MC_WALK_LEAK packet id %0d of %0d cells: %0d copies cut, the last after %0d beats",
+             f.id, f.nbeats(), env.sb.cuts_seen, env.sb.cut_sent);
+    if (env.sb.cuts_seen != 2)
+      stf_status::fail($sformatf("%0d copies cut, expected 2", env.sb.cuts_seen));
+    if (env.sb.cut_sent != 1)
+      stf_status::soft_error($sformatf("copy cut after %0d beats, expected 1 (first cell's link)",
+                                       env.sb.cut_sent));
+    // the walk frees the first cell and stops at its link: the rest leaks
+    leak = f.nbeats() - 1;
+    for (int c = 0; c < 100; c++) begin
+      env.csr_read('h0098, v, err);
+      if (v[15:0] == 16'(leak)) break;
+      env.wait_cycles(100);
+    end
+    env.csr_read('h3304, v, err);
+    uncorr = v;
+    env.csr_read('h0010, v, err);
+    $display("MC_WALK_LEAK ECC_UNCORR[link] %0d, IRQ_STATUS 0x%02h", uncorr, v);
+    if (!v[1]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h: uncorrectable bit clear", v));
+    if (env.sys.irq !== 1'b1) stf_status::soft_error("o_irq low with IRQ_STATUS[1] enabled");
+    // the word is read by each copy and by the walker; the specification does not say
+    // whether each detection counts, so 1 to 3
+    if (uncorr < 1 || uncorr > 3)
+      stf_status::soft_error($sformatf("ECC_UNCORR[link] %0d, expected 1 to 3 detections", uncorr));
+    env.expect_uncorr[0] = uncorr;
+    env.expect_leak = leak;
+    env.model.leaked = leak;
+    env.audit_unchecked = 1;
+    env.csr_read('h334C, v, err);
+    $display("MC_WALK_LEAK AUDIT_ERR %0d", v);
+    if (v == 0) stf_status::soft_error("the audit did not report the leak");
+    env.final_checks();
+  endtask
+
+  // Double-bit flip in a NEXT (or, +CUT_MEM=2, INFO) word of a paused lossless queue that
+  // holds an incast with headroom in use: the queue is cut when read, P and HR of every
+  // source released exactly (no PG left in XOFF), the other lossless queue's frames all
+  // delivered, its cells LEAKED. The model is told what the cut took, as in cut_leak.
+  task cut_lossless_incast();
+    int target = 1;
+    int tc = 3;
+    int other_tc = 4;
+    int qq = env.model.uc_queue(target, tc);
+    int srcs[$];
+    int mem = 1;
+    int ll_other = 0;
+    int lost = 0, model_lost, v, out_seen;
+    longint quiet_since;
+    stf_frame sent_q[$];
+    void'($value$plusargs("CUT_MEM=%d", mem));
+    for (int p = 2; p < NUM_PORTS - 1 && srcs.size() < 6; p++) srcs.push_back(p);
+    pause_tc_on(target, tc);
+    // Three frames a source first, so the queue has a tail; then the injector is armed and
+    // the incast goes on: its first enqueue writes the bad word, so every later frame of
+    // the queue (XOFF at 128 cells a source, the rest in HEADROOM) is lost to the cut.
+    // All of it is sent before the peer stops (850 cycles after XOFF).
+    foreach (srcs[k]) begin
+      set_load(srcs[k], 100);
+      for (int n = 0; n < 3; n++) begin
+        stf_frame f = env.new_frame(srcs[k], tc, port_map_t'(1) << target, urange(1000, 3000));
+        env.send(f, srcs[k]);
+        sent_q.push_back(f);
+      end
+    end
+    wait_sent(300);
+    env.csr_write('h0014, 32'h40);  // IRQ_ENABLE: queue cut
+    env.csr_write('h00A0, 32'h8000_0300 | mem);
+    env.wait_cycles(20);
+    foreach (srcs[k]) begin
+      int cells = 0;
+      foreach (sent_q[i]) if (sent_q[i].sb.src == srcs[k]) cells += sent_q[i].nbeats();
+      while (cells < 150) begin
+        stf_frame f = env.new_frame(srcs[k], tc, port_map_t'(1) << target, urange(1000, 3000));
+        env.send(f, srcs[k]);
+        sent_q.push_back(f);
+        cells += f.nbeats();
+      end
+      // then frames of the other lossless queue of the port, not paused
+      for (int n = 0; n < 4; n++) begin
+        env.send(env.new_frame(srcs[k], other_tc, port_map_t'(1) << target, urange(200, 1500)), srcs[k]);
+        ll_other++;
+      end
+    end
+    wait_sent(300);
+    read_reg('h008C, v);
+    $display("CUT_LOSSLESS queue %0d holds %0d frames, %0d cells; HR_USED %0d (model %0d)", qq,
+             env.model.q[qq].size(), env.model.u[qq], v, env.model.hr_used);
+    if (env.model.hr_used == 0) stf_status::fail("the incast used no headroom before the cut");
+    foreach (srcs[k]) if (!env.model.xoff[srcs[k]][tc])
+      stf_status::fail($sformatf("source %0d not in XOFF before the cut", srcs[k]));
+    wait_sent(300);
+    if (drops_other_than(DR_NONE) != 0) stf_status::fail("frames dropped before the cut");
+    // the block releases the cut queue's P and HR when it finds the bad word; the model is
+    // told once the queue has gone quiet
+    env.check_xoff = 0;
+    env.pause.set(target, tc, 0);
+    for (int c = 0; c < 40000; c += 20) begin
+      read_reg('h3360, v);
+      if (v != 0) break;
+      env.wait_cycles(20);
+    end
+    if (v != 1) stf_status::fail($sformatf("Q_CUT %0d after the queue was read", v));
+    out_seen = env.sb.frames_out_tc[target][tc];
+    quiet_since = env.sys.cycle;
+    while (env.sys.cycle - quiet_since < 3000) begin
+      if (env.sb.frames_out_tc[target][tc] != out_seen || env.monitors_busy()) begin
+        out_seen = env.sb.frames_out_tc[target][tc];
+        quiet_since = env.sys.cycle;
+      end
+      env.wait_cycles(10);
+    end
+    foreach (sent_q[i]) if (!env.sb.delivered.exists(sent_q[i].id)) lost += sent_q[i].cells_stored();
+    model_lost = env.model.cut_queue(qq);
+    env.model.leaked = lost;
+    env.expect_leak = lost;
+    env.expect_uncorr[mem] = 1;
+    env.audit_unchecked = 1;
+    env.wait_cycles(30);
+    env.check_xoff = 1;
+    $display("CUT_LOSSLESS %0d of %0d frames delivered, %0d cells lost (model queue held %0d); other lossless queue %0d of %0d",
+             env.sb.frames_out_tc[target][tc], sent_q.size(), lost, model_lost,
+             env.sb.frames_out_tc[target][other_tc], ll_other);
+    if (lost == 0) stf_status::soft_error("no frame lost to the cut");
+    if (model_lost != lost)
+      stf_status::soft_error($sformatf("model's queue held %0d cells, %0d never arrived", model_lost, lost));
+    for (int i = 0; i < NUM_PORTS; i++)
+    for (int g = 0; g < NUM_TC; g++)
+    if (env.model.xoff[i][g] || env.port_vif.pfc_xoff[i][g] !== 1'b0)
+      stf_status::soft_error($sformatf("PG %0d/%0d in XOFF after the cut (model %0d, o_pfc_xoff %0d)",
+                                       i, g, env.model.xoff[i][g], env.port_vif.pfc_xoff[i][g]));
+    read_reg('h008C, v);
+    if (v != env.model.hr_used || v != 0)
+      stf_status::soft_error($sformatf("HR_USED %0d after the cut, model %0d", v, env.model.hr_used));
+    read_reg('h0098, v);
+    if (v != lost) stf_status::soft_error($sformatf("LEAKED %0d, cells lost %0d", v, lost));
+    read_reg('h0010, v);
+    if (!v[6]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h: queue cut bit clear", v));
+    run_traffic();
+    env.print_drops();
+    if (env.sb.frames_out_tc[target][other_tc] != ll_other)
+      stf_status::soft_error($sformatf("other lossless queue delivered %0d of %0d frames",
+                                       env.sb.frames_out_tc[target][other_tc], ll_other));
     env.final_checks();
   endtask
 endclass
