@@ -15,11 +15,12 @@ Failing tests
   ``MC_FULL``, and a model with a deeper FIFO keeps jobs the block refuses. The job
   FIFO's depth and when an entry frees are not stated (question in the case file for the
   existing design); with three jobs per burst (seed 2, listed ``pass``) the counts match.
-* ``mc_full_rate`` (default build, seed 1): the model takes a two-copy 64-byte job of the
-  first frames (sixteen sources starting together) as ``MC_FULL`` that the block keeps;
-  with the job FIFO entered 4 or fewer cycles before the first pair
-  (``+MC_FIFO_LEAD=``) it keeps one the block refuses. Same open question as above; the
-  sources' starts are now spread over two frame times (not yet rerun).
+* ``mc_full_rate`` (default build, seeds 1 … 3, sources' starts spread over two frame
+  times): the model takes a two-copy 64-byte job as ``MC_FULL`` that the block keeps
+  (about 0.7 jobs a cycle, so about six jobs between their last beat and the replicator,
+  which the model counts as waiting). With the job FIFO entered 3 cycles before the first
+  pair (``+MC_FIFO_LEAD=3``) seed 1 passes but ``mc_overload`` seed 2 fails; no single
+  entry time (3 … 8) fits both. Same open question as above.
 * ``mc_walk_leak``: ``ECC_UNCORR[0]`` reads 3 for one flipped link word (two copies and the
   walk read it); the specification does not say whether each detection counts, so the
   test accepts 1 … 3. ``AUDIT_ERR`` is checked above 0 only (printed: 99).
