@@ -57,8 +57,10 @@ whose covering test does not exist yet says so; the known-issues list carries it
      - serious
      - Per-queue cell sums and, per lossless queue, per-ingress-port sums; a cut
        releases exactly.
-     - Not yet: injected NEXT/INFO double-bit error under incast (``ecc_inject`` covers
-       single-bit errors in every memory and a double-bit link error).
+     - ``cut_lossless_incast`` (NEXT and INFO double-bit error in a paused lossless queue
+       under a six-source incast with headroom in use: no PG left in XOFF, HR_USED 0,
+       the port's other lossless queue intact); ``ecc_inject`` covers single-bit errors
+       in every memory and a double-bit link error.
    * - 6
      - TC-to-queue map changed while TC 3 is paused: frames queued under the old map
        leave during the pause.
@@ -124,7 +126,8 @@ whose covering test does not exist yet says so; the known-issues list carries it
        0.79 needed; the backlog eats the shared pool.
      - serious
      - 16-context walker, up to 2 cells a cycle.
-     - Not yet: two-copy multicast at 129 B, full rate.
+     - ``mc_full_rate`` (two-copy multicast at 64 and 129 B, full rate): written, listed
+       ``known`` (the model's job-FIFO ``MC_FULL``, see the known issues).
    * - 16
      - Pause arrives while the pipe is loaded: calendar, bank and ROB waits push the first
        beat of a just-dequeued paused frame past the stated bound.

@@ -25,6 +25,22 @@ Failing tests
   reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this
   build must carry it at reset pools is an open question to the specification.
+* ``mc_overload`` with ``+MC_BURST=5 +MC_ALPHA_MC=1`` (default build, seed 4): five wide
+  one-cell jobs per source and burst, ``ALPHA_MC`` 2 so that fewer of them are dropped at
+  SOP, fill the multicast job FIFO harder; the block keeps jobs that the
+  model, counting 8 waiting jobs at the frame's last beat plus one cycle, takes as
+  ``MC_FULL``, and a model with a deeper FIFO keeps jobs the block refuses. The job
+  FIFO's depth and when an entry frees are not stated (question in the case file for the
+  existing design); with three jobs per burst (seed 2, listed ``pass``) the counts match.
+* ``mc_full_rate`` (default build, seeds 1 … 3, sources' starts spread over two frame
+  times): the model takes a two-copy 64-byte job as ``MC_FULL`` that the block keeps
+  (about 0.7 jobs a cycle, so about six jobs between their last beat and the replicator,
+  which the model counts as waiting). With the job FIFO entered 3 cycles before the first
+  pair (``+MC_FIFO_LEAD=3``) seed 1 passes but ``mc_overload`` seed 2 fails; no single
+  entry time (3 … 8) fits both. Same open question as above.
+* ``mc_walk_leak``: ``ECC_UNCORR[0]`` reads 3 for one flipped link word (two copies and the
+  walk read it); the specification does not say whether each detection counts, so the
+  test accepts 1 … 3. ``AUDIT_ERR`` is checked above 0 only (printed: 99).
 
 Features not yet built
 ----------------------
@@ -33,19 +49,9 @@ Features not yet built
   fakeram macros for synthesis is not written yet.
 * ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
   Makefile yet.
-* Tests not written yet: NEXT/INFO double-bit errors (queue cut) of a lossless queue
-  under incast (``cut_leak`` cuts a lossy queue), the PFC watchdog tests against the
-  reference model (``watchdog_storm``, ``watchdog_restore``, ``watchdog_zero_credit``,
-  ``watchdog_incast``: the model does not know the watchdog yet; ``wd_bringup`` is a
-  directed test that takes the stormed frames out of the model itself; a port disabled
-  while its queue is in storm is not tested, and ``wd_bringup`` runs on the default
-  build only), full-rate
-  two-copy multicast, a multicast walk stopped by an uncorrectable link word
-  (its leak report to ``LEAKED``); see the design review table.
-* Top-level shaper tests (``shaper_queue_rate``, ``shaper_port_rate``, ``shaper_burst``,
-  ``shaper_sp_dwrr``, ``shaper_pause_drain``) are not in ``dv/tests/tests.list`` yet; the
-  shapers are checked by ``tb_stf_sch_shp`` alone, and their interplay with strict
-  priority, DWRR, pause and drain in ``stf_sch`` is not simulated.
+* Tests not written yet: all enqueues on one ``stf_qm`` node bank (``qm_one_bank``: the
+  node bank of an enqueue is not visible at the ports); a port disabled while its queue
+  is in storm; see the design review table.
 
 Verification limits
 -------------------
@@ -108,9 +114,16 @@ Weaknesses
 * ECC events give the address of the lowest-bank error only.
 * ``stf_mcr`` stalls replication (instead of dropping copies) when copy nodes run out,
   and keeps a copy-node-to-queue map because the copy completion record carries no queue.
-* The reference model does not predict ``NO_CELL`` or the job-FIFO part of ``MC_FULL``,
-  and replicates at the last ingress beat: multicast copy checks, copy ECN and multicast
-  ``DT_LIMIT`` are exact only away from their thresholds. It drains a disabled port's
+* The reference model replicates multicast jobs in job order two bitmap ports a cycle
+  with the replication lags proposed in the interface specification ("Lags", marked
+  proposed; not yet confirmed): ``mc_overload`` matches every copy check, copy ECN mark,
+  multicast ``DT_LIMIT`` and ``MC_FULL`` at the thresholds on seeds 1 … 6 with three
+  wide jobs per burst, not with five (failing tests above). Replication stalls (copy
+  nodes or node-map write buffers at their mark, queue-manager back-pressure) are not
+  visible at the ports and not modelled; a packet whose copies complete before its
+  replication ends is released as the proposed figure says. ``NO_CELL`` is predicted as
+  never (SKID covers every frame in progress while RECLAIM is within RECLAIM_ALLOW) and
+  checked as 0. It drains a disabled port's
   frames at the ``PORT_EN`` write, not at the block's drain reads, so admission that
   depends on SHFREE during a drain is not predicted (the interface specification says
   so).
@@ -134,8 +147,6 @@ Weaknesses
 * The lag from a pool or threshold register write to XOFF (a + 2) is checked at the
   ports by ``reg_write_lag``; the environment's XOFF check still allows 16 cycles after
   a write.
-* ``port_disable_mc`` runs only on the default build: with 4 ports per pipe the disabled
-  port is one of its sources, and the copies suppressed to it count as ``SUP_SRC``.
 * The coverage build reads a few unit-internal signals by hierarchical name
   (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
 * Shapers: T ≥ −2 × (9,216 + OVERHEAD) (assertion ``a_tok_floor``) holds for one RATE

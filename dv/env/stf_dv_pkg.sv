@@ -28,6 +28,7 @@ package stf_dv_pkg;
   `include "stf_tests_stats.svh"
   `include "stf_tests_linerate.svh"
   `include "stf_tests_soak.svh"
+  `include "stf_tests_mcx.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

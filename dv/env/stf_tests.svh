@@ -18,6 +18,7 @@ class stf_tests extends stf_test_base;
     stf_tests_stats stats_tests;
     stf_tests_linerate linerate_tests;
     stf_tests_soak soak_tests;
+    stf_tests_mcx mcx_tests;
     super.new(env);
     traffic_tests = new(env);
     areas.push_back(traffic_tests);
@@ -43,6 +44,8 @@ class stf_tests extends stf_test_base;
     areas.push_back(linerate_tests);
     soak_tests = new(env);
     areas.push_back(soak_tests);
+    mcx_tests = new(env);
+    areas.push_back(mcx_tests);
   endfunction
 
   task run(string test);
