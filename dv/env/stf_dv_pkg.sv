@@ -11,7 +11,9 @@ package stf_dv_pkg;
   `include "stf_ig_driver.svh"
   `include "stf_monitors.svh"
   `include "stf_port_bfm.svh"
+  `include "stf_wd_model.svh"
   `include "stf_ref_model.svh"
+  `include "stf_eg_meter.svh"
   `include "stf_scoreboard.svh"
   `include "stf_env.svh"
   `include "stf_test_base.svh"
@@ -23,6 +25,7 @@ package stf_dv_pkg;
   `include "stf_tests_errors.svh"
   `include "stf_tests_csr.svh"
   `include "stf_tests_env.svh"
+  `include "stf_tests_wd.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

@@ -132,6 +132,7 @@ class stf_env;
     end
     // Model first: frames whose last beat was taken at an earlier edge are queued before
     // the egress frames of this edge are matched; releases of this edge apply at the next
+    model.wd_pause = port_vif.pfc_pause;  // as driven this cycle
     model.step(edge_cycle);
     for (int i = 0; i < NUM_PORTS; i++)
     if (port_vif.eg_credit[i] && credit_view[i] < model.credit_init[i]) credit_view[i]++;
@@ -141,6 +142,7 @@ class stf_env;
       if (eg_vif[p].tvalid && egmon[p].cur[eg_vif[p].tdest] == null && !egmon[p].offered[eg_vif[p].tdest])
         new_offer = p * PORTS_PER_PIPE + int'(eg_vif[p].tdest);
       if (new_offer >= 0) check_pause_start(new_offer, eg_vif[p].tuser.tc);
+      if (new_offer >= 0) model.wd_started(new_offer, eg_vif[p].tdata[31:0]);
       if (egmon[p].sample(edge_cycle, gport, bytes, last)) begin
         mac.push_cell(gport, bytes, last);
         credit_view[gport]--;

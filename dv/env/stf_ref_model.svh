@@ -91,6 +91,12 @@ class stf_ref_model;
   // +MODEL_TRACE=<from>:<to> prints the model's events of those adm cycles (debug)
   longint trace_from = -1, trace_to = -1;
 
+  // --- PFC watchdog (stf_wd_model; methods in the block "PFC watchdog" below) ---
+  stf_wd_model wd;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0] wd_pause;  // i_pfc_pause of the cycle, set by the env
+  longint wd_xoff_hold;  // XOFF not checked before this cycle: drain release time unknown
+  int wd_drained_cells;
+
   function new();
     string arg;
     reset();
@@ -220,7 +226,7 @@ class stf_ref_model;
       rst  = DEF_CREDIT;
       return 1;
     end
-    if (addr >= 'h0400 && addr < 'h0500) return 4;
+    if (addr >= 'h0400 && addr < 'h0500) return wd.reg_info(addr, mask, rst);
     if (addr >= 'h1000 && addr < 'h1000 + 'h10 * NUM_QUEUES) begin
       int qq = (addr - 'h1000) / 'h10;
       case (addr % 'h10)
@@ -283,6 +289,7 @@ class stf_ref_model;
     for (int b = 0; b < 4; b++) bytes[b*8+:8] = strb[b] ? 8'hFF : 8'h00;
     regs[addr] = ((old & ~bytes) | (data & bytes)) & mask;
     apply_regs();
+    if (addr >= 'h0400 && addr < 'h0410) wd_reg_written(addr);
     if (addr == 'h0018) drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
   endfunction
 
@@ -470,6 +477,7 @@ class stf_ref_model;
           xoff[i][g] = nxt;
           // a register write reaches the XOFF logic after an unstated delay: give it 16
           xoff_changed[i][g] = cfg_dirty ? adm_cycle + 16 : adm_cycle;
+          if (wd_xoff_hold > xoff_changed[i][g]) xoff_changed[i][g] = wd_xoff_hold;
         end
       end
     end
@@ -509,6 +517,7 @@ class stf_ref_model;
         count_drop(f, DR_PORT_DISABLED);
         return;
       end
+      if (wd_sop_drop(f)) return;
     end
     if (f.lossless) begin
       if (xoff[src][tc] && (hr[src][tc] >= hr_limit || hr_used >= hr_pool)) begin
@@ -567,6 +576,7 @@ class stf_ref_model;
       int dest = 0;
       for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;
       enqueue(f, dest, f.queue, 0, f.ecn);
+      wd_enqueued(f.queue);
       // its last cells are charged up to 5 cycles from now: one may still cut it
       if (f.min_only && f.beats_charged < f.nbeats()) begin
         f.eop_adm = adm_cycle;
@@ -742,6 +752,7 @@ class stf_ref_model;
   function void step(longint a);
     adm_cycle = a;
     dirty = 0;
+    wd_step(a);
     // A charge's bucket sees the counters at the start of its cycle (not the cycle's
     // releases), and a release takes HEADROOM as it stood then (not the cycle's charges).
     hr_new = '{default: 0};
@@ -778,6 +789,7 @@ class stf_ref_model;
     while (sop_q.size() > 0 && sop_q[0].at <= a - 1) sop_decide(sop_q.pop_front().frame);
     while (eop_q.size() > 0 && eop_q[0].at <= a - 1) eop_decide(eop_q.pop_front().frame);
     shfree_hist[a%HIST] = shfree();
+    wd.evaluate(a, q, port_en, wd_pause);
     if (tracing())
       $display("MT %0d end: SHFREE %0d SHARED %0d MC_USED %0d", a, shfree_hist[a%HIST], shared_used,
                mc_used);
@@ -812,8 +824,74 @@ class stf_ref_model;
     return "";
   endfunction
 
+  // ===================================================================== PFC watchdog
+
+  function void wd_reg_written(int addr);
+    wd.apply(reg_value('h0400), reg_value('h0404), reg_value('h0408), reg_value('h040C),
+             addr == 'h0400, adm_cycle);
+  endfunction
+
+  // Timers of cycle a; a queue that enters storm is drained (released at once in the
+  // model; the block's release time is not predicted, so XOFF is not checked meanwhile)
+  function void wd_step(longint a);
+    bit entered[NUM_UC_QUEUES];
+    wd.advance(a, entered);
+    foreach (entered[qq]) if (entered[qq]) wd_drain_queue(qq);
+  endfunction
+
+  // SOP at t decided at a = t + 1: WATCHDOG when the queue is in storm in cycle t + 2
+  function bit wd_sop_drop(stf_frame f);
+    if (!wd.lanes_agree(f.queue))
+      errors.push_back($sformatf(
+          "model: frame id %0d SOP at %0d to queue %0d while its storm entry is not predicted (head 1..8 cycles after EOP)",
+          f.id, f.sop_cycle, f.queue));
+    if (!wd.storm_next(f.queue, 0)) return 0;
+    count_drop(f, DR_WATCHDOG);
+    return 1;
+  endfunction
+
+  // A frame enqueued into a queue in storm (admitted before E) is drained
+  function void wd_enqueued(int qq);
+    if (wd.storm_next(qq, 0)) wd_drain_queue(qq);
+  endfunction
+
+  function void wd_drain_queue(int qq);
+    int cells = 0;
+    for (int i = q[qq].size() - 1; i >= 0; i--) begin
+      stf_exp e = q[qq][i];
+      stf_event ev = new();
+      if (wd.started.exists(key(e.port, e.frame.id))) continue;  // being sent: finishes
+      q[qq].delete(i);
+      by_key.delete(key(e.port, e.frame.id));
+      queued_frames--;
+      drop_cnt[DR_DRAIN_WATCHDOG]++;
+      drop_frames[e.frame.sb.src]++;
+      frames_drained++;
+      cells += e.frame.cells_stored();
+      ev.exp_entry = e;
+      // its last cells may still be charging
+      ev.at = (e.frame.eop_cycle + 6 > adm_cycle) ? e.frame.eop_cycle + 6 : adm_cycle;
+      insert_event(rel_q, ev);
+    end
+    if (cells == 0) return;
+    wd_drained_cells += cells;
+    // one drain context per pipe, about 7 cycles a cell: allow 16, plus the read loop
+    if (wd_xoff_hold < adm_cycle + 500) wd_xoff_hold = adm_cycle + 500;
+    wd_xoff_hold += 16 * cells;
+  endfunction
+
+  // Egress: a frame's first beat offered (it has left its queue's head)
+  function void wd_started(int port, int unsigned id);
+    wd.started[key(port, id)] = 1;
+  endfunction
+
   // Block reset: control state, counters and configuration back to reset values
   function void reset();
+    if (wd == null) wd = new();
+    wd.reset();
+    wd_pause = '0;
+    wd_xoff_hold = -1;
+    wd_drained_cells = 0;
     regs.delete();
     foreach (u[i]) begin
       u[i] = 0;

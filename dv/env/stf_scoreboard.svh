@@ -92,8 +92,11 @@ class stf_scoreboard;
   int dwrr_queue_of[$];
   bit dwrr_backlogged[$];  // all tracked queues still backlogged after this frame
 
+  stf_eg_meter meter;  // every checked frame by queue and cycle (rate windows)
+
   function new(stf_ref_model model);
     this.model = model;
+    meter = new();
   endfunction
 
   function void egress_frame(stf_eg_frame ef);
@@ -218,6 +221,7 @@ class stf_scoreboard;
     frames_out_tc[ef.port][f.sb.tc]++;
     ecn_marks.push_back(e.ecn);
     if (record_latency) latency.push_back(int'(ef.first_valid - f.eop_cycle));
+    meter.record(ef.port, e.queue, f.sb.tc, len, n, ef.first_taken, ef.last_taken);
     model.eg_done(e, ef.last_taken);
     if (ef.port == dwrr_port) begin
       bit all = 1;
