@@ -26,6 +26,7 @@ package stf_dv_pkg;
   `include "stf_tests_csr.svh"
   `include "stf_tests_env.svh"
   `include "stf_tests_wd.svh"
+  `include "stf_tests_shp.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

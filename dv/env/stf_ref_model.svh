@@ -227,6 +227,7 @@ class stf_ref_model;
       return 1;
     end
     if (addr >= 'h0400 && addr < 'h0500) return wd.reg_info(addr, mask, rst);
+    if (addr >= 'h4000 && addr < 'h5000) return shp_reg_info(addr, mask, rst);
     if (addr >= 'h1000 && addr < 'h1000 + 'h10 * NUM_QUEUES) begin
       int qq = (addr - 'h1000) / 'h10;
       case (addr % 'h10)
@@ -822,6 +823,61 @@ class stf_ref_model;
     if (min_rsv != want_min_rsv)
       return $sformatf("model MIN_RSV %0d, want %0d", min_rsv, want_min_rsv);
     return "";
+  endfunction
+
+  // ===================================================================== shapers
+
+  // Registers of the stf_sch window (interface specification, "Shapers"); the model keeps
+  // no bucket state: tests work the shaped bytes from RATE, BURST and the wheel bound
+  localparam int SHP_UNLIMITED = 32'h3F_FFFF;
+
+  function int shp_reg_info(int addr, output bit [31:0] mask, output bit [31:0] rst);
+    mask = '0;
+    rst  = '0;
+    if (addr == 'h4F00) begin
+      mask = 32'hFF;
+      rst  = 20;
+      return 1;
+    end
+    if (addr >= 'h4000 && addr < 'h4000 + 'h10 * NUM_QUEUES) begin
+      case (addr % 'h10)
+        0: begin
+          mask = 32'h3F_FFFF;
+          rst  = SHP_UNLIMITED;
+          return 1;
+        end
+        4: begin
+          mask = 32'h3_FFFF;
+          rst  = 16384;
+          return 1;
+        end
+        8: begin
+          rst = 16384;
+          return 2;
+        end
+        default: return 4;
+      endcase
+    end
+    if (addr >= 'h4C00 && addr < 'h4C00 + 'h10 * NUM_PORTS) begin
+      case (addr % 'h10)
+        0: begin
+          mask = 32'h3F_FFFF;
+          rst  = SHP_UNLIMITED;
+          return 1;
+        end
+        4: begin
+          mask = 32'h3_FFFF;
+          rst  = 16384;
+          return 1;
+        end
+        8: begin
+          rst = 16384;
+          return 2;
+        end
+        default: return 4;
+      endcase
+    end
+    return 4;
   endfunction
 
   // ===================================================================== PFC watchdog

@@ -15,6 +15,7 @@ class stf_tests extends stf_test_base;
     stf_tests_csr csr_tests;
     stf_tests_env env_tests;
     stf_tests_wd wd_tests;
+    stf_tests_shp shp_tests;
     super.new(env);
     traffic_tests = new(env);
     areas.push_back(traffic_tests);
@@ -34,6 +35,8 @@ class stf_tests extends stf_test_base;
     areas.push_back(env_tests);
     wd_tests = new(env);
     areas.push_back(wd_tests);
+    shp_tests = new(env);
+    areas.push_back(shp_tests);
   endfunction
 
   task run(string test);

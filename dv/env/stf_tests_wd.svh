@@ -144,7 +144,7 @@ class stf_tests_wd extends stf_test_base;
     longint e_model, drained_at, win_from, win_to;
     int v, wd_drops, drain_drops, depth_at_e;
     int xoff_seen = 0;
-    longint bytes_a, bytes_b, wire, line;
+    longint bytes_a, bytes_b, wire_bytes, line;
     bit backlogged = 1;
     wd_config(tick, detect, restore);
     pause_tc_on(port, tc);
@@ -211,18 +211,18 @@ class stf_tests_wd extends stf_test_base;
     end
     bytes_a = env.sb.meter.queue_bytes(qa, win_from, win_to);
     bytes_b = env.sb.meter.queue_bytes(qb, win_from, win_to);
-    wire = bytes_a + bytes_b + WIRE_OVERHEAD * (env.sb.meter.queue_frames(qa, win_from, win_to) +
+    wire_bytes = bytes_a + bytes_b + WIRE_OVERHEAD * (env.sb.meter.queue_frames(qa, win_from, win_to) +
                                                 env.sb.meter.queue_frames(qb, win_from, win_to));
     line = ((win_to - win_from) * LINE_TOKENS) / BYTE_COST;
     $display("WD storm: port %0d over %0d cycles from E: TC %0d %0d B (%0.2f Gb/s), TC %0d %0d B (%0.2f Gb/s); wire %0d B of line %0d B (%0.1f %%)",
              port, win_to - win_from, LOSSY_A, bytes_a, stf_eg_meter::gbps(bytes_a, win_to - win_from),
-             LOSSY_B, bytes_b, stf_eg_meter::gbps(bytes_b, win_to - win_from), wire, line,
-             100.0 * real'(wire) / real'(line));
+             LOSSY_B, bytes_b, stf_eg_meter::gbps(bytes_b, win_to - win_from), wire_bytes, line,
+             100.0 * real'(wire_bytes) / real'(line));
     if (!backlogged) stf_status::soft_error("lossy queues not backlogged through the window");
     // line rate within a frame of each queue and the MAC FIFO (credits)
-    if (wire < line - 2 * (1500 + WIRE_OVERHEAD) - CELL_BYTES * env.model.credit_init[port])
+    if (wire_bytes < line - 2 * (1500 + WIRE_OVERHEAD) - CELL_BYTES * env.model.credit_init[port])
       stf_status::soft_error($sformatf("port %0d sent %0d wire bytes in the window, line rate %0d",
-                                       port, wire, line));
+                                       port, wire_bytes, line));
     if (bytes_a - bytes_b > MAX_FRAME_BYTES || bytes_b - bytes_a > MAX_FRAME_BYTES)
       stf_status::soft_error($sformatf("lossy shares %0d / %0d differ by more than 9,216", bytes_a, bytes_b));
     // the rest of the arrivals: dropped WATCHDOG; all cells free after the drain
