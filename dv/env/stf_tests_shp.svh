@@ -1,9 +1,9 @@
 // Top-level tests: token-bucket shapers per queue and port. Expected bytes are worked
-// from RATE, BURST and the refresh-wheel bound of the interface specification; bytes are
+// win_start RATE, BURST and the refresh-wheel bound of the interface specification; bytes are
 // those charged (length + OVERHEAD) of frames whose first egress beat is in the window.
 
 class stf_tests_shp extends stf_test_base;
-  localparam int OVERHEAD = 20;  // SHP_OVERHEAD from reset
+  localparam int OVERHEAD = 20;  // SHP_OVERHEAD win_start reset
   // Dequeue to first egress beat (scheduler, read loop, ROB, egress register) and a frame
   // of another queue of the port in progress; both window edges
   localparam int EDGE_CYCLES = 64;
@@ -63,7 +63,7 @@ class stf_tests_shp extends stf_test_base;
         env.csr_write('h4C00 + 'h10 * i, env.model.SHP_UNLIMITED);
   endtask
 
-  // Frames from src to (port, tc) at load_pct of line rate for `cycles` of wire time
+  // Frames win_start src to (port, tc) at load_pct of line rate for `cycles` of wire time
   function int feed(int src, int port, int tc, int load_pct, int cycles, int max_len = 1500);
     longint budget = (longint'(cycles) * LINE_TOKENS * load_pct) / (100 * BYTE_COST);
     longint bytes = 0;
@@ -78,12 +78,12 @@ class stf_tests_shp extends stf_test_base;
     return n;
   endfunction
 
-  // Wait until `until`, noting whether each queue of qs held a frame throughout [from, until)
-  task watch_backlog(int qs[$], longint from, longint until, ref bit backlogged[$]);
+  // Wait win_end `win_end`, noting whether each queue of qs held a frame throughout [win_start, win_end)
+  task watch_backlog(int qs[$], longint win_start, longint win_end, ref bit backlogged[$]);
     backlogged.delete();
     foreach (qs[k]) backlogged.push_back(1);
-    while (env.sys.cycle < until) begin
-      if (env.sys.cycle >= from)
+    while (env.sys.cycle < win_end) begin
+      if (env.sys.cycle >= win_start)
         foreach (qs[k]) if (env.model.q[qs[k]].size() == 0) backlogged[k] = 0;
       env.wait_cycles(10);
     end
@@ -116,20 +116,20 @@ class stf_tests_shp extends stf_test_base;
     int srcs[3] = '{2, PORTS_PER_PIPE + 1, PORTS_PER_PIPE + 2};
     int qs[$];
     bit backlogged[$];
-    longint from, until;
+    longint win_start, win_end;
     foreach (tcs[k]) begin
       qs.push_back(env.model.uc_queue(port, tcs[k]));
       set_queue_shaper(qs[k], gbps[k]);
     end
     foreach (tcs[k]) void'(feed(srcs[k], port, tcs[k], loads[k], 50000));
-    from = env.sys.cycle + 8000;  // backlog built, bursts spent
-    until = from + 40000;
-    watch_backlog(qs, from, until + 200, backlogged);
+    win_start = env.sys.cycle + 8000;  // backlog built, bursts spent
+    win_end = win_start + 40000;
+    watch_backlog(qs, win_start, win_end + 200, backlogged);
     foreach (qs[k]) begin
       if (!backlogged[k]) stf_status::soft_error($sformatf("queue %0d not backlogged through the window", qs[k]));
       check_rate($sformatf("queue %0d (TC %0d) at %0.1f Gb/s", qs[k], tcs[k], gbps[k]),
-                 env.sb.meter.queue_charged(qs[k], from, until, OVERHEAD), rate_reg(gbps[k]),
-                 until - from, 1500, 1500);
+                 env.sb.meter.queue_charged(qs[k], win_start, win_end, OVERHEAD), rate_reg(gbps[k]),
+                 win_end - win_start, 1500, 1500);
     end
     unshape_all();
     run_traffic();
@@ -150,7 +150,7 @@ class stf_tests_shp extends stf_test_base;
     int sp_q = env.model.uc_queue(port, sp_tc);
     int qs[$];
     bit backlogged[$];
-    longint from, until;
+    longint win_start, win_end;
     longint port_bytes, sp_bytes, sp_offered, dwrr_total;
     longint share[3];
     int worst = 0;
@@ -159,15 +159,15 @@ class stf_tests_shp extends stf_test_base;
     foreach (tcs[k]) qs.push_back(env.model.uc_queue(port, tcs[k]));
     foreach (tcs[k]) void'(feed(srcs[k], port, tcs[k], 40, 50000));
     void'(feed(sp_src, port, sp_tc, 10, 50000));
-    from = env.sys.cycle + 8000;
-    until = from + 40000;
-    watch_backlog(qs, from, until + 200, backlogged);
+    win_start = env.sys.cycle + 8000;
+    win_end = win_start + 40000;
+    watch_backlog(qs, win_start, win_end + 200, backlogged);
     foreach (qs[k]) if (!backlogged[k]) stf_status::soft_error($sformatf("DWRR queue %0d not backlogged", qs[k]));
-    port_bytes = env.sb.meter.port_charged(port, from, until, OVERHEAD);
-    sp_bytes = env.sb.meter.queue_charged(sp_q, from, until, OVERHEAD);
-    check_rate($sformatf("port %0d at 10 Gb/s", port), port_bytes, rate_reg(10.0), until - from, 1500, 0);
+    port_bytes = env.sb.meter.port_charged(port, win_start, win_end, OVERHEAD);
+    sp_bytes = env.sb.meter.queue_charged(sp_q, win_start, win_end, OVERHEAD);
+    check_rate($sformatf("port %0d at 10 Gb/s", port), port_bytes, rate_reg(10.0), win_end - win_start, 1500, 0);
     // SP: every frame offered leaves at once (2.5 of 10 Gb/s): its bytes are its offer
-    sp_offered = (longint'(until - from) * LINE_TOKENS * 10) / (100 * BYTE_COST);
+    sp_offered = (longint'(win_end - win_start) * LINE_TOKENS * 10) / (100 * BYTE_COST);
     $display("SHAPER SP queue %0d: %0d bytes, offered about %0d", sp_q, sp_bytes, sp_offered);
     // the driver's bucket holds about 600 bytes of slack; a frame at each edge
     if (sp_bytes < sp_offered - 3 * (1500 + OVERHEAD) || sp_bytes > sp_offered + 3 * (1500 + OVERHEAD))
@@ -177,7 +177,7 @@ class stf_tests_shp extends stf_test_base;
     // deficits count frame lengths (no OVERHEAD): shares in lengths, equal quanta
     dwrr_total = 0;
     foreach (qs[k]) begin
-      share[k] = env.sb.meter.queue_bytes(qs[k], from, until);
+      share[k] = env.sb.meter.queue_bytes(qs[k], win_start, win_end);
       dwrr_total += share[k];
     end
     foreach (qs[k]) begin
@@ -210,7 +210,7 @@ class stf_tests_shp extends stf_test_base;
     longint t0, worst_excess = -1000000;
     longint early;
     stf_eg_rec recs[$];
-    set_queue_shaper(qq, gbps, burst);  // from unlimited: the bucket starts full
+    set_queue_shaper(qq, gbps, burst);  // win_start unlimited: the bucket starts full
     env.wait_cycles(2000);
     foreach (srcs[k]) void'(feed(srcs[k], port, tc, 100, 15000));
     for (int c = 0; c < 5000 && env.sb.meter.by_queue[qq].size() == 0; c++) env.wait_cycles(1);
@@ -258,7 +258,7 @@ class stf_tests_shp extends stf_test_base;
     int sp_src = 2;
     int qs[$];
     bit backlogged[$];
-    longint from, until, sp_bytes, total, dwrr_total;
+    longint win_start, win_end, sp_bytes, total, dwrr_total;
     longint share[3];
     int worst = 0;
     set_queue_shaper(sp_q, 5.0);
@@ -270,16 +270,16 @@ class stf_tests_shp extends stf_test_base;
     qs.push_back(sp_q);
     foreach (tcs[k]) void'(feed(srcs[k], port, tcs[k], 60, 50000));
     void'(feed(sp_src, port, sp_tc, 40, 50000));
-    from = env.sys.cycle + 8000;
-    until = from + 40000;
-    watch_backlog(qs, from, until + 200, backlogged);
+    win_start = env.sys.cycle + 8000;
+    win_end = win_start + 40000;
+    watch_backlog(qs, win_start, win_end + 200, backlogged);
     foreach (qs[k]) if (!backlogged[k]) stf_status::soft_error($sformatf("queue %0d not backlogged", qs[k]));
-    sp_bytes = env.sb.meter.queue_charged(sp_q, from, until, OVERHEAD);
-    check_rate($sformatf("SP queue %0d at 5 Gb/s", sp_q), sp_bytes, rate_reg(5.0), until - from, 1500, 1500);
-    total = env.sb.meter.port_charged(port, from, until, OVERHEAD);
+    sp_bytes = env.sb.meter.queue_charged(sp_q, win_start, win_end, OVERHEAD);
+    check_rate($sformatf("SP queue %0d at 5 Gb/s", sp_q), sp_bytes, rate_reg(5.0), win_end - win_start, 1500, 1500);
+    total = env.sb.meter.port_charged(port, win_start, win_end, OVERHEAD);
     dwrr_total = 0;
     foreach (tcs[k]) begin
-      share[k] = env.sb.meter.queue_bytes(qs[k], from, until);
+      share[k] = env.sb.meter.queue_bytes(qs[k], win_start, win_end);
       dwrr_total += share[k];
     end
     foreach (tcs[k]) begin
@@ -288,8 +288,8 @@ class stf_tests_shp extends stf_test_base;
       if (dev > worst) worst = dev;
     end
     $display("SHAPER SP/DWRR port %0d: %0d wire bytes of line %0d; DWRR bytes %0d / %0d / %0d (quanta 1:1:2), worst deviation %0d (bound 9,216)",
-             port, total, (longint'(until - from) * LINE_TOKENS) / BYTE_COST, share[0], share[1], share[2], worst);
-    if (total < (longint'(until - from) * LINE_TOKENS) / BYTE_COST - 4 * (1500 + OVERHEAD))
+             port, total, (longint'(win_end - win_start) * LINE_TOKENS) / BYTE_COST, share[0], share[1], share[2], worst);
+    if (total < (longint'(win_end - win_start) * LINE_TOKENS) / BYTE_COST - 4 * (1500 + OVERHEAD))
       stf_status::soft_error("the port left line rate unused while its DWRR queues were backlogged");
     if (worst > MAX_FRAME_BYTES)
       stf_status::soft_error($sformatf("DWRR shares beside a shaped SP queue off by %0d bytes", worst));
