@@ -1,9 +1,9 @@
 // Top-level tests: token-bucket shapers per queue and port. Expected bytes are worked
-// win_start RATE, BURST and the refresh-wheel bound of the interface specification; bytes are
+// from RATE, BURST and the refresh-wheel bound of the interface specification; bytes are
 // those charged (length + OVERHEAD) of frames whose first egress beat is in the window.
 
 class stf_tests_shp extends stf_test_base;
-  localparam int OVERHEAD = 20;  // SHP_OVERHEAD win_start reset
+  localparam int OVERHEAD = 20;  // SHP_OVERHEAD from reset
   // Dequeue to first egress beat (scheduler, read loop, ROB, egress register) and a frame
   // of another queue of the port in progress; both window edges
   localparam int EDGE_CYCLES = 64;
@@ -44,13 +44,17 @@ class stf_tests_shp extends stf_test_base;
     return real'(rate) / 524288.0;
   endfunction
 
+  // BURST first; the RATE write waits for the bucket's next visit (within K cycles), so
+  // that an unlimited bucket holds T at the new BURST when it starts
   task set_queue_shaper(int qq, real gbps, int burst = 16384);
     env.csr_write('h4004 + 'h10 * qq, burst);
+    env.wait_cycles(wheel_k() + 2);
     env.csr_write('h4000 + 'h10 * qq, rate_reg(gbps));
   endtask
 
   task set_port_shaper(int port, real gbps, int burst = 16384);
     env.csr_write('h4C04 + 'h10 * port, burst);
+    env.wait_cycles(wheel_k() + 2);
     env.csr_write('h4C00 + 'h10 * port, rate_reg(gbps));
   endtask
 
@@ -63,7 +67,7 @@ class stf_tests_shp extends stf_test_base;
         env.csr_write('h4C00 + 'h10 * i, env.model.SHP_UNLIMITED);
   endtask
 
-  // Frames win_start src to (port, tc) at load_pct of line rate for `cycles` of wire time
+  // Frames from src to (port, tc) at load_pct of line rate for `cycles` of wire time
   function int feed(int src, int port, int tc, int load_pct, int cycles, int max_len = 1500);
     longint budget = (longint'(cycles) * LINE_TOKENS * load_pct) / (100 * BYTE_COST);
     longint bytes = 0;
@@ -78,7 +82,7 @@ class stf_tests_shp extends stf_test_base;
     return n;
   endfunction
 
-  // Wait win_end `win_end`, noting whether each queue of qs held a frame throughout [win_start, win_end)
+  // Wait until win_end, noting whether each queue of qs held a frame throughout [win_start, win_end)
   task watch_backlog(int qs[$], longint win_start, longint win_end, ref bit backlogged[$]);
     backlogged.delete();
     foreach (qs[k]) backlogged.push_back(1);
@@ -117,15 +121,30 @@ class stf_tests_shp extends stf_test_base;
     int qs[$];
     bit backlogged[$];
     longint win_start, win_end;
+    bit [2:0] fed;
     foreach (tcs[k]) begin
       qs.push_back(env.model.uc_queue(port, tcs[k]));
       set_queue_shaper(qs[k], gbps[k]);
     end
-    foreach (tcs[k]) void'(feed(srcs[k], port, tcs[k], loads[k], 50000));
+    // +SHP_QUEUES=<mask> feeds only those of the three (diagnosis); +SHP_TRACE prints
+    // SHP_TOKENS of the three every 500 cycles
+    if (!$value$plusargs("SHP_QUEUES=%d", fed)) fed = 7;
+    foreach (tcs[k]) if (fed[k]) void'(feed(srcs[k], port, tcs[k], loads[k], 50000));
     win_start = env.sys.cycle + 8000;  // backlog built, bursts spent
     win_end = win_start + 40000;
+    if ($test$plusargs("SHP_TRACE"))
+      for (int c = 0; c < 20; c++) begin
+        bit [31:0] t[3];
+        bit err;
+        foreach (qs[k]) env.csr_read('h4008 + 'h10 * qs[k], t[k], err);
+        $display("SHP_TRACE %0d: tokens %0d / %0d / %0d, depth %0d / %0d / %0d", env.sys.cycle,
+                 int'(t[0]), int'(t[1]), int'(t[2]), env.model.q[qs[0]].size(),
+                 env.model.q[qs[1]].size(), env.model.q[qs[2]].size());
+        env.wait_cycles(500);
+      end
     watch_backlog(qs, win_start, win_end + 200, backlogged);
     foreach (qs[k]) begin
+      if (!fed[k]) continue;
       if (!backlogged[k]) stf_status::soft_error($sformatf("queue %0d not backlogged through the window", qs[k]));
       check_rate($sformatf("queue %0d (TC %0d) at %0.1f Gb/s", qs[k], tcs[k], gbps[k]),
                  env.sb.meter.queue_charged(qs[k], win_start, win_end, OVERHEAD), rate_reg(gbps[k]),
@@ -210,7 +229,7 @@ class stf_tests_shp extends stf_test_base;
     longint t0, worst_excess = -1000000;
     longint early;
     stf_eg_rec recs[$];
-    set_queue_shaper(qq, gbps, burst);  // win_start unlimited: the bucket starts full
+    set_queue_shaper(qq, gbps, burst);  // from unlimited: the bucket starts full
     env.wait_cycles(2000);
     foreach (srcs[k]) void'(feed(srcs[k], port, tc, 100, 15000));
     for (int c = 0; c < 5000 && env.sb.meter.by_queue[qq].size() == 0; c++) env.wait_cycles(1);

@@ -16,6 +16,7 @@ class stf_tests_wd extends stf_test_base;
       "watchdog_restore": watchdog_restore();
       "watchdog_zero_credit": watchdog_zero_credit();
       "watchdog_incast": watchdog_incast();
+      "env_wd_model": env_wd_model();
       default: found = 0;
     endcase
   endtask
@@ -125,6 +126,51 @@ class stf_tests_wd extends stf_test_base;
   // build (TC_QMAP from reset): TC 0 and TC 6
   localparam int LOSSY_A = 0;
   localparam int LOSSY_B = 6;
+
+  // ------------------------------------------------------------------ env_wd_model
+
+  // The watchdog model alone against cycles worked from the specification: ENABLE
+  // written in cycle 100, TICK 10, DETECT 3, RESTORE 2, one lossless frame queued (head
+  // seen from cycle 8); ticks at 111, 121, ...
+  //   pause high to 199: W from 101, E = 132 (window 123 .. 132)
+  //   pause low from 200: X = 212 (window 212 .. 221)
+  //   high 300 .. 319, low in 320, high from 321: no entry at 321, E = 352 (window 343 .. 352)
+  //   low 400 .. 409 (one tick of R), high 410 .. 449, toggling every 3 cycles to 549: no exit
+  //   low from 550: X = 562
+  task env_wd_model();
+    stf_ref_model m = new();
+    stf_frame f = make_frame(1, 0, 3, port_map_t'(1) << 1, 500);
+    int qq = m.uc_queue(1, 3);
+    bit entered[NUM_UC_QUEUES];
+    logic [NUM_PORTS-1:0][NUM_TC-1:0] pause = '0;
+    f.lossless = 1;
+    f.eop_cycle = 0;
+    m.enqueue(f, 1, qq, 0, 0);
+    m.wd.apply(1, 10, 3, 2, 1, 100);
+    for (longint c = 1; c < 700; c++) begin
+      pause[1][3] = (c < 200) || (c >= 300 && c < 320) || (c >= 321 && c < 400) ||
+          (c >= 410 && c < 450) || (c >= 450 && c < 550 && ((c / 3) % 2 == 0));
+      m.wd.advance(c, entered);
+      m.wd.evaluate(c, m.q, '1, pause);
+      if (c == 140 && m.wd.entry_at[qq][0] != 132)
+        stf_status::soft_error($sformatf("model E %0d, worked 132", m.wd.entry_at[qq][0]));
+      if (c == 230 && m.wd.exit_at[qq][0] != 212)
+        stf_status::soft_error($sformatf("model X %0d, worked 212", m.wd.exit_at[qq][0]));
+      if (c == 345 && m.wd.entries[0] != 1)
+        stf_status::soft_error("model entered storm though W was cut in cycle 320");
+      if (c == 360 && m.wd.entry_at[qq][0] != 352)
+        stf_status::soft_error($sformatf("model second E %0d, worked 352", m.wd.entry_at[qq][0]));
+      if (c == 555 && m.wd.exits[0] != 1)
+        stf_status::soft_error("model left storm though R was cut short of RESTORE");
+      if (c == 600 && (m.wd.exit_at[qq][0] != 562 || m.wd.exits[0] != 2))
+        stf_status::soft_error($sformatf("model second X %0d, worked 562", m.wd.exit_at[qq][0]));
+    end
+    if (m.wd.predict(101, 3) != 132 || m.wd.predict(200, 2) != 212 || m.wd.predict(550, 2) != 562)
+      stf_status::soft_error("model predict() differs from the worked cycles");
+    $display("ENV_WD_MODEL entries %0d (last E %0d), exits %0d (last X %0d)", m.wd.entries[0],
+             m.wd.entry_at[qq][0], m.wd.exits[0], m.wd.exit_at[qq][0]);
+    stf_status::checkpoint();
+  endtask
 
   // ------------------------------------------------------------------ watchdog_storm
 
