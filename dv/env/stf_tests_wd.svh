@@ -218,7 +218,7 @@ class stf_tests_wd extends stf_test_base;
     $display("WD storm: enabled at %0d, TICK %0d DETECT %0d: E predicted %0d", env.model.wd.enable_cycle,
              tick, detect, e_model);
     // before E: no WATCHDOG drop, the feeding PGs reach XOFF
-    while (env.sys.cycle + 10 < e_model) begin
+    while (env.sys.cycle + 40 < e_model) begin
       foreach (ll_srcs[k]) if (env.port_vif.pfc_xoff[ll_srcs[k]][tc] === 1'b1) xoff_seen |= 1 << k;
       env.wait_cycles(10);
     end
@@ -349,7 +349,7 @@ class stf_tests_wd extends stf_test_base;
       env.wait_cycles(50);
     end
     wait_sent(0);
-    expect_exit(qq, 4 * tick, "restore test");
+    expect_exit(qq, int'(x_pred - env.sys.cycle) + 3 * tick, "restore test");
     check_wd_regs("after exit");
     env.wait_cycles(2 * tick);
     out_before = env.sb.frames_out_tc[port][tc];
