@@ -461,7 +461,7 @@ class stf_tests_wd extends stf_test_base;
     for (int c = 0; c < 5000 && model_depth(qq) < 2; c++) env.wait_cycles(1);
     wd_enable();
     e_pred = env.model.wd.predict(env.model.wd.enable_cycle + 1, detect);
-    while (env.sys.cycle + 20 < e_pred) env.wait_cycles(20);
+    while (env.sys.cycle + 100 < e_pred) env.wait_cycles(20);  // read before the drain at E
     drops_before = drops_other_than(DR_NONE);
     for (int i = 0; i < NUM_PORTS; i++)
     if (env.model.peak_hr[i][tc] > peak) begin
