@@ -24,9 +24,7 @@ Features not yet built
 * ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
   Makefile yet.
 * Tests not written yet: NEXT/INFO double-bit errors (queue cut) of a lossless queue
-  under incast (``cut_leak`` cuts a lossy queue), a watchdog drain with credits held at
-  zero (the watchdog is not built; ``disable_zero_credit`` covers the disabled port),
-  full-rate two-copy multicast, a multicast walk stopped by an uncorrectable link word
+  under incast (``cut_leak`` cuts a lossy queue), full-rate two-copy multicast, a multicast walk stopped by an uncorrectable link word
   (its leak report to ``LEAKED``); see the design review table.
 
 Verification limits
@@ -42,6 +40,17 @@ Verification limits
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
 * ``make mutants`` is not built (see above).
+* Watchdog tests: the model drains a stormed queue at E, so SHFREE and XOFF while a queue
+  drains are not predicted (the specification says so); the ``o_pfc_xoff`` check is held
+  off for 500 cycles plus 16 a drained cell. Storm timing is exact only while the queue is
+  not being served when its pause rises (the model takes a frame off the head at its first
+  egress beat); the tests arrange that. Port disable with a queue in storm, ``ENABLE``
+  cleared in storm, a map change in storm and a queue cut in storm are modelled but not
+  tested.
+* Shaper tests work the expected bytes from the specification's bound (no bucket model);
+  frames are timed by their first egress beat, with 64 cycles and a frame of another
+  queue allowed at each window edge. Multicast shaping, ``SHP_OVERHEAD`` writes and RATE
+  changes under traffic are not tested.
 
 Targets not yet measured
 ------------------------
