@@ -122,15 +122,17 @@ class stf_tests_shp extends stf_test_base;
     bit backlogged[$];
     longint win_start, win_end;
     bit [2:0] fed;
+    // BURST 4,096 >= K x R_B + L for each: the lower bound holds, and the bursts are spent
+    // (the port is no longer shared at line rate) well before the window
     foreach (tcs[k]) begin
       qs.push_back(env.model.uc_queue(port, tcs[k]));
-      set_queue_shaper(qs[k], gbps[k]);
+      set_queue_shaper(qs[k], gbps[k], 4096);
     end
     // +SHP_QUEUES=<mask> feeds only those of the three (diagnosis); +SHP_TRACE prints
     // SHP_TOKENS of the three every 500 cycles
     if (!$value$plusargs("SHP_QUEUES=%d", fed)) fed = 7;
-    foreach (tcs[k]) if (fed[k]) void'(feed(srcs[k], port, tcs[k], loads[k], 50000));
-    win_start = env.sys.cycle + 8000;  // backlog built, bursts spent
+    foreach (tcs[k]) if (fed[k]) void'(feed(srcs[k], port, tcs[k], loads[k], 56000));
+    win_start = env.sys.cycle + 12000;  // 1 Gb/s fed 2.5: its burst spent in 9,300 cycles
     win_end = win_start + 40000;
     if ($test$plusargs("SHP_TRACE"))
       for (int c = 0; c < 20; c++) begin
@@ -242,7 +244,8 @@ class stf_tests_shp extends stf_test_base;
       foreach (recs[i]) begin
         real bound;
         sum += recs[i].bytes + OVERHEAD;
-        bound = rb * real'(recs[i].first_taken - t0 + 1 + wheel_k()) + burst + 1500 + OVERHEAD;
+        // dequeue-to-egress spread of the first frame against this one: EDGE_CYCLES
+        bound = rb * real'(recs[i].first_taken - t0 + 1 + wheel_k() + EDGE_CYCLES) + burst + 1500 + OVERHEAD;
         if (longint'(real'(sum) - bound) > worst_excess) worst_excess = longint'(real'(sum) - bound);
       end
     end
@@ -280,7 +283,7 @@ class stf_tests_shp extends stf_test_base;
     longint win_start, win_end, sp_bytes, total, dwrr_total;
     longint share[3];
     int worst = 0;
-    set_queue_shaper(sp_q, 5.0);
+    set_queue_shaper(sp_q, 5.0, 4096);  // burst spent in 2,800 cycles at 10 Gb/s offered
     env.csr_write('h1000 + 'h10 * sp_q, 32'h10);
     foreach (tcs[k]) begin
       qs.push_back(env.model.uc_queue(port, tcs[k]));
@@ -352,7 +355,7 @@ class stf_tests_shp extends stf_test_base;
       real bound;
       if (recs[i].first_taken < r0) continue;
       sum += recs[i].bytes + OVERHEAD;
-      bound = rb * real'(recs[i].first_taken - r0 + 1 + wheel_k()) + burst + 1500 + OVERHEAD;
+      bound = rb * real'(recs[i].first_taken - r0 + 1 + wheel_k() + EDGE_CYCLES) + burst + 1500 + OVERHEAD;
       if (longint'(real'(sum) - bound) > excess) excess = longint'(real'(sum) - bound);
     end
     $display("SHAPER pause: after the pause %0d bytes in 12,000 cycles; worst prefix %0d bytes against R_B (n + K) + BURST + L; first %0d cycles %0d bytes",
