@@ -24,8 +24,9 @@ Features not yet built
 * ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
   Makefile yet.
 * Tests not written yet: NEXT/INFO double-bit errors (queue cut) of a lossless queue
-  under incast (``cut_leak`` cuts a lossy queue), full-rate two-copy multicast, a multicast walk stopped by an uncorrectable link word
-  (its leak report to ``LEAKED``); see the design review table.
+  under incast (``cut_leak`` cuts a lossy queue), full-rate two-copy multicast, a
+  multicast walk stopped by an uncorrectable link word (its leak report to ``LEAKED``);
+  see the design review table.
 
 Verification limits
 -------------------

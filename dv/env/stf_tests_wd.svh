@@ -352,6 +352,11 @@ class stf_tests_wd extends stf_test_base;
     expect_exit(qq, int'(x_pred - env.sys.cycle) + 3 * tick, "restore test");
     check_wd_regs("after exit");
     env.wait_cycles(2 * tick);
+    // drained, nothing queued: the pools and the feeding PG's XOFF as the model
+    check_quiet_pool("after exit");
+    env.check_reg('h0088, env.model.ll_used, "after exit: LL_USED", 32'hFFFF);
+    env.check_reg('h008C, env.model.hr_used, "after exit: HR_USED", 32'hFFFF);
+    stf_status::checkpoint();
     out_before = env.sb.frames_out_tc[port][tc];
     sent_after = send_tc(src, port, tc, 20, 9216);
     run_traffic();
