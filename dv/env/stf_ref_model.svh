@@ -829,7 +829,7 @@ class stf_ref_model;
 
   // Registers of the stf_sch window (interface specification, "Shapers"); the model keeps
   // no bucket state: tests work the shaped bytes from RATE, BURST and the wheel bound
-  localparam int SHP_UNLIMITED = 32'h3F_FFFF;
+  localparam int SHP_UNLIMITED = 0;  // RATE 0: unlimited (reset)
 
   function int shp_reg_info(int addr, output bit [31:0] mask, output bit [31:0] rst);
     mask = '0;
@@ -843,7 +843,6 @@ class stf_ref_model;
       case (addr % 'h10)
         0: begin
           mask = 32'h3F_FFFF;
-          rst  = SHP_UNLIMITED;
           return 1;
         end
         4: begin
@@ -862,7 +861,6 @@ class stf_ref_model;
       case (addr % 'h10)
         0: begin
           mask = 32'h3F_FFFF;
-          rst  = SHP_UNLIMITED;
           return 1;
         end
         4: begin

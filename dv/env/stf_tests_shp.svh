@@ -34,9 +34,11 @@ class stf_tests_shp extends stf_test_base;
     return k;
   endfunction
 
-  // RATE = round(R x 65,536 / 425,000,000), R in b/s
+  // RATE = round(R x 65,536 / 425,000,000), R in b/s; a rate that rounds to 0 is 1 (0 is
+  // unlimited)
   function int rate_reg(real gbps);
-    return $rtoi(gbps * 1.0e9 * 65536.0 / 425.0e6 + 0.5);
+    int r = $rtoi(gbps * 1.0e9 * 65536.0 / 425.0e6 + 0.5);
+    return (r == 0) ? 1 : r;
   endfunction
 
   // Bytes a cycle of a RATE value
@@ -44,8 +46,8 @@ class stf_tests_shp extends stf_test_base;
     return real'(rate) / 524288.0;
   endfunction
 
-  // BURST first; the RATE write waits for the bucket's next visit (within K cycles), so
-  // that an unlimited bucket holds T at the new BURST when it starts
+  // BURST first; the RATE write waits K cycles, so that the unlimited bucket holds T at
+  // the new BURST when it is given its rate (it starts full)
   task set_queue_shaper(int qq, real gbps, int burst = 16384);
     env.csr_write('h4004 + 'h10 * qq, burst);
     env.wait_cycles(wheel_k() + 2);
