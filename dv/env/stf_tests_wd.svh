@@ -319,10 +319,16 @@ class stf_tests_wd extends stf_test_base;
     // toggling every 3 cycles for 20 ticks: W never holds a whole tick
     env.pause.toggle(port, tc, 3);
     env.wait_cycles(20 * tick);
-    env.pause.set(port, tc, 1);
     if (env.model.wd.entries[0] != 0 || env.sys.irq === 1'b1)
       stf_status::soft_error("storm entered while W was cut short of DETECT");
     check_wd_regs("short of DETECT");
+    // empty the queue before the pause holds: a frame dequeued in a low phase but not yet
+    // offered would be its head in the model and not in the block
+    env.pause.set(port, tc, 0);
+    for (int c = 0; c < 20000 && model_depth(qq) > 0; c++) env.wait_cycles(1);
+    env.wait_cycles(100);
+    env.pause.set(port, tc, 1);
+    env.wait_cycles(10);
     void'(send_tc(src, port, tc, 3, 1500));
     expect_entry(qq, detect * tick + 3 * tick, "restore test");
     // in storm: clear for (RESTORE - 1) ticks, set 1 cycle, twice; then toggling
