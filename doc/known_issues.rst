@@ -48,6 +48,10 @@ Verification limits
   egress beat); the tests arrange that. Port disable with a queue in storm, ``ENABLE``
   cleared in storm, a map change in storm and a queue cut in storm are modelled but not
   tested.
+* ``watchdog_restore`` on the reduced build once saw ``o_pfc_xoff[1][4]`` low where the
+  model had XOFF, two ticks after a storm exit (seed 73, test code before the pool
+  read-back after the exit); it did not recur after that change moved the traffic by a
+  few cycles. Not explained: written up for the watchdog designer.
 * Shaper tests work the expected bytes from the specification's bound (no bucket model);
   frames are timed by their first egress beat, with 64 cycles and a frame of another
   queue allowed at each window edge. Multicast shaping, ``SHP_OVERHEAD`` writes and RATE
