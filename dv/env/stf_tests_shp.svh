@@ -329,18 +329,18 @@ class stf_tests_shp extends stf_test_base;
   // at once after the pause, then its rate; a disabled port drains its shaped queue at
   // drain speed, not at the shaped rate
   task shaper_pause_drain();
-    int port = 4;
+    int port = 1;
     int tc = 3;
     int qq = env.model.uc_queue(port, tc);
-    int src = PORTS_PER_PIPE + 4;
+    int src = PORTS_PER_PIPE + 1;
     int burst = 16384;
     real gbps = 5.0;
     int rate = rate_reg(gbps);
     real rb = rate_bytes(rate);
     longint r0, excess = -1000000, sum = 0;
-    int port_d = PORTS_PER_PIPE + 5;
+    int port_d = PORTS_PER_PIPE + 2;
     int qd = env.model.uc_queue(port_d, 0);
-    int src_d = 5;
+    int src_d = 2;
     longint dis_at, freed_at = -1;
     int v, held_bytes = 0;
     stf_eg_rec recs[$];
