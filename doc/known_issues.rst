@@ -8,7 +8,13 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-None: every test in ``dv/tests/tests.list`` is listed as ``pass``.
+* ``shaper_pause_drain`` on mixed_b (seed 89): the rate check after the pause finds 7.8
+  Gb/s for a queue shaped at 5 Gb/s. A fault of the test, not of the shapers: with XOFF_TH
+  64 cells the lossless queue holds less than its BURST when the pause ends and its
+  source (30 % of line rate, stopped by PFC) refills it slower than the bucket empties, so
+  the queue is not backlogged and its unspent burst shows in the window; the prefix bound
+  R_B (n + K) + BURST + L holds. To fix: feed the queue at line rate, and check the window
+  only while the queue is backlogged.
 
 Features not yet built
 ----------------------
