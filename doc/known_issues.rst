@@ -41,6 +41,13 @@ Failing tests
 * ``mc_walk_leak``: ``ECC_UNCORR[0]`` reads 3 for one flipped link word (two copies and the
   walk read it); the specification does not say whether each detection counts, so the
   test accepts 1 … 3. ``AUDIT_ERR`` is checked above 0 only (printed: 99).
+* ``shaper_pause_drain`` on mixed_b (seed 89): the rate check after the pause finds 7.8
+  Gb/s for a queue shaped at 5 Gb/s. A fault of the test, not of the shapers: with XOFF_TH
+  64 cells the lossless queue holds less than its BURST when the pause ends and its
+  source (30 % of line rate, stopped by PFC) refills it slower than the bucket empties, so
+  the queue is not backlogged and its unspent burst shows in the window; the prefix bound
+  R_B (n + K) + BURST + L holds. To fix: feed the queue at line rate, and check the window
+  only while the queue is backlogged.
 
 Features not yet built
 ----------------------
@@ -66,9 +73,6 @@ Verification limits
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
 * ``make mutants`` is not built (see above).
-* ``make coverage`` was not re-run with the shapers. The top-level tests leave every
-  bucket unlimited, so the charge, refill-merge and register paths of ``stf_sch_shp`` are
-  exercised only by ``tb_stf_sch_shp`` (not a coverage run) until the shaper tests exist.
 * ``counter_read_atomic`` needs 16.8 M cycles: no counter can take more than 256 bytes a
   cycle (one 128-byte beat per pipe) and the specification offers no preload, so the
   2^32 carry of a low word is reached only by a long run. It is in
@@ -79,6 +83,21 @@ Verification limits
   word), watermarks of multicast queues (replication time is not visible), the
   SOP-decision side of the pool-write lag, and a ``LOSSLESS_TC`` refusal with HR_USED
   above 0 and LL_USED 0 (no stimulus found that holds headroom without LOSSLESS cells).
+* Watchdog tests: the model drains a stormed queue at E, so SHFREE and XOFF while a queue
+  drains are not predicted (the specification says so); the ``o_pfc_xoff`` check is held
+  off for 500 cycles plus 16 a drained cell. Storm timing is exact only while the queue is
+  not being served when its pause rises (the model takes a frame off the head at its first
+  egress beat); the tests arrange that. Port disable with a queue in storm, ``ENABLE``
+  cleared in storm, a map change in storm and a queue cut in storm are modelled but not
+  tested.
+* ``watchdog_restore`` on the reduced build once saw ``o_pfc_xoff[1][4]`` low where the
+  model had XOFF, two ticks after a storm exit (seed 73, test code before the pool
+  read-back after the exit); it did not recur after that change moved the traffic by a
+  few cycles. Not explained: written up for the watchdog designer.
+* Shaper tests work the expected bytes from the specification's bound (no bucket model);
+  frames are timed by their first egress beat, with 64 cycles and a frame of another
+  queue allowed at each window edge. Multicast shaping, ``SHP_OVERHEAD`` writes and RATE
+  changes under traffic are not tested.
 
 Targets not yet measured
 ------------------------

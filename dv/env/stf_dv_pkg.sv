@@ -11,7 +11,9 @@ package stf_dv_pkg;
   `include "stf_ig_driver.svh"
   `include "stf_monitors.svh"
   `include "stf_port_bfm.svh"
+  `include "stf_wd_model.svh"
   `include "stf_ref_model.svh"
+  `include "stf_eg_meter.svh"
   `include "stf_scoreboard.svh"
   `include "stf_env_checks.svh"
   `include "stf_env.svh"
@@ -29,6 +31,8 @@ package stf_dv_pkg;
   `include "stf_tests_linerate.svh"
   `include "stf_tests_soak.svh"
   `include "stf_tests_mcx.svh"
+  `include "stf_tests_wd.svh"
+  `include "stf_tests_shp.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

@@ -126,6 +126,12 @@ class stf_ref_model;
   // +MODEL_TRACE=<from>:<to> prints the model's events of those adm cycles (debug)
   longint trace_from = -1, trace_to = -1;
 
+  // --- PFC watchdog (stf_wd_model; methods in the block "PFC watchdog" below) ---
+  stf_wd_model wd;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0] wd_pause;  // i_pfc_pause of the cycle, set by the env
+  longint wd_xoff_hold;  // XOFF not checked before this cycle: drain release time unknown
+  int wd_drained_cells;
+
   function new();
     string arg;
     mc_rep_start = MC_REP_START;
@@ -268,7 +274,8 @@ class stf_ref_model;
       rst  = DEF_CREDIT;
       return 1;
     end
-    if (addr >= 'h0400 && addr < 'h0500) return 4;
+    if (addr >= 'h0400 && addr < 'h0500) return wd.reg_info(addr, mask, rst);
+    if (addr >= 'h4000 && addr < 'h5000) return shp_reg_info(addr, mask, rst);
     if (addr >= 'h1000 && addr < 'h1000 + 'h10 * NUM_QUEUES) begin
       int qq = (addr - 'h1000) / 'h10;
       case (addr % 'h10)
@@ -348,6 +355,7 @@ class stf_ref_model;
     if (write_refused(addr, ((old & ~bytes) | (data & bytes)) & mask)) return;
     regs[addr] = ((old & ~bytes) | (data & bytes)) & mask;
     apply_regs();
+    if (addr >= 'h0400 && addr < 'h0410) wd_reg_written(addr);
     if (addr == 'h0018) drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
   endfunction
 
@@ -537,6 +545,7 @@ class stf_ref_model;
           if (nxt) xoff_cnt[i][g]++;
           // a register write reaches the XOFF logic after an unstated delay: give it 16
           xoff_changed[i][g] = cfg_dirty ? adm_cycle + 16 : adm_cycle;
+          if (wd_xoff_hold > xoff_changed[i][g]) xoff_changed[i][g] = wd_xoff_hold;
         end
       end
     end
@@ -576,6 +585,7 @@ class stf_ref_model;
         count_drop(f, DR_PORT_DISABLED);
         return;
       end
+      if (wd_sop_drop(f)) return;
     end
     if (f.lossless) begin
       if (xoff[src][tc] && (hr[src][tc] >= hr_limit || hr_used >= hr_pool)) begin
@@ -636,6 +646,7 @@ class stf_ref_model;
       for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;
       enqueue(f, dest, f.queue, 0, f.ecn);
       if (f.ecn) ecn_marks_uc++;
+      wd_enqueued(f.queue);
       // its last cells are charged up to 5 cycles from now: one may still cut it
       if (f.min_only && f.beats_charged < f.nbeats()) begin
         f.eop_adm = adm_cycle;
@@ -910,6 +921,7 @@ class stf_ref_model;
   function void step(longint a);
     adm_cycle = a;
     dirty = 0;
+    wd_step(a);
     // A charge's bucket sees the counters at the start of its cycle (not the cycle's
     // releases), and a release takes HEADROOM as it stood then (not the cycle's charges).
     hr_new = '{default: 0};
@@ -963,6 +975,7 @@ class stf_ref_model;
     replicate();
     shfree_hist[a%HIST] = shfree();
     stat_sample();
+    wd.evaluate(a, q, port_en, wd_pause);
     if (tracing())
       $display("MT %0d end: SHFREE %0d SHARED %0d MC_USED %0d", a, shfree_hist[a%HIST], shared_used,
                mc_used);
@@ -1206,8 +1219,128 @@ class stf_ref_model;
     refused_writes = 0;
   endfunction
 
+  // ===================================================================== shapers
+
+  // Registers of the stf_sch window (interface specification, "Shapers"); the model keeps
+  // no bucket state: tests work the shaped bytes from RATE, BURST and the wheel bound
+  localparam int SHP_UNLIMITED = 0;  // RATE 0: unlimited (reset)
+
+  function int shp_reg_info(int addr, output bit [31:0] mask, output bit [31:0] rst);
+    mask = '0;
+    rst  = '0;
+    if (addr == 'h4F00) begin
+      mask = 32'hFF;
+      rst  = 20;
+      return 1;
+    end
+    if (addr >= 'h4000 && addr < 'h4000 + 'h10 * NUM_QUEUES) begin
+      case (addr % 'h10)
+        0: begin
+          mask = 32'h3F_FFFF;
+          return 1;
+        end
+        4: begin
+          mask = 32'h3_FFFF;
+          rst  = 16384;
+          return 1;
+        end
+        8: begin
+          rst = 16384;
+          return 2;
+        end
+        default: return 4;
+      endcase
+    end
+    if (addr >= 'h4C00 && addr < 'h4C00 + 'h10 * NUM_PORTS) begin
+      case (addr % 'h10)
+        0: begin
+          mask = 32'h3F_FFFF;
+          return 1;
+        end
+        4: begin
+          mask = 32'h3_FFFF;
+          rst  = 16384;
+          return 1;
+        end
+        8: begin
+          rst = 16384;
+          return 2;
+        end
+        default: return 4;
+      endcase
+    end
+    return 4;
+  endfunction
+
+  // ===================================================================== PFC watchdog
+
+  function void wd_reg_written(int addr);
+    wd.apply(reg_value('h0400), reg_value('h0404), reg_value('h0408), reg_value('h040C),
+             addr == 'h0400, adm_cycle);
+  endfunction
+
+  // Timers of cycle a; a queue that enters storm is drained (released at once in the
+  // model; the block's release time is not predicted, so XOFF is not checked meanwhile)
+  function void wd_step(longint a);
+    bit entered[NUM_UC_QUEUES];
+    wd.advance(a, entered);
+    foreach (entered[qq]) if (entered[qq]) wd_drain_queue(qq);
+  endfunction
+
+  // SOP at t decided at a = t + 1: WATCHDOG when the queue is in storm in cycle t + 2
+  function bit wd_sop_drop(stf_frame f);
+    if (!wd.lanes_agree(f.queue))
+      errors.push_back($sformatf(
+          "model: frame id %0d SOP at %0d to queue %0d while its storm entry is not predicted (head 1..8 cycles after EOP)",
+          f.id, f.sop_cycle, f.queue));
+    if (!wd.storm_next(f.queue, 0)) return 0;
+    count_drop(f, DR_WATCHDOG);
+    return 1;
+  endfunction
+
+  // A frame enqueued into a queue in storm (admitted before E) is drained
+  function void wd_enqueued(int qq);
+    if (wd.storm_next(qq, 0)) wd_drain_queue(qq);
+  endfunction
+
+  function void wd_drain_queue(int qq);
+    int cells = 0;
+    for (int i = q[qq].size() - 1; i >= 0; i--) begin
+      stf_exp e = q[qq][i];
+      stf_event ev = new();
+      if (wd.started.exists(key(e.port, e.frame.id))) continue;  // being sent: finishes
+      q[qq].delete(i);
+      by_key.delete(key(e.port, e.frame.id));
+      queued_frames--;
+      drop_cnt[DR_DRAIN_WATCHDOG]++;
+      drop_frames[e.frame.sb.src]++;
+      stat_drain(e);
+      frames_drained++;
+      cells += e.frame.cells_stored();
+      ev.exp_entry = e;
+      // its last cells may still be charging
+      ev.at = (e.frame.eop_cycle + 6 > adm_cycle) ? e.frame.eop_cycle + 6 : adm_cycle;
+      insert_event(rel_q, ev);
+    end
+    if (cells == 0) return;
+    wd_drained_cells += cells;
+    // one drain context per pipe, about 7 cycles a cell: allow 16, plus the read loop
+    if (wd_xoff_hold < adm_cycle + 500) wd_xoff_hold = adm_cycle + 500;
+    wd_xoff_hold += 16 * cells;
+  endfunction
+
+  // Egress: a frame's first beat offered (it has left its queue's head)
+  function void wd_started(int port, int unsigned id);
+    wd.started[key(port, id)] = 1;
+  endfunction
+
   // Block reset: control state, counters and configuration back to reset values
   function void reset();
+    if (wd == null) wd = new();
+    wd.reset();
+    wd_pause = '0;
+    wd_xoff_hold = -1;
+    wd_drained_cells = 0;
     regs.delete();
     foreach (u[i]) begin
       u[i] = 0;
