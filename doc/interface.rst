@@ -335,6 +335,32 @@ decision sees:
   ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` for a bitmap of n ports (12 for two, 19 for sixteen);
   behind other jobs it is later. Replication takes a job's bitmap two ports a cycle
   in port order; each copy's check uses U[q] and SHFREE as replication reaches it.
+* Multicast job FIFO, with z the cycle a kept multicast frame's last beat is accepted:
+
+  ================  ==========================================================================
+  figure            value
+  ================  ==========================================================================
+  depth             8 jobs (the job being replicated not counted)
+  job enters        its EOP decision, z + 6; counted from z + 7; its packet entry is promised
+                    then (MC_FULL's packet-table test) and taken from the table at job start
+  job start         z + 7 with the replicator idle, else the cycle the job ahead selects its
+                    last pair; the entry frees at the start (not at the last pair)
+  pairs             first pair selected at start + 1 (z + 8 idle), one pair of bitmap ports a
+                    cycle in port order; a pair's copy-node and packet-entry tests 1 cycle
+                    later, its U[q]/SHFREE check at stf_adm 2 cycles later, its outcome 3
+  ``MC_FULL``       the EOP decision at z + 6 refuses the frame when, at the start of z + 6,
+                    the FIFO holds 7 or more jobs (2 entries kept for the two pipes' EOPs of
+                    one cycle: jobs whose EOP was at z + 5 or before and not started by z + 5),
+                    or fewer than 2 packet entries are free and not promised to such jobs
+  ================  ==========================================================================
+
+  Replication stalls, and no pair is selected, while 5 pairs are between selection and their
+  copies' hand-off to the queue manager (its write queue holding copies back), while the
+  copy-node map's posted writes are at their mark, or while fewer copy nodes are free than
+  this pair and the one before it may take; a job start also waits for a free packet entry
+  in the table bank it writes and for the release table's posted writes. None of these is
+  seen at the ports, so the figures above time replication only when none occurs (as
+  ``MC_NOCOPY_LAG`` does).
 * The reclaim walker frees a released packet's cells afterwards (RECLAIM above).
 * A drained copy completes when its last drain read is back (its release then leaves in
   the first cycle without an egress release), which the ports do not show:
@@ -897,6 +923,9 @@ uncorrectable NEXT or INFO word            the queue is cut: its frames are lost
                                            clears); its cells leak (audit, LEAKED);
                                            ``Q_CUT`` counted; IRQ bit 6
 uncorrectable free-list word               that cell is lost (leak), counted, IRQ bit 1
+``ECC_UNCORR[m]``, ``ECC_CORR[m]``         one count per read that detects the error, not
+                                           per word: a bad link word read by two copies and
+                                           by the reclaim walk counts 3
 any leak above                             its cells are added to ``LEAKED`` when found:
                                            a cut queue's cells, a frame's unread cells
                                            after a bad link word, a multicast packet's
