@@ -117,6 +117,17 @@ Egress AXI4-Stream
   packets). ``err`` is set only on a last beat, when the frame was cut short inside the
   block (uncorrectable link word, or its port disabled while it was being sent; the rest
   of it is then drained without credits): the beats sent are the frame's first cells.
+* Port disable (``PORT_EN`` bit cleared, access phase in cycle w): the port's frames are
+  dequeued as drains from w + 1 on. The disable reaches the port's read context in w + 1,
+  or in the first later cycle with no read grant or read return for the port. A frame
+  whose cells have all been read for sending by then is sent whole, without ``err``, and
+  counted as sent (``TX_FRAMES``, ``TX_BYTES``, not ``DRAIN_DISABLED``); so is one with
+  only its last cell unread and none of its beats still in the read reorder buffer. Such
+  frames were dequeued for sending before the write, hold at most the port's credits in
+  cells, and leave in queue order ahead of the port's other frames, their first beats
+  possibly after w (read loop and reorder buffer: about 25 cycles with ``tready`` high,
+  later under back-pressure). The next frame being sent, if any, is cut (``err`` on its
+  last sent beat, ``DRAIN_DISABLED``); the others drain whole.
 * ``tvalid`` does not wait for ``tready``; payload and sideband are held while ``tvalid``
   and not ``tready``.
 
