@@ -373,6 +373,13 @@ decision sees:
   seen at the ports, so the figures above time replication only when none occurs (as
   ``MC_NOCOPY_LAG`` does).
 * The reclaim walker frees a released packet's cells afterwards (RECLAIM above).
+* A disabled port's drain reads each queued frame's cells along its chain, one read in
+  flight per frame (about 6 cycles a cell, like the watchdog drain; no credits), and
+  releases a drained frame's whole charge (U, P, HR, LL_USED or SHARED) when its last cell
+  is freed, in the first cycle after without an egress release. A port holding N cells at
+  the disable keeps them accounted for about 6 × N cycles: P, HR and XOFF of their PGs,
+  ``LL_POOL − LL_USED`` against ``LL_FLOOR`` (XOFF of every lossless PG) and SHFREE follow
+  the drain, which the ports do not show, so they are not predicted exactly meanwhile.
 * A drained copy completes when its last drain read is back (its release then leaves in
   the first cycle without an egress release), which the ports do not show:
   admission that depends on SHFREE while a port is draining multicast copies is not
