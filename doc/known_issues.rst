@@ -16,11 +16,22 @@ Failing tests
   ``ECN_TH`` and ``QCFG`` bit 5, so the ``QCFG`` read-back expects bit 5. Same cause.
 
 * ``soak`` on default (seed 80): a frame queued to port 2 leaves whole after ``PORT_EN``
-  cleared the port (the model drained it at the write); the specification does not say
-  what happens to a frame already read when the disable takes effect.
+  cleared the port (the model drained it at the write). The interface specification now
+  states it (Egress: a frame whose cells were all read when the disable reaches the read
+  context is sent whole and counted as sent); passes once the model follows it. On the
+  current tree the seed fails earlier, on the ``ECN_TH`` cause below.
 * ``soak`` on reduced (seed 83): ``o_pfc_xoff[0][1]`` stays high some 1,300 cycles after
-  the model's XOFF cleared (lossless TC 1 sharing a queue with lossy TCs, port disables in
-  the run); not yet known whether the block or the model is wrong.
+  the model's XOFF cleared. The model's XOFF clears with a 58-cell lossless frame it
+  releases at a ``PORT_EN`` write; the block releases it when the drain frees its last
+  cell (Lags: a disabled port's drain). Why the block takes 1,300 cycles, not about 350,
+  is not traced yet. On the current tree the seed fails earlier, on the ``ECN_TH`` cause.
+* ``soak`` (every seed) on the current tree: the test still writes ``ECN_TH`` and ``QCFG``
+  bit 5, which the WRED and ECN profiles replaced, so it fails on ECN marks the model
+  expects (same cause as ``ecn_mark``).
+* ``wd_bringup`` (default, seed 70) fails on the current tree: ``Q_ENQ_FRAMES[27]`` 14,
+  model 17, and the queue's and port's drop counts; the statistics block of the model
+  does not see the frames the test takes out (``model_take``) as watchdog drops and
+  drains.
 * ``unicast_9216`` on mixed_a (seed 26): 9,216-byte lossy line-rate permutation traffic at
   reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this
