@@ -21,10 +21,10 @@ Failing tests
   context is sent whole and counted as sent); passes once the model follows it. On the
   current tree the seed fails earlier, on the ``ECN_TH`` cause below.
 * ``soak`` on reduced (seed 83): ``o_pfc_xoff[0][1]`` stays high some 1,300 cycles after
-  the model's XOFF cleared. The model's XOFF clears with a 58-cell lossless frame it
-  releases at a ``PORT_EN`` write; the block releases it when the drain frees its last
-  cell (Lags: a disabled port's drain). Why the block takes 1,300 cycles, not about 350,
-  is not traced yet. On the current tree the seed fails earlier, on the ``ECN_TH`` cause.
+  the model's XOFF cleared. Both clear it at 24,483; the block sets it again at 25,764
+  on the ``LL_FLOOR`` term, its ``LL_USED`` being 22 cells above the model's since
+  before cycle 23,500 (P and HR of the PG agree). Where the 22 cells come from is not
+  found yet. On the current tree the seed fails earlier, on the ``ECN_TH`` cause.
 * ``soak`` (every seed) on the current tree: the test still writes ``ECN_TH`` and ``QCFG``
   bit 5, which the WRED and ECN profiles replaced, so it fails on ECN marks the model
   expects (same cause as ``ecn_mark``).
