@@ -117,6 +117,17 @@ Egress AXI4-Stream
   packets). ``err`` is set only on a last beat, when the frame was cut short inside the
   block (uncorrectable link word, or its port disabled while it was being sent; the rest
   of it is then drained without credits): the beats sent are the frame's first cells.
+* Port disable (``PORT_EN`` bit cleared, access phase in cycle w): the port's frames are
+  dequeued as drains from w + 1 on. The disable reaches the port's read context in w + 1,
+  or in the first later cycle with no read grant or read return for the port. A frame
+  whose cells have all been read for sending by then is sent whole, without ``err``, and
+  counted as sent (``TX_FRAMES``, ``TX_BYTES``, not ``DRAIN_DISABLED``); so is one with
+  only its last cell unread and none of its beats still in the read reorder buffer. Such
+  frames were dequeued for sending before the write, hold at most the port's credits in
+  cells, and leave in queue order ahead of the port's other frames, their first beats
+  possibly after w (read loop and reorder buffer: about 25 cycles with ``tready`` high,
+  later under back-pressure). The next frame being sent, if any, is cut (``err`` on its
+  last sent beat, ``DRAIN_DISABLED``); the others drain whole.
 * ``tvalid`` does not wait for ``tready``; payload and sideband are held while ``tvalid``
   and not ``tready``.
 
@@ -335,20 +346,40 @@ decision sees:
   ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` for a bitmap of n ports (12 for two, 19 for sixteen);
   behind other jobs it is later. Replication takes a job's bitmap two ports a cycle
   in port order; each copy's check uses U[q] and SHFREE as replication reaches it.
-* Replication (proposed figures, to be confirmed): with ``z`` the cycle a multicast
-  frame's last beat is accepted, an idle replicator checks the job's first two bitmap
-  ports at ``c = z + 9`` and the next two each cycle after; a job waits for the one ahead,
-  starting the cycle after its last pair. A copy check at ``c`` sees U[q] with every egress
-  release whose last beat was accepted at or before ``c − 1`` and every copy charged by a
-  check at or before ``c − 2`` (not the job just ahead's copy of the cycle before); SHFREE
-  as an SOP decision at ``t = c − 1`` sees it; C[q] and the free copy nodes with every copy
-  checked before it and every copy whose last beat was accepted at or before ``c − 1``.
-  A packet completed by the end of its replication (no copy enqueued, or its copies done
-  while replication stalled) is seen released by the SOP decision at ``t`` when its last
-  pair was checked at or before ``t − 3`` (with ``c = z + 9`` this is MC_NOCOPY_LAG).
-  ``MC_FULL`` (job FIFO) when 8 jobs wait for the replicator at the frame's last beat
-  plus one cycle, not counting the job being replicated.
+* Multicast job FIFO, with z the cycle a kept multicast frame's last beat is accepted:
+
+  ================  ==========================================================================
+  figure            value
+  ================  ==========================================================================
+  depth             8 jobs (the job being replicated not counted)
+  job enters        its EOP decision, z + 6; counted from z + 7; its packet entry is promised
+                    then (MC_FULL's packet-table test) and taken from the table at job start
+  job start         z + 7 with the replicator idle, else the cycle the job ahead selects its
+                    last pair; the entry frees at the start (not at the last pair)
+  pairs             first pair selected at start + 1 (z + 8 idle), one pair of bitmap ports a
+                    cycle in port order; a pair's copy-node and packet-entry tests 1 cycle
+                    later, its U[q]/SHFREE check at stf_adm 2 cycles later, its outcome 3
+  ``MC_FULL``       the EOP decision at z + 6 refuses the frame when, at the start of z + 6,
+                    the FIFO holds 7 or more jobs (2 entries kept for the two pipes' EOPs of
+                    one cycle: jobs whose EOP was at z + 5 or before and not started by z + 5),
+                    or fewer than 2 packet entries are free and not promised to such jobs
+  ================  ==========================================================================
+
+  Replication stalls, and no pair is selected, while 5 pairs are between selection and their
+  copies' hand-off to the queue manager (its write queue holding copies back), while the
+  copy-node map's posted writes are at their mark, or while fewer copy nodes are free than
+  this pair and the one before it may take; a job start also waits for a free packet entry
+  in the table bank it writes and for the release table's posted writes. None of these is
+  seen at the ports, so the figures above time replication only when none occurs (as
+  ``MC_NOCOPY_LAG`` does).
 * The reclaim walker frees a released packet's cells afterwards (RECLAIM above).
+* A disabled port's drain reads each queued frame's cells along its chain, one read in
+  flight per frame (about 6 cycles a cell, like the watchdog drain; no credits), and
+  releases a drained frame's whole charge (U, P, HR, LL_USED or SHARED) when its last cell
+  is freed, in the first cycle after without an egress release. A port holding N cells at
+  the disable keeps them accounted for about 6 × N cycles: P, HR and XOFF of their PGs,
+  ``LL_POOL − LL_USED`` against ``LL_FLOOR`` (XOFF of every lossless PG) and SHFREE follow
+  the drain, which the ports do not show, so they are not predicted exactly meanwhile.
 * A drained copy completes when its last drain read is back (its release then leaves in
   the first cycle without an egress release), which the ports do not show:
   admission that depends on SHFREE while a port is draining multicast copies is not
@@ -910,6 +941,9 @@ uncorrectable NEXT or INFO word            the queue is cut: its frames are lost
                                            clears); its cells leak (audit, LEAKED);
                                            ``Q_CUT`` counted; IRQ bit 6
 uncorrectable free-list word               that cell is lost (leak), counted, IRQ bit 1
+``ECC_UNCORR[m]``, ``ECC_CORR[m]``         one count per read that detects the error, not
+                                           per word: a bad link word read by two copies and
+                                           by the reclaim walk counts 3
 any leak above                             its cells are added to ``LEAKED`` when found:
                                            a cut queue's cells, a frame's unread cells
                                            after a bad link word, a multicast packet's
