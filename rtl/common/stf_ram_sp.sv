@@ -1,6 +1,6 @@
 // Single-port RAM wrapper: one read or write per cycle, read data one cycle later.
-// Contents are not reset. This is the simulation model; the mapping to the ASAP7 fakeram
-// macros for synthesis is not written yet.
+// Contents are not reset. Simulation model, and under SYNTHESIS a tiling of the ASAP7
+// fakeram7 macros for arrays over FLOP_MAX_BITS (flops below).
 
 module stf_ram_sp #(
   parameter int DEPTH = 1024,
@@ -15,6 +15,96 @@ module stf_ram_sp #(
   output logic [WIDTH-1:0]  o_rdata
 );
 
+`ifdef SYNTHESIS
+  localparam int FLOP_MAX_BITS = 4096;
+
+  // fakeram7 macros of the platform: rows, bits, and placement cost in um2, i.e. the
+  // LEF outline grown by the 2 um macro halo, plus 1,000 for the macro's power ring,
+  // pin escape and placement (an estimate). The read mux of a depth tiling costs about
+  // 0.1 um2 a bit per extra tile. Index order is stf_ram_macro's.
+  localparam int NUM_MACROS = 9;
+  localparam int MACRO_DEPTH[NUM_MACROS] = '{256, 2048, 64, 256, 256, 128, 64, 64, 64};
+  localparam int MACRO_WIDTH[NUM_MACROS] = '{256, 39, 256, 32, 34, 64, 21, 25, 28};
+  localparam int MACRO_COST[NUM_MACROS] = '{4278, 5151, 2892, 1569, 1595, 1530, 1145, 1171, 1186};
+
+  function automatic int macro_cost(int m);
+    int n_deep = (DEPTH + MACRO_DEPTH[m] - 1) / MACRO_DEPTH[m];
+    int n_wide = (WIDTH + MACRO_WIDTH[m] - 1) / MACRO_WIDTH[m];
+    return n_deep * n_wide * MACRO_COST[m] + (n_deep - 1) * WIDTH / 10;
+  endfunction
+
+  function automatic int pick_macro();
+    int best = 0;
+    for (int m = 1; m < NUM_MACROS; m++) begin
+      if (macro_cost(m) < macro_cost(best)) best = m;
+    end
+    return best;
+  endfunction
+
+  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+    logic [WIDTH-1:0] mem_r [DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= mem_r[i_addr];
+        end
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end else begin : g_macros
+    localparam int MACRO = pick_macro();
+    localparam int M_DEPTH = MACRO_DEPTH[MACRO];
+    localparam int M_WIDTH = MACRO_WIDTH[MACRO];
+    localparam int M_ADDR_W = $clog2(M_DEPTH);
+    localparam int N_DEEP = (DEPTH + M_DEPTH - 1) / M_DEPTH;
+    localparam int N_WIDE = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+    localparam int SEL_W = (N_DEEP > 1) ? $clog2(N_DEEP) : 1;
+
+    logic [M_ADDR_W-1:0] tile_addr;
+    logic [SEL_W-1:0] tile_sel;
+    logic [SEL_W-1:0] rd_sel_r;
+    logic [N_WIDE*M_WIDTH-1:0] tile_wdata;
+    logic [N_WIDE*M_WIDTH-1:0] tile_rdata[N_DEEP];
+
+    if (N_DEEP > 1) begin : g_deep
+      assign tile_addr = i_addr[M_ADDR_W-1:0];
+      assign tile_sel  = SEL_W'(i_addr >> M_ADDR_W);
+    end else begin : g_single
+      assign tile_addr = M_ADDR_W'(i_addr);
+      assign tile_sel  = '0;
+    end
+    assign tile_wdata = (N_WIDE * M_WIDTH)'(i_wdata);
+
+    // Depth tile of the last read; the macros' outputs change only on an access
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) rd_sel_r <= tile_sel;
+    end
+
+    for (genvar d = 0; d < N_DEEP; d++) begin : g_row
+      for (genvar w = 0; w < N_WIDE; w++) begin : g_col
+        stf_ram_macro #(
+            .MACRO  (MACRO),
+            .M_DEPTH(M_DEPTH),
+            .M_WIDTH(M_WIDTH)
+        ) u_macro (
+            .i_clk  (i_clk),
+            .i_ce   (i_en && (tile_sel == SEL_W'(d))),
+            .i_we   (i_we),
+            .i_addr (tile_addr),
+            .i_wdata(tile_wdata[w*M_WIDTH+:M_WIDTH]),
+            .o_rdata(tile_rdata[d][w*M_WIDTH+:M_WIDTH])
+        );
+      end
+    end
+
+    assign o_rdata = tile_rdata[rd_sel_r][WIDTH-1:0];
+  end
+`else
   logic [WIDTH-1:0] mem_r [DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
@@ -29,6 +119,7 @@ module stf_ram_sp #(
   end
 
   assign o_rdata = rdata_r;
+`endif
 
 `ifndef SYNTHESIS
   // An address past DEPTH is a caller bug (DEPTH need not be a power of two). The
