@@ -7,7 +7,7 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
                -CFLAGS -O1 --build-jobs 4
 B           := build
 
-.PHONY: all lint test elab clean sim coverage formal
+.PHONY: all lint test elab clean sim coverage formal synth
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -18,6 +18,9 @@ lint-%:
 	slang -f rtl/stf_$*.f --top stf_top > $(B)/lint/slang_$*.log 2>&1; \
 	  status=$$?; cat $(B)/lint/slang_$*.log; \
 	  test $$status -eq 0 && grep -q '^Build succeeded: 0 errors, 0 warnings$$' $(B)/lint/slang_$*.log
+	slang -DSYNTHESIS -f rtl/stf_$*.f -f syn/stf_syn.f --top stf_top > $(B)/lint/slang_syn_$*.log 2>&1; \
+	  status=$$?; cat $(B)/lint/slang_syn_$*.log; \
+	  test $$status -eq 0 && grep -q '^Build succeeded: 0 errors, 0 warnings$$' $(B)/lint/slang_syn_$*.log
 
 # ---- elab: Yosys (read_slang) reads the whole design per build -------------
 elab: $(addprefix elab-,$(BUILDS))
@@ -87,6 +90,27 @@ sim: $(B)/dv/default/Vtb_top
 # properties under Verilator (formal/README.rst)
 formal:
 	python3 formal/run_formal.py --build-dir $(B)/formal --jobs 4
+
+# ---- synth: OpenROAD flow synthesis (Yosys, slang) and slow-corner timing (OpenSTA) --
+# make synth [BUILD=reduced]: netlist, reports and timing in build/synth/<build>
+BUILD     ?= default
+FLOW_HOME ?= /opt/orfs/flow
+SYN_DIR   := $(B)/synth/$(BUILD)
+SYN_RES   := $(SYN_DIR)/results/asap7/stf_$(BUILD)/base
+ORFS      := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+             STF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=3
+
+synth:
+	@mkdir -p $(SYN_RES)/timing
+	start=$$(date +%s); \
+	TMPDIR=/tmp $(ORFS) synth > $(SYN_DIR)/orfs.log 2>&1 || { tail -30 $(SYN_DIR)/orfs.log; exit 1; }; \
+	libs="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	echo "$$libs" > $(SYN_RES)/timing/libs; \
+	STF_SYN_DIR=$(SYN_RES) STF_LIBS="$$libs" STF_SDC=syn/constraints.sdc \
+	  sta -no_init -threads 3 -exit syn/sta.tcl > $(SYN_RES)/timing/sta.log 2>&1 \
+	  || { tail -30 $(SYN_RES)/timing/sta.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(SYN_RES)/timing/run_seconds
+	python3 syn/synth_report.py $(SYN_DIR) $(BUILD)
 
 clean:
 	rm -rf $(B)
