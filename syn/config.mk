@@ -1,0 +1,45 @@
+# OpenROAD flow (ORFS) design config for stf_top on ASAP7. The build is STF_BUILD
+# (default, reduced, ...: rtl/stf_<build>.f); `make synth` and `make pnr` pass it.
+STF_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+STF_BUILD ?= default
+STF_FLIST := $(STF_ROOT)/rtl/stf_$(STF_BUILD).f
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = stf_top
+export DESIGN_NICKNAME = stf_$(STF_BUILD)
+
+# Defines from the build's file list, sources from rtl/stf_files.f and syn/stf_syn.f
+# (macro tile module and black-box stubs); the flow adds -D SYNTHESIS.
+STF_LIST_WORDS  = $(shell sed 's|//.*||' $(1))
+export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(call STF_LIST_WORDS,$(STF_FLIST))))
+export VERILOG_FILES   = $(addprefix $(STF_ROOT)/,$(filter %.sv,\
+                           $(call STF_LIST_WORDS,$(STF_ROOT)/rtl/stf_files.f) \
+                           $(call STF_LIST_WORDS,$(STF_ROOT)/syn/stf_syn.f)))
+export SDC_FILE        = $(STF_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+# Units stay modules so that area and paths are reported per unit
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(STF_ROOT)/syn/keep_units.tcl
+# The flow refuses any inferred memory over this size. Arrays over 4,096 bits sit behind
+# the RAM wrappers, on macros; the one larger flop array left is the stf_rd reorder buffer
+# (16 x 1,024 per pipe, written by the bank returns and read at the head), kept in flops.
+export SYNTH_MEMORY_MAX_BITS = 16384
+# No adder map: the flow's ripple full-adder mapping is slower than Yosys' own
+export ADDER_MAP_FILE     =
+
+STF_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256 fakeram7_256x32 \
+             fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+             fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(STF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(STF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Synthesis maps at the slow corner; timing is reported at both
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*

@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Summary of one make synth run: standard cells and area per unit (from the hierarchical
+netlist and the Liberty areas), macros by type, and the slow-corner timing of OpenSTA.
+Usage: synth_report.py <build/synth/BUILD> <BUILD>. Any missing or unparsed section fails."""
+import gzip
+import re
+import sys
+from pathlib import Path
+
+MACRO_RE = re.compile(r"^fake(ram|regfile)")
+INST_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule"}
+
+
+def fail(msg):
+    print(f"synth_report: {msg}", file=sys.stderr)
+    sys.exit(1)
+
+
+def unescape(name):
+    return name[1:] if name.startswith("\\") else name
+
+
+def lib_areas(lib_files):
+    areas = {}
+    for lib in lib_files:
+        opener = gzip.open if lib.endswith(".gz") else open
+        cell = None
+        with opener(lib, "rt") as f:
+            for line in f:
+                m = re.match(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)", line)
+                if m:
+                    cell = m.group(1)
+                    continue
+                m = re.match(r"^\s*area\s*:\s*([\d.]+)", line)
+                if m and cell is not None and cell not in areas:
+                    areas[cell] = float(m.group(1))
+                    cell = None
+    if not areas:
+        fail("no cell areas in the Liberty files")
+    return areas
+
+
+def parse_netlist(path):
+    """Module -> list of (type, instance) for every instance statement."""
+    modules = {}
+    cur = None
+    with open(path) as f:
+        for line in f:
+            if line.startswith("module "):
+                m = re.match(r"^module\s+(\\\S+|[\w$]+)", line)
+                if not m:
+                    fail(f"unparsed module line: {line.strip()}")
+                cur = unescape(m.group(1))
+                modules[cur] = []
+            elif line.startswith("endmodule"):
+                cur = None
+            elif cur is not None:
+                m = INST_RE.match(line)
+                if m and m.group(1) not in KEYWORDS:
+                    modules[cur].append((unescape(m.group(1)), unescape(m.group(2))))
+    if "stf_top" not in modules:
+        fail("no module stf_top in the netlist")
+    return modules
+
+
+def tally(modules, areas, mod, memo):
+    """(standard cells, standard-cell area, {macro: count}, macro area) of a module."""
+    if mod in memo:
+        return memo[mod]
+    cells, area, macros, marea = 0, 0.0, {}, 0.0
+    for typ, _ in modules[mod]:
+        if typ in modules:
+            c, a, m, ma = tally(modules, areas, typ, memo)
+            cells, area, marea = cells + c, area + a, marea + ma
+            for k, v in m.items():
+                macros[k] = macros.get(k, 0) + v
+        elif typ in areas:
+            if MACRO_RE.match(typ):
+                macros[typ] = macros.get(typ, 0) + 1
+                marea += areas[typ]
+            else:
+                cells += 1
+                area += areas[typ]
+        else:
+            fail(f"cell type {typ} in {mod} is neither a module nor a Liberty cell")
+    memo[mod] = (cells, area, macros, marea)
+    return memo[mod]
+
+
+def read_value(path, key):
+    text = path.read_text() if path.exists() else fail(f"missing {path}")
+    m = re.search(rf"^{key}\s+(-?[\d.]+(?:e[-+]?\d+)?)\s*$", text, re.M)
+    if not m:
+        fail(f"no '{key}' line in {path}")
+    return float(m.group(1))
+
+
+def unit_of(pin, top_insts):
+    head = pin.replace("\\", "").split("/")[0]
+    return head if head in top_insts else "stf_top"
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: synth_report.py <synth dir> <build>")
+    base = Path(sys.argv[1]) / "results/asap7" / f"stf_{sys.argv[2]}" / "base"
+    timing = base / "timing"
+    netlist = base / "1_2_yosys.v"
+    if not netlist.exists():
+        fail(f"missing {netlist}")
+    libs_file = timing / "libs"
+    if not libs_file.exists():
+        fail(f"missing {libs_file}")
+    areas = lib_areas(libs_file.read_text().split())
+    modules = parse_netlist(netlist)
+
+    print(f"Synthesis of the {sys.argv[2]} build ({netlist})")
+    runtime = timing / "run_seconds"
+    if not runtime.exists():
+        fail(f"missing {runtime}")
+    secs = int(runtime.read_text().strip())
+    print(f"make synth run time: {secs // 60} min {secs % 60} s\n")
+
+    memo = {}
+    top_insts = {}
+    rows = []
+    top_cells, top_area = 0, 0.0
+    for typ, inst in modules["stf_top"]:
+        if typ in modules:
+            top_insts[inst] = typ.split("$")[0]
+            c, a, _, ma = tally(modules, areas, typ, memo)
+            rows.append((inst, top_insts[inst], c, a, ma))
+        elif typ in areas and not MACRO_RE.match(typ):
+            top_cells += 1
+            top_area += areas[typ]
+        else:
+            fail(f"unexpected cell {typ} {inst} at the top level")
+    rows.append(("(top glue)", "stf_top", top_cells, top_area, 0.0))
+    tot_c, tot_a, macros, tot_ma = tally(modules, areas, "stf_top", memo)
+
+    print(f"{'instance':<22} {'unit':<10} {'std cells':>10} {'std area um2':>13} "
+          f"{'macro area um2':>15}")
+    for inst, unit, c, a, ma in sorted(rows, key=lambda r: -r[3]):
+        print(f"{inst:<22} {unit:<10} {c:>10,} {a:>13,.1f} {ma:>15,.1f}")
+    print(f"{'total':<22} {'':<10} {tot_c:>10,} {tot_a:>13,.1f} {tot_ma:>15,.1f}\n")
+
+    if not macros:
+        fail("no macros in the netlist")
+    print(f"{'macro':<22} {'count':>6} {'area um2':>12}")
+    for m in sorted(macros):
+        print(f"{m:<22} {macros[m]:>6} {macros[m] * areas[m]:>12,.1f}")
+    print(f"{'total':<22} {sum(macros.values()):>6} {tot_ma:>12,.1f}\n")
+
+    wns = read_value(timing / "wns.rpt", "worst slack")
+    tns = read_value(timing / "tns.rpt", "tns")
+    ends = timing / "failing_endpoints.rpt"
+    if not ends.exists():
+        fail(f"missing {ends}")
+    n_fail = sum(1 for line in ends.read_text().splitlines()
+                 if re.match(r"^\S+\s+-?[\d.]+\s+-?[\d.]+\s+-[\d.]+", line))
+    print(f"Slow corner (WC), 2,353 ps clock, before placement, data pins only")
+    print(f"worst negative slack {min(wns, 0.0):.1f} ps, total negative slack "
+          f"{min(tns, 0.0):.1f} ps, failing endpoints {n_fail}\n")
+
+    worst = timing / "worst20.rpt"
+    if not worst.exists():
+        fail(f"missing {worst}")
+    paths = []
+    in_table = False
+    for line in worst.read_text().splitlines():
+        f = line.split()
+        if line.startswith("----"):
+            in_table = True
+        elif in_table and len(f) == 3 and re.match(r"^-?[\d.]+$", f[2]):
+            paths.append(f)
+        elif in_table and f:
+            fail(f"unparsed line in {worst}: {line}")
+    if not paths and wns < 0:
+        fail(f"no paths parsed from {worst}")
+    print(f"{'slack ps':>9}  {'start unit':<16} {'end unit':<16} startpoint -> endpoint")
+    for start, end, slack in paths[:20]:
+        print(f"{float(slack):>9.1f}  {unit_of(start, top_insts):<16} "
+              f"{unit_of(end, top_insts):<16} {start} -> {end}")
+
+
+if __name__ == "__main__":
+    main()
