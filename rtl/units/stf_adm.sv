@@ -230,8 +230,12 @@ module stf_adm
   cnt_t leaked_r;
   cnt_t reclaim_r;
   cnt_t reclaim_peak_r;
-  cnt_t reclaim_over_r;  // max(0, reclaim - RECLAIM_ALLOW)
+  cnt_t reclaim_over_nxt;  // max(0, reclaim - RECLAIM_ALLOW)
   logic [CNT_W+2:0] leak_sum;
+  cnt_t leaked_nxt;
+  // SHFREE_BASE - LEAKED - reclaim over the allowance, registered with those two: the
+  // same value as from leaked_r and reclaim_r's excess, two terms fewer in the SHFREE sum
+  logic signed [SHF_W-1:0] shf_base_r;
 
   always_comb begin
     shared_sum = (REL_SUM_W + 2)'(shared_used_r) - (REL_SUM_W + 2)'(shared_rel_r);
@@ -242,13 +246,14 @@ module stf_adm
     end
     ll_take = (ll_used > i_cfg.ll_pool) ? ll_used : i_cfg.ll_pool;
     hr_take = (hr_used > i_cfg.hr_pool) ? hr_used : i_cfg.hr_pool;
-    shfree_sum = SHF_W'(SHFREE_BASE) - SHF_W'(ll_take) - SHF_W'(hr_take)
-               - SHF_W'(min_rsv) - SHF_W'(shared_used_r) - SHF_W'(leaked_r)
-               - SHF_W'(reclaim_over_r);
+    shfree_sum = shf_base_r - SHF_W'(ll_take) - SHF_W'(hr_take) - SHF_W'(min_rsv)
+               - SHF_W'(shared_used_r);
     leak_sum = '0;
     for (int k = 0; k < ADM_NUM_LEAK; k++) begin
       if (i_leak_valid[k]) leak_sum = leak_sum + (CNT_W + 3)'(i_leak_cells[k]);
     end
+    leaked_nxt = leaked_r + cnt_t'(leak_sum);
+    reclaim_over_nxt = (reclaim_r > cnt_t'(RECLAIM_ALLOW)) ? reclaim_r - cnt_t'(RECLAIM_ALLOW) : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -411,7 +416,7 @@ module stf_adm
       leaked_r <= '0;
       reclaim_r <= '0;
       reclaim_peak_r <= '0;
-      reclaim_over_r <= '0;
+      shf_base_r <= SHF_W'(SHFREE_BASE);
       rsp_valid_r <= '0;
       rsp_r <= '0;
     end else begin
@@ -425,10 +430,10 @@ module stf_adm
       shared_rel_r <= shared_rel;
       mc_rel_r <= mc_rel;
       shfree_r <= (shfree_sum < 0) ? '0 : cnt_t'(shfree_sum);
-      leaked_r <= leaked_r + cnt_t'(leak_sum);
+      leaked_r <= leaked_nxt;
       reclaim_r <= i_reclaim_cells;
       if (reclaim_r > reclaim_peak_r) reclaim_peak_r <= reclaim_r;
-      reclaim_over_r <= (reclaim_r > cnt_t'(RECLAIM_ALLOW)) ? reclaim_r - cnt_t'(RECLAIM_ALLOW) : '0;
+      shf_base_r <= SHF_W'(SHFREE_BASE) - SHF_W'(leaked_nxt) - SHF_W'(reclaim_over_nxt);
       s2_valid_r <= i_req_valid;
       s2_r <= s1;
       s3_valid_r <= s2_valid_r;
