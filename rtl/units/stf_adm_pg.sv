@@ -71,13 +71,14 @@ module stf_adm_pg
 
   // ---------------------------------------------------------------------------
   // HEADROOM-first split for the totals, over two cycles.
-  // Cycle A: per release port, HR of its PG and the cells all ports release
-  // from that PG; only the first port of a PG carries the PG's share.
-  // Cycle B: share = min(HR, released); LL_USED and HR_USED of the cycle.
+  // Cycle A: per release port, the cells all ports release from its PG and the
+  // share min(HR, released); only the first port of a PG carries the PG's share.
+  // Cycle B: LL_USED and HR_USED of the cycle.
   // ---------------------------------------------------------------------------
   logic [ADM_NUM_QREL-1:0] split_first;
   cnt_t [ADM_NUM_QREL-1:0] split_hr;
   logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel;
+  tot_t [ADM_NUM_QREL-1:0] split_take;  // cells the port's PG gives from HEADROOM
   logic [CNT_W+2:0] ll_rel;  // all lossless cells released this cycle
   logic [NUM_PIPES-1:0] chg_hr;
   logic [NUM_PIPES-1:0] chg_ll;
@@ -94,6 +95,11 @@ module stf_adm_pg
           if (j < k) split_first[k] = 1'b0;
         end
       end
+      split_take[k] = '0;
+      if (split_first[k]) begin
+        split_take[k] = (TOT_W'(split_hr[k]) < TOT_W'(split_rel[k])) ? TOT_W'(split_hr[k]) :
+                                                                        TOT_W'(split_rel[k]);
+      end
       if (i_rel[k].hr_valid) ll_rel = ll_rel + (CNT_W + 3)'(i_rel[k].n);
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -102,9 +108,7 @@ module stf_adm_pg
     end
   end
 
-  logic [ADM_NUM_QREL-1:0] split_first_r;
-  cnt_t [ADM_NUM_QREL-1:0] split_hr_r;
-  logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel_r;
+  tot_t [ADM_NUM_QREL-1:0] split_take_r;
   logic [CNT_W+2:0] ll_rel_r;
   logic [NUM_PIPES-1:0] chg_hr_r;
   logic [NUM_PIPES-1:0] chg_ll_r;
@@ -116,10 +120,7 @@ module stf_adm_pg
   always_comb begin
     hr_taken = '0;
     for (int k = 0; k < ADM_NUM_QREL; k++) begin
-      if (split_first_r[k]) begin
-        hr_taken = hr_taken + ((TOT_W'(split_hr_r[k]) < TOT_W'(split_rel_r[k])) ?
-                               TOT_W'(split_hr_r[k]) : TOT_W'(split_rel_r[k]));
-      end
+      hr_taken = hr_taken + split_take_r[k];
     end
     ll_used_now = TOT_W'(ll_used_r) - TOT_W'(ll_rel_r) + hr_taken;
     hr_used_now = TOT_W'(hr_used_r) - hr_taken;
@@ -160,9 +161,7 @@ module stf_adm_pg
       xoff_r <= '0;
       ll_used_r <= '0;
       hr_used_r <= '0;
-      split_first_r <= '0;
-      split_hr_r <= '0;
-      split_rel_r <= '0;
+      split_take_r <= '0;
       ll_rel_r <= '0;
       chg_hr_r <= '0;
       chg_ll_r <= '0;
@@ -172,9 +171,7 @@ module stf_adm_pg
       xoff_r <= xoff_nxt;
       ll_used_r <= cnt_t'(ll_used_now);
       hr_used_r <= cnt_t'(hr_used_now);
-      split_first_r <= split_first;
-      split_hr_r <= split_hr;
-      split_rel_r <= split_rel;
+      split_take_r <= split_take;
       ll_rel_r <= ll_rel;
       chg_hr_r <= chg_hr;
       chg_ll_r <= chg_ll;
