@@ -102,6 +102,7 @@ ORFS      := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR
 
 synth:
 	@mkdir -p $(SYN_RES)/timing
+	rm -f $(SYN_RES)/timing/*
 	start=$$(date +%s); \
 	TMPDIR=/tmp $(ORFS) synth > $(SYN_DIR)/orfs.log 2>&1 || { tail -30 $(SYN_DIR)/orfs.log; exit 1; }; \
 	libs="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \

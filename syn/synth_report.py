@@ -8,7 +8,7 @@ import sys
 from pathlib import Path
 
 MACRO_RE = re.compile(r"^fake(ram|regfile)")
-INST_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+INST_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule"}
 
 
@@ -90,7 +90,7 @@ def tally(modules, areas, mod, memo):
 
 def read_value(path, key):
     text = path.read_text() if path.exists() else fail(f"missing {path}")
-    m = re.search(rf"^{key}\s+(-?[\d.]+(?:e[-+]?\d+)?)\s*$", text, re.M)
+    m = re.search(rf"^{key}(?: max)?\s+(-?[\d.]+(?:e[-+]?\d+)?)\s*$", text, re.M)
     if not m:
         fail(f"no '{key}' line in {path}")
     return float(m.group(1))
@@ -125,18 +125,20 @@ def main():
     memo = {}
     top_insts = {}
     rows = []
-    top_cells, top_area = 0, 0.0
+    top_cells, top_area, top_marea = 0, 0.0, 0.0
     for typ, inst in modules["stf_top"]:
         if typ in modules:
             top_insts[inst] = typ.split("$")[0]
             c, a, _, ma = tally(modules, areas, typ, memo)
             rows.append((inst, top_insts[inst], c, a, ma))
-        elif typ in areas and not MACRO_RE.match(typ):
+        elif typ in areas and MACRO_RE.match(typ):
+            top_marea += areas[typ]
+        elif typ in areas:
             top_cells += 1
             top_area += areas[typ]
         else:
             fail(f"unexpected cell {typ} {inst} at the top level")
-    rows.append(("(top glue)", "stf_top", top_cells, top_area, 0.0))
+    rows.append(("(top glue)", "stf_top", top_cells, top_area, top_marea))
     tot_c, tot_a, macros, tot_ma = tally(modules, areas, "stf_top", memo)
 
     print(f"{'instance':<22} {'unit':<10} {'std cells':>10} {'std area um2':>13} "
@@ -157,8 +159,7 @@ def main():
     ends = timing / "failing_endpoints.rpt"
     if not ends.exists():
         fail(f"missing {ends}")
-    n_fail = sum(1 for line in ends.read_text().splitlines()
-                 if re.match(r"^\S+\s+-?[\d.]+\s+-?[\d.]+\s+-[\d.]+", line))
+    n_fail = sum(1 for line in ends.read_text().splitlines() if line.endswith("(VIOLATED)"))
     print(f"Slow corner (WC), 2,353 ps clock, before placement, data pins only")
     print(f"worst negative slack {min(wns, 0.0):.1f} ps, total negative slack "
           f"{min(tns, 0.0):.1f} ps, failing endpoints {n_fail}\n")
@@ -166,15 +167,16 @@ def main():
     worst = timing / "worst20.rpt"
     if not worst.exists():
         fail(f"missing {worst}")
+    # summary rows: startpoint (cell) endpoint (cell) slack
     paths = []
     in_table = False
     for line in worst.read_text().splitlines():
-        f = line.split()
+        m = re.match(r"^(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+(-?[\d.]+)$", line)
         if line.startswith("----"):
             in_table = True
-        elif in_table and len(f) == 3 and re.match(r"^-?[\d.]+$", f[2]):
-            paths.append(f)
-        elif in_table and f:
+        elif in_table and m:
+            paths.append(m.groups())
+        elif in_table and line.strip():
             fail(f"unparsed line in {worst}: {line}")
     if not paths and wns < 0:
         fail(f"no paths parsed from {worst}")
