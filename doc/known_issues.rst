@@ -19,10 +19,7 @@ Features not yet built
   ``DRAIN_WATCHDOG`` reason.
 * Per-PG headroom watermark registers.
 * Counter RAMs: the counters of ``stf_csr`` are flops.
-* The RAM wrapper ``stf_ram_sp`` has its simulation model only; its mapping to the ASAP7
-  fakeram macros for synthesis is not written yet.
-* ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
-  Makefile yet.
+* ``make mutants`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the Makefile yet.
 * Tests not written yet: NEXT/INFO double-bit errors (queue cut) of a lossless queue
   under incast (``cut_leak`` cuts a lossy queue), a watchdog drain with credits held at
   zero (the watchdog is not built; ``disable_zero_credit`` covers the disabled port),
@@ -46,10 +43,22 @@ Verification limits
 Targets not yet measured
 ------------------------
 
-* 425 MHz in ASAP7: no synthesis or timing run yet. Unit designers' estimates name the
-  deepest paths: ``stf_adm`` LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank
-  schedule into the RAM address, the ``stf_csr`` counter add, ``stf_qm`` corrected node
-  data into the per-queue state without a register.
+* 425 MHz in ASAP7, default build: not measured. ``make synth`` (default build) was
+  stopped by the machine's out-of-memory killer at 10.8 GB in the Yosys techmap step,
+  after 1 h 38 min, while other jobs shared the machine; the default build has no cell
+  count, area or slack yet. Unit designers' estimates name the deepest paths: ``stf_adm``
+  LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank schedule into the RAM address,
+  the ``stf_csr`` counter add, ``stf_qm`` corrected node data into the per-queue state
+  without a register. Two of them were shortened without a timing run (the SHFREE sum
+  and the HEADROOM share of the LL_USED path in ``stf_adm``, same values and lags).
+* Reduced build (the later ``make pnr`` build): ``make synth BUILD=reduced`` once stopped
+  by the out-of-memory killer at 5.4 GB (step after memory mapping, 66 min) and, rerun,
+  was in ABC technology mapping after 55 min when this was written: its cell count is not
+  measured. ``make synth`` needs a machine with about 12 GB free for the default build.
+* ``syn/sta.tcl`` and ``syn/synth_report.py`` have run on a hand-written four-cell
+  netlist only (report formats of OpenSTA 3.1), not on a netlist of the design.
+* No timing fix was checked by a synthesis run; the two attempts at closing the slow
+  corner were not made. The remaining failing paths are unknown.
 * Lossless incast is measured with the incast port's MAC draining at three times line
   rate to keep the run short (still 5:1 oversubscribed).
 
@@ -75,8 +84,21 @@ Weaknesses
   (copy nodes or node-map write buffers at their mark for about 20 cycles) releases the
   packet 2 cycles after replication ends, not 5 cycles after the copy: not predicted.
   The per-completion release table adds four 512 × 14 single-port tables.
-* SHFREE is one registered 7-term sum with two max selections (pool overruns); its
-  timing at 425 MHz is unproven until synthesis runs.
+* SHFREE is one registered 5-term sum (LEAKED and the reclaim excess are folded into a
+  registered base) with two max selections (pool overruns); its timing at 425 MHz is
+  unproven until the default build's synthesis runs.
+* The synthesis view of ``stf_ram_sp`` relies on a macro's output holding its last read
+  while the macro is idle or writing; the platform's one-port models drive X when idle
+  and the old word on a write. ``stf_buf`` and ``stf_lnk_mem`` take the data in the cycle
+  after the read; the other callers were not checked for a later use.
+* ``fakeregfile_128x64`` has no read-during-write behaviour in its Liberty; the
+  ``stf_ram_tp`` contract (old word on a read of the row written in that cycle) is
+  assumed of it. No caller uses ``stf_ram_tp`` yet.
+* ``make synth`` times before placement: ideal clock, no wire load and no buffering of
+  high-fanout nets (the netlist from Yosys has none), and the reset is left out; slacks
+  on nets of high fanout are pessimistic and those of long wires optimistic.
+* The ``stf_rd`` reorder buffers (16 × 1,024 bits per pipe) stay flops;
+  ``SYNTH_MEMORY_MAX_BITS`` is raised to 16,384 for them.
 * MIN_RSV holds QMIN (reset 8) for lossless queues too, whose cells never use MIN: 256
   cells of the default build are reserved unused unless software sets those QMIN to 0.
 * The lag from a pool or threshold register write to SHFREE and XOFF is not stated in the

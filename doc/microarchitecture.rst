@@ -206,3 +206,44 @@ Configuration and events (stf_csr)
 
 ``cfg_t`` is registered in stf_csr and fans out to every unit. Event records are pulses
 sampled by stf_csr every cycle; counters in stf_csr count them.
+
+RAMs and macros (stf_ram_sp, stf_ram_tp)
+----------------------------------------
+
+Under ``SYNTHESIS`` the wrappers map an array of more than 4,096 bits onto ASAP7 macros;
+smaller arrays stay flops. ``stf_ram_sp`` tiles one ``fakeram7_*`` macro type in depth
+and width (``stf_ram_macro`` holds one macro): it takes the type of least placement cost,
+that is the LEF outline grown by the 2 µm halo plus 1,000 µm² a macro (power ring, pin
+escape) plus the read mux of a depth tiling. A depth tiling registers the tile of the last
+read and muxes the tiles' outputs; the macro's access (218 ps) leaves the read in the same
+cycle, so the read latency stays one cycle. ``stf_ram_tp`` tiles ``fakeregfile_128x64``
+(1R1W, write mask tied on). The macros are Liberty black boxes (stubs in ``syn/macros``).
+The synthesis view relies on the macro's output holding its last read while the macro is
+not enabled, as a compiled SRAM does; the platform's one-port models drive X there.
+
+Default build (``make synth``: macros by type in the report):
+
+=======================================  ===========  ====  ==================  ==========
+array                                    rows × bits  inst  macro               macros
+=======================================  ===========  ====  ==================  ==========
+``stf_buf`` data bank                    2048 × 1024  8     fakeram7_256x256    8 × 4 each
+``stf_fcm_bank`` free list               2048 × 16    8     fakeram7_2048x39    1 each
+``stf_lnk`` link                         2048 × 20    8     fakeram7_2048x39    1 each
+``stf_lnk`` NEXT                         2560 × 21    8     fakeram7_2048x39    2 × 1 each
+``stf_lnk`` INFO                         2560 × 62    8     fakeram7_2048x39    2 × 2 each
+``stf_mcr`` packet table                 512 × 21     2     fakeram7_256x32     2 × 1 each
+``stf_mcr_map`` node map                 1024 × 5     8     fakeram7_2048x39    1 each
+``stf_mcr_rc`` release table             512 × 14     4     fakeram7_256x32     2 × 1 each
+``stf_mcr_pool`` packet pools            128 × 36     2     fakeram7_128x64     1 each
+``stf_mcr_pool`` node pool               1024 × 48    1     fakeram7_2048x39    1 × 2
+``stf_mcr_pool`` zero pool               256 × 40     1     fakeram7_128x64     2 × 1
+total                                                       346: 256 of 256x256, 74 of
+                                                            2048x39, 12 of 256x32, 4 of
+                                                            128x64
+=======================================  ===========  ====  ==================  ==========
+
+Reduced build (4,096 cells): data banks 1024 × 1024 on 4 × 4 fakeram7_256x256 each (64);
+free lists and link 1024 × 15 / 18 on one fakeram7_2048x39 each (8); NEXT 640 × 19 on
+3 × 1 fakeram7_256x32 (24); INFO 640 × 59 on 5 × 1 fakeram7_128x64 (40); node maps
+256 × 4 in flops; the ``stf_mcr`` tables as in the default build (node pool 256 × 40 on
+2 × 1 fakeram7_128x64): 154 macros.

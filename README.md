@@ -28,7 +28,7 @@ clock, 425 MHz, ASAP7.
 | `dv/` | top-level environment and tests (`tb/`, `env/`, `tests/`), unit testbenches (`unit/`) |
 | `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst` (unit contracts), `design_review.rst`, `known_issues.rst` |
 | `sw/stf_regs.h` | register header for software |
-| `syn/` | elaboration check (Yosys with slang) |
+| `syn/` | elaboration check (Yosys with slang); OpenROAD flow config, SDC, slow-corner timing and synthesis report (`make synth`); black-box stubs of the ASAP7 macros |
 | `formal/` | SymbiYosys harnesses of the free list and refcounts, run by `make formal` |
 | `lint/` | Verilator waivers, each with its reason |
 
@@ -53,6 +53,27 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys with 
 
 `make pnr` is to run the OpenROAD flow on ASAP7 at 4,096 cells (the reduced build); it is
 not in the Makefile yet (see the known issues).
+
+## Synthesis
+
+`make synth [BUILD=reduced]` runs the synthesis step of the OpenROAD flow
+(OpenROAD-flow-scripts, `$FLOW_HOME`, Yosys with slang, `syn/config.mk`) on ASAP7 into
+`build/synth/<build>`, times the netlist with OpenSTA at the slow corner (`syn/sta.tcl`,
+`syn/constraints.sdc`: 2,353 ps, 30 % of the period for input and output delays) and
+prints standard cells and area per unit, macros by type, worst and total negative slack
+and the 20 worst paths (`syn/synth_report.py`; a missing or unparsed report fails it).
+RAMs over 4,096 bits are on fakeram macros (tilings in `doc/microarchitecture.rst`).
+
+Figures: none yet. On the shared machine (load about 30 on 8 cores) the default build
+was stopped by the out-of-memory killer at 10.8 GB in the Yosys techmap step after
+1 h 38 min, and the reduced build reached technology mapping (ABC) after 55 min and had
+not finished when this was written; so no cell count, area, slack or `make synth` run
+time is measured. The macro counts from the tiling rule are 346 (default) and 154
+(reduced), computed, not synthesized.
+
+Not run: placement, routing, clock tree, hold and the fast corner. The timing is before
+placement: ideal clock, no wire load, no buffering of high-fanout nets, and the reset
+(one unbuffered net) is left out.
 
 ## Features
 
@@ -92,7 +113,7 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | headroom, one PG, store-and-forward peer: jumbo at XOFF, 850 cycles of 129 B frames, jumbo finished after the stop | ≤ 193, no drop | peak 156 cells, no drop | `make test`: `hr_two_jumbo` |
 | coverage of rtl/, all top-level tests merged | 90 % lines and branches, every cover point hit | 99.7 % lines, 97.5 % branches, 37 of 37 cover points | `make coverage` |
 | formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction); free list bounded at depths 22 … 26 (see the known issues) | `make formal` |
-| 425 MHz, ASAP7 | no negative slack | not yet measured (no synthesis run) | — |
+| 425 MHz, ASAP7 | no negative slack | not yet measured (`make synth` built; no run finished, see Synthesis) | `make synth` |
 
 ## Known issues
 
