@@ -63,10 +63,7 @@ Failing tests
 Features not yet built
 ----------------------
 
-* The RAM wrapper ``stf_ram_sp`` has its simulation model only; its mapping to the ASAP7
-  fakeram macros for synthesis is not written yet.
-* ``make mutants``, ``make synth`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the
-  Makefile yet.
+* ``make mutants`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the Makefile yet.
 * Tests not written yet: all enqueues on one ``stf_qm`` node bank (``qm_one_bank``: the
   node bank of an enqueue is not visible at the ports); a port disabled while its queue
   is in storm; see the design review table.
@@ -113,10 +110,22 @@ Verification limits
 Targets not yet measured
 ------------------------
 
-* 425 MHz in ASAP7: no synthesis or timing run yet. Unit designers' estimates name the
-  deepest paths: ``stf_adm`` LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank
-  schedule into the RAM address, the ``stf_csr`` counter add, ``stf_qm`` corrected node
-  data into the per-queue state without a register.
+* 425 MHz in ASAP7, default build: not measured. ``make synth`` (default build) was
+  stopped by the machine's out-of-memory killer at 10.8 GB in the Yosys techmap step,
+  after 1 h 38 min, while other jobs shared the machine; the default build has no cell
+  count, area or slack yet. Unit designers' estimates name the deepest paths: ``stf_adm``
+  LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank schedule into the RAM address,
+  the ``stf_csr`` counter add, ``stf_qm`` corrected node data into the per-queue state
+  without a register. Two of them were shortened without a timing run (the SHFREE sum
+  and the HEADROOM share of the LL_USED path in ``stf_adm``, same values and lags).
+* Reduced build (the later ``make pnr`` build): ``make synth BUILD=reduced`` once stopped
+  by the out-of-memory killer at 5.4 GB (step after memory mapping, 66 min) and, rerun,
+  was in ABC technology mapping after 55 min when this was written: its cell count is not
+  measured. ``make synth`` needs a machine with about 12 GB free for the default build.
+* ``syn/sta.tcl`` and ``syn/synth_report.py`` have run on a hand-written four-cell
+  netlist only (report formats of OpenSTA 3.1), not on a netlist of the design.
+* No timing fix was checked by a synthesis run; the two attempts at closing the slow
+  corner were not made. The remaining failing paths are unknown.
 
 Weaknesses
 ----------
@@ -169,14 +178,27 @@ Weaknesses
 * No top-level test of WRED drops and probabilistic marks on this branch: ``wred_profile``
   is written from the interface specification separately; ``tb_stf_cng_wred`` checks the
   unit alone.
-* SHFREE is one registered 7-term sum with two max selections (pool overruns); its
-  timing at 425 MHz is unproven until synthesis runs.
 * QMIN resets to 0 only for queues that the reset maps feed from lossless TCs alone; after
   software changes ``LOSSLESS_TC`` or ``TC_QMAP``, QMIN of the queues concerned is its to
   set (MIN_RSV counts every unicast queue's QMIN).
 * The lag from a pool or threshold register write to XOFF (a + 2) is checked at the
   ports by ``reg_write_lag``; the environment's XOFF check still allows 16 cycles after
   a write.
+* SHFREE is one registered 5-term sum (LEAKED and the reclaim excess are folded into a
+  registered base) with two max selections (pool overruns); its timing at 425 MHz is
+  unproven until the default build's synthesis runs.
+* The synthesis view of ``stf_ram_sp`` relies on a macro's output holding its last read
+  while the macro is idle or writing; the platform's one-port models drive X when idle
+  and the old word on a write. ``stf_buf`` and ``stf_lnk_mem`` take the data in the cycle
+  after the read; the other callers were not checked for a later use.
+* ``fakeregfile_128x64`` has no read-during-write behaviour in its Liberty; the
+  ``stf_ram_tp`` contract (old word on a read of the row written in that cycle) is
+  assumed of it (the counter RAMs of ``stf_csr_stats`` use it).
+* ``make synth`` times before placement: ideal clock, no wire load and no buffering of
+  high-fanout nets (the netlist from Yosys has none), and the reset is left out; slacks
+  on nets of high fanout are pessimistic and those of long wires optimistic.
+* The ``stf_rd`` reorder buffers (16 × 1,024 bits per pipe) stay flops;
+  ``SYNTH_MEMORY_MAX_BITS`` is raised to 16,384 for them.
 * The coverage build reads a few unit-internal signals by hierarchical name
   (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
 * Shapers: T ≥ −2 × (9,216 + OVERHEAD) (assertion ``a_tok_floor``) holds for one RATE

@@ -48,6 +48,8 @@ class stf_tests extends stf_test_base;
     areas.push_back(soak_tests);
     mcx_tests = new(env);
     areas.push_back(mcx_tests);
+    wd_tests = new(env);
+    areas.push_back(wd_tests);
     shp_tests = new(env);
     areas.push_back(shp_tests);
   endfunction

@@ -239,17 +239,18 @@ class stf_tests_mcx extends stf_test_base;
     $display("MC_WALK_LEAK ECC_UNCORR[link] %0d, IRQ_STATUS 0x%02h", uncorr, v);
     if (!v[1]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h: uncorrectable bit clear", v));
     if (env.sys.irq !== 1'b1) stf_status::soft_error("o_irq low with IRQ_STATUS[1] enabled");
-    // the word is read by each copy and by the walker; the specification does not say
-    // whether each detection counts, so 1 to 3
-    if (uncorr < 1 || uncorr > 3)
-      stf_status::soft_error($sformatf("ECC_UNCORR[link] %0d, expected 1 to 3 detections", uncorr));
+    // the word is read by each copy and by the walker, and each detecting read counts
+    // (Error containment)
+    if (uncorr != 3)
+      stf_status::soft_error($sformatf("ECC_UNCORR[link] %0d, expected 3 detections", uncorr));
     env.expect_uncorr[0] = uncorr;
     env.expect_leak = leak;
     env.model.leaked = leak;
     env.audit_unchecked = 1;
     env.csr_read('h334C, v, err);
     $display("MC_WALK_LEAK AUDIT_ERR %0d", v);
-    if (v == 0) stf_status::soft_error("the audit did not report the leak");
+    // A leak that LEAKED counts is not an audit mismatch (Error containment): at most one
+    if (v > 1) stf_status::soft_error("the audit reported a leak that LEAKED counts more than once");
     env.final_checks();
   endtask
 

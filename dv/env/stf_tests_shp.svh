@@ -124,6 +124,9 @@ class stf_tests_shp extends stf_test_base;
     bit backlogged[$];
     longint win_start, win_end;
     bit [2:0] fed;
+    // A shaped queue does not take its DWRR quantum share (Shapers): the environment's
+    // share check is off here
+    env.checks.dwrr_on = 0;
     // BURST 4,096 >= K x R_B + L for each: the lower bound holds, and the bursts are spent
     // (the port is no longer shared at line rate) well before the window
     foreach (tcs[k]) begin
@@ -177,6 +180,9 @@ class stf_tests_shp extends stf_test_base;
     longint port_bytes, sp_bytes, sp_offered, dwrr_total;
     longint share[3];
     int worst = 0;
+    // A shaped queue does not take its DWRR quantum share (Shapers): the environment's
+    // share check is off here
+    env.checks.dwrr_on = 0;
     set_port_shaper(port, 10.0);
     env.csr_write('h1000 + 'h10 * sp_q, 32'h10);  // SP
     foreach (tcs[k]) qs.push_back(env.model.uc_queue(port, tcs[k]));
@@ -233,6 +239,9 @@ class stf_tests_shp extends stf_test_base;
     longint t0, worst_excess = -1000000;
     longint early;
     stf_eg_rec recs[$];
+    // A shaped queue does not take its DWRR quantum share (Shapers): the environment's
+    // share check is off here
+    env.checks.dwrr_on = 0;
     set_queue_shaper(qq, gbps, burst);  // from unlimited: the bucket starts full
     env.wait_cycles(2000);
     foreach (srcs[k]) void'(feed(srcs[k], port, tc, 100, 15000));
@@ -285,6 +294,9 @@ class stf_tests_shp extends stf_test_base;
     longint win_start, win_end, sp_bytes, total, dwrr_total;
     longint share[3];
     int worst = 0;
+    // A shaped queue does not take its DWRR quantum share (Shapers): the environment's
+    // share check is off here
+    env.checks.dwrr_on = 0;
     set_queue_shaper(sp_q, 5.0, 4096);  // burst spent in 2,800 cycles at 10 Gb/s offered
     env.csr_write('h1000 + 'h10 * sp_q, 32'h10);
     foreach (tcs[k]) begin
@@ -344,6 +356,9 @@ class stf_tests_shp extends stf_test_base;
     longint dis_at, freed_at = -1;
     int v, held_bytes = 0;
     stf_eg_rec recs[$];
+    // A shaped queue does not take its DWRR quantum share (Shapers): the environment's
+    // share check is off here
+    env.checks.dwrr_on = 0;
     set_queue_shaper(qq, gbps, burst);
     void'(feed(src, port, tc, 30, 40000));
     env.wait_cycles(8000);

@@ -106,16 +106,20 @@ class stf_soak_cfg;
     for (int qq = 0; qq < NUM_QUEUES; qq++) begin
       bit uc = qq < NUM_UC_QUEUES;
       bit ecn_on = uc && ecn[qq];
-      env.csr_write('h1000 + 'h10 * qq, 32'(4'(alpha_q[qq])) | (32'(sp[qq]) << 4) | (32'(ecn_on) << 5));
+      env.csr_write('h1000 + 'h10 * qq, 32'(4'(alpha_q[qq])) | (32'(sp[qq]) << 4));
       if (uc) env.csr_write('h1004 + 'h10 * qq, qmin[qq]);
       env.csr_write('h1008 + 'h10 * qq, quantum[qq]);
-      if (ecn_on) env.csr_write('h100C + 'h10 * qq, ecn_th[qq]);
+      if (ecn_on) begin  // ECN at a threshold: WRED profile MIN = MAX = th, ECN_EN (WRED and ECN)
+        env.csr_write('h5000 + 'h10 * qq, ecn_th[qq]);
+        env.csr_write('h5004 + 'h10 * qq, ecn_th[qq]);
+        env.csr_write('h5008 + 'h10 * qq, 32'h20);
+      end
     end
     write_feature_regs(env);
   endtask
 
-  // Hook for features not built yet (shapers, WRED profiles): their registers are
-  // reserved today; add their fields and constraints above and write them here
+  // Hook for shaper rates and WRED drop profiles: add their fields and constraints above
+  // and write them here
   virtual task write_feature_regs(stf_env env);
   endtask
 endclass

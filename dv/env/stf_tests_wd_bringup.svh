@@ -20,19 +20,15 @@ class stf_tests_wd_bringup extends stf_test_base;
     endcase
   endtask
 
-  // The model does not know the watchdog: once the block has drained or dropped a
-  // frame, the test takes it out of the model's queue with the same count the
-  // interface specification gives it, so the rest of the run is checked as usual
-  function void model_take(int qq, drop_e reason, output int taken);
-    taken = 0;
-    while (env.model.q[qq].size() > 0) begin
-      stf_exp e = env.model.q[qq].pop_front();
-      env.model.by_key.delete(env.model.key(e.port, e.frame.id));
-      env.model.queued_frames--;
-      env.model.count_drop(e.frame, reason);
-      env.model.release_frame(e.frame);
-      taken++;
-    end
+  // The model follows the watchdog (interface specification, "PFC watchdog"): by now it
+  // has drained or dropped the queue's frames itself, as the block has
+  function void model_check(int qq, drop_e reason, int want, string what);
+    if (env.model.q[qq].size() != 0)
+      stf_status::soft_error($sformatf("model still holds %0d frames of queue %0d (%s)",
+                                       env.model.q[qq].size(), qq, what));
+    if (env.model.drop_cnt[reason] != want)
+      stf_status::soft_error($sformatf("model counted %0d %s, the test sent %0d",
+                                       env.model.drop_cnt[reason], what, want));
   endfunction
 
   task wait_irq(int limit, output longint at);
@@ -55,7 +51,6 @@ class stf_tests_wd_bringup extends stf_test_base;
     int sent_q = 0;
     int sent_storm = 0;
     int sent_after = 0;
-    int taken;
     int v;
     int span = WD_DETECT * WD_TICK;
     longint w_done, irq_at;
@@ -112,9 +107,7 @@ class stf_tests_wd_bringup extends stf_test_base;
     env.wait_cycles(20);
     if (env.port_vif.pfc_xoff[src][tc] !== 1'b0)
       stf_status::soft_error("XOFF still high after the stormed queue drained");
-    model_take(qq, DR_DRAIN_WATCHDOG, taken);
-    if (taken != sent_q)
-      stf_status::soft_error($sformatf("model held %0d frames of the queue, sent %0d", taken, sent_q));
+    model_check(qq, DR_DRAIN_WATCHDOG, sent_q, "drained frames");
 
     // Arrivals to the stormed queue drop at SOP; lossy ones to the port's TC 0 queue wait
     for (int n = 0; n < 6; n++) begin
@@ -126,9 +119,7 @@ class stf_tests_wd_bringup extends stf_test_base;
     env.check_reg('h3200 + 4 * DR_WATCHDOG, sent_storm, "DROP[WATCHDOG]");
     read_reg('h2000 + 4 * qq, v);
     if (v != 0) stf_status::soft_error($sformatf("QDEPTH of the stormed queue %0d after SOP drops", v));
-    model_take(qq, DR_WATCHDOG, taken);
-    if (taken != sent_storm)
-      stf_status::soft_error($sformatf("model held %0d storm arrivals, sent %0d", taken, sent_storm));
+    model_check(qq, DR_WATCHDOG, sent_storm, "storm arrivals dropped");
     if (env.mac.credits_returned[dst] != 0) stf_status::soft_error("credits returned while held");
     stf_status::checkpoint();
 
@@ -185,7 +176,7 @@ class stf_tests_wd_bringup extends stf_test_base;
     int lossy_src = 5;
     int sent_ll = 0;
     int sent_lossy = 0;
-    int taken, v, n_during, n_after;
+    int v, n_during, n_after;
     longint irq_at, drained_at;
     real during, after;
     env.check_xoff = 0;
@@ -221,9 +212,7 @@ class stf_tests_wd_bringup extends stf_test_base;
     end
     drained_at = env.sys.cycle;
     if (v != sent_ll) stf_status::fail($sformatf("DROP[DRAIN_WATCHDOG] %0d of %0d frames", v, sent_ll));
-    model_take(qq, DR_DRAIN_WATCHDOG, taken);
-    if (taken != sent_ll)
-      stf_status::soft_error($sformatf("model held %0d frames of the queue, sent %0d", taken, sent_ll));
+    model_check(qq, DR_DRAIN_WATCHDOG, sent_ll, "drained frames");
     // TC 0 still backlogged after the drain
     if (env.sb.frames_out_tc[dst][0] >= sent_lossy - 10)
       stf_status::fail("the lossy backlog ran out before the drain ended: no rate to compare");
