@@ -23,7 +23,7 @@ whose covering test does not exist yet says so; the known-issues list carries it
        on return.
      - ``port_disable_mc`` (queued frames and copies of a disabled port drained, cells
        freed); ``disable_zero_credit``; the storm case with credits held at zero:
-       ``wd_bringup``, and ``watchdog_zero_credit`` against the model (not yet).
+       ``wd_bringup``, and ``watchdog_zero_credit`` against the model.
    * - 2
      - 4,096-cell build: a fully reserved headroom pool (6,176 cells) exceeds the
        buffer, SHFREE < 0 from reset and every lossy frame past QMIN drops.
@@ -303,8 +303,8 @@ for the plan; the fix is in the interface specification and the design.
      - serious
      - A non-conforming queue is out of the round mask: the pointer passes it and it earns
        nothing; its deficit is kept.
-     - ``dwrr_shares`` (shapers unlimited). With shapers on: not yet (``shaper_sp_dwrr``
-       not written).
+     - ``dwrr_shares`` (shapers unlimited); ``shaper_sp_dwrr`` and ``shaper_port_rate``
+       (DWRR shares inside a shaped port).
    * - 35
      - Conformance as T ≥ len: a 9,216-byte frame behind a bucket with BURST 4,096 never
        goes.
@@ -320,8 +320,8 @@ for the plan; the fix is in the interface specification and the design.
      - serious
      - Drain dequeues ignore the shapers and charge nothing; T is capped at BURST.
      - ``tb_stf_sch_shp`` (an idle queue fills exactly to BURST and then sends BURST to
-       BURST + a frame). Drain and pause with shapers on: not yet (``shaper_pause_drain``
-       not written).
+       BURST + a frame); ``shaper_pause_drain`` (pause and disabled-port drain with
+       shapers on; on mixed_b listed as a known test fault).
    * - 37
      - Both stf_sch instances answer the shared ``SHP_OVERHEAD``; stf_csr's one-hit
        assertion fires. An all-ones "unlimited" reset value makes 0x4000 read non-zero
@@ -355,23 +355,24 @@ exist yet; ``wd_bringup`` is the directed test of the design.
        drain reads only in cycles without a normal grant; the stormed queue leaves the
        port's choice.
      - ``wd_bringup_rate`` (TC 0 at 25.00 Gb/s during a 480-cell drain);
-       ``watchdog_incast`` (not yet, a loaded pipe); assertions ``a_wd_grant_free``,
+       ``watchdog_storm`` (the port's two lossy TCs at line rate during the drain);
+       assertions ``a_wd_grant_free``,
        ``a_storm_not_normal``.
    * - 39
      - The storming peer also stops our MAC: credits held at zero, drain reads that need
        credits never finish and the queue never empties.
      - serious
      - Drain reads take no credit and no ROB slot.
-     - ``wd_bringup`` (credits held throughout the drain); ``watchdog_zero_credit`` (not
-       yet); assertion ``a_wd_grant_no_credit``.
+     - ``wd_bringup`` (credits held throughout the drain); ``watchdog_zero_credit``;
+       assertion ``a_wd_grant_no_credit``.
    * - 40
      - Arrivals to the stormed queue are admitted and charged: their PGs on 15 sources
        stay in XOFF, and the storm spreads upstream.
      - serious
      - Drop at SOP (``WATCHDOG``, no charge); a drained frame releases U, MIN or SHARED,
        P and HEADROOM first, at its last cell's free.
-     - ``wd_bringup`` (XOFF falls after the drain, ``LL_USED`` 0); ``watchdog_incast``
-       (not yet); assertion ``a_storm_drop`` in ``stf_adm``.
+     - ``wd_bringup`` (XOFF falls after the drain, ``LL_USED`` 0); ``watchdog_incast``;
+       assertion ``a_storm_drop`` in ``stf_adm``.
    * - 41
      - A frame admitted at SOP 2 cycles before the storm entry is enqueued after the drain
        found the queue empty; a drain of only the frames present at entry leaves it
@@ -379,7 +380,8 @@ exist yet; ``wd_bringup`` is the directed test of the design.
      - serious
      - The drain takes every frame dequeued while in storm; the picker watches the
        queue's ready state every cycle.
-     - ``watchdog_storm`` (not yet: arrivals across the entry).
+     - ``watchdog_storm`` (two feeding ports at line rate across the entry; a frame
+       admitted exactly 2 cycles before it is not aimed at).
    * - 42
      - Two lossless queues of one port, paused by one PFC frame, enter storm at the same
        tick: a counter stepped once a cycle counts one entry.
@@ -392,7 +394,7 @@ exist yet; ``wd_bringup`` is the directed test of the design.
      - minor
      - Restore counts a continuous run; a cycle of pause restarts it (detection
        likewise).
-     - ``watchdog_restore`` (not yet).
+     - ``watchdog_restore`` (pause toggling every 3 cycles around both thresholds).
    * - 44
      - Port disabled while its queue is in storm: the port's drain (which ignores pause)
        and the storm picker both take the queue; a frame counted and released twice.

@@ -400,6 +400,7 @@ module stf_csr_stats
   rd_ctl_t        dec_ctl;
   stat_t          dec_val;
   pg_t            dec_pg;
+  logic [9:0]     qidx;  // queue of a Q_CNT address
 
   assign addr = i_req.addr;
 
@@ -411,9 +412,8 @@ module stf_csr_stats
     rd_queue = '0;
     rd_port = '0;
     dec_pg = pg_t'({addr[6+:PORT_W], addr[2+:TC_W]});
+    qidx = 10'(addr[15:6] - 10'h180);  // (addr - 0x6000) / 0x40
     if (addr[15:12] >= 4'h6 && addr[15:12] <= 4'h8) begin  // Q_CNT[q][k]
-      logic [9:0] qidx;
-      qidx = 10'(addr[15:6] - 10'h180);  // (addr - 0x6000) / 0x40
       rd_queue = queue_t'(qidx);
       if (int'(qidx) < NUM_QUEUES) begin
         dec_hit = 1'b1;
