@@ -29,6 +29,7 @@ package stf_dv_pkg;
   `include "stf_tests_linerate.svh"
   `include "stf_tests_soak.svh"
   `include "stf_tests_mcx.svh"
+  `include "stf_tests_wred.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

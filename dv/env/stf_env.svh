@@ -482,6 +482,7 @@ class stf_env;
     for (int k = 0; k < 8; k++)
       if (k != 2 || !audit_unchecked)
         check64('h94C0 + 8 * k, errs[k], $sformatf("error counter 0x%04h", 'h94C0 + 8 * k), "ERR64");
+    check64('h9470, model.cpy_wred, "CPY_WRED64", "ERR64");
     wait_cycles(48);
     for (int i = 0; i < NUM_PORTS; i++)
     for (int g = 0; g < NUM_TC; g++) begin
@@ -519,6 +520,7 @@ class stf_env;
     check_reg('h3350, model.sup_src, "SUP_SRC");
     check_reg('h3354, model.sup_dis, "SUP_DIS");
     check_reg('h3358, model.cpy_drop, "CPY_DROP");
+    check_reg('h3364, model.cpy_wred, "CPY_WRED");
     check_reg('h335C, expect_credit_ovf, "CREDIT_OVF");
     check_reg('h3340, 0, "DBL_FREE");
     check_reg('h3344, 0, "DBL_ALLOC");

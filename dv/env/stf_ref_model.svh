@@ -9,7 +9,8 @@
 // packet whose last copy's last egress beat is at y is released at y + 6; one with no copy
 // enqueued, last ingress beat at z, at z + MC_NOCOPY_LAG + 1. Multicast jobs are replicated
 // after their EOP decision in job order, two bitmap ports a cycle (see "multicast
-// replication" below).
+// replication" below). WRED and ECN: profiles per queue, four LFSRs, evaluated at every
+// unicast SOP decision past the sideband check and every copy past its node and entry tests.
 
 class stf_event;
   stf_frame frame;
@@ -48,8 +49,8 @@ class stf_ref_model;
   int alpha_mc;
   int hr_limit, ll_pool, hr_pool, ll_floor;
   int xoff_th[NUM_TC], xon_th[NUM_TC];
-  int qmin[NUM_QUEUES], alpha[NUM_QUEUES], ecn_th[NUM_QUEUES], quantum[NUM_QUEUES];
-  bit ecn_en[NUM_QUEUES], sp[NUM_QUEUES];
+  int qmin[NUM_QUEUES], alpha[NUM_QUEUES], quantum[NUM_QUEUES];
+  bit sp[NUM_QUEUES];
   int credit_init[NUM_PORTS];
 
   // --- accounting ---
@@ -239,8 +240,12 @@ class stf_ref_model;
         mask = 32'h0000_FF07;
         return 1;
       end
-      'h00B0: return 4;
-      'h3340, 'h3344, 'h3348, 'h334C, 'h3350, 'h3354, 'h3358, 'h335C, 'h3360: return 2;
+      'h00B0, 'h00B4, 'h00B8, 'h00BC: begin
+        mask = 32'hFFFF;
+        rst  = LFSR_RESET + (addr - 'h00B0) / 4;
+        return 1;
+      end
+      'h3340, 'h3344, 'h3348, 'h334C, 'h3350, 'h3354, 'h3358, 'h335C, 'h3360, 'h3364: return 2;
       default: ;
     endcase
     if (addr >= 'h0040 && addr < 'h0060) begin
@@ -272,7 +277,7 @@ class stf_ref_model;
     if (addr >= 'h1000 && addr < 'h1000 + 'h10 * NUM_QUEUES) begin
       int qq = (addr - 'h1000) / 'h10;
       case (addr % 'h10)
-        0: mask = 32'h3F;
+        0: mask = 32'h1F;  // bit 5 (ECN enable) removed with ECN_TH
         4: begin
           mask = (qq < NUM_UC_QUEUES) ? 32'hFFFF : 32'h0;
           rst  = reset_qmin(qq);
@@ -281,13 +286,11 @@ class stf_ref_model;
           mask = 32'hFFFF;
           rst  = MAX_FRAME_BYTES;
         end
-        default: begin
-          mask = 32'hFFFF;
-          rst  = 32'hFFFF;
-        end
+        default: return 0;  // ECN_TH removed: outside the map
       endcase
       return 1;
     end
+    if (addr >= 'h5000 && addr < 'h6000) return wred_reg_info(addr, mask, rst);
     if (addr >= 'h2000 && addr < 'h2000 + 4 * NUM_QUEUES) return 2;
     if (addr >= 'h2800 && addr < 'h2800 + 'h10 * NUM_QUEUES) return 4;
     if (addr >= 'h3000 && addr < 'h3000 + 'h10 * NUM_PORTS && (addr % 'h10) < 'hC) return 2;
@@ -330,6 +333,7 @@ class stf_ref_model;
   function bit [31:0] reg_value(int addr);
     bit [31:0] mask, rst;
     addr = addr & 'hFFFC;
+    if (addr >= 'h00B0 && addr <= 'h00BC) return 32'(lfsr[(addr-'h00B0)/4]);  // live state
     if (regs.exists(addr)) return regs[addr];
     void'(reg_info(addr, mask, rst));
     return rst;
@@ -346,6 +350,10 @@ class stf_ref_model;
     old = reg_value(addr);
     for (int b = 0; b < 4; b++) bytes[b*8+:8] = strb[b] ? 8'hFF : 8'h00;
     if (write_refused(addr, ((old & ~bytes) | (data & bytes)) & mask)) return;
+    if (addr >= 'h00B0 && addr <= 'h00BC) begin
+      lfsr_write((addr - 'h00B0) / 4, 16'(((old & ~bytes) | (data & bytes)) & mask));
+      return;
+    end
     regs[addr] = ((old & ~bytes) | (data & bytes)) & mask;
     apply_regs();
     if (addr == 'h0018) drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
@@ -411,11 +419,10 @@ class stf_ref_model;
       v = reg_value('h1000 + 'h10 * qq);
       alpha[qq] = signed4(v[3:0]);
       sp[qq] = v[4];
-      ecn_en[qq] = v[5];
       qmin[qq] = (qq < NUM_UC_QUEUES) ? reg_value('h1004 + 'h10 * qq) : 0;
       quantum[qq] = reg_value('h1008 + 'h10 * qq);
-      ecn_th[qq] = reg_value('h100C + 'h10 * qq);
     end
+    wred_apply_regs();
     min_rsv = 0;
     for (int qq = 0; qq < NUM_UC_QUEUES; qq++) min_rsv += min_space(qq);
     cfg_dirty = 1;  // thresholds and pools also move XOFF
@@ -557,6 +564,7 @@ class stf_ref_model;
     int nbits = $countones(f.sb.bitmap);
     int sh = shfree_hist[(adm_cycle-2)%HIST];
     int dest = -1;
+    int verdict = WV_NONE;
     f.sop_done = 1;
     f.sop_admit = 0;
     f.reason = DR_NONE;
@@ -572,6 +580,8 @@ class stf_ref_model;
     end
     if (!f.mc) begin
       f.queue = uc_queue(dest, tc);
+      // evaluated whatever the frame's fate, on the U of the DT_LIMIT test
+      verdict = wred_eval(f.pipe, f.queue, u[f.queue]);
       if (!port_en[dest]) begin
         count_drop(f, DR_PORT_DISABLED);
         return;
@@ -607,8 +617,13 @@ class stf_ref_model;
         return;
       end
     end
+    if (!f.mc && verdict == WV_DROP && !f.lossless) begin
+      wred_q_drops[f.queue]++;
+      count_drop(f, DR_WRED);
+      return;
+    end
     f.sop_admit = 1;
-    if (!f.mc) f.ecn = ecn_en[f.queue] && u[f.queue] >= ecn_th[f.queue];
+    if (!f.mc) f.ecn = verdict != WV_NONE;  // a lossless frame's drop verdict marks
   endfunction
 
   function void eop_decide(stf_frame f);
@@ -729,6 +744,8 @@ class stf_ref_model;
     int lim_u = scaled(alpha[qq], sh);
     int lim_n = scaled(alpha[qq], free_nodes);
     int lim_p = scaled(alpha[qq], free_pkts);
+    int verdict = WV_NONE;
+    int bit_index = $countones(f.sb.bitmap & ((port_map_t'(1) << p) - 1));  // j, port order
     if (p == f.sb.src) begin
       sup_src++;
       return;
@@ -743,7 +760,14 @@ class stf_ref_model;
     if (tracing())
       $display("MT %0d copy id %0d port %0d queue %0d C %0d U %0d SHFREE(a-%0d) %0d nodes %0d pkts %0d",
                adm_cycle, f.id, p, qq, c, u[qq], mc_sh_lag, sh, free_nodes, free_pkts);
-    if (!(c < lim_n && c < lim_p && u[qq] < lim_u)) begin
+    // evaluated past the node and entry tests, whatever the U test says
+    if (c < lim_n && c < lim_p)
+      verdict = wred_eval(2 + (bit_index & 1), qq, (u[qq] > DEPTH_MAX) ? DEPTH_MAX : u[qq]);
+    if (!(c < lim_n && c < lim_p && u[qq] < lim_u) || verdict == WV_DROP) begin
+      if (c < lim_n && c < lim_p && u[qq] < lim_u) begin
+        cpy_wred++;  // refused by WRED only after passing its U test
+        wred_q_drops[qq]++;
+      end
       cpy_drop++;
       stat_q(qq, QK_DROP_FRAMES, 1);  // refused by its queue check
       stat_q(qq, QK_DROP_BYTES, stat_len(f));
@@ -751,7 +775,7 @@ class stf_ref_model;
           "copy refused at adm %0d (EOP %0d): queue %0d C %0d U %0d SHFREE %0d, nodes %0d packets %0d free",
           adm_cycle, f.eop_cycle, qq, c, u[qq], sh, free_nodes, free_pkts);
     end else begin
-      bit mark = ecn_en[qq] && u[qq] >= ecn_th[qq];
+      bit mark = verdict == WV_MARK;
       dirty = 1;
       mc_nodes_held++;
       if (mc_u_lag == 0) begin
@@ -1144,6 +1168,7 @@ class stf_ref_model;
     if (addr >= 'h6000 && addr < 'h6000 + 'h40 * NUM_QUEUES) return 2;
     if (addr >= 'h9000 && addr < 'h9000 + 'h40 * NUM_PORTS) return 2;
     if (addr >= 'h9400 && addr < 'h9400 + 8 * NUM_DROP_REASONS) return 2;
+    if (addr == 'h9470 || addr == 'h9474) return 2;  // CPY_WRED64
     if (addr >= 'h9480 && addr < 'h9500) return 2;
     if (stat_wm_addr(addr)) return 5;
     if (addr >= 'h9800 && addr < 'h9800 + 'h40 * NUM_PORTS && (addr % 'h40) < 'h20) return 2;
@@ -1267,7 +1292,101 @@ class stf_ref_model;
     ecn_marks_uc = 0;
     ecn_marks_mc = 0;
     copy_close_calls = 0;
+    wred_reset();
     apply_regs();
     foreach (shfree_hist[h]) shfree_hist[h] = shfree();
+  endfunction
+  // ===================================================================== WRED and ECN
+  // Profile per queue, four 16-bit LFSRs (points 0, 1: unicast SOP decisions of pipe 0, 1;
+  // points 2, 3: copies by bitmap-bit parity). Register writes apply when the APB driver
+  // ends them: tests change profiles and seeds only while nothing is evaluated.
+
+  localparam int WRED_POINTS = 4;
+  localparam bit [15:0] LFSR_RESET = 16'hACE1;
+  localparam int DEPTH_MAX = 2 * NUM_CELLS - 1;  // log2(NC) + 1-bit depth fields
+  localparam int WV_NONE = 0, WV_MARK = 1, WV_DROP = 2;
+
+  bit [15:0] lfsr[WRED_POINTS];
+  int wred_min[NUM_QUEUES], wred_max[NUM_QUEUES], wred_slope[NUM_QUEUES];
+  bit wred_en[NUM_QUEUES], wred_ecn_en[NUM_QUEUES];
+  int cpy_wred;  // copies refused by WRED (CPY_WRED)
+  int wred_evals[WRED_POINTS];
+  int wred_hits[NUM_QUEUES];  // hit verdicts, every evaluation
+  int wred_slope_evals[NUM_QUEUES], wred_slope_hits[NUM_QUEUES];  // with MIN <= U < MAX
+  int wred_q_drops[NUM_QUEUES];  // unicast frames dropped WRED and copies refused by WRED
+
+  function int wred_reg_info(int addr, output bit [31:0] mask, output bit [31:0] rst);
+    int qq = (addr - 'h5000) / 'h10;
+    mask = '0;
+    rst  = '0;
+    if (qq >= NUM_QUEUES) return 4;  // unit window: reads 0
+    case (addr % 'h10)
+      0, 4: begin
+        mask = DEPTH_MAX;
+        rst  = DEPTH_MAX;
+      end
+      8: mask = 32'h3F;
+      default: return 4;
+    endcase
+    return 1;
+  endfunction
+
+  function void wred_apply_regs();
+    for (int qq = 0; qq < NUM_QUEUES; qq++) begin
+      bit [31:0] ctl = reg_value('h5008 + 'h10 * qq);
+      wred_min[qq] = reg_value('h5000 + 'h10 * qq);
+      wred_max[qq] = reg_value('h5004 + 'h10 * qq);
+      wred_slope[qq] = ctl[3:0];
+      wred_en[qq] = ctl[4];
+      wred_ecn_en[qq] = ctl[5];
+    end
+  endfunction
+
+  function bit [15:0] lfsr_next(bit [15:0] s);
+    return {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]};  // x^16 + x^14 + x^13 + x^11 + 1
+  endfunction
+
+  function void lfsr_write(int k, bit [15:0] v);
+    lfsr[k] = (v == 0) ? 16'h0001 : v;
+  endfunction
+
+  // The queue's profile on U with R: hit when MIN <= U and (U >= MAX or R < (U - MIN) << SLOPE)
+  function bit wred_hit(int qq, int uval, bit [15:0] r);
+    if (uval < wred_min[qq]) return 0;
+    if (uval >= wred_max[qq]) return 1;
+    return longint'(r) < (longint'(uval - wred_min[qq]) << wred_slope[qq]);
+  endfunction
+
+  // One evaluation at point k: compares the LFSR value before its advance
+  function int wred_eval(int k, int qq, int uval);
+    bit hit = wred_hit(qq, uval, lfsr[k]);
+    if (tracing())
+      $display("MT %0d WRED point %0d queue %0d U %0d R 0x%04h hit %0d", adm_cycle, k, qq, uval,
+               lfsr[k], hit);
+    lfsr[k] = lfsr_next(lfsr[k]);
+    wred_evals[k]++;
+    if (uval >= wred_min[qq] && uval < wred_max[qq]) begin
+      wred_slope_evals[qq]++;
+      wred_slope_hits[qq] += hit;
+    end
+    if (!hit) return WV_NONE;
+    wred_hits[qq]++;
+    if (wred_ecn_en[qq]) return WV_MARK;
+    if (wred_en[qq]) return WV_DROP;  // a lossless frame is marked instead (sop_decide)
+    return WV_NONE;
+  endfunction
+
+  function void wred_reset();
+    for (int k = 0; k < WRED_POINTS; k++) begin
+      lfsr[k] = LFSR_RESET + 16'(k);
+      wred_evals[k] = 0;
+    end
+    foreach (wred_hits[qq]) begin
+      wred_hits[qq] = 0;
+      wred_q_drops[qq] = 0;
+      wred_slope_evals[qq] = 0;
+      wred_slope_hits[qq] = 0;
+    end
+    cpy_wred = 0;
   endfunction
 endclass

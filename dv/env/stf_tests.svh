@@ -19,6 +19,7 @@ class stf_tests extends stf_test_base;
     stf_tests_linerate linerate_tests;
     stf_tests_soak soak_tests;
     stf_tests_mcx mcx_tests;
+    stf_tests_wred wred_tests;
     super.new(env);
     traffic_tests = new(env);
     areas.push_back(traffic_tests);
@@ -46,6 +47,8 @@ class stf_tests extends stf_test_base;
     areas.push_back(soak_tests);
     mcx_tests = new(env);
     areas.push_back(mcx_tests);
+    wred_tests = new(env);
+    areas.push_back(wred_tests);
   endfunction
 
   task run(string test);

@@ -76,7 +76,7 @@ class stf_tests_csr extends stf_test_base;
     end
     for (int r = 0; r < NUM_DROP_REASONS; r++) env.check_reg('h3200 + 4 * r, 0, "DROP", '1);
     for (int a = 'h3300; a < 'h3330; a += 4) env.check_reg(a, 0, "ECC", '1);
-    for (int a = 'h3340; a <= 'h3360; a += 4) env.check_reg(a, 0, "error counter", '1);
+    for (int a = 'h3340; a <= 'h3364; a += 4) env.check_reg(a, 0, "error counter", '1);
     stf_status::checkpoint();
 
     // Write and read back: random values within each field's legal range
@@ -137,6 +137,13 @@ class stf_tests_csr extends stf_test_base;
     env.csr_write('h00B8, 0);
     env.check_reg('h00B8, 1, "LFSR_SEED[2] after writing 0", '1);
     env.csr_write('h00B8, 'hACE3);
+    env.csr_write('h00B4, 32'h0000_1234);
+    env.csr_write('h00B4, 32'h0000_ABCD, 4'b0001);
+    env.check_reg('h00B4, 32'h0000_12CD, "LFSR_SEED[1] after a byte-0 write", '1);
+    env.csr_write('h00B4, 32'h0000_0000, 4'b0010);
+    env.check_reg('h00B4, 32'h0000_00CD, "LFSR_SEED[1] after a byte-1 write of 0", '1);
+    env.csr_write('h00B4, 32'h0000_0000, 4'b0001);
+    env.check_reg('h00B4, 32'h0000_0001, "LFSR_SEED[1] merged to 0", '1);
     // PSTRB: only byte 0 written
     env.csr_write('h0030, 32'h0000_1234);
     env.csr_write('h0030, 32'h0000_ABCD, 4'b0001);
@@ -160,7 +167,7 @@ class stf_tests_csr extends stf_test_base;
         'h100C + 'h10 * (NUM_QUEUES - 1),
         'h300C,
         'h3400,
-        'h9470,
+        'h9478,
         'hB000,
         'hFFFC
     };
@@ -172,8 +179,8 @@ class stf_tests_csr extends stf_test_base;
     begin
       bit [31:0] rd;
       bit ok;
-      env.apb.transfer(1, 16'h9470, 32'h1, 4'hF, rd, err, ok);
-      if (!err) stf_status::soft_error("write to unmapped 0x9470: no PSLVERR");
+      env.apb.transfer(1, 16'h9478, 32'h1, 4'hF, rd, err, ok);
+      if (!err) stf_status::soft_error("write to unmapped 0x9478: no PSLVERR");
       env.apb.transfer(0, 16'h0018, 0, 0, rd, err, ok);
       if (err) stf_status::soft_error("PSLVERR stuck after an unmapped access");
     end
@@ -198,5 +205,8 @@ class stf_tests_csr extends stf_test_base;
     unicast_traffic(0, 2000, 30);
     run_traffic();
     env.final_checks();
+    // every unicast SOP decision advanced its pipe's LFSR from its reset value
+    for (int k = 0; k < 4; k++)
+      env.check_reg('h00B0 + 4 * k, env.model.lfsr[k], $sformatf("LFSR_SEED[%0d] after traffic (%0d evaluations)", k, env.model.wred_evals[k]), '1);
   endtask
 endclass

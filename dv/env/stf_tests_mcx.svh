@@ -51,11 +51,11 @@ class stf_tests_mcx extends stf_test_base;
       for (int g = 0; g < 2; g++) begin
         int uq = env.model.uc_queue(dests[k], g == 0 ? 0 : 7);
         int mq = env.model.mc_queue(dests[k], g == 0 ? 0 : 7);
-        // ECN on every second queue; multicast queues at alpha 1/4 (pipe 0), 1/16 (pipe 1)
-        env.csr_write('h1000 + 'h10 * uq, (k % 2 == 0) ? 32'h20 : 32'h0);
-        env.csr_write('h100C + 'h10 * uq, 24);
-        env.csr_write('h1000 + 'h10 * mq, ((k % 2 == 1) ? 32'h20 : 32'h0) | ((k >= 2) ? 32'hC : 32'hE));
-        env.csr_write('h100C + 'h10 * mq, 40);
+        // ECN on every second queue (WRED_MIN = WRED_MAX = threshold, ECN_EN: marked from
+        // the threshold up); multicast queues at alpha 1/4 (pipe 0), 1/16 (pipe 1)
+        env.csr_write('h1000 + 'h10 * mq, (k >= 2) ? 32'hC : 32'hE);
+        if (k % 2 == 0) ecn_profile(uq, 24);
+        else ecn_profile(mq, 40);
       end
     end
     env.wait_cycles(50);
@@ -130,6 +130,13 @@ class stf_tests_mcx extends stf_test_base;
     if (env.model.copy_close_calls < 20)
       stf_status::soft_error($sformatf("only %0d copy checks at a limit", env.model.copy_close_calls));
     env.final_checks();
+  endtask
+
+  // The former "ECN enable, ECN_TH = th" as a WRED and ECN profile
+  task ecn_profile(int qq, int th);
+    env.csr_write('h5000 + 'h10 * qq, th);
+    env.csr_write('h5004 + 'h10 * qq, th);
+    env.csr_write('h5008 + 'h10 * qq, 32'h20);
   endtask
 
   // Every frame to two ports, so that two copies a cycle leave replication at line rate

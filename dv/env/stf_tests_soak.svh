@@ -106,10 +106,14 @@ class stf_soak_cfg;
     for (int qq = 0; qq < NUM_QUEUES; qq++) begin
       bit uc = qq < NUM_UC_QUEUES;
       bit ecn_on = uc && ecn[qq];
-      env.csr_write('h1000 + 'h10 * qq, 32'(4'(alpha_q[qq])) | (32'(sp[qq]) << 4) | (32'(ecn_on) << 5));
+      env.csr_write('h1000 + 'h10 * qq, 32'(4'(alpha_q[qq])) | (32'(sp[qq]) << 4));
       if (uc) env.csr_write('h1004 + 'h10 * qq, qmin[qq]);
       env.csr_write('h1008 + 'h10 * qq, quantum[qq]);
-      if (ecn_on) env.csr_write('h100C + 'h10 * qq, ecn_th[qq]);
+      if (ecn_on) begin  // marked from ecn_th up: WRED_MIN = WRED_MAX, ECN_EN
+        env.csr_write('h5000 + 'h10 * qq, ecn_th[qq]);
+        env.csr_write('h5004 + 'h10 * qq, ecn_th[qq]);
+        env.csr_write('h5008 + 'h10 * qq, 32'h20);
+      end
     end
     write_feature_regs(env);
   endtask
