@@ -8,13 +8,6 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-* ``ecn_mark`` (default): the reference model still marks from ``ECN_TH`` and
-  ``QCFG`` bit 5, which the WRED and ECN profiles replaced; the test writes the profile
-  (``WRED_MIN = WRED_MAX = 40``, ``ECN_EN``), so the model expects no marks. Passes once
-  the model follows the interface specification's "WRED and ECN".
-* ``csr_access`` (default, reduced): the reference model's register table still has
-  ``ECN_TH`` and ``QCFG`` bit 5, so the ``QCFG`` read-back expects bit 5. Same cause.
-
 * ``soak`` on default (seed 80): a frame queued to port 2 leaves whole after ``PORT_EN``
   cleared the port (the model drained it at the write); the specification does not say
   what happens to a frame already read when the disable takes effect.
@@ -136,9 +129,13 @@ Weaknesses
 * A profile or seed 2/3 write while a multicast job is being replicated lands between
   copy checks at a cycle the ports do not show; the model cannot place it (the interface
   specification says so).
-* No top-level test of WRED drops and probabilistic marks on this branch: ``wred_profile``
-  is written from the interface specification separately; ``tb_stf_cng_wred`` checks the
-  unit alone.
+* WRED and ECN in the model: a profile or seed write applies when the APB driver ends
+  it, so an evaluation in a seed write's access-phase cycle (old value compared, its
+  advance lost) and the t + 1 profile lag are not modelled; every test writes profiles and
+  seeds while nothing is evaluated, and these lags are not checked at the top level.
+  ``wred_profile`` runs one seed per build (default 90, reduced 91); the U saturation of
+  copy evaluations is modelled but never reached (multicast queue U stays far below
+  2^(log2 NC + 1) − 1).
 * SHFREE is one registered 7-term sum with two max selections (pool overruns); its
   timing at 425 MHz is unproven until synthesis runs.
 * QMIN resets to 0 only for queues that the reset maps feed from lossless TCs alone; after
