@@ -25,6 +25,11 @@ Failing tests
   ``MC_FULL``, and a model with a deeper FIFO keeps jobs the block refuses. The job
   FIFO's depth and when an entry frees are not stated (question in the case file for the
   existing design); with three jobs per burst (seed 2, listed ``pass``) the counts match.
+* ``mc_overload`` (default build, seed 2, three jobs per burst): on the block with WRED
+  and ECN merged the test failed first on a copy's ECN mark (the model marked from the
+  removed ``ECN_TH``); with the ECN thresholds written as profiles every mark matches
+  and the block keeps a wide one-cell job (id 1381, src 12) that the model takes as
+  ``MC_FULL``. Same open question on the job FIFO as seed 4 below.
 * ``mc_full_rate`` (default build, seeds 1 … 3, sources' starts spread over two frame
   times): the model takes a two-copy 64-byte job as ``MC_FULL`` that the block keeps
   (about 0.7 jobs a cycle, so about six jobs between their last beat and the replicator,
