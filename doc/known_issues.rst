@@ -8,13 +8,6 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-* ``ecn_mark`` (default): the reference model still marks from ``ECN_TH`` and
-  ``QCFG`` bit 5, which the WRED and ECN profiles replaced; the test writes the profile
-  (``WRED_MIN = WRED_MAX = 40``, ``ECN_EN``), so the model expects no marks. Passes once
-  the model follows the interface specification's "WRED and ECN".
-* ``csr_access`` (default, reduced): the reference model's register table still has
-  ``ECN_TH`` and ``QCFG`` bit 5, so the ``QCFG`` read-back expects bit 5. Same cause.
-
 * ``soak`` on default (seed 80): a frame queued to port 2 leaves whole after ``PORT_EN``
   cleared the port (the model drained it at the write). The interface specification now
   states it (Egress: a frame whose cells were all read when the disable reaches the read
@@ -43,6 +36,11 @@ Failing tests
   ``MC_FULL``, and a model with a deeper FIFO keeps jobs the block refuses. The job
   FIFO's depth and when an entry frees are not stated (question in the case file for the
   existing design); with three jobs per burst (seed 2, listed ``pass``) the counts match.
+* ``mc_overload`` (default build, seed 2, three jobs per burst): on the block with WRED
+  and ECN merged the test failed first on a copy's ECN mark (the model marked from the
+  removed ``ECN_TH``); with the ECN thresholds written as profiles every mark matches
+  and the block keeps a wide one-cell job (id 1381, src 12) that the model takes as
+  ``MC_FULL``. Same open question on the job FIFO as seed 4 below.
 * ``mc_full_rate`` (default build, seeds 1 … 3, sources' starts spread over two frame
   times): the model takes a two-copy 64-byte job as ``MC_FULL`` that the block keeps
   (about 0.7 jobs a cycle, so about six jobs between their last beat and the replicator,
@@ -175,9 +173,13 @@ Weaknesses
 * A profile or seed 2/3 write while a multicast job is being replicated lands between
   copy checks at a cycle the ports do not show; the model cannot place it (the interface
   specification says so).
-* No top-level test of WRED drops and probabilistic marks on this branch: ``wred_profile``
-  is written from the interface specification separately; ``tb_stf_cng_wred`` checks the
-  unit alone.
+* WRED and ECN in the model: a profile or seed write applies when the APB driver ends
+  it, so an evaluation in a seed write's access-phase cycle (old value compared, its
+  advance lost) and the t + 1 profile lag are not modelled; every test writes profiles and
+  seeds while nothing is evaluated, and these lags are not checked at the top level.
+  ``wred_profile`` runs one seed per build (default 90, reduced 91); the U saturation of
+  copy evaluations is modelled but never reached (multicast queue U stays far below
+  2^(log2 NC + 1) − 1).
 * QMIN resets to 0 only for queues that the reset maps feed from lossless TCs alone; after
   software changes ``LOSSLESS_TC`` or ``TC_QMAP``, QMIN of the queues concerned is its to
   set (MIN_RSV counts every unicast queue's QMIN).

@@ -33,6 +33,7 @@ package stf_dv_pkg;
   `include "stf_tests_mcx.svh"
   `include "stf_tests_wd.svh"
   `include "stf_tests_shp.svh"
+  `include "stf_tests_wred.svh"
   `include "stf_tests.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

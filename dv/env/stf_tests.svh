@@ -21,6 +21,7 @@ class stf_tests extends stf_test_base;
     stf_tests_mcx mcx_tests;
     stf_tests_wd wd_tests;
     stf_tests_shp shp_tests;
+    stf_tests_wred wred_tests;
     super.new(env);
     traffic_tests = new(env);
     areas.push_back(traffic_tests);
@@ -52,6 +53,8 @@ class stf_tests extends stf_test_base;
     areas.push_back(wd_tests);
     shp_tests = new(env);
     areas.push_back(shp_tests);
+    wred_tests = new(env);
+    areas.push_back(wred_tests);
   endfunction
 
   task run(string test);

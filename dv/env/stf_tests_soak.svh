@@ -109,7 +109,7 @@ class stf_soak_cfg;
       env.csr_write('h1000 + 'h10 * qq, 32'(4'(alpha_q[qq])) | (32'(sp[qq]) << 4));
       if (uc) env.csr_write('h1004 + 'h10 * qq, qmin[qq]);
       env.csr_write('h1008 + 'h10 * qq, quantum[qq]);
-      if (ecn_on) begin  // ECN at a threshold: WRED profile MIN = MAX = th, ECN_EN (WRED and ECN)
+      if (ecn_on) begin  // marked from ecn_th up: WRED_MIN = WRED_MAX, ECN_EN
         env.csr_write('h5000 + 'h10 * qq, ecn_th[qq]);
         env.csr_write('h5004 + 'h10 * qq, ecn_th[qq]);
         env.csr_write('h5008 + 'h10 * qq, 32'h20);
