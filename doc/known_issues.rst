@@ -8,23 +8,12 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-* ``soak`` on default (seed 80): a frame queued to port 2 leaves whole after ``PORT_EN``
-  cleared the port (the model drained it at the write). The interface specification now
-  states it (Egress: a frame whose cells were all read when the disable reaches the read
-  context is sent whole and counted as sent); passes once the model follows it. On the
-  current tree the seed fails earlier, on the ``ECN_TH`` cause below.
-* ``soak`` on reduced (seed 83): ``o_pfc_xoff[0][1]`` stays high some 1,300 cycles after
-  the model's XOFF cleared. Both clear it at 24,483; the block sets it again at 25,764
-  on the ``LL_FLOOR`` term, its ``LL_USED`` being 22 cells above the model's since
-  before cycle 23,500 (P and HR of the PG agree). Where the 22 cells come from is not
-  found yet. On the current tree the seed fails earlier, on the ``ECN_TH`` cause.
-* ``soak`` (every seed) on the current tree: the test still writes ``ECN_TH`` and ``QCFG``
-  bit 5, which the WRED and ECN profiles replaced, so it fails on ECN marks the model
-  expects (same cause as ``ecn_mark``).
-* ``wd_bringup`` (default, seed 70) fails on the current tree: ``Q_ENQ_FRAMES[27]`` 14,
-  model 17, and the queue's and port's drop counts; the statistics block of the model
-  does not see the frames the test takes out (``model_take``) as watchdog drops and
-  drains.
+* ``soak`` on reduced (seed 83): fails at its end on ``PAUSE_CNT[6][4]`` (block 63, model
+  62) in the run of this tree; in an earlier form of the test (before the WRED and ECN
+  model) it failed on ``o_pfc_xoff[0][1]`` held some 1,300 cycles after the model's XON,
+  the block's ``LL_USED`` 22 cells above the model's (P and HR of the PG equal). Neither
+  cause is found yet: a possible fault of the block's lossless accounting or of the
+  model's pause count around a port disable, unresolved.
 * ``unicast_9216`` on mixed_a (seed 26): 9,216-byte lossy line-rate permutation traffic at
   reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this
@@ -34,8 +23,9 @@ Failing tests
   SOP, fill the multicast job FIFO harder; the block keeps jobs that the
   model, counting 8 waiting jobs at the frame's last beat plus one cycle, takes as
   ``MC_FULL``, and a model with a deeper FIFO keeps jobs the block refuses. The job
-  FIFO's depth and when an entry frees are not stated (question in the case file for the
-  existing design); with three jobs per burst (seed 2, listed ``pass``) the counts match.
+  FIFO's figures are now stated in the interface specification ("Lags": 8 entries, the
+  refusal at 7 waiting at the EOP decision z + 6); the model still uses the figures fitted
+  at the ports before (8 waiting at z + 1) and is to follow the specification.
 * ``mc_overload`` (default build, seed 2, three jobs per burst): on the block with WRED
   and ECN merged the test failed first on a copy's ECN mark (the model marked from the
   removed ``ECN_TH``); with the ECN thresholds written as profiles every mark matches
@@ -47,9 +37,6 @@ Failing tests
   which the model counts as waiting). With the job FIFO entered 3 cycles before the first
   pair (``+MC_FIFO_LEAD=3``) seed 1 passes but ``mc_overload`` seed 2 fails; no single
   entry time (3 … 8) fits both. Same open question as above.
-* ``mc_walk_leak``: ``ECC_UNCORR[0]`` reads 3 for one flipped link word (two copies and the
-  walk read it); the specification does not say whether each detection counts, so the
-  test accepts 1 … 3. ``AUDIT_ERR`` is checked above 0 only (printed: 99).
 * ``shaper_pause_drain`` on mixed_b (seed 89): the rate check after the pause finds 7.8
   Gb/s for a queue shaped at 5 Gb/s. A fault of the test, not of the shapers: with XOFF_TH
   64 cells the lossless queue holds less than its BURST when the pause ends and its
@@ -99,7 +86,7 @@ Verification limits
 * ``watchdog_restore`` on the reduced build once saw ``o_pfc_xoff[1][4]`` low where the
   model had XOFF, two ticks after a storm exit (seed 73, test code before the pool
   read-back after the exit); it did not recur after that change moved the traffic by a
-  few cycles. Not explained: written up for the watchdog designer.
+  few cycles. Not explained; a reading of the drain and release paths found no fault.
 * Shaper tests work the expected bytes from the specification's bound (no bucket model);
   frames are timed by their first egress beat, with 64 cycles and a frame of another
   queue allowed at each window edge. Multicast shaping, ``SHP_OVERHEAD`` writes and RATE
@@ -111,7 +98,7 @@ Targets not yet measured
 * 425 MHz in ASAP7, default build: not measured. ``make synth`` (default build) was
   stopped by the machine's out-of-memory killer at 10.8 GB in the Yosys techmap step,
   after 1 h 38 min, while other jobs shared the machine; the default build has no cell
-  count, area or slack yet. Unit designers' estimates name the deepest paths: ``stf_adm``
+  count, area or slack yet. Estimates from the RTL name the deepest paths: ``stf_adm``
   LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank schedule into the RAM address,
   the ``stf_csr`` counter add, ``stf_qm`` corrected node data into the per-queue state
   without a register. Two of them were shortened without a timing run (the SHFREE sum
@@ -128,6 +115,14 @@ Targets not yet measured
 Weaknesses
 ----------
 
+* CI time: ``.ci/run`` (``make -j8 lint test elab``) took 18 min 34 s on a clean clone,
+  against about ten minutes aimed at: four test-bench builds and four elaborations share
+  the cores before the tests start, and ``incast_line_rate`` (650,000 cycles) and the
+  three default ``soak`` seeds are the longest runs.
+* A frame whose cells were all read when its port's disable takes effect is sent whole
+  (interface specification, Egress); the model drains it at the ``PORT_EN`` write. The
+  soak (default, seed 80) once failed on it and passes in this tree; the model does not
+  follow the rule yet.
 * PFC watchdog: the timers are kept for every unicast queue (128 × 16 bits plus a TC
   each), not only for lossless ones; the drain context drains one frame at a time per
   pipe, one read in flight, so a stormed queue drains at about one cell per 7 cycles
