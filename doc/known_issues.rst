@@ -14,6 +14,13 @@ Failing tests
   the block's ``LL_USED`` 22 cells above the model's (P and HR of the PG equal). Neither
   cause is found yet: a possible fault of the block's lossless accounting or of the
   model's pause count around a port disable, unresolved.
+* ``watchdog_incast`` (default seed 76, mixed_b seed 77): passed on the watchdog branch
+  alone; with the environment's free-plus-in-use check (on in every test since this
+  release) it fails during the storm drain: the model releases the stormed queue's
+  frames at the storm entry, the block as its drain frees the cells (2,370 cells in use,
+  the model accounting 0). A fault of the test bench's check, which is not held while a
+  watchdog drain runs (it is held after a port disable); holding it by the model's drain
+  estimate did not cover the run and was not kept.
 * ``unicast_9216`` on mixed_a (seed 26): 9,216-byte lossy line-rate permutation traffic at
   reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this

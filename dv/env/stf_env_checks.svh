@@ -126,9 +126,6 @@ class stf_env_checks;
     // a port disabled: its queued frames drain at a time the ports do not show
     if ((port_en_seen & ~env.model.port_en) != '0) free_hold_until = cycle + DISABLE_HOLD;
     port_en_seen = env.model.port_en;
-    // a watchdog drain: the model releases a stormed queue at the entry, the block as its
-    // drain frees the cells (PFC watchdog), so no free check until the drain can be done
-    if (env.model.wd_xoff_hold > free_hold_until) free_hold_until = env.model.wd_xoff_hold;
     // a double-bit flip armed, or a queue cut: the leak is known only later
     if ($countones(env.model.reg_value('h00A0) & 32'hFF00) >= 2 || env.model.frames_cut > 0)
       free_stopped = 1;
