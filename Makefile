@@ -7,7 +7,7 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
                -CFLAGS -O1 --build-jobs 4
 B           := build
 
-.PHONY: all lint test elab clean sim coverage formal synth
+.PHONY: all lint test elab clean sim coverage formal synth synth-timing
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -105,12 +105,23 @@ synth:
 	rm -f $(SYN_RES)/timing/*
 	start=$$(date +%s); \
 	TMPDIR=/tmp $(ORFS) synth > $(SYN_DIR)/orfs.log 2>&1 || { tail -30 $(SYN_DIR)/orfs.log; exit 1; }; \
-	libs="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	echo $$(( $$(date +%s) - start )) > $(SYN_RES)/timing/synth_seconds
+	$(MAKE) --no-print-directory synth-timing BUILD=$(BUILD)
+
+# Timing and report of the netlist that make synth left (also after a change of the SDC)
+synth-timing:
+	@test -f $(SYN_RES)/1_2_yosys.v || { echo "no netlist: run make synth BUILD=$(BUILD)"; exit 1; }
+	@mkdir -p $(SYN_RES)/timing
+	start=$$(date +%s); \
+	flow_var() { $(ORFS) print-$$1 | sed -n "s/^$$1: //p"; }; \
+	libs="$$(flow_var WC_LIB_FILES)"; \
 	echo "$$libs" > $(SYN_RES)/timing/libs; \
 	STF_SYN_DIR=$(SYN_RES) STF_LIBS="$$libs" STF_SDC=syn/constraints.sdc \
-	  sta -no_init -threads 3 -exit syn/sta.tcl > $(SYN_RES)/timing/sta.log 2>&1 \
+	  STF_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
+	  STF_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
+	  openroad -no_init -threads 3 -exit syn/sta.tcl > $(SYN_RES)/timing/sta.log 2>&1 \
 	  || { tail -30 $(SYN_RES)/timing/sta.log; exit 1; }; \
-	echo $$(( $$(date +%s) - start )) > $(SYN_RES)/timing/run_seconds
+	echo $$(( $$(date +%s) - start )) > $(SYN_RES)/timing/timing_seconds
 	python3 syn/synth_report.py $(SYN_DIR) $(BUILD)
 
 clean:

@@ -19,6 +19,10 @@ export SDC_FILE        = $(STF_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+# The flow's area script for ABC (one delay-targeted mapping pass at the clock period, then
+# buffering and sizing): the speed script's five passes ran over 30 min on a single unit
+# here, and ABC maps the units one after another
+export ABC_AREA           = 1
 # Units stay modules so that area and paths are reported per unit
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_CANONICALIZE_TCL = $(STF_ROOT)/syn/keep_units.tcl

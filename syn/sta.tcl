@@ -1,6 +1,14 @@
-# Timing of the synthesized netlist at the slow corner (OpenSTA), before placement: ideal
-# clock, no wire load. Environment: STF_SYN_DIR (results of make synth), STF_LIBS, STF_SDC.
+# Slow-corner timing of the synthesized netlist (OpenSTA in OpenROAD), before placement.
+# The raw netlist has unbuffered high-fanout nets (a RAM address to 32 macro pins, enables
+# to hundreds of flops) that the flow buffers at placement; so the netlist is timed twice:
+# as synthesized, and after repair_design (buffering and sizing for slew, capacitance and
+# fanout, no placement, no wire load). Environment: STF_SYN_DIR, STF_LIBS, STF_LEFS,
+# STF_DONT_USE, STF_SDC.
 set dir $::env(STF_SYN_DIR)
+set rpt $dir/timing
+foreach lef $::env(STF_LEFS) {
+  read_lef $lef
+}
 foreach lib $::env(STF_LIBS) {
   read_liberty $lib
 }
@@ -12,7 +20,12 @@ read_sdc $::env(STF_SDC)
 # buffers it, so its paths mean nothing here; they are timed after placement.
 set_false_path -from [get_ports i_rst_n]
 
-set rpt $dir/timing
+report_worst_slack -max -digits 1 > $rpt/raw_wns.rpt
+report_tns -digits 1 > $rpt/raw_tns.rpt
+
+set_dont_use $::env(STF_DONT_USE)
+repair_design > $rpt/repair.log
+
 report_worst_slack -max -digits 1 > $rpt/wns.rpt
 report_tns -digits 1 > $rpt/tns.rpt
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Summary of one make synth run: standard cells and area per unit (from the hierarchical
-netlist and the Liberty areas), macros by type, and the slow-corner timing of OpenSTA.
+netlist and the Liberty areas), macros by type, and the slow-corner timing of OpenSTA
+(as synthesized, and after repair_design).
 Usage: synth_report.py <build/synth/BUILD> <BUILD>. Any missing or unparsed section fails."""
 import gzip
 import re
@@ -116,11 +117,15 @@ def main():
     modules = parse_netlist(netlist)
 
     print(f"Synthesis of the {sys.argv[2]} build ({netlist})")
-    runtime = timing / "run_seconds"
-    if not runtime.exists():
-        fail(f"missing {runtime}")
-    secs = int(runtime.read_text().strip())
-    print(f"make synth run time: {secs // 60} min {secs % 60} s\n")
+    secs = []
+    for name in ("synth_seconds", "timing_seconds"):
+        path = timing / name
+        if not path.exists():
+            fail(f"missing {path}")
+        secs.append(int(path.read_text().strip()))
+    tot = sum(secs)
+    print(f"make synth run time: {tot // 60} min {tot % 60} s (flow synthesis {secs[0]} s, "
+          f"timing {secs[1]} s)\n")
 
     memo = {}
     top_insts = {}
@@ -154,15 +159,20 @@ def main():
         print(f"{m:<22} {macros[m]:>6} {macros[m] * areas[m]:>12,.1f}")
     print(f"{'total':<22} {sum(macros.values()):>6} {tot_ma:>12,.1f}\n")
 
+    raw_wns = read_value(timing / "raw_wns.rpt", "worst slack")
+    raw_tns = read_value(timing / "raw_tns.rpt", "tns")
     wns = read_value(timing / "wns.rpt", "worst slack")
     tns = read_value(timing / "tns.rpt", "tns")
     ends = timing / "failing_endpoints.rpt"
     if not ends.exists():
         fail(f"missing {ends}")
     n_fail = sum(1 for line in ends.read_text().splitlines() if line.endswith("(VIOLATED)"))
-    print(f"Slow corner (WC), 2,353 ps clock, before placement, data pins only")
-    print(f"worst negative slack {min(wns, 0.0):.1f} ps, total negative slack "
-          f"{min(tns, 0.0):.1f} ps, failing endpoints {n_fail}\n")
+    print("Slow corner (WC), 2,353 ps clock, before placement (no wire load), data pins only")
+    print(f"as synthesized:      worst negative slack {min(raw_wns, 0.0):.1f} ps, "
+          f"total {min(raw_tns, 0.0):.1f} ps")
+    print(f"after repair_design: worst negative slack {min(wns, 0.0):.1f} ps, "
+          f"total {min(tns, 0.0):.1f} ps, failing endpoints {n_fail}")
+    print(f"worst slack {wns:.1f} ps\n")
 
     worst = timing / "worst20.rpt"
     if not worst.exists():
