@@ -3,7 +3,8 @@ Design review findings
 
 Faults found when the plan was reviewed before design, each with its failing case, its
 severity, the fix taken into the architecture, and the test or run that covers it. A row
-whose covering test does not exist yet says so; the known-issues list carries it.
+whose covering test does not exist yet says so; the known-issues list carries it. Rows
+from 46 on were found by tests of the built design.
 
 .. list-table::
    :header-rows: 1
@@ -85,7 +86,8 @@ whose covering test does not exist yet says so; the known-issues list carries it
        from RAM before its posted write lands; B leaves with a stale length.
      - serious
      - Posted NEXT and INFO writes are both forwarded to reads.
-     - ``tb_stf_qm`` (1→2→1 and same-cycle cases under bank conflicts).
+     - ``tb_stf_qm`` (1→2→1 and same-cycle cases under bank conflicts); ``qm_one_bank``
+       (every node in one bank, each posted write checked at the RAM port).
    * - 10
      - 15-to-1 incast with lossy DT drops: SHFREE from physical free cells depends on
        read timing, so admission cannot be replayed by a model.
@@ -408,3 +410,16 @@ exist yet; ``wd_bringup`` is the directed test of the design.
      - serious
      - ``cell_rd_t.wd``, returned by ``stf_buf`` in ``cell_rsp_t.wd``.
      - ``wd_bringup``; assertions ``a_wd_rsp_in_flight``, ``a_rsp_in_flight``.
+   * - 46
+     - Every node in one bank, dequeues reading it: reads keep its INFO write queue at the
+       near-full level (8 of 16); a burst of both pipes' enqueues and both copy lanes
+       raises ``o_near_full``, copies stop a cycle later, and the unicast enqueues still
+       in the ingress pipelines (7 cycles) push the queue to 17: an INFO write lost
+       (``qm_one_bank`` seed 1 on 16 entries: burst from cycle 15,124, near full 15,127,
+       overflow 15,133). Worst case 24.
+     - serious
+     - Write queues 24 deep, near-full level kept (above 8 entries); copies refused in
+       the cycle ``o_near_full`` is high. Worst case 22 (unit contracts, "Node
+       memories").
+     - ``qm_one_bank`` (seeds 1, 2; peak 22 on seed 2, 20 on seed 1); assertion
+       ``a_no_overflow`` in ``stf_qm_wq``.

@@ -56,9 +56,8 @@ Features not yet built
 ----------------------
 
 * ``make mutants`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the Makefile yet.
-* Tests not written yet: all enqueues on one ``stf_qm`` node bank (``qm_one_bank``: the
-  node bank of an enqueue is not visible at the ports); a port disabled while its queue
-  is in storm; see the design review table.
+* Tests not written yet: a port disabled while its queue is in storm; see the design
+  review table.
 
 Verification limits
 -------------------
@@ -73,6 +72,13 @@ Verification limits
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
 * ``make mutants`` is not built (see above).
+* ``qm_one_bank`` (``tb_stf_qm``): the enqueue side is a model of stf_ing's and stf_mcr's
+  timing, not those units. In its steady part the bank's 512 copy nodes are tied up by
+  the backlog: 7,308 and 6,826 of the 30,000 copy-lane cycles (seeds 1, 2) waited for a
+  node (printed); its burst part waits for nodes before each burst and fails on any such
+  wait. The one-bank
+  case is not reached at the top level, where the node bank of an enqueue is not chosen
+  by the ports.
 * ``counter_read_atomic`` needs 16.8 M cycles: no counter can take more than 256 bytes a
   cycle (one 128-byte beat per pipe) and the specification offers no preload, so the
   2^32 carry of a low word is reached only by a long run. It is in
@@ -142,9 +148,11 @@ Weaknesses
 * PFC watchdog: ``WD_TICK``, ``WD_DETECT`` and ``WD_RESTORE`` written while enabled apply
   from the next tick; the compare values follow a write by one cycle.
 
-* ``stf_qm`` write queues are 16 deep with near-full at 8 free; that this covers the
-  enqueues already inside the ingress pipelines when near-full rises is a rate argument,
-  not a proof; a test with all enqueues on one node bank is missing.
+* ``stf_qm`` write queues are 24 deep (was 16) with near-full above 8 entries: about
+  6,000 more flops over the 16 queues in the default build, not synthesized; the 22-entry worst case is worked
+  on the unit contract's lags (the search in ``dv/unit/stf_qm/wq_bound.py``), not proved
+  on the RTL, which ``qm_one_bank`` and the ``a_no_overflow`` assertion check by
+  simulation.
 * ``stf_qm`` tracks per-ingress-port cells for two lossless queues per port. ``LOSSLESS_TC``
   refuses more than two TCs, and ``LOSSLESS_TC``/``TC_QMAP`` writes that move a lossless
   queue are refused while ``LL_USED`` or ``HR_USED`` is not 0; a write in the 4 cycles

@@ -217,9 +217,30 @@ Node memories (stf_qm, stf_lnk)
 
 NEXT and INFO words are in ``NODE_BANKS`` single-port banks, bank = node id low bits,
 address = node id high bits. Read data is corrected and valid ``NODE_RD_LAT`` cycles after
-the read. stf_qm posts writes in per-bank write queues and forwards a queued word to a
-read of the same address; ``o_near_full`` rises while any write queue has fewer than 8
-free entries.
+the read. stf_qm posts writes in per-bank write queues (``QM_WQ_DEPTH`` = 24 entries) and
+forwards a queued word to a read of the same address. An enqueue behind a queued frame
+writes NEXT of the tail and INFO of its node; one that heads an empty queue writes neither.
+
+* Each bank does one operation a cycle: the oldest queued write when its queue holds more
+  than 8 entries, else a read, else the oldest write.
+* ``o_near_full`` (registered) is high in cycle c while a write queue holds more than 8
+  entries (fewer than ``QM_WQ_NEAR_FREE`` = 16 free), counting the writes of enqueues up
+  to c − 2 and the RAM writes up to c − 1. ``o_cpy_ready`` is low in exactly those cycles.
+  stf_ing still enqueues in the cycle ``o_near_full`` rises and in the 6 after
+  (``o_tready`` registered, enqueue 6 cycles after the last beat).
+* Worst case for one bank, every node in it:
+
+  ======  ==========================================================================
+  level   cycle
+  ======  ==========================================================================
+  8       near-full level, a read holding the bank (reads keep it there under load)
+  12      4 writes in, none drained: ``o_near_full`` rises
+  15      4 in (the enqueues and copies of the last cycle before), 1 drained
+  22      2 in and 1 drained in each of 7 cycles: the unicast enqueues in flight
+  ======  ==========================================================================
+
+  22 ≤ 24. ``dv/unit/stf_qm/wq_bound.py`` searches every sequence the contract allows
+  and finds the same worst level.
 
 Free-cell manager (stf_fcm)
 ---------------------------

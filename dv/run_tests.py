@@ -41,16 +41,21 @@ bad_line = re.compile(r"%Error|Assertion failed|TEST FAIL|%Fatal")
 def run(t):
     build, test, seed, expect, extra = t
     if build == "unit":
-        cmd = [os.path.join(args.build_dir, "unit", test, "Vtb"), f"+seed={seed}"]
-        name = f"tb_{test}"
+        # <unit> runs the testbench's default test, <unit>:<test> a named one
+        unit, _, utest = test.partition(":")
+        cmd = [os.path.join(args.build_dir, "unit", unit, "Vtb"), f"+seed={seed}"]
+        name = f"tb_{unit}"
+        if utest:
+            cmd.append(f"+TEST={utest}")
+            name = f"tb_{unit} {utest}"
     else:
         cmd = [os.path.join(args.build_dir, "dv", build, "Vtb_top"), f"+TEST={test}",
                f"+SEED={seed}"]
         name = test
     cmd += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + extra
     if args.coverage_dir:
-        cmd.append(f"+verilator+coverage+file+{args.coverage_dir}/{build}_{test}_{seed}.dat")
-    log = os.path.join(logdir, f"{build}_{test}_{seed}.log")
+        cmd.append(f"+verilator+coverage+file+{args.coverage_dir}/{build}_{test.replace(':', '_')}_{seed}.dat")
+    log = os.path.join(logdir, f"{build}_{test.replace(':', '_')}_{seed}.log")
     start = time.time()
     try:
         with open(log, "w") as lf:

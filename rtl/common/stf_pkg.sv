@@ -653,8 +653,12 @@ package stf_pkg;
   // stf_qm
   // ---------------------------------------------------------------------------
   localparam int QM_ENQ_SRC = NUM_PIPES + 2;  // unicast enqueues, then copies 0 and 1
-  localparam int QM_WQ_DEPTH = 16;            // posted writes per node bank
-  localparam int QM_WQ_NEAR_FREE = 8;         // o_near_full below this many free entries
+  // Posted writes per node bank. Worst case for one bank: 8 queued (near-full level, a
+  // read holding the bank), + 4 as o_near_full rises, + 3 from the last enqueues and
+  // copies before it, + 1 a cycle for the 7 cycles of unicast enqueues still in the
+  // ingress pipelines: 22
+  localparam int QM_WQ_DEPTH = 24;
+  localparam int QM_WQ_NEAR_FREE = 16;        // o_near_full below this many free entries
   localparam int QM_LL_SLOTS = 2;             // lossless queues tracked per egress port
 
   typedef logic [NODE_ROW_W-1:0] node_row_t;

@@ -112,7 +112,6 @@ module stf_qm
   logic       [QM_ENQ_SRC-1:0] src_valid;
   qentry_t    [QM_ENQ_SRC-1:0] src;
   ccnt_t      [QM_ENQ_SRC-1:0] src_cells;
-  logic       [           1:0] cpy_ready_r;
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -120,7 +119,7 @@ module stf_qm
       src[p] = i_enq[p];
     end
     for (int c = 0; c < 2; c++) begin
-      src_valid[NUM_PIPES+c] = i_cpy_valid[c] && cpy_ready_r[c];
+      src_valid[NUM_PIPES+c] = i_cpy_valid[c] && o_cpy_ready[c];
       src[NUM_PIPES+c] = i_cpy[c];
     end
     for (int s = 0; s < QM_ENQ_SRC; s++) begin
@@ -278,17 +277,10 @@ module stf_qm
       .i_uncorr   (i_nf_uncorr)
   );
 
-  // Copies stop while a write queue is near full; stf_ing stops unicast upstream
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cpy_ready_r <= '0;
-    end else begin
-      cpy_ready_r <= {2{!(nx_near_full || nf_near_full)}};
-    end
-  end
-
+  // Copies stop in each cycle a write queue is near full (both flags are registered);
+  // stf_ing stops unicast upstream and still enqueues for 6 cycles after that one
   assign o_near_full = nx_near_full || nf_near_full;
-  assign o_cpy_ready = cpy_ready_r;
+  assign o_cpy_ready = {2{!o_near_full}};
 
   // ---------------------------------------------------------------------------
   // Head fetch channels, one per egress pipe. The successor of the head is kept

@@ -1,5 +1,6 @@
 // Unit test of stf_qm against per-queue SystemVerilog queues, with a behavioural model
 // of the NEXT/INFO banks (single-port, data NODE_RD_LAT after the read, random contents).
+// +TEST=qm_one_bank: every node in one bank at the contract's enqueue rate.
 
 module tb_stf_qm;
   import stf_pkg::*;
@@ -103,7 +104,7 @@ module tb_stf_qm;
   int err_per_mille = 0;
   longint last_inject = -1000000;
   longint cycle = 0;
-  bit debug;  // +debug: cut events; +dq=Q: queue trace; +dn=N: NEXT word trace
+  bit debug;  // +debug: cut events, qm_one_bank levels; +dq=Q: queue trace; +dn=N: NEXT words
   int debug_queue = -1;
   int debug_node = -1;
   int debug_node2 = -1;
@@ -163,6 +164,151 @@ module tb_stf_qm;
   assign nf_rdata  = nf_pipe[NODE_RD_LAT-1];
   assign nx_uncorr = nx_err_pipe[NODE_RD_LAT-1];
   assign nf_uncorr = nf_err_pipe[NODE_RD_LAT-1];
+
+  // ---------------------------------------------------------------------------
+  // qm_one_bank: posted writes expected from the enqueues, checked against the RAM
+  // write ports in order per bank; their count is the write-queue level that
+  // o_near_full follows (unit contracts, "Node memories")
+  // ---------------------------------------------------------------------------
+  localparam int WQ_NEAR_LEVEL = QM_WQ_DEPTH - QM_WQ_NEAR_FREE;  // near full above this
+  localparam int WORD_W = $bits(info_t);
+  localparam int MEM_NEXT = 0;
+  localparam int MEM_INFO = 1;
+  localparam int ONE_BANK = 0;  // the bank of every node in qm_one_bank
+
+  typedef struct {
+    longint stamp;  // cycle of the enqueue
+    int row;
+    logic [WORD_W-1:0] data;
+  } exp_write_t;
+
+  exp_write_t exp_wr[2][NODE_BANKS][$];
+  bit check_wq = 1'b0;
+  int wq_peak[2] = '{0, 0};
+  int wq_near_rises = 0;
+  int wq_near_cycles = 0;
+  int ram_writes = 0;
+  logic near_full_last = 1'b0;
+
+  function automatic string mem_name(int mem);
+    return (mem == MEM_NEXT) ? "NEXT" : "INFO";
+  endfunction
+
+  // Writes of enqueues up to cycle `upto`, not yet seen at the RAM port
+  function automatic int wq_level(int mem, int b, longint upto);
+    int n;
+    n = 0;
+    foreach (exp_wr[mem][b][i]) if (exp_wr[mem][b][i].stamp <= upto) n++;
+    return n;
+  endfunction
+
+  function automatic void expect_write(int mem, node_t node, logic [WORD_W-1:0] data);
+    exp_wr[mem][int'(node)%NODE_BANKS].push_back('{stamp: cycle, row: int'(node) / NODE_BANKS,
+                                                 data: data});
+  endfunction
+
+  function automatic void check_ram_write(int mem, int b, int row, logic [WORD_W-1:0] data);
+    exp_write_t e;
+    if (exp_wr[mem][b].size() == 0 || exp_wr[mem][b][0].stamp > cycle - 2)
+      $fatal(
+          1,
+          "cycle %0d: %s bank %0d write of row %0d with no posted write due",
+          cycle,
+          mem_name(
+              mem
+          ),
+          b,
+          row
+      );
+    e = exp_wr[mem][b].pop_front();
+    if (e.row != row || e.data !== data)
+      $fatal(
+          1,
+          "cycle %0d: %s bank %0d write row %0d data %0h, expected row %0d data %0h (enqueue of cycle %0d)",
+          cycle,
+          mem_name(
+              mem
+          ),
+          b,
+          row,
+          data,
+          e.row,
+          e.data,
+          e.stamp
+      );
+    ram_writes++;
+  endfunction
+
+  // Sampled at the end of each cycle: `cycle` is the cycle that ends
+  always @(posedge clk) begin
+    if (rst_n && check_wq) begin
+      logic near;
+      near = 1'b0;
+      // o_near_full of a cycle: the writes of enqueues two or more cycles back, less the
+      // RAM writes before this cycle, leave fewer than QM_WQ_NEAR_FREE free in a queue
+      for (int mem = 0; mem < 2; mem++) begin
+        for (int b = 0; b < NODE_BANKS; b++) begin
+          if (wq_level(mem, b, cycle - 2) > WQ_NEAR_LEVEL) near = 1'b1;
+        end
+      end
+      if (near_full !== near)
+        $fatal(
+            1, "cycle %0d: o_near_full %0b, the write-queue levels give %0b", cycle, near_full, near
+        );
+      // Copies are refused in exactly the cycles o_near_full is high
+      if (cpy_ready !== {2{!near_full}})
+        $fatal(1, "cycle %0d: o_cpy_ready %b with o_near_full %0b", cycle, cpy_ready, near_full);
+      if (debug)
+        $display(
+            "cycle %0d: o_near_full %0b, bank %0d level NEXT %0d INFO %0d, enqueues %0d copies %0d",
+            cycle,
+            near_full,
+            ONE_BANK,
+            wq_level(
+                MEM_NEXT, ONE_BANK, cycle - 2
+            ),
+            wq_level(
+                MEM_INFO, ONE_BANK, cycle - 2
+            ),
+            $countones(
+                enq_valid
+            ),
+            $countones(
+                cpy_valid & cpy_ready
+            )
+        );
+
+      if (near_full && !near_full_last) wq_near_rises++;
+      if (near_full) wq_near_cycles++;
+      near_full_last = near_full;
+      for (int b = 0; b < NODE_BANKS; b++) begin
+        if (nx_en[b] && nx_we[b])
+          check_ram_write(MEM_NEXT, b, int'(nx_addr[b]), WORD_W'(nx_wdata[b]));
+        if (nf_en[b] && nf_we[b])
+          check_ram_write(MEM_INFO, b, int'(nf_addr[b]), WORD_W'(nf_wdata[b]));
+      end
+      // With the writes of last cycle's enqueues queued, no queue is past its depth
+      for (int mem = 0; mem < 2; mem++) begin
+        for (int b = 0; b < NODE_BANKS; b++) begin
+          int level;
+          level = wq_level(mem, b, cycle - 1);
+          if (level > wq_peak[mem]) wq_peak[mem] = level;
+          if (level > QM_WQ_DEPTH)
+            $fatal(
+                1,
+                "cycle %0d: %s bank %0d write queue at %0d entries, depth %0d",
+                cycle,
+                mem_name(
+                    mem
+                ),
+                b,
+                level,
+                QM_WQ_DEPTH
+            );
+        end
+      end
+    end
+  end
 
   // Coverage of the internal paths (reported, and required to be hit)
   int fwd_next = 0;
@@ -564,7 +710,251 @@ module tb_stf_qm;
     for (int i = 0; i < 200; i++) step(60, 60);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // qm_one_bank: every node in bank 0, both pipes enqueueing in every cycle stf_ing
+  // can (o_tready is registered from !i_qm_near_full and an enqueue follows its beat
+  // by 6 cycles: an enqueue in cycle e needs o_near_full low in e - 7), both copy
+  // lanes offered every cycle and held until taken, both pipes dequeuing every cycle
+  // ---------------------------------------------------------------------------
+  localparam int UC_NF_LAG = 7;
+  localparam int STEADY_CYCLES = 15000;
+  localparam int BURST_CYCLES = 15000;
+  localparam int HOT_UC = 8;  // queues of the burst part
+  localparam int HOT_MC = 4;
+  localparam int LOW_NODES = 64;  // free nodes of a kind below which its queues dequeue first
+
+  logic [UC_NF_LAG-1:0] nf_hist = '0;  // [k]: o_near_full k + 1 cycles back
+  logic [1:0] cpy_held = '0;
+  qentry_t [1:0] cpy_hold;
+  int uc_in_flight = 0;  // unicast enqueues taken while o_near_full was high
+  int uc_no_node = 0;  // allowed unicast enqueues not made: no free node in the bank
+  int cpy_no_node = 0;
+  int four_enq = 0;  // cycles with two unicast and two copy enqueues
+  int bursts = 0;
+  int steady_no_node;
+  int hot_uc;
+  logic burst_part = 1'b0;
+  int hot_uc_set[HOT_UC];
+  int hot_mc_set[HOT_MC];
+
+  function automatic info_t one_bank_info(int q, logic is_copy);
+    info_t info;
+    info = make_info(q, is_copy);
+    // Short frames keep the buffer's cells far from the limit: nodes bind first
+    info.len =
+        len_t'(($urandom_range(3) == 0) ? $urandom_range(257, 512) : $urandom_range(64, 256));
+    info.cnt_a = ccnt_t'($urandom_range(int'(frame_cells(info.len))));
+    return info;
+  endfunction
+
+  // Model push and the posted writes it needs: NEXT of the tail, INFO of the node;
+  // a node that heads an empty queue writes nothing
+  function automatic void enqueue_one_bank(qentry_t e);
+    int q;
+    q = int'(e.queue);
+    if (model[q].size() != 0) begin
+      expect_write(MEM_NEXT, model[q][$].entry.node, WORD_W'(e.node));
+      expect_write(MEM_INFO, e.node, WORD_W'(e.info));
+    end
+    model_push(q, e);
+  endfunction
+
+  function automatic logic take_bank_node(logic is_copy, output node_t node);
+    if (!is_copy && pool[ONE_BANK].size() != 0) begin
+      node = pool[ONE_BANK].pop_front();
+      return 1'b1;
+    end
+    if (is_copy && cpool[ONE_BANK].size() != 0) begin
+      node = cpool[ONE_BANK].pop_front();
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic drive_one_bank(logic run);
+    logic [NUM_QUEUES-1:0] taken;
+    logic uc_allowed;
+    int enqs;
+    enq_valid = '0;
+    deq_valid = '0;
+    enqs = 0;
+    taken = '0;
+    // Dequeues: a ready queue of the pipe's ports, every cycle one is ready; the kind
+    // whose free nodes run low first, so the enqueues rarely wait for a node
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      int cand[$];
+      int prefer;  // 0 unicast, 1 multicast, 2 either
+      prefer = 2;
+      if (cpool[ONE_BANK].size() < LOW_NODES) prefer = 1;
+      else if (pool[ONE_BANK].size() < LOW_NODES) prefer = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (q_ready[q] && pipe_of(q) == p && (prefer == 2 || prefer == int'(q >= NUM_UC_QUEUES)))
+          cand.push_back(q);
+      end
+      if (cand.size() == 0) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (q_ready[q] && pipe_of(q) == p) cand.push_back(q);
+        end
+      end
+      if (cand.size() != 0) begin
+        int q;
+        q = cand[$urandom_range(cand.size()-1)];
+        deq_valid[p] = 1'b1;
+        deq_queue[p] = queue_t'(q);
+        exp_job[p].push_back(model_pop(q));
+      end
+    end
+    // Unicast: both pipes whenever the upstream may; a quarter of them to one queue
+    uc_allowed = run && !nf_hist[UC_NF_LAG-1];
+    nf_hist = {nf_hist[UC_NF_LAG-2:0], near_full};
+    if (uc_allowed && near_full) uc_in_flight += NUM_PIPES;
+    if ($urandom_range(199) == 0) hot_uc = $urandom_range(NUM_UC_QUEUES - 1);
+    for (int p = 0; p < NUM_PIPES && uc_allowed; p++) begin
+      node_t node;
+      if (take_bank_node(1'b0, node)) begin
+        int q;
+        if (burst_part) q = hot_uc_set[$urandom_range(HOT_UC-1)];
+        else q = ($urandom_range(3) == 0) ? hot_uc : $urandom_range(NUM_UC_QUEUES - 1);
+        enq_valid[p] = 1'b1;
+        enq[p].queue = queue_t'(q);
+        enq[p].node  = node;
+        enq[p].info  = one_bank_info(q, 1'b0);
+        enqueue_one_bank(enq[p]);
+        held_exp += longint'(frame_cells(enq[p].info.len));
+        if (taken[q]) same_queue_pairs++;
+        if (deq_valid[pipe_of(q)] && deq_queue[pipe_of(q)] == queue_t'(q)) enq_deq_same++;
+        taken[q] = 1'b1;
+        enq_count++;
+        enqs++;
+      end else begin
+        uc_no_node++;
+      end
+    end
+    // Copies: offered on both lanes every cycle, held until o_cpy_ready takes them
+    for (int c = 0; c < 2; c++) begin
+      if (!cpy_held[c] && run) begin
+        node_t node;
+        if (take_bank_node(1'b1, node)) begin
+          int q;
+          if (burst_part) q = hot_mc_set[$urandom_range(HOT_MC-1)];
+          else q = NUM_UC_QUEUES + $urandom_range(NUM_MC_QUEUES - 1);
+          cpy_hold[c].queue = queue_t'(q);
+          cpy_hold[c].node = node;
+          cpy_hold[c].info = one_bank_info(q, 1'b1);
+          cpy_held[c] = 1'b1;
+        end else begin
+          cpy_no_node++;
+        end
+      end
+      cpy_valid[c] = cpy_held[c];
+      cpy[c] = cpy_hold[c];
+      if (cpy_held[c] && cpy_ready[c]) begin
+        int q;
+        q = int'(cpy_hold[c].queue);
+        enqueue_one_bank(cpy_hold[c]);
+        if (taken[q]) same_queue_pairs++;
+        taken[q] = 1'b1;
+        cpy_held[c] = 1'b0;
+        cpy_count++;
+        enqs++;
+      end
+    end
+    if (enqs == 4) four_enq++;
+  endtask
+
+  task automatic one_bank_step(logic run);
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    drive_one_bank(run);
+  endtask
+
+  task automatic qm_one_bank();
+    int left;
+    check_wq = 1'b1;
+    hot_uc   = $urandom_range(NUM_UC_QUEUES - 1);
+    // Steady: every source at the contract's rate throughout
+    for (int i = 0; i < STEADY_CYCLES; i++) one_bank_step(1'b1);
+    // Bursts onto a few backlogged queues: idle until o_near_full has been low for the
+    // unicast lag and a few cycles more, then every source at once, so a burst's first
+    // unicast enqueues and copies meet in the write queue
+    $display(
+        "qm_one_bank: steady part: allowed enqueues without a free node: unicast %0d, copies %0d",
+        uc_no_node, cpy_no_node);
+    steady_no_node = uc_no_node + cpy_no_node;
+    burst_part = 1'b1;
+    for (int k = 0; k < HOT_UC; k++) hot_uc_set[k] = $urandom_range(NUM_UC_QUEUES - 1);
+    for (int k = 0; k < HOT_MC; k++)
+      hot_mc_set[k] = NUM_UC_QUEUES + $urandom_range(NUM_MC_QUEUES - 1);
+    for (int i = 0; i < BURST_CYCLES;) begin
+      int low;
+      int wait_cycles;
+      int on_cycles;
+      low = 0;
+      wait_cycles = UC_NF_LAG + $urandom_range(12);
+      on_cycles = $urandom_range(20, 60);
+      // Nodes for the whole burst, so every source enqueues in each cycle it may
+      while (low < wait_cycles || pool[ONE_BANK].size() < 2 * on_cycles
+             || cpool[ONE_BANK].size() < 2 * on_cycles + 2) begin
+        one_bank_step(1'b0);
+        low = near_full ? 0 : low + 1;
+        i++;
+      end
+      for (int j = 0; j < on_cycles; j++) one_bank_step(1'b1);
+      i += on_cycles;
+      bursts++;
+    end
+    // Drain: held copies still go in, nothing new
+    left = 1;
+    for (int i = 0; i < 20000 && left != 0; i++) begin
+      one_bank_step(1'b0);
+      left = int'(cpy_held[0]) + int'(cpy_held[1]);
+      for (int q = 0; q < NUM_QUEUES; q++) left += model[q].size();
+    end
+    for (int i = 0; i < 30; i++) one_bank_step(1'b0);
+    if (left != 0) $fatal(1, "drain: %0d frames left in the model", left);
+    for (int mem = 0; mem < 2; mem++) begin
+      for (int b = 0; b < NODE_BANKS; b++) begin
+        if (exp_wr[mem][b].size() != 0)
+          $fatal(
+              1,
+              "%s bank %0d: %0d posted writes never reached the RAM",
+              mem_name(
+                  mem
+              ),
+              b,
+              exp_wr[mem][b].size()
+          );
+      end
+    end
+    if (held_cells != '0) $fatal(1, "held cells %0d after the drain", held_cells);
+    if (q_ready != '0) $fatal(1, "a queue is ready after the drain");
+    if (near_full) $fatal(1, "o_near_full high after the drain");
+    $display(
+        "qm_one_bank: %0d cycles, %0d enqueues, %0d copies, %0d jobs, %0d RAM writes, %0d cycles with four enqueues",
+        cycle, enq_count, cpy_count, jobs_seen, ram_writes, four_enq);
+    $display(
+        "qm_one_bank: %0d bursts; near full %0d times, %0d cycles; %0d unicast enqueues while near full; peak level NEXT %0d INFO %0d of %0d",
+        bursts, wq_near_rises, wq_near_cycles, uc_in_flight, wq_peak[MEM_NEXT], wq_peak[MEM_INFO],
+        QM_WQ_DEPTH);
+    if (uc_no_node + cpy_no_node != steady_no_node)
+      $fatal(
+          1,
+          "burst part: %0d allowed enqueues without a free node",
+          uc_no_node + cpy_no_node - steady_no_node
+      );
+    $display("qm_one_bank: forwarded NEXT %0d INFO %0d, read stalls %0d", fwd_next, fwd_info,
+             read_stall);
+    // The case aimed at: near full often, with enqueues still arriving from upstream
+    // that took a queue past the near-full level by more than the unicast lag
+    if (wq_near_rises < 1000 || uc_in_flight == 0 || four_enq == 0
+        || (wq_peak[MEM_INFO] <= WQ_NEAR_LEVEL + UC_NF_LAG
+            && wq_peak[MEM_NEXT] <= WQ_NEAR_LEVEL + UC_NF_LAG))
+      $fatal(1, "qm_one_bank: near-full case not reached");
+  endtask
+
   int seed;
+  string test_name;
   int phase_cycles[NUM_PHASES] = '{0, 3000, 3000, 2000, 3000, 0};
 
   initial begin
@@ -616,6 +1006,15 @@ module tb_stf_qm;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    if (test_name == "qm_one_bank") begin
+      qm_one_bank();
+      $display("TEST PASS tb_stf_qm qm_one_bank");
+      $finish;
+    end else if (test_name != "") begin
+      $fatal(1, "unknown test %s", test_name);
+    end
 
     phase = PH_DIRECTED;
     directed();
