@@ -126,8 +126,9 @@ whose covering test does not exist yet says so; the known-issues list carries it
        0.79 needed; the backlog eats the shared pool.
      - serious
      - 16-context walker, up to 2 cells a cycle.
-     - ``mc_full_rate`` (two-copy multicast at 64 and 129 B, full rate): written, listed
-       ``known`` (the model's job-FIFO ``MC_FULL``, see the known issues).
+     - ``mc_full_rate`` (two-copy multicast at 64 and 129 B, full rate): no drop, every
+       copy delivered, ``RECLAIM`` peak within its allowance (seed 1 listed; 2 and 3
+       also run and pass).
    * - 16
      - Pause arrives while the pipe is loaded: calendar, bank and ROB waits push the first
        beat of a just-dequeued paused frame past the stated bound.

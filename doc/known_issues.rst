@@ -25,25 +25,6 @@ Failing tests
   reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this
   build must carry it at reset pools is an open question to the specification.
-* ``mc_overload`` with ``+MC_BURST=5 +MC_ALPHA_MC=1`` (default build, seed 4): five wide
-  one-cell jobs per source and burst, ``ALPHA_MC`` 2 so that fewer of them are dropped at
-  SOP, fill the multicast job FIFO harder; the block keeps jobs that the
-  model, counting 8 waiting jobs at the frame's last beat plus one cycle, takes as
-  ``MC_FULL``, and a model with a deeper FIFO keeps jobs the block refuses. The job
-  FIFO's figures are now stated in the interface specification ("Lags": 8 entries, the
-  refusal at 7 waiting at the EOP decision z + 6); the model still uses the figures fitted
-  at the ports before (8 waiting at z + 1) and is to follow the specification.
-* ``mc_overload`` (default build, seed 2, three jobs per burst): on the block with WRED
-  and ECN merged the test failed first on a copy's ECN mark (the model marked from the
-  removed ``ECN_TH``); with the ECN thresholds written as profiles every mark matches
-  and the block keeps a wide one-cell job (id 1381, src 12) that the model takes as
-  ``MC_FULL``. Same open question on the job FIFO as seed 4 below.
-* ``mc_full_rate`` (default build, seeds 1 … 3, sources' starts spread over two frame
-  times): the model takes a two-copy 64-byte job as ``MC_FULL`` that the block keeps
-  (about 0.7 jobs a cycle, so about six jobs between their last beat and the replicator,
-  which the model counts as waiting). With the job FIFO entered 3 cycles before the first
-  pair (``+MC_FIFO_LEAD=3``) seed 1 passes but ``mc_overload`` seed 2 fails; no single
-  entry time (3 … 8) fits both. Same open question as above.
 * ``shaper_pause_drain`` on mixed_b (seed 89): the rate check after the pause finds 7.8
   Gb/s for a queue shaped at 5 Gb/s. A fault of the test, not of the shapers: with XOFF_TH
   64 cells the lossless queue holds less than its BURST when the pause ends and its
@@ -154,13 +135,24 @@ Weaknesses
 * ``stf_mcr`` stalls replication (instead of dropping copies) when copy nodes run out,
   and keeps a copy-node-to-queue map because the copy completion record carries no queue.
 * The reference model replicates multicast jobs in job order two bitmap ports a cycle
-  with the replication lags proposed in the interface specification ("Lags", marked
-  proposed; not yet confirmed): ``mc_overload`` matches every copy check, copy ECN mark,
-  multicast ``DT_LIMIT`` and ``MC_FULL`` at the thresholds on seeds 1 … 6 with three
-  wide jobs per burst, not with five (failing tests above). Replication stalls (copy
+  with the replication lags of the interface specification ("Lags") and takes the job
+  FIFO's ``MC_FULL`` by its rule there (7 or more jobs of earlier EOP decisions not
+  started by z + 5, each job's start worked from the replication rule): ``mc_overload``
+  matches every copy check, copy ECN mark, multicast ``DT_LIMIT`` and ``MC_FULL`` at the
+  thresholds on seeds 1 … 6 with five wide jobs per burst (``+MC_ALPHA_MC=1``) and on
+  seeds 2 and 3 with three; with three, seeds 1, 4, 5 and 6 take no ``MC_FULL`` (block
+  and model) and fail the test's own check for one. The two listed runs (seed 2 with
+  three, seed 4 with five) fail with the refusal at 6 or 8 jobs, or with the count window
+  a cycle earlier or later; ``mc_full_rate`` passes with any of these. The packet-table
+  half of ``MC_FULL`` (fewer than 2 entries free and not promised) is modelled but no
+  ``mc_overload`` run reaches it; the copy check counts packet entries taken at job start,
+  not those only promised, and counting the promised ones too changes no outcome in the
+  three listed multicast runs. When a released packet's entry is back in the table is
+  not stated; the model frees it with the packet's release. Replication stalls (copy
   nodes or node-map write buffers at their mark, queue-manager back-pressure) are not
   visible at the ports and not modelled; a packet whose copies complete before its
-  replication ends is released as the proposed figure says. ``NO_CELL`` is predicted as
+  replication ends is released as the specification's figure says. ``NO_CELL`` is
+  predicted as
   never (SKID covers every frame in progress while RECLAIM is within RECLAIM_ALLOW) and
   checked as 0. It drains a disabled port's
   frames at the ``PORT_EN`` write, not at the block's drain reads, so admission that

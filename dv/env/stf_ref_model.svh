@@ -27,15 +27,19 @@ class stf_ref_model;
   // A packet with no copy enqueued: its release is seen by SOP decisions MC_NOCOPY_LAG
   // cycles after its last ingress beat, 11 + ceil(n / 2) for a bitmap of n ports
   localparam int MC_NOCOPY_BASE = 11;
-  // Proposed figures (interface specification, "Lags", marked proposed): an idle
-  // replicator's first pair MC_REP_START cycles after the EOP decision, copy checks on
-  // SHFREE MC_SH_LAG cycles old, MC_JOB_FIFO jobs waiting at most
-  localparam int MC_REP_START = 8;
+  // Multicast job FIFO and replication ("Lags"), z the frame's last ingress beat: the
+  // EOP decision at z + 6 (modelled at adm z + 1), an idle replicator's job start at
+  // z + 7, the first pair selected at start + 1 and its copy tests a cycle later, which is
+  // the model's replicate() step: adm z + 9, MC_REP_START after the modelled decision
+  localparam int MC_EOP_DECISION = 6;
+  localparam int MC_JOB_START = 7;
+  localparam int MC_PAIR_STEP = 2;  // replicate() step of a job's first pair after its start
+  localparam int MC_REP_START = MC_JOB_START + MC_PAIR_STEP - 1;
+  localparam int MC_JOB_FIFO = 8;  // jobs, the one being replicated not counted
   localparam int PKT_REL_LAG = 5;  // a packet's release after its last copy's (stated)
+  // Copy checks on SHFREE MC_SH_LAG cycles old, a kept copy's U[q] MC_U_LAG cycles after
   localparam int MC_SH_LAG = 2;
-  localparam int MC_JOB_FIFO = 8;
   localparam int MC_U_LAG = 2;
-  localparam int MC_FULL_AHEAD = 0;
   localparam int HIST = 4;
 
   // --- configuration mirror (register values as written) ---
@@ -99,18 +103,14 @@ class stf_ref_model;
 
   // --- multicast replication ---
   // Jobs wait in EOP order; the replicator takes one job's bitmap two ports a cycle in port
-  // order, each copy checked as replication reaches it. The figures the interface
-  // specification does not state are its proposed ones ("Lags"); +MC_REP_START=,
-  // +MC_SH_LAG= and +MC_JOB_DEPTH= override them for probes.
+  // order, each copy checked as replication reaches it. +MC_REP_START=, +MC_SH_LAG= and
+  // +MC_U_LAG= override the copy-check timing for probes.
   int mc_rep_start;  // adm cycles from the EOP decision to an idle replicator's first pair
   int mc_end_lag;  // a packet completed by its replication's end: released this many
                    // adm cycles after its last pair (MC_NOCOPY_LAG = 11 + pairs)
   int mc_sh_lag;  // a copy check sees SHFREE as at the end of adm cycle a - mc_sh_lag
   int mc_u_lag;  // a kept copy's U[q] charge applies this many adm cycles after its check
   stf_event cpy_q[$];  // copy charges to U[q] not yet applied
-  int mc_full_ahead;  // the job FIFO test counts jobs still waiting this many cycles on
-  int mc_fifo_lead;  // a job enters the job FIFO this many cycles before its earliest pair
-  int mc_job_depth;  // jobs waiting (not started) beyond which an EOP takes MC_FULL
   stf_frame mc_jobs[$];  // mc_jobs[0] may be replicating
   int mc_next_port;  // next bitmap port of mc_jobs[0]
   int mc_nodes_held;  // copy nodes held by queued copies
@@ -137,14 +137,8 @@ class stf_ref_model;
     string arg;
     mc_rep_start = MC_REP_START;
     mc_sh_lag = MC_SH_LAG;
-    mc_job_depth = MC_JOB_FIFO;
     void'($value$plusargs("MC_REP_START=%d", mc_rep_start));
     void'($value$plusargs("MC_SH_LAG=%d", mc_sh_lag));
-    void'($value$plusargs("MC_JOB_DEPTH=%d", mc_job_depth));
-    mc_full_ahead = MC_FULL_AHEAD;
-    mc_fifo_lead = MC_REP_START;
-    void'($value$plusargs("MC_FIFO_LEAD=%d", mc_fifo_lead));
-    void'($value$plusargs("MC_FULL_AHEAD=%d", mc_full_ahead));
     mc_u_lag = MC_U_LAG;
     void'($value$plusargs("MC_U_LAG=%d", mc_u_lag));
     mc_end_lag = MC_NOCOPY_BASE + 1 - mc_rep_start;
@@ -668,8 +662,9 @@ class stf_ref_model;
         cut_watch.push_back(f);
       end
     end else begin
-      // a job for the replicator; its packet entry is taken now
+      // a job enters the job FIFO; its packet entry is promised now, taken at its start
       mc_packets++;
+      f.eop_adm = adm_cycle;
       f.copies_left = 0;
       f.rep_at = adm_cycle + mc_rep_start;
       f.rep_end = -1;
@@ -680,37 +675,60 @@ class stf_ref_model;
 
   // ===================================================================== multicast
 
-  // Jobs in the job FIFO that will still be waiting for the replicator at adm cycle
-  // a + ahead (not started by then), from the pairs each job ahead of them takes
-  function int mc_jobs_waiting(int ahead);
-    longint t = adm_cycle;
-    int n = 0;
+  // Replication of the jobs queued, as the replicator will take them with no stall: the
+  // adm cycle of each job's first pair step (first[j]; -1 for a job already replicating).
+  // A job starts when the job ahead selects its last pair, or at z + 7 when idle, and its
+  // first pair step follows MC_PAIR_STEP cycles after its start.
+  function void mc_schedule(output longint first[$]);
+    longint t = adm_cycle;  // adm cycle of the next free pair step
+    first.delete();
     foreach (mc_jobs[j]) begin
       stf_frame f = mc_jobs[j];
       int pairs = 0;
-      longint start = (f.rep_at > t) ? f.rep_at : t;
+      bit started = (j == 0 && mc_next_port > 0);
+      longint at = (f.rep_at > t) ? f.rep_at : t;
       for (int p = (j == 0) ? mc_next_port : 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) pairs++;
       pairs = (pairs + 1) / 2;
-      // in the FIFO from mc_fifo_lead cycles before it can reach the replicator
-      if (!(j == 0 && mc_next_port > 0) && start > adm_cycle + ahead &&
-          f.rep_at - mc_fifo_lead <= adm_cycle)
-        n++;
-      t = start + pairs;
+      first.push_back(started ? -1 : at);
+      t = at + pairs;
     end
-    return n;
   endfunction
 
-  // MC_FULL at an EOP decision: the job FIFO or the packet table full
+  // MC_FULL at an EOP decision (z + 6, modelled at adm z + 1): at the start of z + 6 the job
+  // FIFO holds 7 or more jobs, or fewer than 2 packet entries are free and not promised.
+  // Counted: jobs whose EOP decision came in an earlier cycle (not the other pipe's of this
+  // one) and not started by z + 5; two entries are kept for the two pipes' EOPs of a cycle.
   function bit mc_job_full();
-    if (mc_jobs_waiting(mc_full_ahead) >= mc_job_depth) begin
+    longint first[$];
+    longint decision = adm_cycle + MC_EOP_DECISION - 1;  // z + 6
+    int waiting = 0;
+    int same_cycle = 0;  // jobs of this cycle's earlier EOP decision (pipe 0)
+    mc_schedule(first);
+    foreach (mc_jobs[j]) begin
+      if (mc_jobs[j].eop_adm == adm_cycle) same_cycle++;
+      else if (first[j] >= 0 && first[j] - MC_PAIR_STEP >= decision) waiting++;
+    end
+    if (waiting + NUM_PIPES > MC_JOB_FIFO) begin
       mc_full_job++;
       return 1;
     end
-    if (mc_packets >= MC_PKTS) begin
+    // entries taken (jobs started, packets not released) or promised to earlier jobs
+    if (mc_packets - same_cycle + NUM_PIPES > MC_PKTS) begin
       mc_full_pkt++;
       return 1;
     end
     return 0;
+  endfunction
+
+  // Packet entries taken from the table as a copy test at adm cycle a sees them: packets
+  // not released whose job started by a - 1 (first pair step by a + 1); a job still
+  // waiting holds only a promise
+  function int mc_entries_taken();
+    longint first[$];
+    int waiting = 0;
+    mc_schedule(first);
+    foreach (mc_jobs[j]) if (first[j] > adm_cycle + 1) waiting++;
+    return mc_packets - waiting;
   endfunction
 
   // One adm cycle of the replicator: up to two bitmap ports of the job at the head
@@ -750,7 +768,7 @@ class stf_ref_model;
     int qq = mc_queue(p, f.sb.tc);
     int sh = shfree_hist[(adm_cycle-mc_sh_lag)%HIST];
     int free_nodes = MC_NODES - mc_nodes_held;
-    int free_pkts = MC_PKTS - mc_packets;
+    int free_pkts = MC_PKTS - mc_entries_taken();
     int c = q[qq].size();
     int lim_u = scaled(alpha[qq], sh);
     int lim_n = scaled(alpha[qq], free_nodes);
