@@ -50,6 +50,9 @@ class stf_env_checks;
   int free_polls;
   int free_worst_over;  // in use above accounted, cells (bound SKID)
   int free_worst_under;  // in use below accounted, cells (bound: cells read ahead)
+  int free_drain_polls;  // polls with cells held by a watchdog drain
+  int free_drain_worst;  // most cells a drain held at a poll
+  int free_raced;  // polls dropped: a storm drain began during the reads
   longint free_hold_until;
   bit free_stopped;
   bit [NUM_PORTS-1:0] port_en_seen;
@@ -286,7 +289,10 @@ class stf_env_checks;
 
   // Every FREE_POLL cycles, when the APB is idle: cells in use (NC - FREE_CELLS - leaked)
   // never above the accounted cells plus SKID (the contract's margin for cells not yet or
-  // no longer accounted), nor below them minus what egress reads may have freed early
+  // no longer accounted), nor below them minus what egress reads may have freed early.
+  // A watchdog drain: the model releases a stormed queue at its entry, the block as its
+  // drain frees the cells (PFC watchdog), so the cells the drain still holds, QDEPTH of the
+  // queue above the model's U, are added to the accounted ones until QDEPTH reaches it.
   task free_poll();
     forever begin
       env.wait_cycles(FREE_POLL);
@@ -301,7 +307,19 @@ class stf_env_checks;
     bit [31:0] v;
     bit err, ok;
     int in_use, charged, ahead, leak, over, under;
+    int drain_q[$], depth[$];
+    int drain_seq = env.model.wd_drain_seq;
+    int held = 0;
+    bit [NUM_PIPES-1:0] pipe_draining = '0;
+    foreach (env.model.wd_drain_q[qq]) if (env.model.wd_drain_q[qq]) drain_q.push_back(qq);
     env.apb_busy = 1;
+    // QDEPTH before FREE_CELLS: the drain only lowers it meanwhile, so the sum never
+    // counts a cell twice
+    foreach (drain_q[k]) begin
+      bit [31:0] d;
+      env.apb.transfer(0, 16'('h2000 + 4 * drain_q[k]), 0, 0, d, err, ok);
+      depth.push_back((ok && !err) ? int'(d[15:0]) : -1);
+    end
     env.apb.transfer(0, 16'h0094, 0, 0, v, err, ok);
     env.apb_busy = 0;
     env.apb_last = env.sys.cycle;
@@ -310,9 +328,30 @@ class stf_env_checks;
       stf_status::error("free-cell check: FREE_CELLS read failed (PSLVERR or no PREADY)");
       return;
     end
+    foreach (depth[k])
+    if (depth[k] < 0) begin
+      stf_status::error($sformatf("free-cell check: QDEPTH[%0d] read failed (PSLVERR or no PREADY)",
+                                  drain_q[k]));
+      return;
+    end
+    // a storm drain the model made during the reads: its queue's depth was not read
+    if (env.model.wd_drain_seq != drain_seq) begin
+      free_raced++;
+      return;
+    end
+    foreach (drain_q[k]) begin
+      int qq = drain_q[k];
+      int extra = depth[k] - env.model.u[qq];
+      if (extra > 0) begin
+        held += extra;
+        pipe_draining[pipe_of(qq / QUEUES_PER_PORT)] = 1'b1;
+      end else begin
+        env.model.wd_drain_q[qq] = 0;  // drained: the next polls check without it
+      end
+    end
     leak = (env.expect_leak > env.model.leaked) ? env.expect_leak : env.model.leaked;
     in_use = NUM_CELLS - int'(v[15:0]) - leak;
-    charged = 0;
+    charged = held;
     foreach (env.model.pcnt[i, g]) charged += env.model.pcnt[i][g];
     // cells of frames being sent that reads may have freed before their release, and the
     // rollback rings' cells of frames dropped at EOP
@@ -321,18 +360,25 @@ class stf_env_checks;
       stf_eg_frame c = env.egmon[pipe_of(i)].cur[i%PORTS_PER_PIPE];
       ahead += env.model.credit_init[i] + ((c != null) ? c.data.size() : 0);
     end
+    // per pipe one drained frame at a time: its cells freed so far still in QDEPTH
+    ahead += $countones(pipe_draining) * MAX_FRAME_CELLS;
     over  = in_use - charged;
     under = charged - in_use;
     free_polls++;
+    if (held > 0) begin
+      free_drain_polls++;
+      if (held > free_drain_worst) free_drain_worst = held;
+    end
     if (over > free_worst_over) free_worst_over = over;
     if (under > free_worst_under) free_worst_under = under;
     if (over > env.model.SKID || under > ahead)
       stf_status::error($sformatf(
-                        "free-cell check: FREE_CELLS %0d, %0d leaked: %0d cells in use, model accounts %0d (allowed %0d over, %0d under)",
+                        "free-cell check: FREE_CELLS %0d, %0d leaked: %0d cells in use, model accounts %0d with %0d held by a watchdog drain (allowed %0d over, %0d under)",
                         v[15:0],
                         leak,
                         in_use,
                         charged,
+                        held,
                         env.model.SKID,
                         ahead
                         ));
@@ -386,8 +432,8 @@ class stf_env_checks;
   endfunction
 
   function void report_env();
-    $display("ENV CHECKS DWRR %0d frames in backlogged windows, worst deviation %0.0f bytes (bound %0d); free cells %0d reads, worst %0d over / %0d under the accounted cells",
+    $display("ENV CHECKS DWRR %0d frames in backlogged windows, worst deviation %0.0f bytes (bound %0d); free cells %0d reads, worst %0d over / %0d under the accounted cells; %0d reads during a watchdog drain (up to %0d cells held), %0d dropped (drain began during the reads)",
              dwrr_frames, dwrr_worst, dwrr_worst_bound, free_polls, free_worst_over,
-             free_worst_under);
+             free_worst_under, free_drain_polls, free_drain_worst, free_raced);
   endfunction
 endclass

@@ -132,6 +132,11 @@ class stf_ref_model;
   logic [NUM_PORTS-1:0][NUM_TC-1:0] wd_pause;  // i_pfc_pause of the cycle, set by the env
   longint wd_xoff_hold;  // XOFF not checked before this cycle: drain release time unknown
   int wd_drained_cells;
+  // Queues drained at a storm entry whose cells the block may still hold (the free-cell
+  // check reads their QDEPTH), and a count of drains to detect one between its reads
+  bit wd_drain_q[NUM_UC_QUEUES];
+  int wd_drain_seq;
+  stf_exp wd_drained_key[longint];  // frames drained at a storm entry (a cut may take them)
 
   function new();
     string arg;
@@ -1336,6 +1341,7 @@ class stf_ref_model;
       if (wd.started.exists(key(e.port, e.frame.id))) continue;  // being sent: finishes
       q[qq].delete(i);
       by_key.delete(key(e.port, e.frame.id));
+      wd_drained_key[key(e.port, e.frame.id)] = e;
       queued_frames--;
       drop_cnt[DR_DRAIN_WATCHDOG]++;
       drop_frames[e.frame.sb.src]++;
@@ -1349,9 +1355,42 @@ class stf_ref_model;
     end
     if (cells == 0) return;
     wd_drained_cells += cells;
+    wd_drain_q[qq] = 1;
+    wd_drain_seq++;
     // one drain context per pipe, about 7 cycles a cell: allow 16, plus the read loop
     if (wd_xoff_hold < adm_cycle + 500) wd_xoff_hold = adm_cycle + 500;
     wd_xoff_hold += 16 * cells;
+  endfunction
+
+  // A queue cut in storm (uncorrectable NEXT or INFO word found by the drain), told by the
+  // test with the frames it took: the model drained them at the entry; they are lost
+  // instead (no DRAIN_WATCHDOG, Q_DROP or DROP_FRAMES count) and their cells leaked. Their
+  // accounting was released at the entry, as the cut releases it. Returns the cells.
+  function int wd_cut(int port, stf_frame lost[$]);
+    int cells = 0;
+    foreach (lost[i]) begin
+      stf_exp e;
+      int len;
+      if (!wd_drained_key.exists(key(port, lost[i].id))) begin
+        errors.push_back($sformatf("model: frame id %0d to port %0d told cut in storm, not drained by the model",
+                                   lost[i].id, port));
+        continue;
+      end
+      e = wd_drained_key[key(port, lost[i].id)];
+      wd_drained_key.delete(key(port, lost[i].id));
+      len = stat_len(e.frame);
+      drop_cnt[DR_DRAIN_WATCHDOG]--;
+      drop_frames[e.frame.sb.src]--;
+      frames_drained--;
+      stat_q(e.queue, QK_DROP_FRAMES, -1);
+      stat_q(e.queue, QK_DROP_BYTES, -len);
+      p_cnt[e.frame.sb.src][PK_DROP_FRAMES]--;
+      p_cnt[e.frame.sb.src][PK_DROP_BYTES] -= len;
+      cells += e.frame.charged;
+    end
+    leaked += cells;
+    frames_cut += 1;
+    return cells;
   endfunction
 
   // Egress: a frame's first beat offered (it has left its queue's head)
@@ -1366,6 +1405,9 @@ class stf_ref_model;
     wd_pause = '0;
     wd_xoff_hold = -1;
     wd_drained_cells = 0;
+    foreach (wd_drain_q[qq]) wd_drain_q[qq] = 0;
+    wd_drain_seq = 0;
+    wd_drained_key.delete();
     regs.delete();
     foreach (u[i]) begin
       u[i] = 0;

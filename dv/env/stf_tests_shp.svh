@@ -338,8 +338,10 @@ class stf_tests_shp extends stf_test_base;
   // ------------------------------------------------------------------ shaper_pause_drain
 
   // A shaped lossless queue paused long enough to fill its bucket sends at most BURST + L
-  // at once after the pause, then its rate; a disabled port drains its shaped queue at
-  // drain speed, not at the shaped rate
+  // at once after the pause, then its rate while backlogged; a disabled port drains its
+  // shaped queue at drain speed, not at the shaped rate. The queue is fed at line rate (PFC
+  // stops its source) so that it stays backlogged; the rate is checked over the longest
+  // backlogged stretch of the window, at least 4,000 cycles.
   task shaper_pause_drain();
     int port = 1;
     int tc = 3;
@@ -350,6 +352,7 @@ class stf_tests_shp extends stf_test_base;
     int rate = rate_reg(gbps);
     real rb = rate_bytes(rate);
     longint r0, excess = -1000000, sum = 0;
+    longint win_from, win_to, run_from = -1, best_from = -1, best_to = -1;
     int port_d = PORTS_PER_PIPE + 2;
     int qd = env.model.uc_queue(port_d, 0);
     int src_d = 2;
@@ -360,13 +363,31 @@ class stf_tests_shp extends stf_test_base;
     // share check is off here
     env.checks.dwrr_on = 0;
     set_queue_shaper(qq, gbps, burst);
-    void'(feed(src, port, tc, 30, 40000));
+    void'(feed(src, port, tc, 100, 12000));  // about 88 KB: more than the queue sends here
     env.wait_cycles(8000);
     pause_tc_on(port, tc);
     env.wait_cycles(15000);  // BURST / R_B = 11,100 cycles: bucket full
     env.pause.set(port, tc, 0);
     r0 = env.sys.cycle + 1;
-    env.wait_cycles(12000);
+    // backlogged stretches of the queue (a frame held in the model's queue) within the
+    // rate window [r0 + 5,000, r0 + 12,000)
+    win_from = r0 + 5000;
+    win_to = r0 + 12000;
+    while (env.sys.cycle < win_to) begin
+      longint c = env.sys.cycle;
+      if (c >= win_from) begin
+        if (env.model.q[qq].size() > 0) begin
+          if (run_from < 0) run_from = c;
+          if (c + 10 - run_from > best_to - best_from) begin
+            best_from = run_from;
+            best_to = (c + 10 < win_to) ? c + 10 : win_to;
+          end
+        end else begin
+          run_from = -1;
+        end
+      end
+      env.wait_cycles(10);
+    end
     recs = env.sb.meter.by_queue[qq];
     foreach (recs[i]) begin
       real bound;
@@ -380,8 +401,14 @@ class stf_tests_shp extends stf_test_base;
     if (excess > 0) stf_status::soft_error($sformatf("after the pause %0d bytes over R_B (n + K) + BURST + L", excess));
     if (env.sb.meter.queue_charged(qq, r0, r0 + 3000, OVERHEAD) < burst - 1500 - OVERHEAD)
       stf_status::soft_error("the bucket filled in the pause was not sent at once after it");
-    check_rate("lossless queue after its burst", env.sb.meter.queue_charged(qq, r0 + 5000, r0 + 12000, OVERHEAD),
-               rate, 7000, 1500, 0);
+    $display("SHAPER pause: queue backlogged over [r0 + %0d, r0 + %0d) of the window [r0 + 5000, r0 + 12000)",
+             best_from - r0, best_to - r0);
+    if (best_to - best_from < 4000)
+      stf_status::soft_error($sformatf("lossless queue backlogged for %0d cycles of the rate window, 4,000 needed",
+                                       best_to - best_from));
+    else
+      check_rate("lossless queue after its burst, backlogged", env.sb.meter.queue_charged(qq, best_from, best_to, OVERHEAD),
+                 rate, best_to - best_from, 1500, 0);
     // disabled port: 0.5 Gb/s queue with a backlog drains at drain speed
     set_queue_shaper(qd, 0.5);
     void'(feed(src_d, port_d, 0, 100, 6000));

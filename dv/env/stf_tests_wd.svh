@@ -1,4 +1,5 @@
-// Top-level tests: PFC watchdog (storm entry and exit, WATCHDOG drops, drain, restore).
+// Top-level tests: PFC watchdog (storm entry and exit, WATCHDOG drops, drain, restore, and
+// a port disable, ENABLE cleared, a map change and a queue cut in storm).
 // Entry and exit are timed from o_irq (IRQ bits 8 and 9 rise in E + 3 and X + 3).
 
 class stf_tests_wd extends stf_test_base;
@@ -16,6 +17,10 @@ class stf_tests_wd extends stf_test_base;
       "watchdog_restore": watchdog_restore();
       "watchdog_zero_credit": watchdog_zero_credit();
       "watchdog_incast": watchdog_incast();
+      "watchdog_port_disable": watchdog_port_disable();
+      "watchdog_enable_clear": watchdog_enable_clear();
+      "watchdog_map_change": watchdog_map_change();
+      "watchdog_cut": watchdog_cut();
       "env_wd_model": env_wd_model();
       default: found = 0;
     endcase
@@ -114,6 +119,46 @@ class stf_tests_wd extends stf_test_base;
   function int model_depth(int qq);
     return env.model.q[qq].size();
   endfunction
+
+  // The block's drain of queue qq done: QDEPTH 0 and DROP[DRAIN_WATCHDOG] at the model's
+  // count. Returns the cycle, -1 on time-out.
+  task wait_drained(int qq, int timeout, output longint done_at);
+    int v;
+    done_at = -1;
+    for (int c = 0; c < timeout; c += 20) begin
+      read_reg('h2000 + 4 * qq, v);
+      if (v == 0) begin
+        read_drop(DR_DRAIN_WATCHDOG, v);
+        if (v == env.model.drop_cnt[DR_DRAIN_WATCHDOG]) begin
+          done_at = env.sys.cycle;
+          return;
+        end
+      end
+      env.wait_cycles(20);
+    end
+  endtask
+
+  // Frames of fs the model dropped with reason r
+  function int dropped_with(stf_frame fs[$], drop_e r);
+    int n = 0;
+    foreach (fs[i]) if (env.model.dropped.exists(fs[i].id) && env.model.dropped[fs[i].id].reason == r) n++;
+    return n;
+  endfunction
+
+  // n frames of tc from src to port, 64 .. max_len bytes, kept in fs
+  function void send_list(int src, int port, int tc, int n, int max_len, ref stf_frame fs[$]);
+    for (int k = 0; k < n; k++) begin
+      stf_frame f = env.new_frame(src, tc, port_map_t'(1) << port, urange(64, max_len));
+      env.send(f, src);
+      fs.push_back(f);
+    end
+  endfunction
+
+  // A counter register against the model after the counters' lag (16 cycles)
+  task check_drop(drop_e r, string when);
+    env.wait_cycles(20);
+    env.check_reg('h3200 + 4 * r, env.model.drop_cnt[r], $sformatf("%s: DROP[%s]", when, r.name()));
+  endtask
 
   // TC3 frames from src to port at load_pct, n of them, 64 .. max_len bytes
   function int send_tc(int src, int port, int tc, int n, int max_len);
@@ -522,6 +567,422 @@ class stf_tests_wd extends stf_test_base;
              env.sb.frames_out_tc[target][tc] - out_before);
     if (env.sb.frames_out_tc[target][tc] - out_before != after_sent)
       stf_status::soft_error("frames after the restore not all delivered");
+    check_wd_regs("end");
+    env.final_checks();
+  endtask
+
+  // ------------------------------------------------------------------ watchdog_port_disable
+
+  // Port disabled while its lossless queue is in storm and its drain is in progress, a
+  // lossy queue of the port held by a pause: the stormed queue stays in storm and its
+  // frames drain as DRAIN_WATCHDOG, the lossy frames as DRAIN_DISABLED, arrivals drop
+  // PORT_DISABLED; the exit comes at the model's X with the port still disabled; after the
+  // port is enabled again its frames are delivered.
+  task watchdog_port_disable();
+    int port = 3;
+    int tc = 3;
+    int qq = env.model.uc_queue(port, tc);
+    int ql = env.model.uc_queue(port, LOSSY_A);
+    int ll_srcs[4] = '{1, 2, PORTS_PER_PIPE + 1, PORTS_PER_PIPE + 2};
+    int src_lossy = 0;
+    int tick = 100, detect = 10, restore = 10;
+    int depth_e, depth_dis, lossy_queued, ll_queued, v;
+    int late_sent = 0, after_sent = 0, out_before;
+    int dis_before;
+    longint done_at;
+    wd_config(tick, detect, restore);
+    pause_tc_on(port, tc);
+    pause_tc_on(port, LOSSY_A);
+    foreach (ll_srcs[k]) begin
+      int cells = 0;
+      set_load(ll_srcs[k], 100);
+      while (cells < 120) begin
+        stf_frame f = env.new_frame(ll_srcs[k], tc, port_map_t'(1) << port, urange(1000, 3000));
+        env.send(f, ll_srcs[k]);
+        cells += f.nbeats();
+      end
+    end
+    set_load(src_lossy, 50);
+    for (int n = 0; n < 6; n++)
+      env.send(env.new_frame(src_lossy, LOSSY_A, port_map_t'(1) << port, urange(64, 1500)), src_lossy);
+    env.wait_cycles(3000);
+    ll_queued = model_depth(qq);
+    lossy_queued = model_depth(ql);
+    if (ll_queued < 8 || lossy_queued != 6)
+      stf_status::fail($sformatf("%0d lossless and %0d lossy frames queued behind the pauses (want 8+ and 6)",
+                                 ll_queued, lossy_queued));
+    wd_enable();
+    expect_entry(qq, detect * tick + 3 * tick, "port disable");
+    read_reg('h2000 + 4 * qq, depth_e);
+    dis_before = env.model.drop_cnt[DR_DRAIN_DISABLED];
+    env.csr_write('h0018, ~(32'h1 << port) & ((32'h1 << NUM_PORTS) - 1));
+    read_reg('h2000 + 4 * qq, depth_dis);
+    $display("WD port disable: %0d lossless frames in storm (QDEPTH %0d after E, %0d after the disable), %0d lossy frames queued",
+             ll_queued, depth_e, depth_dis, lossy_queued);
+    if (depth_dis == 0) stf_status::fail("the storm drain was over before the port was disabled: case not reached");
+    if (env.model.drop_cnt[DR_DRAIN_DISABLED] - dis_before != lossy_queued)
+      stf_status::soft_error($sformatf("model drained %0d frames DRAIN_DISABLED, %0d lossy frames were queued",
+                                       env.model.drop_cnt[DR_DRAIN_DISABLED] - dis_before, lossy_queued));
+    check_wd_regs("port disabled in storm");
+    // arrivals while disabled: PORT_DISABLED, lossless and lossy alike
+    set_load(PORTS_PER_PIPE + 3, 100);
+    late_sent += send_tc(PORTS_PER_PIPE + 3, port, tc, 4, 1500);
+    late_sent += send_tc(PORTS_PER_PIPE + 3, port, LOSSY_A, 4, 1500);
+    wait_drained(qq, 40000, done_at);
+    if (done_at < 0) stf_status::fail("stormed queue of the disabled port not drained within 40,000 cycles");
+    for (int c = 0; c < 200; c += 20) begin
+      read_reg('h2000 + 4 * ql, v);
+      if (v == 0) break;
+      env.wait_cycles(20);
+    end
+    if (v != 0) stf_status::soft_error($sformatf("lossy queue of the disabled port: QDEPTH %0d after the drain", v));
+    $display("WD port disable: drained %0d cycles after E; DRAIN_WATCHDOG %0d, DRAIN_DISABLED %0d, PORT_DISABLED %0d (model)",
+             done_at - env.model.wd.entry_at[qq][0], env.model.drop_cnt[DR_DRAIN_WATCHDOG],
+             env.model.drop_cnt[DR_DRAIN_DISABLED], env.model.drop_cnt[DR_PORT_DISABLED]);
+    check_drop(DR_DRAIN_WATCHDOG, "drained");
+    check_drop(DR_DRAIN_DISABLED, "drained");
+    if (env.model.drop_cnt[DR_PORT_DISABLED] < late_sent)
+      stf_status::soft_error($sformatf("%0d arrivals to the disabled port, %0d dropped PORT_DISABLED",
+                                       late_sent, env.model.drop_cnt[DR_PORT_DISABLED]));
+    if (env.model.drop_cnt[DR_DRAIN_WATCHDOG] < ll_queued)
+      stf_status::soft_error($sformatf("model drained %0d frames DRAIN_WATCHDOG, %0d were queued before the enable",
+                                       env.model.drop_cnt[DR_DRAIN_WATCHDOG], ll_queued));
+    foreach (ll_srcs[k])
+    if (env.port_vif.pfc_xoff[ll_srcs[k]][tc] !== 1'b0)
+      stf_status::soft_error($sformatf("o_pfc_xoff[%0d][%0d] still high after the drain", ll_srcs[k], tc));
+    // still in storm with the pause high: no exit while disabled
+    env.wait_cycles(3 * tick);
+    check_wd_regs("disabled, drained, pause high");
+    stf_status::checkpoint();
+    // the pause clears: exit after RESTORE, the port still disabled
+    env.pause.set(port, tc, 0);
+    env.pause.set(port, LOSSY_A, 0);
+    expect_exit(qq, restore * tick + 3 * tick, "port disable");
+    check_wd_regs("exit while disabled");
+    wait_sent(200);
+    check_quiet_pool("port disabled, after the exit");
+    // enabled again: frames to the port delivered
+    env.csr_write('h0018, (32'h1 << NUM_PORTS) - 1);
+    env.sb.disable_cut_port.delete();
+    env.wait_cycles(20);
+    out_before = env.sb.frames_out[port];
+    after_sent += send_tc(1, port, tc, 6, 3000);
+    after_sent += send_tc(src_lossy, port, LOSSY_A, 6, 1500);
+    run_traffic();
+    env.print_drops();
+    $display("WD port disable: after the re-enable %0d sent, %0d delivered", after_sent,
+             env.sb.frames_out[port] - out_before);
+    if (env.sb.frames_out[port] - out_before != after_sent)
+      stf_status::soft_error("frames after the re-enable not all delivered");
+    check_wd_regs("end");
+    env.final_checks();
+  endtask
+
+  // ------------------------------------------------------------------ watchdog_enable_clear
+
+  // ENABLE cleared while one queue is in storm and a second (TC 4 of the same port) is
+  // counting toward DETECT, with 64-byte TC 3 frames arriving at line rate across the
+  // write: from w + 2 no storm (WD_STORM 0, no exit counted, no exit interrupt), arrivals
+  // admitted from the model's cycle on; with ENABLE set again both queues count from 0 and
+  // enter at one tick (two entries counted); both exit at one tick after the pauses clear.
+  task watchdog_enable_clear();
+    int port = 3;
+    int tc_a = 3;
+    int tc_b = 4;
+    int qa = env.model.uc_queue(port, tc_a);
+    int qb = env.model.uc_queue(port, tc_b);
+    int src_a = 1, src_b = PORTS_PER_PIPE + 1, src_s = 2;
+    int tick = 100, detect = 10, restore = 10;
+    int wd_before, admitted, v, timer_b;
+    longint done_at, w_clear, rise, e2;
+    wd_config(tick, detect, restore);
+    pause_tc_on(port, tc_a);
+    set_load(src_a, 100);
+    void'(send_tc(src_a, port, tc_a, 8, 1500));
+    for (int c = 0; c < 5000 && model_depth(qa) < 8; c++) env.wait_cycles(1);
+    wd_enable();
+    expect_entry(qa, detect * tick + 3 * tick, "enable clear, first");
+    wait_drained(qa, 20000, done_at);
+    if (done_at < 0) stf_status::fail("first stormed queue not drained within 20,000 cycles");
+    // the second queue paused with frames: W from its head, timer below DETECT at the clear
+    pause_tc_on(port, tc_b);
+    set_load(src_b, 100);
+    void'(send_tc(src_b, port, tc_b, 4, 1500));
+    for (int c = 0; c < 20000 && env.model.wd.timer[qb][0] < detect - 5; c++) env.wait_cycles(1);
+    // 64-byte lossless frames at line rate across the write: WATCHDOG before, kept after
+    set_load(src_s, 100);
+    void'(send_tc(src_s, port, tc_a, 100, 64));
+    env.wait_cycles(2 * tick);
+    timer_b = env.model.wd.timer[qb][0];
+    if (timer_b < detect - 4 || env.model.wd.storm_next(qb, 0) || !env.model.wd.lanes_agree(qb))
+      stf_status::fail($sformatf("second queue's model timer %0d ticks (storm %0d) at the clear, not %0d",
+                                 timer_b, env.model.wd.storm_next(qb, 0), detect - 3));
+    wd_before = env.model.drop_cnt[DR_WATCHDOG];
+    if (wd_before == 0) stf_status::fail("no arrival dropped WATCHDOG before the clear");
+    env.csr_write('h0400, 0);
+    env.wait_cycles(4);
+    w_clear = env.model.wd.exit_at[qa][0] - 2;  // the model's storms end at w + 2
+    check_wd_regs("ENABLE cleared");
+    read_reg('h0010, v);
+    if (v[IRQ_EXIT]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%03h: exit bit set by clearing ENABLE", v));
+    wait_sent(200);
+    admitted = model_depth(qa);
+    $display("WD enable clear: ENABLE cleared at %0d; arrivals in storm WATCHDOG %0d, after the clear %0d queued (model); second queue's timer was %0d",
+             w_clear, env.model.drop_cnt[DR_WATCHDOG], admitted, timer_b);
+    if (admitted == 0) stf_status::soft_error("the line-rate arrivals did not straddle the clear");
+    // ENABLE clear: both queues paused with frames, no entry for more than DETECT ticks
+    env.wait_cycles((detect + 3) * tick);
+    read_reg('h0010, v);
+    if (env.sys.irq === 1'b1 || v[IRQ_ENTRY] || v[IRQ_EXIT])
+      stf_status::soft_error($sformatf("ENABLE clear, pauses held: o_irq %0b, IRQ_STATUS 0x%03h", env.sys.irq, v));
+    if (env.model.wd.entries[0] != 1) stf_status::soft_error("model entered storm with ENABLE clear");
+    check_wd_regs("ENABLE clear, pauses held");
+    stf_status::checkpoint();
+    // set again: timers from 0, both queues enter at the same tick
+    wd_enable();
+    e2 = env.model.wd.predict(env.model.wd.enable_cycle + 1, detect);
+    wait_irq(detect * tick + 3 * tick, rise);
+    for (int c = 0; c < 2 * tick && !(env.model.wd.lanes_agree(qa) && env.model.wd.lanes_agree(qb)); c++)
+      env.wait_cycles(1);
+    $display("WD enable clear: set again at %0d, E from o_irq %0d, predicted %0d, model E %0d / %0d",
+             env.model.wd.enable_cycle, rise - 3, e2, env.model.wd.entry_at[qa][0], env.model.wd.entry_at[qb][0]);
+    if (rise < 0) stf_status::fail("no storm entry after ENABLE was set again");
+    if (rise - 3 != env.model.wd.entry_at[qa][0] || rise - 3 != env.model.wd.entry_at[qb][0] ||
+        env.model.wd.entry_at[qa][0] != e2)
+      stf_status::soft_error($sformatf("entries after the re-enable: E = %0d from o_irq, model %0d and %0d, predicted %0d",
+                                       rise - 3, env.model.wd.entry_at[qa][0], env.model.wd.entry_at[qb][0], e2));
+    clear_irq(IRQ_ENTRY);
+    check_wd_regs("both in storm");
+    wait_drained(qa, 40000, done_at);
+    if (done_at >= 0) wait_drained(qb, 40000, done_at);
+    if (done_at < 0) stf_status::fail("queues not drained within 40,000 cycles after the second entry");
+    // both pauses clear in one cycle: both exit at one tick
+    env.pause.set(port, tc_a, 0);
+    env.pause.set(port, tc_b, 0);
+    wait_irq(restore * tick + 3 * tick, rise);
+    env.wait_cycles(2);
+    $display("WD enable clear: X from o_irq %0d, model X %0d / %0d", rise - 3, env.model.wd.exit_at[qa][0],
+             env.model.wd.exit_at[qb][0]);
+    if (rise < 0) stf_status::fail("no storm exit after the pauses cleared");
+    if (rise - 3 != env.model.wd.exit_at[qa][0] || rise - 3 != env.model.wd.exit_at[qb][0])
+      stf_status::soft_error("exits not at the model's X");
+    clear_irq(IRQ_EXIT);
+    check_wd_regs("after the exits");
+    run_traffic();
+    env.print_drops();
+    check_wd_regs("end");
+    env.final_checks();
+  endtask
+
+  // ------------------------------------------------------------------ watchdog_map_change
+
+  // TC_QMAP changed while a queue is in storm: a lossy TC mapped onto the stormed queue
+  // drops WATCHDOG (the write is not refused: no lossless TC moves); after the drain the
+  // storm TC mapped away (accepted: LL_USED and HR_USED 0); the exit watches the storm
+  // TC's pause, not that of the TC now mapped to the queue.
+  task watchdog_map_change();
+    int port = 3;
+    int tc = 3;
+    int qq = env.model.uc_queue(port, tc);
+    int q_new = env.model.uc_queue(port, LOSSY_B);  // the storm TC's queue after the change
+    int local_qq = env.model.tc_qmap[tc];
+    int ll_srcs[2] = '{1, PORTS_PER_PIPE + 1};
+    int src_lossy = PORTS_PER_PIPE + 2;
+    int tick = 100, detect = 10, restore = 10;
+    int v, out_tc, out_lossy, sent_tc, sent_lossy;
+    stf_frame lossy_in_storm[$], lossy_late[$];
+    bit [31:0] qmap;
+    longint done_at;
+    wd_config(tick, detect, restore);
+    pause_tc_on(port, tc);
+    foreach (ll_srcs[k]) begin
+      set_load(ll_srcs[k], 100);
+      void'(send_tc(ll_srcs[k], port, tc, 8, 3000));
+    end
+    for (int c = 0; c < 5000 && model_depth(qq) < 8; c++) env.wait_cycles(1);
+    wd_enable();
+    expect_entry(qq, detect * tick + 3 * tick, "map change");
+    // the lossy TC onto the stormed queue, while its drain may still run
+    qmap = env.model.reg_value('h0020);
+    qmap[3*LOSSY_A+:3] = 3'(local_qq);
+    env.csr_write('h0020, qmap);
+    if (env.last_write_err) stf_status::soft_error("TC_QMAP write moving only a lossy TC refused in storm");
+    if (env.model.uc_queue(port, LOSSY_A) != qq) stf_status::fail("model map not changed");
+    set_load(src_lossy, 100);
+    send_list(src_lossy, port, LOSSY_A, 6, 1500, lossy_in_storm);
+    wait_sent(100);
+    $display("WD map change: TC %0d mapped to stormed queue %0d; %0d of its %0d frames dropped WATCHDOG (model)",
+             LOSSY_A, qq, dropped_with(lossy_in_storm, DR_WATCHDOG), lossy_in_storm.size());
+    if (dropped_with(lossy_in_storm, DR_WATCHDOG) != lossy_in_storm.size())
+      stf_status::soft_error("lossy arrivals mapped to the stormed queue not all dropped WATCHDOG");
+    check_drop(DR_WATCHDOG, "lossy TC mapped to the stormed queue");
+    wait_drained(qq, 40000, done_at);
+    if (done_at < 0) stf_status::fail("stormed queue not drained within 40,000 cycles");
+    read_reg('h0088, v);
+    if (v != 0) stf_status::fail($sformatf("LL_USED %0d after the drain", v));
+    read_reg('h008C, v);
+    if (v != 0) stf_status::fail($sformatf("HR_USED %0d after the drain", v));
+    // the storm TC mapped away from its queue: the queue keeps its storm and its storm TC
+    qmap = env.model.reg_value('h0020);
+    qmap[3*tc+:3] = 3'(env.model.tc_qmap[LOSSY_B]);
+    env.csr_write('h0020, qmap);
+    if (env.last_write_err) stf_status::soft_error("TC_QMAP write moving the storm TC refused with LL_USED and HR_USED 0");
+    if (env.model.uc_queue(port, tc) != q_new) stf_status::fail("model map not changed");
+    check_wd_regs("storm TC mapped away");
+    // the TC now on the queue paused, the storm TC's pause still high: no exit
+    pause_tc_on(port, LOSSY_A);
+    env.wait_cycles((restore + 3) * tick);
+    if (env.model.wd.exits[0] != 0 || env.sys.irq === 1'b1)
+      stf_status::soft_error("storm exit while the storm TC was paused");
+    check_wd_regs("storm TC still paused");
+    // arrivals of the lossy TC in storm still drop
+    send_list(src_lossy, port, LOSSY_A, 4, 1500, lossy_late);
+    wait_sent(100);
+    if (dropped_with(lossy_late, DR_WATCHDOG) != lossy_late.size())
+      stf_status::soft_error("lossy arrivals to the stormed queue not dropped WATCHDOG after the second write");
+    check_drop(DR_WATCHDOG, "storm TC mapped away");
+    stf_status::checkpoint();
+    // the storm TC's pause clears, the mapped TC's stays: exit at the model's X
+    env.pause.set(port, tc, 0);
+    expect_exit(qq, restore * tick + 3 * tick, "map change");
+    check_wd_regs("after the exit");
+    // after the exit: the lossy TC queued in the old storm queue behind its pause, the
+    // storm TC in its new queue; both delivered
+    out_tc = env.sb.frames_out_tc[port][tc];
+    out_lossy = env.sb.frames_out_tc[port][LOSSY_A];
+    sent_lossy = send_tc(src_lossy, port, LOSSY_A, 6, 1500);
+    sent_tc = send_tc(ll_srcs[0], port, tc, 6, 3000);
+    wait_sent(300);
+    if (model_depth(qq) == 0) stf_status::soft_error("lossy frames not queued in the old storm queue after the exit");
+    env.pause.set(port, LOSSY_A, 0);
+    run_traffic();
+    env.print_drops();
+    $display("WD map change: after the exit TC %0d %0d of %0d delivered (queue %0d), TC %0d %0d of %0d (queue %0d)",
+             tc, env.sb.frames_out_tc[port][tc] - out_tc, sent_tc, q_new, LOSSY_A,
+             env.sb.frames_out_tc[port][LOSSY_A] - out_lossy, sent_lossy, qq);
+    if (env.sb.frames_out_tc[port][tc] - out_tc != sent_tc ||
+        env.sb.frames_out_tc[port][LOSSY_A] - out_lossy != sent_lossy)
+      stf_status::soft_error("frames after the exit not all delivered");
+    check_wd_regs("end");
+    env.final_checks();
+  endtask
+
+  // ------------------------------------------------------------------ watchdog_cut
+
+  // A double-bit error in the NEXT (or, +CUT_MEM=2, INFO) word that the first frame
+  // enqueued after arming the injector writes, in a paused lossless queue that then
+  // enters storm: the drain takes the frames before it (DRAIN_WATCHDOG), the cut the rest
+  // (lost, LEAKED, Q_CUT, IRQ bit 6), and the queue stays in storm until its pause clears.
+  task watchdog_cut();
+    int port = 1;
+    int tc = 3;
+    int qq = env.model.uc_queue(port, tc);
+    int srcs[3] = '{2, PORTS_PER_PIPE + 1, PORTS_PER_PIPE + 2};
+    int mem = 1;
+    int tick = 100, detect = 10, restore = 10;
+    stf_frame ahead[$], cut_off[$];  // frames sent before and after the arm
+    int lost_cells, lost_model, late_sent, sent_after, out_before, v;
+    bit tail_lost = 0;
+    stf_frame tail_at_arm;
+    void'($value$plusargs("CUT_MEM=%d", mem));
+    wd_config(tick, detect, restore);
+    pause_tc_on(port, tc);
+    // below XOFF_TH from each source in every build: nothing held back by the peer
+    for (int k = 0; k < 2; k++) begin
+      set_load(srcs[k], 100);
+      for (int n = 0; n < 3; n++) begin
+        stf_frame f = env.new_frame(srcs[k], tc, port_map_t'(1) << port, urange(200, 1000));
+        env.send(f, srcs[k]);
+        ahead.push_back(f);
+      end
+    end
+    wait_sent(300);
+    // the queue's tail in enqueue order (the model's queue)
+    foreach (ahead[i]) if (ahead[i].id == env.model.q[qq][$].frame.id) tail_at_arm = ahead[i];
+    if (tail_at_arm == null) stf_status::fail("the queue's tail is not a frame sent before the arm");
+    // the next NEXT (INFO) write is the enqueue of the first frame below
+    env.csr_write('h00A0, 32'h8000_0300 | mem);
+    env.wait_cycles(20);
+    set_load(srcs[2], 100);
+    for (int n = 0; n < 4; n++) begin
+      stf_frame f = env.new_frame(srcs[2], tc, port_map_t'(1) << port, urange(200, 1000));
+      env.send(f, srcs[2]);
+      cut_off.push_back(f);
+    end
+    wait_sent(300);
+    if (drops_other_than(DR_NONE) != 0) stf_status::fail("frames dropped before the storm");
+    if (model_depth(qq) != ahead.size() + cut_off.size())
+      stf_status::fail($sformatf("%0d frames queued, %0d sent", model_depth(qq), ahead.size() + cut_off.size()));
+    wd_enable();
+    expect_entry(qq, detect * tick + 3 * tick, "cut");
+    for (int c = 0; c < 40000; c += 20) begin
+      read_reg('h3360, v);
+      if (v != 0) break;
+      env.wait_cycles(20);
+    end
+    if (v != 1) stf_status::fail($sformatf("Q_CUT %0d after the storm drain", v));
+    for (int c = 0; c < 20000; c += 20) begin
+      read_reg('h2000 + 4 * qq, v);
+      if (v == 0) break;
+      env.wait_cycles(20);
+    end
+    if (v != 0) stf_status::fail($sformatf("QDEPTH %0d after the cut", v));
+    // The model drained every frame at E. The cut takes the frames enqueued after the arm;
+    // the frame at the queue's tail then, whose NEXT word the first of them writes (INFO:
+    // the frame before the bad one), is drained or lost: the interface specification does
+    // not say which, so both are accepted, told apart by DROP[DRAIN_WATCHDOG], and every
+    // other count is checked against the one taken.
+    env.wait_cycles(20);
+    read_drop(DR_DRAIN_WATCHDOG, v);
+    if (v == ahead.size() - 1) begin
+      tail_lost = 1;
+      cut_off.push_front(tail_at_arm);
+    end else if (v != ahead.size()) begin
+      stf_status::soft_error($sformatf("DROP[DRAIN_WATCHDOG] %0d after the cut: %0d frames were ahead of the bad word",
+                                       v, ahead.size()));
+    end
+    lost_cells = 0;
+    foreach (cut_off[i]) lost_cells += cut_off[i].cells_stored();
+    lost_model = env.model.wd_cut(port, cut_off);
+    env.expect_leak = env.model.leaked;
+    env.expect_uncorr[mem] = 1;
+    env.audit_unchecked = 1;
+    begin
+      string tail_fate = tail_lost ? "lost" : "drained";
+      $display("WD cut: %0d frames ahead of the bad word, the tail one %s; %0d frames (%0d cells, model %0d) lost to the cut",
+               ahead.size(), tail_fate, cut_off.size(), lost_cells, lost_model);
+    end
+    if (lost_model != lost_cells)
+      stf_status::soft_error($sformatf("model released %0d cells of the cut frames, %0d stored", lost_model, lost_cells));
+    check_drop(DR_DRAIN_WATCHDOG, "cut in storm");
+    read_reg('h0098, v);
+    if (v != lost_cells) stf_status::soft_error($sformatf("LEAKED %0d, cells lost to the cut %0d", v, lost_cells));
+    read_reg('h0010, v);
+    if (!v[6]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%03h: queue cut bit clear", v));
+    env.csr_write('h0010, 32'h40);
+    check_quiet_pool("cut in storm");
+    for (int i = 0; i < NUM_PORTS; i++)
+    if (env.port_vif.pfc_xoff[i][tc] !== 1'b0)
+      stf_status::soft_error($sformatf("o_pfc_xoff[%0d][%0d] high after the cut", i, tc));
+    // the storm state is kept: arrivals drop WATCHDOG
+    check_wd_regs("after the cut");
+    late_sent = send_tc(srcs[0], port, tc, 3, 1500);
+    wait_sent(100);
+    if (env.model.drop_cnt[DR_WATCHDOG] != late_sent)
+      stf_status::soft_error("arrivals after the cut not dropped WATCHDOG");
+    check_drop(DR_WATCHDOG, "after the cut");
+    stf_status::checkpoint();
+    env.pause.set(port, tc, 0);
+    expect_exit(qq, restore * tick + 3 * tick, "cut");
+    env.wait_cycles(2 * tick);
+    out_before = env.sb.frames_out_tc[port][tc];
+    sent_after = send_tc(srcs[1], port, tc, 6, 3000);
+    run_traffic();
+    env.print_drops();
+    $display("WD cut: after the exit %0d sent, %0d delivered", sent_after,
+             env.sb.frames_out_tc[port][tc] - out_before);
+    if (env.sb.frames_out_tc[port][tc] - out_before != sent_after)
+      stf_status::soft_error("frames after the exit not all delivered");
     check_wd_regs("end");
     env.final_checks();
   endtask
