@@ -321,7 +321,7 @@ for the plan; the fix is in the interface specification and the design.
      - Drain dequeues ignore the shapers and charge nothing; T is capped at BURST.
      - ``tb_stf_sch_shp`` (an idle queue fills exactly to BURST and then sends BURST to
        BURST + a frame); ``shaper_pause_drain`` (pause and disabled-port drain with
-       shapers on; on mixed_b listed as a known test fault).
+       shapers on, default and mixed_b).
    * - 37
      - Both stf_sch instances answer the shared ``SHP_OVERHEAD``; stf_csr's one-hit
        assertion fires. An all-ones "unlimited" reset value makes 0x4000 read non-zero
@@ -335,8 +335,8 @@ PFC watchdog
 ------------
 
 Cases worked through the plan while the watchdog was designed. Tests named ``watchdog_*``
-are written against the reference model from the interface specification and do not
-exist yet; ``wd_bringup`` is the directed test of the design.
+are written against the reference model from the interface specification; ``wd_bringup``
+is the directed test of the design.
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +387,8 @@ exist yet; ``wd_bringup`` is the directed test of the design.
        tick: a counter stepped once a cycle counts one entry.
      - minor
      - Entry and exit counts are popcounts (groups of 16, then the sum).
-     - ``watchdog_storm`` (not yet: two TCs of one port).
+     - ``watchdog_enable_clear`` (TC 3 and TC 4 of one port enter at one tick after
+       ``ENABLE`` is set again: ``WD_ENTRIES`` as the model, both exit at one tick).
    * - 43
      - Pause toggling at a period below RESTORE: a restore timer that sums clear time
        ends the storm while the peer still storms.
@@ -401,7 +402,9 @@ exist yet; ``wd_bringup`` is the directed test of the design.
      - serious
      - A stormed queue leaves only through the drain context (``DRAIN_WATCHDOG``) until
        its exit; one dequeue per pipe a cycle, the picker only without a normal one.
-     - Assertions ``a_storm_not_normal``, ``a_wd_deq_storm``; a test: not yet.
+     - Assertions ``a_storm_not_normal``, ``a_wd_deq_storm``; ``watchdog_port_disable``
+       (the port disabled during the storm drain: ``DRAIN_WATCHDOG`` and
+       ``DRAIN_DISABLED`` as the model, every cell freed once).
    * - 45
      - Port drain reads tag their return {last, port}, using every tag bit in the default
        build: a watchdog drain return would be taken for a port's.

@@ -14,13 +14,6 @@ Failing tests
   the block's ``LL_USED`` 22 cells above the model's (P and HR of the PG equal). Neither
   cause is found yet: a possible fault of the block's lossless accounting or of the
   model's pause count around a port disable, unresolved.
-* ``watchdog_incast`` (default seed 76, mixed_b seed 77): passed on the watchdog branch
-  alone; with the environment's free-plus-in-use check (on in every test since this
-  release) it fails during the storm drain: the model releases the stormed queue's
-  frames at the storm entry, the block as its drain frees the cells (2,370 cells in use,
-  the model accounting 0). A fault of the test bench's check, which is not held while a
-  watchdog drain runs (it is held after a port disable); holding it by the model's drain
-  estimate did not cover the run and was not kept.
 * ``unicast_9216`` on mixed_a (seed 26): 9,216-byte lossy line-rate permutation traffic at
   reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this
@@ -44,21 +37,13 @@ Failing tests
   which the model counts as waiting). With the job FIFO entered 3 cycles before the first
   pair (``+MC_FIFO_LEAD=3``) seed 1 passes but ``mc_overload`` seed 2 fails; no single
   entry time (3 … 8) fits both. Same open question as above.
-* ``shaper_pause_drain`` on mixed_b (seed 89): the rate check after the pause finds 7.8
-  Gb/s for a queue shaped at 5 Gb/s. A fault of the test, not of the shapers: with XOFF_TH
-  64 cells the lossless queue holds less than its BURST when the pause ends and its
-  source (30 % of line rate, stopped by PFC) refills it slower than the bucket empties, so
-  the queue is not backlogged and its unspent burst shows in the window; the prefix bound
-  R_B (n + K) + BURST + L holds. To fix: feed the queue at line rate, and check the window
-  only while the queue is backlogged.
 
 Features not yet built
 ----------------------
 
 * ``make mutants`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the Makefile yet.
 * Tests not written yet: all enqueues on one ``stf_qm`` node bank (``qm_one_bank``: the
-  node bank of an enqueue is not visible at the ports); a port disabled while its queue
-  is in storm; see the design review table.
+  node bank of an enqueue is not visible at the ports); see the design review table.
 
 Verification limits
 -------------------
@@ -87,9 +72,28 @@ Verification limits
   drains are not predicted (the specification says so); the ``o_pfc_xoff`` check is held
   off for 500 cycles plus 16 a drained cell. Storm timing is exact only while the queue is
   not being served when its pause rises (the model takes a frame off the head at its first
-  egress beat); the tests arrange that. Port disable with a queue in storm, ``ENABLE``
-  cleared in storm, a map change in storm and a queue cut in storm are modelled but not
-  tested.
+  egress beat); the tests arrange that. The free-plus-in-use check adds the cells a drain
+  still holds (``QDEPTH`` of each drained queue above the model's U) to the accounted cells
+  and allows one frame (72 cells) more below them per pipe draining, until ``QDEPTH``
+  reaches the model's U; a poll in whose reads the model drains a queue is dropped and
+  counted (one in ``watchdog_incast`` default, seed 76).
+* Watchdog events in storm (``watchdog_port_disable``, ``watchdog_enable_clear``,
+  ``watchdog_map_change``, ``watchdog_cut``), what they leave out: the port is disabled
+  during the drain, but the split of frames still queued at X between ``DRAIN_WATCHDOG``
+  and ``DRAIN_DISABLED`` (the drain time is not predicted), and a disabled port's queue
+  never entering storm (a disabled port holds no frame for long), are not tested.
+  ``ENABLE`` is cleared only after the drain has ended: a frame finishing its drain after
+  the clear, and frames still queued then (sent normally), are not tested; the SOP edge at
+  w + 2 is checked to the spacing of 64-byte frames at line rate (about 11 cycles), not to
+  the cycle. The storm TC is mapped away only after the drain (the ``TC_QMAP`` rule
+  refuses it while ``LL_USED`` or ``HR_USED`` is not 0). For the queue cut the
+  specification does not say whether the frame at the queue's tail when the injector is
+  armed (the one whose NEXT word the next enqueue writes, or the one ahead of the frame
+  with the bad INFO) is lost or drained; ``watchdog_cut`` accepts either, tells them apart
+  by ``DROP[12]`` and checks every other count against that one. The block lost it with
+  NEXT in every run (default seeds 1 … 3 and 78, reduced 1 … 4 and 79, mixed_b 1) and
+  drained it with INFO (default seeds 2 and 80); ``cut_leak`` loses it in normal service
+  too (6 of 24 frames lost, 5 sent after the arm, seed 64).
 * ``watchdog_restore`` on the reduced build once saw ``o_pfc_xoff[1][4]`` low where the
   model had XOFF, two ticks after a storm exit (seed 73, test code before the pool
   read-back after the exit); it did not recur after that change moved the traffic by a
@@ -234,7 +238,9 @@ Weaknesses
   the specification's 9,216; ``dwrr_shares`` keeps the tight check on its own traffic.
 * The free-plus-in-use check bounds cells in use between Σ P − (2 × 78 + credits + beats
   sent of the frames in progress) and Σ P + SKID, as no tighter figure is visible; it is
-  held 5,000 cycles after a port disable and off after a double-bit flip or queue cut.
+  held 5,000 cycles after a port disable and off after a double-bit flip or queue cut;
+  during a watchdog drain it adds the cells the drain holds (Verification limits, watchdog
+  tests).
 * ``incast_line_rate`` sets XOFF_TH 32 and XON_TH 16 on TCs 3 and 4 (the reduced build's
   reset values) so that ten XOFF/XON cycles per PG fit in about 650,000 cycles; at the
   default build's 128 / 64 the sustained incast is not run. The headroom a PG takes after

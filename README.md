@@ -92,7 +92,7 @@ placement: ideal clock, no wire load, no buffering of high-fanout nets, and the 
 | Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports; a frame cut by a disable ends on a kept credit | built, tested |
 | Multicast: replication two copies a cycle, suppression, refcounts, whole-packet release at a fixed lag after the last copy, 16-context reclaim walker | built, tested |
 | WRED and ECN: per-queue profiles (min, max, slope, WRED/ECN enable), one LFSR per evaluation point, lossless frames marked only | built, unit testbench; top-level WRED test pending |
-| PFC watchdog: storm timer per unicast queue on a prescaled tick, `WATCHDOG` drops at SOP, a drain context per pipe (no credit, no ROB slot, free cycles only), restore after the pause clears, entry and exit interrupts | built, tested against the model (`watchdog_storm`, `watchdog_restore`, `watchdog_zero_credit`; `watchdog_incast` known, a test-bench check) and by directed tests (`wd_bringup`, `wd_bringup_rate`) |
+| PFC watchdog: storm timer per unicast queue on a prescaled tick, `WATCHDOG` drops at SOP, a drain context per pipe (no credit, no ROB slot, free cycles only), restore after the pause clears, entry and exit interrupts | built, tested against the model (`watchdog_storm`, `watchdog_restore`, `watchdog_zero_credit`, `watchdog_incast`; a port disable, `ENABLE` cleared, a map change and a queue cut in storm: `watchdog_port_disable`, `watchdog_enable_clear`, `watchdog_map_change`, `watchdog_cut`) and by directed tests (`wd_bringup`, `wd_bringup_rate`) |
 | Registers (APB4), 64-bit statistics in counter RAMs (per queue, per port, PFC transitions), PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested (unit testbenches of stf_csr and its statistics; every per-queue and per-port counter against the model at the end of every top-level test) |
 
 ## Measured results
@@ -118,7 +118,7 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | headroom, one PG, store-and-forward peer: jumbo at XOFF, 850 cycles of 129 B frames, jumbo finished after the stop | ≤ 193, no drop | peak 156 cells, no drop | `make test`: `hr_two_jumbo` |
 | shaper rate, 100 Mb/s … 25 Gb/s buckets (unit testbench, 300,000-cycle window) | ≤ 0.1 % error above 100 Mb/s | refill credited within 0.0156 % of the rate asked (seeds 1, 2); every window bound of the interface specification held | `make test`: `unit stf_sch_shp` |
 | PFC watchdog storm: a lossless queue paused forever, traffic still arriving | entry as specified; drained; other TCs at line rate | entry cycle (from `o_irq`) equal to the model's; 44 frames drained (`DRAIN_WATCHDOG` as the model) in 2,259 cycles; the port's two lossy TCs 12.78 + 11.69 Gb/s during the drain | `make test`: `watchdog_storm` |
-| PFC watchdog under 15-to-1 incast, egress paused forever | no lossless drop before DETECT, headroom ≤ 193 | no drop before the entry, peak headroom 84 cells (default), 65 (mixed_b); only `WATCHDOG` drops after; counters as the model after the restore: measured before integration; in this tree the test fails on the environment's free-cell check during the drain (known issues) | `make test`: `watchdog_incast` |
+| PFC watchdog under 15-to-1 incast, egress paused forever | no lossless drop before DETECT, headroom ≤ 193 | no drop before the entry, peak headroom 81 cells (default, seed 76), 60 (mixed_b, seed 77); only `WATCHDOG` drops after (48, 35), 64 and 21 frames drained; counters as the model after the restore; free plus in use checked during the drain (up to 2,370 and 781 cells held by it) | `make test`: `watchdog_incast` |
 | shaped queue rates, 1 / 5 / 12.5 Gb/s | within one frame plus the refresh bound | 0.993 / 5.037 / 12.56 Gb/s | `make test`: `shaper_queue_rate` |
 | shaped port, 10 Gb/s | as above | 10.017 Gb/s; SP queue served, DWRR shares within 98 bytes | `make test`: `shaper_port_rate`, `shaper_sp_dwrr` |
 | statistics at peak event rate: 64 B frames on 16 ports, 10 % bad, two-copy multicast | no counter event lost | every counter equal to the model's | `make test`: `counters_full_rate` |
