@@ -92,36 +92,40 @@ formal:
 	python3 formal/run_formal.py --build-dir $(B)/formal --jobs 4
 
 # ---- synth: OpenROAD flow synthesis (Yosys, slang) and slow-corner timing (OpenSTA) --
-# make synth [BUILD=reduced]: netlist, reports and timing in build/synth/<build>
+# make synth [BUILD=reduced] [SYN_JOBS=n]: each unit through the flow's synthesis step,
+# then stf_top with the units as black boxes, one netlist, timing (build/synth/<build>).
+# SYN_ONLY="stf_adm stf_qm" reruns those units and reuses the other units' netlists.
 BUILD     ?= default
+SYN_JOBS  ?= 3
+SYN_ONLY  ?=
 FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR   := $(B)/synth/$(BUILD)
-SYN_RES   := $(SYN_DIR)/results/asap7/stf_$(BUILD)/base
 ORFS      := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-             STF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=3
+             STF_BUILD=$(BUILD) WORK_HOME=$(CURDIR)/$(SYN_DIR)/vars
 
 synth:
-	@mkdir -p $(SYN_RES)/timing
-	rm -f $(SYN_RES)/timing/*
+	@mkdir -p $(SYN_DIR)/timing
+	rm -f $(SYN_DIR)/timing/*
 	start=$$(date +%s); \
-	TMPDIR=/tmp $(ORFS) synth > $(SYN_DIR)/orfs.log 2>&1 || { tail -30 $(SYN_DIR)/orfs.log; exit 1; }; \
-	echo $$(( $$(date +%s) - start )) > $(SYN_RES)/timing/synth_seconds
+	STF_SYN_ONLY="$(SYN_ONLY)" python3 syn/synth_units.py $(BUILD) $(SYN_DIR) $(SYN_JOBS) && \
+	echo $$(( $$(date +%s) - start )) > $(SYN_DIR)/timing/synth_seconds
 	$(MAKE) --no-print-directory synth-timing BUILD=$(BUILD)
 
 # Timing and report of the netlist that make synth left (also after a change of the SDC)
 synth-timing:
-	@test -f $(SYN_RES)/1_2_yosys.v || { echo "no netlist: run make synth BUILD=$(BUILD)"; exit 1; }
-	@mkdir -p $(SYN_RES)/timing
+	@test -f $(SYN_DIR)/stf_$(BUILD).v || { echo "no netlist: run make synth BUILD=$(BUILD)"; exit 1; }
+	@mkdir -p $(SYN_DIR)/timing
 	start=$$(date +%s); \
 	flow_var() { $(ORFS) print-$$1 | sed -n "s/^$$1: //p"; }; \
 	libs="$$(flow_var WC_LIB_FILES)"; \
-	echo "$$libs" > $(SYN_RES)/timing/libs; \
-	STF_SYN_DIR=$(SYN_RES) STF_LIBS="$$libs" STF_SDC=syn/constraints.sdc \
+	echo "$$libs" > $(SYN_DIR)/timing/libs; \
+	STF_NETLIST=$(SYN_DIR)/stf_$(BUILD).v STF_RPT=$(SYN_DIR)/timing STF_LIBS="$$libs" \
+	  STF_SDC=syn/constraints.sdc \
 	  STF_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
 	  STF_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
-	  openroad -no_init -threads 3 -exit syn/sta.tcl > $(SYN_RES)/timing/sta.log 2>&1 \
-	  || { tail -30 $(SYN_RES)/timing/sta.log; exit 1; }; \
-	echo $$(( $$(date +%s) - start )) > $(SYN_RES)/timing/timing_seconds
+	  openroad -no_init -threads 3 -exit syn/sta.tcl > $(SYN_DIR)/timing/sta.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/timing/sta.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(SYN_DIR)/timing/timing_seconds
 	python3 syn/synth_report.py $(SYN_DIR) $(BUILD)
 
 clean:

@@ -1,12 +1,26 @@
 # OpenROAD flow (ORFS) design config for stf_top on ASAP7. The build is STF_BUILD
 # (default, reduced, ...: rtl/stf_<build>.f); `make synth` and `make pnr` pass it.
+# Synthesis is bottom-up (syn/synth_units.py): STF_TOP names one unit (with STF_PIPE for
+# the per-pipe units), or stf_top with every unit a black box.
 STF_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 STF_BUILD ?= default
 STF_FLIST := $(STF_ROOT)/rtl/stf_$(STF_BUILD).f
+STF_TOP   ?= stf_top
+STF_UNITS  = stf_ing stf_sch stf_rd stf_fcm stf_buf stf_lnk stf_adm stf_cng stf_qm stf_mcr \
+             stf_csr
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = stf_top
+export DESIGN_NAME     = $(STF_TOP)
+ifeq ($(STF_TOP),stf_top)
 export DESIGN_NICKNAME = stf_$(STF_BUILD)
+export SYNTH_BLACKBOXES = $(if $(STF_WHOLE),,$(STF_UNITS))
+STF_FLAT = $(if $(STF_WHOLE),,1)
+else ifneq ($(STF_PIPE),)
+export DESIGN_NICKNAME = stf_$(STF_BUILD)_$(STF_TOP)_p$(STF_PIPE)
+export VERILOG_TOP_PARAMS = PIPE $(STF_PIPE)
+else
+export DESIGN_NICKNAME = stf_$(STF_BUILD)_$(STF_TOP)
+endif
 
 # Defines from the build's file list, sources from rtl/stf_files.f and syn/stf_syn.f
 # (macro tile module and black-box stubs); the flow adds -D SYNTHESIS.
@@ -24,7 +38,7 @@ export SYNTH_ARGS         = -noabc
 # here, and ABC maps the units one after another
 export ABC_AREA           = 1
 # Units stay modules so that area and paths are reported per unit
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = $(if $(STF_FLAT),0,1)
 export SYNTH_CANONICALIZE_TCL = $(STF_ROOT)/syn/keep_units.tcl
 # The flow refuses any inferred memory over this size. Arrays over 4,096 bits sit behind
 # the RAM wrappers, on macros; the one larger flop array left is the stf_rd reorder buffer

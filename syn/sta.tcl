@@ -2,17 +2,16 @@
 # The raw netlist has unbuffered high-fanout nets (a RAM address to 32 macro pins, enables
 # to hundreds of flops) that the flow buffers at placement; so the netlist is timed twice:
 # as synthesized, and after repair_design (buffering and sizing for slew, capacitance and
-# fanout, no placement, no wire load). Environment: STF_SYN_DIR, STF_LIBS, STF_LEFS,
-# STF_DONT_USE, STF_SDC.
-set dir $::env(STF_SYN_DIR)
-set rpt $dir/timing
+# fanout, no placement, no wire load). Environment: STF_NETLIST, STF_RPT, STF_LIBS,
+# STF_LEFS, STF_DONT_USE, STF_SDC.
+set rpt $::env(STF_RPT)
 foreach lef $::env(STF_LEFS) {
   read_lef $lef
 }
 foreach lib $::env(STF_LIBS) {
   read_liberty $lib
 }
-read_verilog $dir/1_2_yosys.v
+read_verilog $::env(STF_NETLIST)
 link_design stf_top
 read_sdc $::env(STF_SDC)
 

@@ -105,9 +105,9 @@ def unit_of(pin, top_insts):
 def main():
     if len(sys.argv) != 3:
         fail("usage: synth_report.py <synth dir> <build>")
-    base = Path(sys.argv[1]) / "results/asap7" / f"stf_{sys.argv[2]}" / "base"
+    base = Path(sys.argv[1])
     timing = base / "timing"
-    netlist = base / "1_2_yosys.v"
+    netlist = base / f"stf_{sys.argv[2]}.v"
     if not netlist.exists():
         fail(f"missing {netlist}")
     libs_file = timing / "libs"
@@ -126,6 +126,12 @@ def main():
     tot = sum(secs)
     print(f"make synth run time: {tot // 60} min {tot % 60} s (flow synthesis {secs[0]} s, "
           f"timing {secs[1]} s)\n")
+
+    units_txt = base / "units.txt"
+    if not units_txt.exists():
+        fail(f"missing {units_txt}")
+    print("flow synthesis per unit (run time, peak memory):")
+    print(units_txt.read_text())
 
     memo = {}
     top_insts = {}

@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+"""Bottom-up synthesis of one build with the OpenROAD flow's synthesis step: each unit alone
+(the per-pipe units once per pipe), then stf_top with every unit a black box, then one
+netlist of the whole design for timing. Usage: synth_units.py <build> <work dir> <jobs>;
+STF_SYN_ONLY names units to rerun, the others' netlists are reused."""
+import os
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+FLOW = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
+PIPE_UNITS = ["stf_ing", "stf_sch", "stf_rd"]
+# the two largest first, so that the long runs start first; the per-pipe units after
+# the first three
+UNITS = ["stf_adm", "stf_qm", "stf_lnk", "stf_cng", "stf_buf", "stf_mcr", "stf_csr",
+         "stf_fcm"]
+NUM_PIPES = 2
+
+
+def fail(msg):
+    print(f"synth_units: {msg}", file=sys.stderr)
+    sys.exit(1)
+
+
+def nickname(build, top, pipe):
+    if top == "stf_top":
+        return f"stf_{build}"
+    return f"stf_{build}_{top}" + ("" if pipe is None else f"_p{pipe}")
+
+
+def run_flow(build, work, top, pipe, only):
+    nick = nickname(build, top, pipe)
+    home = work / nick
+    home.mkdir(parents=True, exist_ok=True)
+    netlist = home / "results/asap7" / nick / "base/1_2_yosys.v"
+    if only and top not in only:
+        if not netlist.exists():
+            return nick, None, 0, "-", f"no netlist of {nick} to reuse"
+        return nick, netlist, 0, "reused", ""
+    netlist.unlink(missing_ok=True)
+    cmd = ["make", "--no-print-directory", "-C", FLOW, f"DESIGN_CONFIG={ROOT}/syn/config.mk",
+           f"STF_BUILD={build}", f"STF_TOP={top}", f"WORK_HOME={home}", "NUM_CORES=1",
+           str(netlist)]
+    if pipe is not None:
+        cmd.append(f"STF_PIPE={pipe}")
+    start = time.time()
+    with open(home / "flow.log", "w") as log:
+        rc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT,
+                            env=dict(os.environ, TMPDIR="/tmp")).returncode
+    secs = int(time.time() - start)
+    ylog = home / "logs/asap7" / nick / "base/1_2_yosys.log"
+    peak = "?"
+    if ylog.exists():
+        m = re.findall(r"Peak memory: (\d+)KB", ylog.read_text())
+        peak = f"{int(m[-1]) // 1024}" if m else "?"
+    if rc != 0 or not netlist.exists():
+        tail = (home / "flow.log").read_text().splitlines()[-15:]
+        return nick, None, secs, peak, "\n".join(tail)
+    return nick, netlist, secs, peak, ""
+
+
+MODULE_RE = re.compile(r"^module\s+(\\\S+|[\w$]+)", re.M)
+
+
+def rename_modules(text, suffix):
+    """Every module defined in text, and every instance of it, gets the suffix."""
+    new = {n: n + suffix for n in MODULE_RE.findall(text)}
+    out = []
+    for line in text.splitlines(keepends=True):
+        m = re.match(r"^(module\s+|\s*)(\\\S+|[\w$]+)[\s(]", line)
+        if m and m.group(2) in new:
+            line = m.group(1) + new[m.group(2)] + line[m.end(2):]
+        out.append(line)
+    return "".join(out)
+
+
+def top_netlist(text, units):
+    """stf_top as synthesized with black boxes: drop the parameter lists of the unit
+    instances (the unit netlists are elaborated already) and point each per-pipe
+    instance at its pipe's netlist."""
+    lines = text.splitlines(keepends=True)
+    out = []
+    i = 0
+    while i < len(lines):
+        m = re.match(r"^(\s*)(stf_\w+) #\($", lines[i].rstrip("\n"))
+        if m and m.group(2) in units:
+            pipe = None
+            j = i + 1
+            while not re.match(r"^\s*\) (\\\S+|\w+)\s+\($", lines[j].rstrip("\n")):
+                p = re.match(r"^\s*\.PIPE\((\d+)'b([01]+)\)", lines[j])
+                if p:
+                    pipe = int(p.group(2), 2)
+                j += 1
+                if j >= len(lines):
+                    fail(f"unterminated parameter list of {m.group(2)}")
+            inst = re.match(r"^\s*\) (\\\S+|\w+)\s+\($", lines[j].rstrip("\n")).group(1)
+            name = m.group(2) + ("" if m.group(2) not in PIPE_UNITS else f"_p{pipe}")
+            out.append(f"{m.group(1)}{name} {inst} (\n")
+            i = j + 1
+            continue
+        out.append(lines[i])
+        i += 1
+    return "".join(out)
+
+
+def main():
+    if len(sys.argv) != 4:
+        fail("usage: synth_units.py <build> <work dir> <jobs>")
+    build, work, jobs = sys.argv[1], Path(sys.argv[2]).resolve(), int(sys.argv[3])
+    runs = [(u, None) for u in UNITS[:3]]
+    runs += [(u, p) for u in PIPE_UNITS for p in range(NUM_PIPES)]
+    runs += [(u, None) for u in UNITS[3:]] + [("stf_top", None)]
+    only = os.environ.get("STF_SYN_ONLY", "").split()
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda r: (r,) + run_flow(build, work, *r, only), runs))
+    table = []
+    bad = []
+    for (top, pipe), nick, netlist, secs, peak, tail in results:
+        table.append(f"{nick:<28} {secs:>6} s {peak:>7} MB" if peak != "reused" else
+                     f"{nick:<28} reused from an earlier run")
+        if netlist is None:
+            bad.append(f"{nick}:\n{tail}")
+    (work / "units.txt").write_text("\n".join(table) + "\n")
+    print("\n".join(table))
+    if bad:
+        fail("flow synthesis failed:\n" + "\n".join(bad))
+
+    units = set(PIPE_UNITS + UNITS)
+    parts = []
+    defined = {}
+    for (top, pipe), nick, netlist, *_ in results:
+        text = netlist.read_text()
+        if top == "stf_top":
+            text = top_netlist(text, units)
+        elif pipe is not None:
+            text = rename_modules(text, f"_p{pipe}")
+        for name in MODULE_RE.findall(text):
+            if name in defined:
+                fail(f"module {name} defined by {defined[name]} and {nick}")
+            defined[name] = nick
+        parts.append(f"// {nick}\n{text}")
+    for u in units:
+        names = [u] if u not in PIPE_UNITS else [f"{u}_p{p}" for p in range(NUM_PIPES)]
+        for n in names:
+            if n not in defined:
+                fail(f"no netlist module {n}")
+    out = work / f"stf_{build}.v"
+    out.write_text("".join(parts))
+    print(f"netlist of the whole design: {out}")
+
+
+if __name__ == "__main__":
+    main()
