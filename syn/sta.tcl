@@ -23,7 +23,7 @@ report_worst_slack -max -digits 1 > $rpt/raw_wns.rpt
 report_tns -digits 1 > $rpt/raw_tns.rpt
 
 set_dont_use $::env(STF_DONT_USE)
-repair_design > $rpt/repair.log
+repair_design
 
 report_worst_slack -max -digits 1 > $rpt/wns.rpt
 report_tns -digits 1 > $rpt/tns.rpt

@@ -32,15 +32,28 @@ def nickname(build, top, pipe):
     return f"stf_{build}_{top}" + ("" if pipe is None else f"_p{pipe}")
 
 
+def log_figures(ylog):
+    """Run time (s) and peak memory (MB) of the flow's Yosys step, from its log."""
+    text = ylog.read_text() if ylog.exists() else ""
+    t = re.findall(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)", text)
+    m = re.findall(r"Peak memory: (\d+)KB", text)
+    if not t or not m:
+        return 0, "?"
+    h, mi, se = t[-1]
+    return int((int(h or 0) * 60 + int(mi)) * 60 + float(se)), f"{int(m[-1]) // 1024}"
+
+
 def run_flow(build, work, top, pipe, only):
     nick = nickname(build, top, pipe)
     home = work / nick
     home.mkdir(parents=True, exist_ok=True)
     netlist = home / "results/asap7" / nick / "base/1_2_yosys.v"
+    ylog = home / "logs/asap7" / nick / "base/1_2_yosys.log"
     if only and top not in only:
         if not netlist.exists():
             return nick, None, 0, "-", f"no netlist of {nick} to reuse"
-        return nick, netlist, 0, "reused", ""
+        secs, peak = log_figures(ylog)
+        return nick, netlist, secs, peak, "reused"
     netlist.unlink(missing_ok=True)
     cmd = ["make", "--no-print-directory", "-C", FLOW, f"DESIGN_CONFIG={ROOT}/syn/config.mk",
            f"STF_BUILD={build}", f"STF_TOP={top}", f"WORK_HOME={home}", "NUM_CORES=1",
@@ -52,11 +65,7 @@ def run_flow(build, work, top, pipe, only):
         rc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT,
                             env=dict(os.environ, TMPDIR="/tmp")).returncode
     secs = int(time.time() - start)
-    ylog = home / "logs/asap7" / nick / "base/1_2_yosys.log"
-    peak = "?"
-    if ylog.exists():
-        m = re.findall(r"Peak memory: (\d+)KB", ylog.read_text())
-        peak = f"{int(m[-1]) // 1024}" if m else "?"
+    peak = log_figures(ylog)[1]
     if rc != 0 or not netlist.exists():
         tail = (home / "flow.log").read_text().splitlines()[-15:]
         return nick, None, secs, peak, "\n".join(tail)
@@ -120,8 +129,8 @@ def main():
     table = []
     bad = []
     for (top, pipe), nick, netlist, secs, peak, tail in results:
-        table.append(f"{nick:<28} {secs:>6} s {peak:>7} MB" if peak != "reused" else
-                     f"{nick:<28} reused from an earlier run")
+        note = "  (netlist of an earlier run, Yosys step)" if tail == "reused" else ""
+        table.append(f"{nick:<28} {secs:>6} s {peak:>7} MB{note}")
         if netlist is None:
             bad.append(f"{nick}:\n{tail}")
     (work / "units.txt").write_text("\n".join(table) + "\n")
