@@ -158,7 +158,9 @@ from 46 on were found by tests of the built design.
      - SHFREE's 128-input reserve sum does not fit one 2.35 ns cycle.
      - minor
      - Running counters.
-     - Not yet: synthesis timing report (``make synth`` not built).
+     - ``make synth BUILD=reduced``: no SHFREE or MIN_RSV register among the failing
+       endpoints; the release sum before it (``shared_rel_r``) fails by 540 ps (known
+       issues). Default build not yet timed as a whole.
    * - 21
      - The audit during traffic counts dequeued-but-unread cells as leaked.
      - minor

@@ -89,25 +89,41 @@ Verification limits
   queue allowed at each window edge. Multicast shaping, ``SHP_OVERHEAD`` writes and RATE
   changes under traffic are not tested.
 
-Targets not yet measured
-------------------------
+Targets missed or not yet measured
+----------------------------------
 
-* 425 MHz in ASAP7, default build: not measured. ``make synth`` (default build) was
-  stopped by the machine's out-of-memory killer at 10.8 GB in the Yosys techmap step,
-  after 1 h 38 min, while other jobs shared the machine; the default build has no cell
-  count, area or slack yet. Estimates from the RTL name the deepest paths: ``stf_adm``
-  LL_FLOOR stage into 128 XOFF flops, the ``stf_buf`` bank schedule into the RAM address,
-  the ``stf_csr`` counter add, ``stf_qm`` corrected node data into the per-queue state
-  without a register. Two of them were shortened without a timing run (the SHFREE sum
-  and the HEADROOM share of the LL_USED path in ``stf_adm``, same values and lags).
-* Reduced build (the later ``make pnr`` build): ``make synth BUILD=reduced`` once stopped
-  by the out-of-memory killer at 5.4 GB (step after memory mapping, 66 min) and, rerun,
-  was in ABC technology mapping after 55 min when this was written: its cell count is not
-  measured. ``make synth`` needs a machine with about 12 GB free for the default build.
-* ``syn/sta.tcl`` and ``syn/synth_report.py`` have run on a hand-written four-cell
-  netlist only (report formats of OpenSTA 3.1), not on a netlist of the design.
-* No timing fix was checked by a synthesis run; the two attempts at closing the slow
-  corner were not made. The remaining failing paths are unknown.
+* 425 MHz in ASAP7 at the slow corner: missed. ``make synth BUILD=reduced`` (before
+  placement, after ``repair_design``): worst negative slack −798 ps, total −1,368,889
+  ps, 6,148 failing endpoints. Failing paths, by endpoint group and worst slack:
+
+  - ``stf_csr`` statistics read, ``i_paddr`` to the lane mirrors' read data (the read
+    row is decoded from the APB address in the setup cycle): −798 ps, 1,024 endpoints;
+    the same decode to the mirror macros' read enable: −199 ps. To fix: take the decoded
+    row into a register at the setup phase and merge the two adder stages of the read
+    pipeline into one four-operand sum, keeping the three wait states.
+  - ``stf_adm`` ``shared_rel_r`` (the shared-pool release sum of the eight release
+    ports): −540 ps.
+  - ``stf_qm`` per-queue counters (``ll_r``, ``cells_r``, ``min_r``, ``frames_r``) and
+    the flags derived from them (``o_q_ready``, ``o_q_nonempty``, ``one_r``, ``two_r``):
+    −343 … −202 ps; ``head_node_r``, ``o_q_head``, ``head_cells_r``, ``next_node_r``,
+    ``nstate_r``, ``hstate_r``: −226 … −116 ps. The counters are written as chains of
+    conditional add/subtract per queue.
+  - ``stf_lnk`` ``u_link`` ``row_s1_r``: −16 ps.
+
+  No fix of these paths was made or timed in this release: the first whole-design
+  figures came too late in it for a second synthesis run.
+* Default build: not timed as a whole. ``make synth`` mapped twelve of the fourteen unit
+  runs; ``stf_adm`` (over 40 min in ABC at 6.7 GB on its per-PG block) and ``stf_qm``
+  were stopped unfinished for lack of time, so the default build has no whole-design
+  netlist, slack, cell total or ``make synth`` run time. A whole-design run of the flow
+  without the bottom-up split reached 21 GB in Yosys (technology mapping) and was
+  stopped; ABC on the flattened ``stf_adm`` alone was stopped by the out-of-memory killer
+  at 10.7 GB.
+* Area: ``stf_qm``'s posted-write queues take 290,000 of its 470,581 cells in the reduced
+  build (16 queues of 24 entries with forwarding to the reads), more than the whole of
+  ``stf_mcr``; not yet reworked.
+* Timing is before placement only: no wire load, no clock tree, no hold check, no fast
+  corner; ``make pnr`` is not built.
 
 Weaknesses
 ----------

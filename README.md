@@ -57,24 +57,39 @@ not in the Makefile yet (see the known issues).
 
 ## Synthesis
 
-`make synth [BUILD=reduced]` runs the synthesis step of the OpenROAD flow
-(OpenROAD-flow-scripts, `$FLOW_HOME`, Yosys with slang, `syn/config.mk`) on ASAP7 into
-`build/synth/<build>`, times the netlist with OpenSTA at the slow corner (`syn/sta.tcl`,
-`syn/constraints.sdc`: 2,353 ps, 30 % of the period for input and output delays) and
-prints standard cells and area per unit, macros by type, worst and total negative slack
-and the 20 worst paths (`syn/synth_report.py`; a missing or unparsed report fails it).
-RAMs over 4,096 bits are on fakeram macros (tilings in `doc/microarchitecture.rst`).
+`make synth [BUILD=reduced] [SYN_JOBS=3]` synthesizes bottom-up with the synthesis step
+of the OpenROAD flow (OpenROAD-flow-scripts, `$FLOW_HOME`, Yosys with slang, ABC area
+script, `syn/config.mk`) on ASAP7: each unit alone (`stf_ing`, `stf_sch`, `stf_rd` once
+per pipe), then `stf_top` with the units as black boxes, then one netlist of the whole
+design (`syn/synth_units.py`). OpenROAD's timer (OpenSTA) times that netlist at the slow
+corner (`syn/sta.tcl`, `syn/constraints.sdc`: 2,353 ps, 30 % of the period for input and
+output delays) as synthesized and again after `repair_design` (buffering and sizing for
+slew, capacitance and fanout, no placement). `syn/synth_report.py` prints run time and
+peak memory per unit, standard cells and area per unit, macros by type, worst and total
+negative slack and the 20 worst paths; a missing or unparsed report fails it.
+`make synth-timing` re-times an existing netlist; `SYN_ONLY="stf_adm"` reruns the units
+named and reuses the other netlists. RAMs over 4,096 bits are on fakeram macros
+(tilings in `doc/microarchitecture.rst`).
 
-Figures: none yet. On the shared machine (load about 30 on 8 cores) the default build
-was stopped by the out-of-memory killer at 10.8 GB in the Yosys techmap step after
-1 h 38 min, and the reduced build reached technology mapping (ABC) after 55 min and had
-not finished when this was written; so no cell count, area, slack or `make synth` run
-time is measured. The macro counts from the tiling rule are 346 (default) and 154
-(reduced), computed, not synthesized.
+Reduced build (4,096 cells, the `make pnr` build), `make synth BUILD=reduced` on this
+tree's RTL: 1,749,872 standard cells, 211,963 µm² of standard cells, 242 macros
+(255,375 µm²); the largest units `stf_qm` 470,581 cells (its 16 node write queues
+290,000), `stf_adm` 278,344, `stf_csr` 232,060, `stf_mcr` 224,090. Slow corner:
+**worst negative slack −798 ps** (as synthesized and after `repair_design`), total
+−1,368,889 ps, 6,148 failing endpoints: `stf_csr` statistics read (APB address to the
+mirror read, −798), `stf_adm` shared release sum (−540), `stf_qm` per-queue counters
+and flags (−343 … −116), `stf_csr` mirror RAM read enable (−199), `stf_lnk` (−16); every
+other unit meets 425 MHz. Run time 61 min 33 s for the flow synthesis (2 jobs; `stf_qm`
+44 min, peak 3.0 GB) and 11 min 33 s for the timing.
+
+Default build: `make synth` mapped every unit except `stf_adm` and `stf_qm` (1,787,831
+standard cells in those twelve unit runs; `stf_fcm` 48 min and 4.7 GB, `stf_mcr` 23 min);
+`stf_adm` and `stf_qm` did not finish within this release's time (`stf_adm` over 40 min
+in ABC at 6.7 GB), so the default build has no whole-design netlist, slack or total
+yet (known issues). A whole-design run without the bottom-up split stopped at 21 GB.
 
 Not run: placement, routing, clock tree, hold and the fast corner. The timing is before
-placement: ideal clock, no wire load, no buffering of high-fanout nets, and the reset
-(one unbuffered net) is left out.
+placement: ideal clock, no wire load, and the reset (one unbuffered net) is left out.
 
 ## Features
 
@@ -124,7 +139,7 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | statistics at peak event rate: 64 B frames on 16 ports, 10 % bad, two-copy multicast | no counter event lost | every counter equal to the model's | `make test`: `counters_full_rate` |
 | coverage of rtl/, all top-level tests merged | 90 % lines and branches, every cover point hit | 99.7 % lines, 97.5 % branches, 37 of 37 cover points, measured before the WRED, watchdog, shaper and statistics RTL; not re-run since | `make coverage` |
 | formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction); free list bounded at depths 22 … 26 (see the known issues); last run before this release's RTL changes, not re-run since | `make formal` |
-| 425 MHz, ASAP7 | no negative slack | not yet measured (`make synth` built; no run finished, see Synthesis) | `make synth` |
+| 425 MHz, ASAP7 | no negative slack | not met: reduced build −798 ps worst, 6,148 failing endpoints in `stf_csr`, `stf_adm`, `stf_qm`, `stf_lnk` (before placement, see Synthesis); default build not timed as a whole (`stf_adm`, `stf_qm` not mapped yet) | `make synth BUILD=reduced`, `make synth` |
 
 ## Known issues
 
