@@ -200,8 +200,10 @@ d + 3   the port's next choice sees the new T (``stf_sch`` holds the port for
   together, so stage A's meeting test is a small equality, not an index computation.
 * Registers answer in the setup phase from ``i_csr_req.addr`` (combinational mux);
   writes apply at ``i_csr_req.wr``. Both pipes store ``SHP_OVERHEAD``, pipe 0 answers.
-* Deepest path (estimate, no synthesis run): stage B, an 88-to-1 mux of 39-bit T, a
-  39-bit add and compare side by side, the select and the write decode.
+* Deepest path (from the RTL): stage B, an 88-to-1 mux of 39-bit T, a 39-bit add and
+  compare side by side, the select and the write decode. ``stf_sch`` has no failing
+  endpoint in ``make synth BUILD=reduced`` (before placement); its default-build unit
+  run was not timed alone.
 
 Bank schedule (stf_buf, stf_lnk)
 --------------------------------
@@ -322,7 +324,8 @@ point k     ``i_valid[k]``, ``i_queue[k]``, ``i_depth[k]`` from stf_adm
 * Verdict path per point: the 160:1 profile mux runs beside stf_adm's depth mux (128:1
   SOP, 32:1 copies), the LFSR is shifted right by ``SLOPE`` after the mux, then one
   17-bit compare ``MIN + (R >> SLOPE) < U`` (equal to ``R < (U − MIN) << SLOPE``) beside
-  ``U ≥ MIN`` and ``U ≥ MAX``, and the verdict flop. Not yet timed (no synthesis run).
+  ``U ≥ MIN`` and ``U ≥ MAX``, and the verdict flop. No failing endpoint in ``make synth
+  BUILD=reduced`` (before placement); the default build is not timed as a whole yet.
 * State: 160 profiles of 2 × ``CNT_W`` + 6 flops (5,760 in the default build), 4 × 16
   LFSR flops. An LFSR advances at the edge ending its evaluation cycle; a seed write
   (``csr_req_t.wr``) at the same edge wins.
