@@ -19,6 +19,16 @@ Failing tests
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this
   build must carry it at reset pools is an open question to the specification.
 
+* Found and not yet fixed in this tree: ``stf_adm``'s SOP decision reads the registered
+  XOFF, so it sees the charges of beats up to t − 5, where the interface specification
+  ("Lags") says t − 4; a frame starting with the ``LL_FLOOR`` crossing exactly at t − 4
+  goes to LOSSLESS instead of HEADROOM (the earlier ``LL_USED`` +22 form of reduced soak
+  83). In the test bench, pause rises are counted from the pause driver's level, not from
+  ``i_pfc_pause``, so a one-cycle pulse is missed (the ``PAUSE_CNT`` form of soak 83); and
+  the model takes ERROR, not ``DT_LIMIT``, for an errored frame admitted at SOP by its MIN
+  whose first SHARED cell is charged after the model's EOP decision (reduced soak seed 85,
+  not listed).
+
 Features not yet built
 ----------------------
 
