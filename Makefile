@@ -3,11 +3,13 @@ BUILDS      := default reduced mixed_a mixed_b
 UNITS       := stf_fcm stf_qm stf_cng_wred stf_sch_shp stf_csr_stats
 JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
+COPT        ?= -O1
+VJOBS       ?= 4
 VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
-               -CFLAGS -O1 --build-jobs 4
+               -CFLAGS $(COPT) --build-jobs $(VJOBS)
 B           := build
 
-.PHONY: all lint test elab clean sim coverage formal synth synth-timing
+.PHONY: all lint test elab mutants clean sim coverage formal synth synth-timing
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -55,6 +57,12 @@ $(B)/unit/%/Vtb: $(RTL_SRC) $(wildcard dv/unit/*/*.sv)
 
 test: $(TB_BINS) $(UNIT_BINS)
 	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(B) --jobs $(JOBS)
+
+# ---- mutants: the one-line faults of dv/mutants/mutants.tsv, each in a copy --------
+# Each test first passes on the binaries above; each mutant's copy is built at -O0.
+MUT_JOBS ?= 3
+mutants: $(TB_BINS) $(UNIT_BINS)
+	python3 dv/mutants/run_mutants.py --build-dir $(B) --jobs $(MUT_JOBS) --build-jobs 3
 
 # ---- coverage: line, branch and cover points over the top-level tests ------
 # Own binaries (stf_cover.sv bound in); slow-path C++ left at -O0 to keep the build short.
