@@ -7,7 +7,7 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
                -CFLAGS -O1 --build-jobs 4
 B           := build
 
-.PHONY: all lint test elab clean sim coverage formal synth synth-timing
+.PHONY: all lint test elab clean sim coverage formal synth synth-timing synth-unit
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -127,6 +127,31 @@ synth-timing:
 	  || { tail -30 $(SYN_DIR)/timing/sta.log; exit 1; }; \
 	echo $$(( $$(date +%s) - start )) > $(SYN_DIR)/timing/timing_seconds
 	python3 syn/synth_report.py $(SYN_DIR) $(BUILD)
+
+# One unit alone: make synth-unit UNIT=stf_csr [BUILD=reduced] [PIPE=n for stf_ing, stf_sch,
+# stf_rd]; the same synthesis step and timing, the unit as top (build/synth/<build>/unit/<unit>)
+UNIT     ?= stf_csr
+PIPE     ?=
+UNIT_DIR := $(SYN_DIR)/unit/$(UNIT)$(if $(PIPE),_p$(PIPE))
+synth-unit:
+	@mkdir -p $(UNIT_DIR)/timing
+	rm -f $(UNIT_DIR)/timing/* $(UNIT_DIR)/$(UNIT).v
+	start=$$(date +%s); \
+	python3 syn/synth_units.py $(BUILD) $(UNIT_DIR) 1 $(UNIT) $(PIPE) && \
+	echo $$(( $$(date +%s) - start )) > $(UNIT_DIR)/timing/synth_seconds
+	start=$$(date +%s); \
+	flow_var() { $(ORFS) print-$$1 | sed -n "s/^$$1: //p"; }; \
+	libs="$$(flow_var WC_LIB_FILES)"; \
+	echo "$$libs" > $(UNIT_DIR)/timing/libs; \
+	STF_TOP=$(UNIT) STF_NETLIST=$(UNIT_DIR)/$(UNIT).v STF_RPT=$(UNIT_DIR)/timing STF_LIBS="$$libs" \
+	  STF_SDC=syn/constraints.sdc \
+	  STF_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
+	  STF_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
+	  openroad -no_init -threads 2 -exit syn/sta.tcl > $(UNIT_DIR)/timing/sta.log 2>&1 \
+	  || { tail -30 $(UNIT_DIR)/timing/sta.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(UNIT_DIR)/timing/timing_seconds
+	python3 syn/synth_report.py $(UNIT_DIR) $(BUILD) $(UNIT) > $(UNIT_DIR)/report.txt; \
+	  status=$$?; cat $(UNIT_DIR)/report.txt; exit $$status
 
 clean:
 	rm -rf $(B)

@@ -3,7 +3,7 @@
 # to hundreds of flops) that the flow buffers at placement; so the netlist is timed twice:
 # as synthesized, and after repair_design (buffering and sizing for slew, capacitance and
 # fanout, no placement, no wire load). Environment: STF_NETLIST, STF_RPT, STF_LIBS,
-# STF_LEFS, STF_DONT_USE, STF_SDC.
+# STF_LEFS, STF_DONT_USE, STF_SDC, and STF_TOP (stf_top unless set: one unit alone).
 set rpt $::env(STF_RPT)
 foreach lef $::env(STF_LEFS) {
   read_lef $lef
@@ -12,7 +12,11 @@ foreach lib $::env(STF_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(STF_NETLIST)
-link_design stf_top
+set top stf_top
+if {[info exists ::env(STF_TOP)] && $::env(STF_TOP) ne ""} {
+  set top $::env(STF_TOP)
+}
+link_design $top
 read_sdc $::env(STF_SDC)
 
 # Data pins only: the reset net is one unbuffered net to every flop until placement

@@ -2,7 +2,8 @@
 """Summary of one make synth run: standard cells and area per unit (from the hierarchical
 netlist and the Liberty areas), macros by type, and the slow-corner timing of OpenSTA
 (as synthesized, and after repair_design).
-Usage: synth_report.py <build/synth/BUILD> <BUILD>. Any missing or unparsed section fails."""
+Usage: synth_report.py <build/synth/BUILD> <BUILD> [<unit>]; with a unit, the run of
+make synth-unit (netlist <dir>/<unit>.v). Any missing or unparsed section fails."""
 import gzip
 import re
 import sys
@@ -42,7 +43,7 @@ def lib_areas(lib_files):
     return areas
 
 
-def parse_netlist(path):
+def parse_netlist(path, top):
     """Module -> list of (type, instance) for every instance statement."""
     modules = {}
     cur = None
@@ -60,8 +61,8 @@ def parse_netlist(path):
                 m = INST_RE.match(line)
                 if m and m.group(1) not in KEYWORDS:
                     modules[cur].append((unescape(m.group(1)), unescape(m.group(2))))
-    if "stf_top" not in modules:
-        fail("no module stf_top in the netlist")
+    if top not in modules:
+        fail(f"no module {top} in the netlist")
     return modules
 
 
@@ -97,26 +98,28 @@ def read_value(path, key):
     return float(m.group(1))
 
 
-def unit_of(pin, top_insts):
+def unit_of(pin, top_insts, top):
     head = pin.replace("\\", "").split("/")[0]
-    return head if head in top_insts else "stf_top"
+    return head if head in top_insts else top
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: synth_report.py <synth dir> <build>")
+    if len(sys.argv) not in (3, 4):
+        fail("usage: synth_report.py <synth dir> <build> [<unit>]")
     base = Path(sys.argv[1])
     timing = base / "timing"
-    netlist = base / f"stf_{sys.argv[2]}.v"
+    top = sys.argv[3] if len(sys.argv) == 4 else "stf_top"
+    netlist = base / (f"{top}.v" if len(sys.argv) == 4 else f"stf_{sys.argv[2]}.v")
+    target = "make synth-unit" if len(sys.argv) == 4 else "make synth"
     if not netlist.exists():
         fail(f"missing {netlist}")
     libs_file = timing / "libs"
     if not libs_file.exists():
         fail(f"missing {libs_file}")
     areas = lib_areas(libs_file.read_text().split())
-    modules = parse_netlist(netlist)
+    modules = parse_netlist(netlist, top)
 
-    print(f"Synthesis of the {sys.argv[2]} build ({netlist})")
+    print(f"Synthesis of {top}, {sys.argv[2]} build ({netlist})")
     secs = []
     for name in ("synth_seconds", "timing_seconds"):
         path = timing / name
@@ -124,7 +127,7 @@ def main():
             fail(f"missing {path}")
         secs.append(int(path.read_text().strip()))
     tot = sum(secs)
-    print(f"make synth run time: {tot // 60} min {tot % 60} s (flow synthesis {secs[0]} s, "
+    print(f"{target} run time: {tot // 60} min {tot % 60} s (flow synthesis {secs[0]} s, "
           f"timing {secs[1]} s)\n")
 
     units_txt = base / "units.txt"
@@ -137,7 +140,7 @@ def main():
     top_insts = {}
     rows = []
     top_cells, top_area, top_marea = 0, 0.0, 0.0
-    for typ, inst in modules["stf_top"]:
+    for typ, inst in modules[top]:
         if typ in modules:
             top_insts[inst] = typ.split("$")[0]
             c, a, _, ma = tally(modules, areas, typ, memo)
@@ -149,8 +152,8 @@ def main():
             top_area += areas[typ]
         else:
             fail(f"unexpected cell {typ} {inst} at the top level")
-    rows.append(("(top glue)", "stf_top", top_cells, top_area, top_marea))
-    tot_c, tot_a, macros, tot_ma = tally(modules, areas, "stf_top", memo)
+    rows.append(("(top glue)", top, top_cells, top_area, top_marea))
+    tot_c, tot_a, macros, tot_ma = tally(modules, areas, top, memo)
 
     print(f"{'instance':<22} {'unit':<10} {'std cells':>10} {'std area um2':>13} "
           f"{'macro area um2':>15}")
@@ -198,8 +201,8 @@ def main():
         fail(f"no paths parsed from {worst}")
     print(f"{'slack ps':>9}  {'start unit':<16} {'end unit':<16} startpoint -> endpoint")
     for start, end, slack in paths[:20]:
-        print(f"{float(slack):>9.1f}  {unit_of(start, top_insts):<16} "
-              f"{unit_of(end, top_insts):<16} {start} -> {end}")
+        print(f"{float(slack):>9.1f}  {unit_of(start, top_insts, top):<16} "
+              f"{unit_of(end, top_insts, top):<16} {start} -> {end}")
 
 
 if __name__ == "__main__":

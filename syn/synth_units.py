@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Bottom-up synthesis of one build with the OpenROAD flow's synthesis step: each unit alone
 (the per-pipe units once per pipe), then stf_top with every unit a black box, then one
-netlist of the whole design for timing. Usage: synth_units.py <build> <work dir> <jobs>;
-STF_SYN_ONLY names units to rerun, the others' netlists are reused."""
+netlist of the whole design for timing. Usage: synth_units.py <build> <work dir> <jobs>
+[<unit> [<pipe>]]; with a unit, that unit alone (netlist <work dir>/<unit>.v). STF_SYN_ONLY
+names units to rerun, the others' netlists are reused."""
 import os
 import re
 import subprocess
@@ -116,10 +117,31 @@ def top_netlist(text, units):
     return "".join(out)
 
 
+def one_unit(build, work, top, pipe):
+    nick, netlist, secs, peak, tail = run_flow(build, work, top, pipe, [])
+    line = f"{nick:<28} {secs:>6} s {peak:>7} MB"
+    (work / "units.txt").write_text(line + "\n")
+    print(line)
+    if netlist is None:
+        fail(f"flow synthesis failed:\n{nick}:\n{tail}")
+    out = work / f"{top}.v"
+    out.write_text(netlist.read_text())
+    print(f"netlist of {nick}: {out}")
+
+
 def main():
-    if len(sys.argv) != 4:
-        fail("usage: synth_units.py <build> <work dir> <jobs>")
+    if len(sys.argv) not in (4, 5, 6):
+        fail("usage: synth_units.py <build> <work dir> <jobs> [<unit> [<pipe>]]")
     build, work, jobs = sys.argv[1], Path(sys.argv[2]).resolve(), int(sys.argv[3])
+    if len(sys.argv) > 4:
+        top = sys.argv[4]
+        if top not in PIPE_UNITS + UNITS:
+            fail(f"{top} is not a unit")
+        if (top in PIPE_UNITS) != (len(sys.argv) == 6):
+            fail(f"{top}: a pipe is given for the per-pipe units only, and needed for them")
+        work.mkdir(parents=True, exist_ok=True)
+        one_unit(build, work, top, int(sys.argv[5]) if len(sys.argv) == 6 else None)
+        return
     runs = [(u, None) for u in UNITS[:3]]
     runs += [(u, p) for u in PIPE_UNITS for p in range(NUM_PIPES)]
     runs += [(u, None) for u in UNITS[3:]] + [("stf_top", None)]
