@@ -340,8 +340,9 @@ Configuration and events (stf_csr)
 counted in ``stf_csr_stats``.
 
 * APB: decode and read data registered in the setup phase; no wait states, except reads
-  of counters (0x3000 … 0x33FF, 0x6000 … 0xFFFF): the setup phase starts the read in
-  stf_csr_stats, whose data is ready 3 cycles later (``PREADY`` in the 4th access cycle).
+  of counters (0x3000 … 0x33FF, 0x6000 … 0xFFFF): the setup phase registers the read's
+  rows in stf_csr_stats, whose data is ready 3 cycles later (``PREADY`` in the 4th access
+  cycle).
   A refused write (``LOSSLESS_TC``, ``TC_QMAP``) is decided in the setup phase from the
   write data and ``LL_USED``/``HR_USED``.
 * ``o_init_done`` = free lists built and counter RAMs cleared (a row a cycle, 128 cycles
@@ -411,13 +412,25 @@ c + 2   each field + its increment (a ≤ 14-bit add into 64 bits); main and mir
 ======  ==============================================================================
 
 So an event on a stf_csr_stats input in cycle c is in a register read whose setup phase
-is at c + 4 or later (``tb_stf_csr_stats`` checks this exactly), and in the read of the
+is at c + 3 or later (``tb_stf_csr_stats`` checks this exactly), and in the read of the
 interface specification's "16 cycles after the event".
 
-Register read: setup phase s, every lane's mirror read at its row; s + 1 field select
-into four 64-bit operands; s + 2 two pair sums; s + 3 total, low word out, high word
-latched (a low-word read) or the latch out (a high-word read). The whole 64-bit value is
-one snapshot of all lanes at the edge ending s.
+Register read, setup phase s (APB ``PREADY`` low in s + 1 … s + 3, high in s + 4):
+
+======  ==============================================================================
+cycle   what happens
+======  ==============================================================================
+s       address decoded; each lane's row, the read kind and a flop counter's or
+        register's value registered (nothing from ``PADDR`` reaches a RAM pin in s)
+s + 1   R0: every lane's mirror read at its registered row
+s + 2   R1: field select into four 64-bit operands, registered
+s + 3   R2: four-operand sum (two carry-save levels, one carry-propagate add); low word
+        out, high word latched (a low-word read), or the latch out (a high-word read)
+======  ==============================================================================
+
+The 64-bit value of a RAM counter is one snapshot of all its lanes at the edge ending
+s + 1; flop counters, watermarks and PG state are taken at the edge ending s. One read is
+in flight (APB), so the control registered in s holds to s + 3.
 
 PFC transitions: per port and TC, rises of ``o_pfc_xoff`` and of ``i_pfc_pause``
 (registered once) add to a pending count (``log2(NPORT + 1)`` bits); each cycle one port's

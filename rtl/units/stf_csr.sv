@@ -649,6 +649,10 @@ module stf_csr
   a_wait_only_stats_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup && !o_pready && !(stats_hit && !i_pwrite) |=> o_pready);
+  // A statistics read: PREADY low in exactly the first STATS_RD_WAIT access cycles
+  a_stats_read_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && stats_hit && !i_pwrite |=> !o_pready [* STATS_RD_WAIT] ##1 o_pready);
   a_refused_write_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup && dec_refuse |=> ##1 $stable(lossless_tc_r) && $stable(tc_qmap_r));

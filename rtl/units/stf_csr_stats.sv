@@ -221,10 +221,16 @@ module stf_csr_stats
   logic                                                     err_cell_valid_r;
   cell_ptr_t                                                err_cell_r;
 
-  // Register reads: every lane reads its mirror in the setup phase
+  // Register reads: rows decoded in the setup phase and registered; every lane reads its
+  // mirror in the first access cycle (R0)
   logic                                                     rd_start;
   queue_t                                                   rd_queue;
   port_t                                                    rd_port;
+  logic                                                     rd0_valid_r;
+  logic      [        UCQ_W-1:0]                            rd_fq_row_r;
+  logic      [         MQ_W-1:0]                            rd_cq_row_r;
+  logic      [         EQ_W-1:0]                            rd_eq_row_r;
+  port_t                                                    rd_port_r;
   logic      [    NUM_PIPES-1:0][FQ_FIELDS-1:0][STAT_W-1:0] fq_rd;
   logic      [    NUM_PIPES-1:0][FP_FIELDS-1:0][STAT_W-1:0] fp_rd;
   logic      [              1:0][FQ_FIELDS-1:0][STAT_W-1:0] cq_rd;
@@ -250,8 +256,8 @@ module stf_csr_stats
         .i_evt_valid (fq_valid[p]),
         .i_evt_row   (fate_r[p].queue[UCQ_W-1:0]),
         .i_evt_inc   (fq_inc[p]),
-        .i_rd_valid  (rd_start),
-        .i_rd_row    (rd_queue[UCQ_W-1:0]),
+        .i_rd_valid  (rd0_valid_r),
+        .i_rd_row    (rd_fq_row_r),
         .o_rd_data   (fq_rd[p])
     );
 
@@ -266,8 +272,8 @@ module stf_csr_stats
         .i_evt_valid (fate_r[p].valid),
         .i_evt_row   (fate_r[p].src),
         .i_evt_inc   (fp_inc[p]),
-        .i_rd_valid  (rd_start),
-        .i_rd_row    (rd_port),
+        .i_rd_valid  (rd0_valid_r),
+        .i_rd_row    (rd_port_r),
         .o_rd_data   (fp_rd[p])
     );
 
@@ -282,8 +288,8 @@ module stf_csr_stats
         .i_evt_valid (eq_valid[p]),
         .i_evt_row   (eq_row_sel[p]),
         .i_evt_inc   (eq_inc[p]),
-        .i_rd_valid  (rd_start),
-        .i_rd_row    (eq_row(rd_queue)),
+        .i_rd_valid  (rd0_valid_r),
+        .i_rd_row    (rd_eq_row_r),
         .o_rd_data   (eq_rd[p])
     );
 
@@ -298,8 +304,8 @@ module stf_csr_stats
         .i_evt_valid (ep_valid[p]),
         .i_evt_row   (ep_row_sel[p]),
         .i_evt_inc   (ep_inc[p]),
-        .i_rd_valid  (rd_start),
-        .i_rd_row    (rd_port),
+        .i_rd_valid  (rd0_valid_r),
+        .i_rd_row    (rd_port_r),
         .o_rd_data   (ep_rd[p])
     );
   end
@@ -316,8 +322,8 @@ module stf_csr_stats
         .i_evt_valid (copy_r[l].valid),
         .i_evt_row   (MQ_W'(copy_r[l].queue - queue_t'(NUM_UC_QUEUES))),
         .i_evt_inc   (cq_inc[l]),
-        .i_rd_valid  (rd_start),
-        .i_rd_row    (MQ_W'(rd_queue - queue_t'(NUM_UC_QUEUES))),
+        .i_rd_valid  (rd0_valid_r),
+        .i_rd_row    (rd_cq_row_r),
         .o_rd_data   (cq_rd[l])
     );
   end
@@ -331,8 +337,8 @@ module stf_csr_stats
       .o_clear_done(pfc_done),
       .i_pfc_xoff  (i_pfc_xoff),
       .i_pfc_pause (i_pfc_pause),
-      .i_rd_valid  (rd_start),
-      .i_rd_port   (rd_port),
+      .i_rd_valid  (rd0_valid_r),
+      .i_rd_port   (rd_port_r),
       .o_rd_data   (pfc_rd)
   );
 
@@ -517,22 +523,56 @@ module stf_csr_stats
   assign rd_start = o_hit && !i_req.write;
 
   // ---------------------------------------------------------------------------
-  // Read pipeline: R1 lane data, operands; R2 pair sums; R3 total, latch
+  // Read pipeline: setup phase, rows and read kind registered; R0 mirror reads; R1 lane
+  // data, field select into four operands; R2 four-operand sum, low word out, high word
+  // latched. One read in flight (APB), so the control taken at setup holds to R2.
   // ---------------------------------------------------------------------------
+  typedef struct packed {
+    stat_t sum;
+    stat_t carry;
+  } csa_t;
+
   logic    rd1_valid_r;
   logic    rd2_valid_r;
-  logic    rd3_valid_r;
-  rd_ctl_t rd1_ctl_r;
-  logic    [1:0] rd2_ctl_r;  // {ctr, high}
-  logic    [1:0] rd3_ctl_r;
-  stat_t   rd1_val_r;
+  rd_ctl_t rd_ctl_r;
+  stat_t   rd_val_r;
   stat_t   [3:0] opnd;
   stat_t   [3:0] opnd_r;
-  stat_t   sum_ab_r;
-  stat_t   sum_cd_r;
+  csa_t    csa_abc;
+  csa_t    csa_all;
   stat_t   total;
   logic    [31:0] hi_latch_r;
   logic    clear_done_r;
+
+  // 3:2 carry-save adder: a + b + c = sum + carry (mod 2^64)
+  function automatic csa_t csa3(input stat_t a, input stat_t b, input stat_t c);
+    csa_t r;
+    r.sum   = a ^ b ^ c;
+    r.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return r;
+  endfunction
+
+  // Setup phase: every setup loads the rows and the read kind; the lanes read only for a
+  // statistics read (rd_start)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd0_valid_r <= 1'b0;
+      rd_ctl_r    <= '0;
+    end else begin
+      rd0_valid_r <= rd_start;
+      if (i_req.setup) rd_ctl_r <= dec_ctl;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_req.setup) begin
+      rd_fq_row_r <= rd_queue[UCQ_W-1:0];
+      rd_cq_row_r <= MQ_W'(rd_queue - queue_t'(NUM_UC_QUEUES));
+      rd_eq_row_r <= eq_row(rd_queue);
+      rd_port_r   <= rd_port;
+      rd_val_r    <= dec_val;
+    end
+  end
 
   // Field of lane data for register index k, or 0 where the lane keeps no such counter
   function automatic stat_t fq_field(input logic [FQ_FIELDS-1:0][STAT_W-1:0] d,
@@ -567,60 +607,55 @@ module stf_csr_stats
     endcase
   endfunction
 
+  // R1: lane data of the row, field k of each lane that can touch the counter
   always_comb begin
     opnd = '0;
-    unique case (rd1_ctl_r.kind)
+    unique case (rd_ctl_r.kind)
       RK_QCNT: begin
         for (int p = 0; p < NUM_PIPES; p++) begin
-          opnd[p] = rd1_ctl_r.mc ? fq_field(cq_rd[p], rd1_ctl_r.k) :
-              fq_field(fq_rd[p], rd1_ctl_r.k);
+          opnd[p] = rd_ctl_r.mc ? fq_field(cq_rd[p], rd_ctl_r.k) : fq_field(fq_rd[p], rd_ctl_r.k);
         end
-        opnd[2] = e_field(eq_rd[rd1_ctl_r.pipe], rd1_ctl_r.k);
+        opnd[2] = e_field(eq_rd[rd_ctl_r.pipe], rd_ctl_r.k);
       end
       RK_PCNT: begin
         for (int p = 0; p < NUM_PIPES; p++) begin
-          opnd[p]   = p_field(fp_rd[p], rd1_ctl_r.k);
-          opnd[2+p] = e_field(ep_rd[p], rd1_ctl_r.k);
+          opnd[p]   = p_field(fp_rd[p], rd_ctl_r.k);
+          opnd[2+p] = e_field(ep_rd[p], rd_ctl_r.k);
         end
       end
-      RK_PFC:  opnd[0] = pfc_rd[rd1_ctl_r.pfc_field];
-      RK_VAL:  opnd[0] = rd1_val_r;
+      RK_PFC:  opnd[0] = pfc_rd[rd_ctl_r.pfc_field];
+      RK_VAL:  opnd[0] = rd_val_r;
       default: ;
     endcase
   end
 
-  assign total = sum_ab_r + sum_cd_r;
+  // R2: two carry-save levels, then one carry-propagate add
+  assign csa_abc = csa3(opnd_r[0], opnd_r[1], opnd_r[2]);
+  assign csa_all = csa3(csa_abc.sum, csa_abc.carry, opnd_r[3]);
+  assign total   = csa_all.sum + csa_all.carry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd1_valid_r  <= 1'b0;
       rd2_valid_r  <= 1'b0;
-      rd3_valid_r  <= 1'b0;
       hi_latch_r   <= '0;
       clear_done_r <= 1'b0;
     end else begin
-      rd1_valid_r  <= rd_start;
+      rd1_valid_r  <= rd0_valid_r;
       rd2_valid_r  <= rd1_valid_r;
-      rd3_valid_r  <= rd2_valid_r;
       clear_done_r <= o_clear_done;
-      if (rd3_valid_r && rd3_ctl_r[1] && !rd3_ctl_r[0]) hi_latch_r <= total[63:32];
+      if (rd2_valid_r && rd_ctl_r.ctr && !rd_ctl_r.high) hi_latch_r <= total[63:32];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rd1_ctl_r <= dec_ctl;
-    rd1_val_r <= dec_val;
-    rd2_ctl_r <= {rd1_ctl_r.ctr, rd1_ctl_r.high};
     opnd_r <= opnd;
-    rd3_ctl_r <= rd2_ctl_r;
-    sum_ab_r <= opnd_r[0] + opnd_r[1];
-    sum_cd_r <= opnd_r[2] + opnd_r[3];
   end
 
-  assign o_rd_done = rd3_valid_r;
+  assign o_rd_done = rd2_valid_r;
   always_comb begin
     if (!clear_done_r) o_rd_data = '0;  // counter RAMs not yet cleared
-    else if (rd3_ctl_r[0]) o_rd_data = hi_latch_r;
+    else if (rd_ctl_r.high) o_rd_data = hi_latch_r;
     else o_rd_data = total[31:0];
   end
 
@@ -666,10 +701,32 @@ module stf_csr_stats
   // APB read consistency: one read in flight; a high word returns the latch of the pair
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_start |-> !rd1_valid_r && !rd2_valid_r && !rd3_valid_r);
+    rd_start |-> !rd0_valid_r && !rd1_valid_r && !rd2_valid_r);
   a_high_from_latch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd3_valid_r && rd3_ctl_r[0] && clear_done_r |-> o_rd_data == hi_latch_r);
+    rd2_valid_r && rd_ctl_r.high && clear_done_r |-> o_rd_data == hi_latch_r);
+  // Setup-phase registers: no setup while a read is in flight (they hold to R2), and the
+  // lanes read the rows decoded from the address of the read just set up
+  logic [UCQ_W+MQ_W+EQ_W+PORT_W-1:0] dec_rows;
+  assign dec_rows = {
+    rd_queue[UCQ_W-1:0], MQ_W'(rd_queue - queue_t'(NUM_UC_QUEUES)), eq_row(rd_queue), rd_port
+  };
+  a_ctl_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req.setup |-> !rd0_valid_r && !rd1_valid_r && !rd2_valid_r);
+  a_rd_row_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_start |=> rd0_valid_r && {rd_fq_row_r, rd_cq_row_r, rd_eq_row_r, rd_port_r} == $past(
+      dec_rows
+  ));
+  // Three wait states: the data of a read set up in s comes in s + 3
+  a_rd_done_at_r2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_start |=> !o_rd_done ##1 !o_rd_done ##1 o_rd_done);
+  // The four-operand sum equals the plain sum
+  a_total_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd2_valid_r |-> total == opnd_r[0] + opnd_r[1] + opnd_r[2] + opnd_r[3]);
 `endif
 
 endmodule

@@ -6,7 +6,7 @@ module tb_stf_csr_stats;
 
   // Unit contract (microarchitecture, "Statistics"): an event on an input in cycle c is in
   // a counter read whose setup phase is at c + EVT_LAG or later, and not before
-  localparam int EVT_LAG = 4;
+  localparam int EVT_LAG = 3;
   localparam int PFC_LAG = 48;  // swept counters: bound of the interface specification
   localparam int RANDOM_CYCLES = 6000;
   localparam int WRAP_CYCLES = 150000;  // 2 x 16,383 bytes a cycle on one port: past 2^32
