@@ -107,10 +107,15 @@ Targets missed or not yet measured
   ps, 6,148 failing endpoints. Failing paths, by endpoint group and worst slack:
 
   - ``stf_csr`` statistics read, ``i_paddr`` to the lane mirrors' read data (the read
-    row is decoded from the APB address in the setup cycle): −798 ps, 1,024 endpoints;
-    the same decode to the mirror macros' read enable: −199 ps. To fix: take the decoded
-    row into a register at the setup phase and merge the two adder stages of the read
-    pipeline into one four-operand sum, keeping the three wait states.
+    row was decoded from the APB address in the setup cycle): −798 ps, 1,024 endpoints;
+    the same decode to the mirror macros' read enable: −199 ps. Reworked since: rows
+    registered at the setup phase, one four-operand sum, three wait states kept.
+    ``make synth-unit UNIT=stf_csr BUILD=reduced`` (stf_csr alone, same flow step and
+    ``syn/sta.tcl``): before the change −798 ps, total −811,848 ps, 1,068 failing
+    endpoints (the 1,024 above and 44 macro read enables); after it +671 ps worst slack
+    (``i_pwrite`` to ``o_ureq``, a port-to-port path), no failing endpoint, the read
+    path's worst +1,132 ps (``i_paddr`` to the registered read value). The whole design
+    is not re-run, so the figures of this entry stand for it.
   - ``stf_adm`` ``shared_rel_r`` (the shared-pool release sum of the eight release
     ports): −540 ps.
   - ``stf_qm`` per-queue counters (``ll_r``, ``cells_r``, ``min_r``, ``frames_r``) and
@@ -120,8 +125,9 @@ Targets missed or not yet measured
     conditional add/subtract per queue.
   - ``stf_lnk`` ``u_link`` ``row_s1_r``: −16 ps.
 
-  No fix of these paths was made or timed in this release: the first whole-design
-  figures came too late in it for a second synthesis run.
+  Apart from the ``stf_csr`` read (timed alone only), no fix of these paths was made or
+  timed in this release: the first whole-design figures came too late in it for a second
+  synthesis run.
 * Default build: not timed as a whole. ``make synth`` mapped twelve of the fourteen unit
   runs; ``stf_adm`` (over 40 min in ABC at 6.7 GB on its per-PG block) and ``stf_qm``
   were stopped unfinished for lack of time, so the default build has no whole-design
@@ -247,8 +253,9 @@ Weaknesses
 * Counter RAMs are kept twice (a mirror per lane for register reads): 344 Kbit in the
   default build. The PFC transition RAM (16 rows of 1,024 bits) maps onto 128-row macros
   with most rows unused; a narrower sweep (one port and TC group a cycle) would fit better.
-* The statistics read path (four 64-bit operands, two adds) and the 64-bit field adds of
-  the counter lanes are untimed until synthesis runs.
+* The statistics read path and the 64-bit field adds of the counter lanes are timed in
+  the reduced build only (``make synth-unit UNIT=stf_csr BUILD=reduced``: read stages
+  +1,132 ps and more); the default build's ``stf_csr`` is mapped but not timed.
 * Drained multicast copies count in their queue's ``Q_DROP`` counters but not in
   ``DROP[13]`` or ``DROP_FRAMES`` (as before); ``len`` of a giant saturates at 16,383.
 * ``ecc_inject`` prints ``AUDIT_ERR`` after its link-word cut and does not check it;

@@ -68,7 +68,9 @@ slew, capacitance and fanout, no placement). `syn/synth_report.py` prints run ti
 peak memory per unit, standard cells and area per unit, macros by type, worst and total
 negative slack and the 20 worst paths; a missing or unparsed report fails it.
 `make synth-timing` re-times an existing netlist; `SYN_ONLY="stf_adm"` reruns the units
-named and reuses the other netlists. RAMs over 4,096 bits are on fakeram macros
+named and reuses the other netlists. `make synth-unit UNIT=stf_csr [BUILD=reduced]
+[PIPE=n]` runs one unit alone through the same step and times it with `syn/sta.tcl`
+(`build/synth/<build>/unit/<unit>/report.txt`). RAMs over 4,096 bits are on fakeram macros
 (tilings in `doc/microarchitecture.rst`).
 
 Reduced build (4,096 cells, the `make pnr` build), `make synth BUILD=reduced` on this
@@ -81,6 +83,9 @@ mirror read, −798), `stf_adm` shared release sum (−540), `stf_qm` per-queue 
 and flags (−343 … −116), `stf_csr` mirror RAM read enable (−199), `stf_lnk` (−16); every
 other unit meets 425 MHz. Run time 61 min 33 s for the flow synthesis (2 jobs; `stf_qm`
 44 min, peak 3.0 GB) and 11 min 33 s for the timing.
+Since then the `stf_csr` statistics read is reworked; `make synth-unit UNIT=stf_csr
+BUILD=reduced` times `stf_csr` alone at +671 ps worst slack, no failing endpoint (−798 ps
+on the RTL before it); the whole design is not re-run.
 
 Default build: `make synth` mapped every unit except `stf_adm` and `stf_qm` (1,787,831
 standard cells in those twelve unit runs; `stf_fcm` 48 min and 4.7 GB, `stf_mcr` 23 min);
