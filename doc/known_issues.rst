@@ -113,9 +113,9 @@ Targets missed or not yet measured
     ``make synth-unit UNIT=stf_csr BUILD=reduced`` (stf_csr alone, same flow step and
     ``syn/sta.tcl``): before the change −798 ps, total −811,848 ps, 1,068 failing
     endpoints (the 1,024 above and 44 macro read enables); after it +671 ps worst slack
-    (``i_pwrite`` to ``o_ureq``, a port-to-port path), no failing endpoint, the read
-    path's worst +1,132 ps (``i_paddr`` to the registered read value). The whole design
-    is not re-run, so the figures of this entry stand for it.
+    (``i_pwrite`` to ``o_ureq``, a port-to-port path), no failing endpoint, 226,790
+    standard cells (232,060 before). The whole design is not re-run, so the figures of
+    this entry stand for it.
   - ``stf_adm`` ``shared_rel_r`` (the shared-pool release sum of the eight release
     ports): −540 ps.
   - ``stf_qm`` per-queue counters (``ll_r``, ``cells_r``, ``min_r``, ``frames_r``) and
@@ -254,8 +254,8 @@ Weaknesses
   default build. The PFC transition RAM (16 rows of 1,024 bits) maps onto 128-row macros
   with most rows unused; a narrower sweep (one port and TC group a cycle) would fit better.
 * The statistics read path and the 64-bit field adds of the counter lanes are timed in
-  the reduced build only (``make synth-unit UNIT=stf_csr BUILD=reduced``: read stages
-  +1,132 ps and more); the default build's ``stf_csr`` is mapped but not timed.
+  the reduced build only (``make synth-unit UNIT=stf_csr BUILD=reduced``: no failing
+  endpoint); the default build's ``stf_csr`` is mapped but not timed.
 * Drained multicast copies count in their queue's ``Q_DROP`` counters but not in
   ``DROP[13]`` or ``DROP_FRAMES`` (as before); ``len`` of a giant saturates at 16,383.
 * ``ecc_inject`` prints ``AUDIT_ERR`` after its link-word cut and does not check it;
