@@ -18,9 +18,10 @@ cycle   what happens
 0       beat accepted into the skid FIFO (``o_tready`` registered)
 1       beat leaves the skid FIFO; a first beat raises ``o_adm_req_valid``
         with ``adm_req_t`` (``o_evt.rx``)
-2       ``stf_adm`` samples the state for the decision (U, Umin, SHFREE, XOFF,
-        HR); ``stf_cng`` evaluation issued with U[q] of this cycle
-3       ``stf_cng`` verdict (registered) at stf_adm
+2       ``stf_adm`` samples the state for the decision (U, Umin, SHFREE, HR);
+        ``stf_cng`` evaluation issued with U[q] of this cycle
+3       ``stf_cng`` verdict (registered) at stf_adm; XOFF of the frame's PG read
+        from the register, which now holds XOFF of the cycle-2 counters
 5       ``i_adm_rsp_valid`` (= request + ``ADM_WAIT``); the beat is written:
         ``o_wr_valid`` with cell = pre-allocation head, link = pre-allocation
         next, ``o_pa_pop``; ``o_chg_valid`` with its ``charge_t``
@@ -61,9 +62,12 @@ stf_adm timing
   sees pipe 0's charge when both go to the same queue or PG).
 * ``o_chg_bucket[p]`` is registered, valid the cycle after ``i_chg_valid[p]``.
 * XOFF(i,g) is a register computed from the counters of the previous cycle;
-  ``o_pfc_xoff`` is that register. A lossless frame's bucket is the XOFF that its SOP
-  decision samples in cycle 2 (the same sample as the ``HEADROOM`` test), returned as
-  ``adm_rsp_t.headroom`` and carried on each charge.
+  ``o_pfc_xoff`` is that register. The SOP decision reads it in cycle 3
+  (``stf_adm_pg`` ``o_sop_xoff``, the PG registered from cycle 2), so it sees XOFF of the
+  cycle-2 counters, the same sample as P and HR: charges of beats accepted up to
+  ``t − 4``. A lossless frame's bucket is that XOFF (the same as the ``HEADROOM`` test's),
+  returned as ``adm_rsp_t.headroom`` and carried on each charge. The read is a PG mux of
+  the XOFF flops in cycle 3 beside the ``HR_LIMIT`` compare, not the threshold logic.
 * ``adm_rsp_t.min_only``: a lossy unicast frame admitted with U − Umin ≥ alpha × SHFREE
   because Umin < QMIN.
 * Releases (``release_t``) arrive from stf_ing (rollback, at cycle 6 after the last beat),
@@ -146,7 +150,7 @@ signal                  contract
 ``o_wd_evt``            ``wd_evt_t`` pulses with the storm bits' change (any queue);
                         stf_csr sets IRQ bits 8 and 9 from them. Entry and exit counts are
                         popcounts in groups of 16 queues, then their sum (2 cycles).
-stf_adm ``i_storm``     sampled in SOP cycle 2 with U and XOFF; ``WATCHDOG`` after
+stf_adm ``i_storm``     sampled in SOP cycle 2 with U; ``WATCHDOG`` after
                         ``PORT_DISABLED`` in cycle 4.
 stf_sch ``i_storm``     a stormed queue is not eligible and is out of the DWRR round; a
                         registered choice of a queue that entered storm is not dequeued.

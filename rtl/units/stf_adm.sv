@@ -76,6 +76,8 @@ module stf_adm
   logic [NUM_UC_QUEUES-1:0] min_open;
   logic [RSV_W-1:0] min_rsv;
   logic [NUM_PG-1:0] xoff;
+  pg_t [NUM_PIPES-1:0] s2_pg_r;  // SOP cycle 2: the frame's PG
+  logic [NUM_PIPES-1:0] s3_xoff;  // SOP cycle 3: its XOFF from the cycle-2 counters
   cnt_t [NUM_PG-1:0] hr;
   cnt_t ll_used;
   cnt_t hr_used;
@@ -212,6 +214,8 @@ module stf_adm
       .i_ll_floor   (i_cfg.ll_floor),
       .i_chg        (pg_chg),
       .i_rel        (pg_rel),
+      .i_sop_pg     (s2_pg_r),
+      .o_sop_xoff   (s3_xoff),
       .o_xoff       (xoff),
       .o_hr         (hr),
       .o_p          (o_pg_p),
@@ -264,8 +268,8 @@ module stf_adm
   // ---------------------------------------------------------------------------
   // SOP decision, per pipe:
   //   cycle 1  request: sideband checks, queue
-  //   cycle 2  sample U, Umin, SHFREE, XOFF, HR; stf_cng evaluation issued
-  //   cycle 3  thresholds (HR_USED and MC_USED as of cycle 2), stf_cng verdict
+  //   cycle 2  sample U, Umin, SHFREE, HR; stf_cng evaluation issued
+  //   cycle 3  thresholds (HR_USED, MC_USED and XOFF as of cycle 2), stf_cng verdict
   //   cycle 4  reason in code order
   //   cycle 5  o_rsp_valid (request + ADM_WAIT)
   // ---------------------------------------------------------------------------
@@ -279,7 +283,6 @@ module stf_adm
 
   logic [NUM_PIPES-1:0] s2_valid_r;
   sop_t [NUM_PIPES-1:0] s2_r;
-  pg_t [NUM_PIPES-1:0] s2_pg_r;
   logic [NUM_PIPES-1:0] s3_valid_r;
   sop_t [NUM_PIPES-1:0] s3_r;
   cnt_t [NUM_PIPES-1:0] s3_u_r;
@@ -287,7 +290,6 @@ module stf_adm
   logic [NUM_PIPES-1:0] s3_min_full_r;
   alpha_t [NUM_PIPES-1:0] s3_alpha_r;
   cnt_t [NUM_PIPES-1:0] s3_shfree_r;
-  logic [NUM_PIPES-1:0] s3_xoff_r;
   cnt_t [NUM_PIPES-1:0] s3_hr_r;
   logic [NUM_PIPES-1:0] s4_valid_r;
   sop_t [NUM_PIPES-1:0] s4_r;
@@ -353,7 +355,7 @@ module stf_adm
     for (int p = 0; p < NUM_PIPES; p++) begin
       excess = {1'b0, s3_u_r[p]} - {1'b0, s3_umin_r[p]};
       hr_full = ({1'b0, s3_hr_r[p]} >= (CNT_W + 1)'(i_cfg.hr_limit)) || (hr_used >= i_cfg.hr_pool);
-      s3_headroom[p] = s3_r[p].lossless && s3_xoff_r[p] && hr_full;
+      s3_headroom[p] = s3_r[p].lossless && s3_xoff[p] && hr_full;
       s3_min_only[p] = 1'b0;
       if (s3_r[p].mc) begin
         s3_dt[p] = THR_W'(mc_used_r) >= alpha_scale(s3_shfree_r[p], i_cfg.alpha_mc);
@@ -411,7 +413,6 @@ module stf_adm
       s3_min_full_r <= '0;
       s3_alpha_r <= '0;
       s3_shfree_r <= '0;
-      s3_xoff_r <= '0;
       s3_hr_r <= '0;
       s4_valid_r <= '0;
       s4_r <= '0;
@@ -457,7 +458,6 @@ module stf_adm
         s3_min_full_r[p] <= !min_open[ucq_t'(s2_r[p].dest_queue)];
         s3_alpha_r[p] <= alpha_t'(i_cfg.alpha[s2_r[p].dest_queue]);
         s3_shfree_r[p] <= shfree_r;
-        s3_xoff_r[p] <= xoff[s2_pg_r[p]];
         s3_hr_r[p] <= hr[s2_pg_r[p]];
         s3_storm_r[p] <= !s2_r[p].mc && i_storm[ucq_t'(s2_r[p].dest_queue)];
         s4_storm_r[p] <= s3_storm_r[p];
@@ -466,7 +466,7 @@ module stf_adm
         s4_wred_r[p] <= i_cng_drop[p] && !s3_r[p].mc && !s3_r[p].lossless;
         // A lossless frame is never WRED-dropped: its drop verdict becomes a mark
         s4_mark_r[p] <= (i_cng_mark[p] || (i_cng_drop[p] && s3_r[p].lossless)) && !s3_r[p].mc;
-        s4_headroom_bkt_r[p] <= s3_r[p].lossless && !s3_r[p].mc && s3_xoff_r[p];
+        s4_headroom_bkt_r[p] <= s3_r[p].lossless && !s3_r[p].mc && s3_xoff[p];
         s4_min_only_r[p] <= s3_min_only[p];
       end
       rsp_valid_r <= s4_valid_r;

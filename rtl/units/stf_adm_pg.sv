@@ -13,6 +13,9 @@ module stf_adm_pg
     input  cnt_t                                     i_ll_floor,
     input  adm_pg_chg_t [  NUM_PIPES-1:0]            i_chg,
     input  adm_pg_rel_t [ADM_NUM_REL-1:0]            i_rel,
+    // SOP decisions: PG sampled in SOP cycle 2; its XOFF in cycle 3
+    input  pg_t         [  NUM_PIPES-1:0]            i_sop_pg,
+    output logic        [  NUM_PIPES-1:0]            o_sop_xoff,
     // Registers, this cycle
     output logic        [     NUM_PG-1:0]            o_xoff,
     output cnt_t        [     NUM_PG-1:0]            o_hr,
@@ -153,6 +156,17 @@ module stf_adm_pg
   end
 
   // ---------------------------------------------------------------------------
+  // SOP decisions: XOFF of the frame's PG one cycle after the sample, i.e. computed from
+  // the counters the SOP decision samples with P and HR (charges of beats up to t - 4).
+  // The register read keeps the PG mux off the threshold compares.
+  // ---------------------------------------------------------------------------
+  pg_t [NUM_PIPES-1:0] sop_pg_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) o_sop_xoff[p] = xoff_r[sop_pg_r[p]];
+  end
+
+  // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -166,6 +180,7 @@ module stf_adm_pg
       ll_rel_r <= '0;
       chg_hr_r <= '0;
       chg_ll_r <= '0;
+      sop_pg_r <= '0;
     end else begin
       for (int g = 0; g < NUM_PG; g++) p_r[g] <= cnt_t'(p_sum[g]);
       hr_r <= hr_nxt;
@@ -176,6 +191,7 @@ module stf_adm_pg
       ll_rel_r <= ll_rel;
       chg_hr_r <= chg_hr;
       chg_ll_r <= chg_ll;
+      sop_pg_r <= i_sop_pg;
     end
   end
 
@@ -215,6 +231,18 @@ module stf_adm_pg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (xoff_r & ~{NUM_PORTS{$past(
       i_lossless_tc
   )}}) == '0);
+  // the SOP decision's XOFF is the one computed from the counters of its sample cycle
+  logic [NUM_PIPES-1:0] sop_xoff_nxt;
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) sop_xoff_nxt[p] = xoff_nxt[i_sop_pg[p]];
+  end
+
+  a_sop_xoff_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_sop_xoff == $past(
+      sop_xoff_nxt
+  ));
   a_same_pg_pipes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_chg[0].valid && i_chg[1].valid && i_chg[0].pg == i_chg[1].pg));
