@@ -190,7 +190,7 @@ class stf_env;
   // A frame first offered on port p: its TC must not have been paused for longer than
   // the bound (counting cycles with tready high and a credit held)
   function void check_pause_start(int port, int tc);
-    if (!pause.level[port][tc]) return;
+    if (port_vif.pfc_pause[port][tc] !== 1'b1) return;
     pause_starts++;
     if (pause_count[port][tc] > pause_worst) pause_worst = pause_count[port][tc];
     if (pause_count[port][tc] > PAUSE_BOUND)
@@ -203,18 +203,21 @@ class stf_env;
                         ));
   endfunction
 
+  // Rises are taken from i_pfc_pause as driven this cycle, not from the driver's level,
+  // which a test may change again before the sample (a one-cycle pulse)
   function void count_pause(longint edge_cycle);
+    logic [NUM_PORTS-1:0][NUM_TC-1:0] pause_in = port_vif.pfc_pause;
     for (int i = 0; i < NUM_PORTS; i++) begin
       bit ready = eg_vif[pipe_of(i)].tready && credit_view[i] > 0;
       for (int g = 0; g < NUM_TC; g++) begin
-        if (pause.level[i][g] && !pause_seen[i][g]) begin
+        if (pause_in[i][g] && !pause_seen[i][g]) begin
           pause_count[i][g] = 0;
           model.pause_rise(i, g);
         end
-        else if (pause.level[i][g] && ready) pause_count[i][g]++;
+        else if (pause_in[i][g] && ready) pause_count[i][g]++;
       end
     end
-    pause_seen = pause.level;
+    pause_seen = pause_in;
   endfunction
 
   // o_pfc_xoff follows the model's XOFF within 4 cycles of the charge (one of slack)
