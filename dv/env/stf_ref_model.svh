@@ -652,6 +652,12 @@ class stf_ref_model;
       ev.frame = f;
       ev.at = adm_cycle + 5;  // z + 6, z = adm_cycle - 1
       insert_event(rb_q, ev);
+      // the block decides at z + 6, after the last charge: a SHARED cell of a MIN-only
+      // frame charged after this point still makes it DT_LIMIT (ahead of GIANT, RUNT, ERROR)
+      if (f.min_only && r != DR_BAD_SIDEBAND && f.beats_charged < f.nbeats()) begin
+        f.eop_adm = adm_cycle;
+        cut_watch.push_back(f);
+      end
       return;
     end
     frames_kept++;
@@ -844,13 +850,19 @@ class stf_ref_model;
     evq.insert(i, ev);
   endfunction
 
-  // A MIN-only frame kept at its EOP decision whose later cell went to SHARED: it is
-  // dropped with DT_LIMIT after all, rolled back as at its EOP
+  // A MIN-only frame past its EOP decision whose later cell went to SHARED: a kept one is
+  // dropped with DT_LIMIT after all, rolled back as at its EOP; one dropped there with a
+  // later reason takes DT_LIMIT instead (one reason a frame)
   function void check_cut_watch();
     for (int i = cut_watch.size() - 1; i >= 0; i--) begin
       stf_frame f = cut_watch[i];
       int dest = 0;
-      if (f.dt_cut) begin
+      if (f.dt_cut && f.reason != DR_NONE) begin
+        drop_cnt[f.reason]--;
+        drop_cnt[DR_DT_LIMIT]++;
+        f.reason = DR_DT_LIMIT;
+        cut_watch.delete(i);
+      end else if (f.dt_cut) begin
         stf_event ev = new();
         int idx[$];
         for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;

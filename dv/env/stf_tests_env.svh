@@ -185,6 +185,27 @@ class stf_tests_env extends stf_test_base;
                                m.drop_cnt[DR_DT_LIMIT]
                                ));
     end
+    // Errored MIN-only frames: the 9-cell one's SHARED cell is its last beat, charged after
+    // the EOP decision's ERROR; DT_LIMIT wins (EOP order). The 8-cell one stays ERROR.
+    begin
+      stf_frame w, v;
+      m = new();
+      m.reg_write('h0034, NUM_CELLS, 4'hF);
+      w = make_frame(24, 2, 0, 16, 9 * 128, FK_ERR);
+      v = make_frame(25, 2, 0, 32, 8 * 128, FK_ERR);
+      feed_frames(m, '{w, v}, '{10, 30});
+      for (longint a = 0; a <= 60; a++) m.step(a);
+      if (w.reason != DR_DT_LIMIT || w.charged != 9 || v.reason != DR_ERROR ||
+          m.drop_cnt[DR_DT_LIMIT] != 1 || m.drop_cnt[DR_ERROR] != 1 || m.events_pending())
+        stf_status::soft_error($sformatf(
+                               "model errored MIN-only frames: %s (%0d cells), %s; DT_LIMIT %0d ERROR %0d",
+                               w.reason.name(),
+                               w.charged,
+                               v.reason.name(),
+                               m.drop_cnt[DR_DT_LIMIT],
+                               m.drop_cnt[DR_ERROR]
+                               ));
+    end
     // Packet release lag: SHFREE 20 from reset; A (17 cells: 8 MIN, 9 SHARED) to queue q,
     // then a 4-cell multicast packet P to ports 1 and 2, copies done at 100 and 200. A frame
     // C to q (U - Umin = 9) is admitted only once P's release shows in SHFREE (11 against
