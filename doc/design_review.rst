@@ -193,7 +193,7 @@ for the plan; the fix is in the interface specification and the design.
        HEADROOM) is taken out of SHFREE.
      - ``hr_two_jumbo`` (store-and-forward peer; peak HR printed against 193: 156).
        With the per-cell bucket applied to a copy of the design, it fails with HR_USED
-       226.
+       226. The SOP decision's XOFF sample (``t − 4``): ``xoff_sop_lag``.
    * - 23
      - Shared pool exhausted; fifty paused, empty lossy queues each take a jumbo admitted
        by the MIN test: 8 cells to MIN and 64 to SHARED each, 3,200 SHARED cells that do

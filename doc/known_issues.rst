@@ -8,26 +8,10 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-* ``soak`` on reduced (seed 83): fails at its end on ``PAUSE_CNT[6][4]`` (block 63, model
-  62) in the run of this tree; in an earlier form of the test (before the WRED and ECN
-  model) it failed on ``o_pfc_xoff[0][1]`` held some 1,300 cycles after the model's XON,
-  the block's ``LL_USED`` 22 cells above the model's (P and HR of the PG equal). Neither
-  cause is found yet: a possible fault of the block's lossless accounting or of the
-  model's pause count around a port disable, unresolved.
 * ``unicast_9216`` on mixed_a (seed 26): 9,216-byte lossy line-rate permutation traffic at
   reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this
   build must carry it at reset pools is an open question to the specification.
-
-* Found and not yet fixed in this tree: ``stf_adm``'s SOP decision reads the registered
-  XOFF, so it sees the charges of beats up to t − 5, where the interface specification
-  ("Lags") says t − 4; a frame starting with the ``LL_FLOOR`` crossing exactly at t − 4
-  goes to LOSSLESS instead of HEADROOM (the earlier ``LL_USED`` +22 form of reduced soak
-  83). In the test bench, pause rises are counted from the pause driver's level, not from
-  ``i_pfc_pause``, so a one-cycle pulse is missed (the ``PAUSE_CNT`` form of soak 83); and
-  the model takes ERROR, not ``DT_LIMIT``, for an errored frame admitted at SOP by its MIN
-  whose first SHARED cell is charged after the model's EOP decision (reduced soak seed 85,
-  not listed).
 
 Features not yet built
 ----------------------
@@ -201,6 +185,9 @@ Weaknesses
   The per-completion release table adds four 512 × 14 single-port tables.
 * The WRED verdict path (profile mux, LFSR shift, 17-bit compare in one cycle) is
   untimed until synthesis runs.
+* The SOP decision's XOFF read (``stf_adm_pg``: a mux over the PGs' XOFF flops in SOP
+  cycle 3, ahead of the ``HEADROOM`` test's AND) came after the last ``make synth`` run:
+  untimed.
 * A profile or seed 2/3 write while a multicast job is being replicated lands between
   copy checks at a cycle the ports do not show; the model cannot place it (the interface
   specification says so).

@@ -12,6 +12,7 @@ class stf_tests_lossless extends stf_test_base;
     case (test)
       "incast_lossless": incast_lossless();
       "hr_two_jumbo": hr_two_jumbo();
+      "xoff_sop_lag": xoff_sop_lag();
       default: found = 0;
     endcase
   endtask
@@ -182,6 +183,85 @@ class stf_tests_lossless extends stf_test_base;
     if (drops_other_than(DR_NONE) != 0 || env.sb.frames_out_tc[dst][3] != sent)
       stf_status::soft_error($sformatf("lossless frames: %0d sent, %0d delivered", sent,
                                        env.sb.frames_out_tc[dst][3]));
+    env.final_checks();
+  endtask
+  // SOP sample of XOFF ("Lags": charges of beats up to t - 4). LL_FLOOR = LL_POOL - 8, so
+  // the 9th LOSSLESS cell sets XOFF of every lossless PG: it is beat 8 of frame A (16
+  // cells, pipe 0). On pipe 1 a lossy spacer of n beats puts the SOP of B (2 cells, other
+  // PG, lossless) at offset d = n - 8 from that beat. Egress of the lossless TC is paused:
+  // B goes to HEADROOM iff d >= 4, read back in HR_USED and LL_USED. Offsets 3 and 4 must
+  // both be measured.
+  task xoff_sop_lag();
+    int tc = -1;
+    int dst = PORTS_PER_PIPE - 1;  // pipe 0
+    int lossy_dst = PORTS_PER_PIPE;
+    int src_a = 1;
+    int src_s = PORTS_PER_PIPE + 1;
+    int src_b = PORTS_PER_PIPE + 2;
+    int k = 8;  // XOFF when LL_USED > LL_POOL - LL_FLOOR = k
+    bit seen[int];
+    env.peer.enabled = 0;  // the sources keep sending after XOFF
+    for (int g = NUM_TC - 1; g >= 0; g--) if (env.model.lossless_tc[g]) tc = g;
+    if (tc < 0) stf_status::fail("no lossless TC at reset");
+    env.csr_write('h0038, env.model.ll_pool - k);
+    for (int n = k + 2; n <= k + 6; n++) begin
+      stf_frame a, sp, b;
+      stf_exp ea, eb;
+      int d, hr_reg, ll_reg;
+      bit want_hr;
+      pause_tc_on(dst, tc);
+      a = env.new_frame(src_a, tc, port_map_t'(1) << dst, 16 * CELL_BYTES);
+      sp = env.new_frame(src_s, 0, port_map_t'(1) << lossy_dst, n * CELL_BYTES);
+      b = env.new_frame(src_b, tc, port_map_t'(1) << dst, 2 * CELL_BYTES);
+      env.send(a, src_a);
+      env.send(sp, src_s);
+      // B queued once the spacer has started: it follows the spacer's last beat
+      for (int c = 0; c < 1000 && env.igdrv[1].cur != sp; c++) env.wait_cycles(1);
+      env.send(b, src_b);
+      wait_sent(40);
+      ea = env.model.lookup(dst, a.id);
+      eb = env.model.lookup(dst, b.id);
+      if (ea == null || eb == null) begin
+        stf_status::soft_error($sformatf("spacer %0d: A or B not queued in the model", n));
+        break;
+      end
+      if (ea.frame.eop_cycle - ea.frame.sop_cycle != 15)
+        stf_status::fail("frame A not taken one beat a cycle");
+      d = int'(eb.frame.sop_cycle - (ea.frame.sop_cycle + k));
+      want_hr = d >= 4;
+      seen[d] = 1;
+      read_reg('h008C, hr_reg);
+      read_reg('h0088, ll_reg);
+      $display("XOFF_SOP_LAG spacer %0d: B's SOP %0d cycles after the crossing beat; bucket %s (model %s); HR_USED %0d LL_USED %0d (model %0d %0d)",
+               n, d, want_hr ? "HEADROOM" : "LOSSLESS", eb.frame.hr_bucket ? "HEADROOM" : "LOSSLESS",
+               hr_reg, ll_reg, env.model.hr_used, env.model.ll_used);
+      if (eb.frame.hr_bucket != want_hr)
+        stf_status::soft_error($sformatf("model: B at offset %0d in %s", d,
+                                         eb.frame.hr_bucket ? "HEADROOM" : "LOSSLESS"));
+      if (hr_reg != env.model.hr_used || ll_reg != env.model.ll_used)
+        stf_status::soft_error($sformatf(
+                               "offset %0d: HR_USED %0d LL_USED %0d, model %0d %0d",
+                               d,
+                               hr_reg,
+                               ll_reg,
+                               env.model.hr_used,
+                               env.model.ll_used
+                               ));
+      if (hr_reg != (want_hr ? 2 : 0) || ll_reg != (want_hr ? 16 : 18))
+        stf_status::soft_error($sformatf("offset %0d: HR_USED %0d LL_USED %0d, expected %0d %0d", d,
+                                         hr_reg, ll_reg, want_hr ? 2 : 0, want_hr ? 16 : 18));
+      // drain, then let XOFF clear and the sources' tokens refill
+      env.pause.set(dst, tc, 0);
+      for (int c = 0; c < 20000 && (env.model.queued_frames > 0 || env.model.ll_used > 0 ||
+                                    env.model.hr_used > 0); c++)
+        env.wait_cycles(1);
+      env.wait_cycles(600);
+    end
+    if (!seen.exists(3) || !seen.exists(4))
+      stf_status::fail("offsets 3 and 4 from the crossing beat not both placed");
+    run_traffic();
+    env.print_drops();
+    if (drops_other_than(DR_NONE) != 0) stf_status::soft_error("frames dropped");
     env.final_checks();
   endtask
 endclass
