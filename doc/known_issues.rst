@@ -129,7 +129,10 @@ Weaknesses
 * A frame whose cells were all read when its port's disable takes effect is sent whole
   (interface specification, Egress); the model drains it at the ``PORT_EN`` write. The
   soak (default, seed 80) once failed on it and passes in this tree; the model does not
-  follow the rule yet.
+  follow the rule yet. Reduced soak seeds 100 and 105 (60,000 cycles, not listed) fail
+  with an unexpected frame at egress after a port disable, a unicast frame (100) and a
+  multicast copy (105) that the model drained at the write: read as this case, not
+  traced in the block.
 * PFC watchdog: the timers are kept for every unicast queue (128 × 16 bits plus a TC
   each), not only for lossless ones; the drain context drains one frame at a time per
   pipe, one read in flight, so a stormed queue drains at about one cell per 7 cycles
