@@ -185,6 +185,7 @@ class stf_tests_lossless extends stf_test_base;
                                        env.sb.frames_out_tc[dst][3]));
     env.final_checks();
   endtask
+
   // SOP sample of XOFF ("Lags": charges of beats up to t - 4). LL_FLOOR = LL_POOL - 8, so
   // the 9th LOSSLESS cell sets XOFF of every lossless PG: it is beat 8 of frame A (16
   // cells, pipe 0). On pipe 1 a lossy spacer of n beats puts the SOP of B (2 cells, other
