@@ -4,13 +4,17 @@ tree, build the copy's binary of the mutant's test, and run that test on it.
 
 A mutant is killed when its test fails on the copy: an error or assertion message, a
 missing 'TEST PASS' line, a non-zero exit or the test bench's cycle watchdog. The same
-test must first pass on the unmutated tree's binary. A build error, a wall-clock
+test must also pass on the unmutated tree's binary. A build error, a wall-clock
 time-out, an old text that is not in the file, or a test that does not pass without the
-fault is an error of the run, never a kill. A mutant with verdict 'eqy' is also proved
-equivalent by the eqy script named in its row (run on the copy); one with verdict
-'waive' is run like the others and counts as waived if it survives (at most two, each
-with its reason). Exit status 1 on any error, any survivor that is neither proved nor
-waived, a killed mutant listed as waived, or more than two waivers.
+fault is an error of the run, never a kill. A mutant with verdict 'waive' is run like
+the others and counts as waived if it survives (at most two, each with its reason).
+Exit status 1 on any error, any survivor not waived, a killed mutant listed as waived,
+or more than two waivers.
+
+--eqy runs instead the eqy equivalence script named in a row's reason (dv/mutants/eqy/)
+on the unmutated tree (gold) and the mutant's copy (gate); @GOLD_F:<build>@ and
+@GATE_F:<build>@ in the script stand for the two trees' file lists of that build, read
+in the synthesis view.
 """
 import argparse
 import concurrent.futures as cf
@@ -34,6 +38,7 @@ ap.add_argument("--jobs", type=int, default=3, help="mutants built and run at on
 ap.add_argument("--build-jobs", type=int, default=3, help="C++ jobs per mutant build")
 ap.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one test run")
 ap.add_argument("--only", default="", help="regex on the mutant id")
+ap.add_argument("--eqy", action="store_true", help="run the rows' eqy proofs instead")
 args = ap.parse_args()
 out_dir = os.path.join(args.build_dir, "mutants")
 
@@ -52,8 +57,8 @@ def read_table(path):
             if len(fields) != len(header):
                 sys.exit(f"{path}:{n}: {len(fields)} fields, header has {len(header)}")
             row = dict(zip(header, fields))
-            if row["verdict"] not in ("kill", "eqy", "waive"):
-                sys.exit(f"{path}:{n}: verdict must be kill, eqy or waive")
+            if row["verdict"] not in ("kill", "waive"):
+                sys.exit(f"{path}:{n}: verdict must be kill or waive")
             if row["verdict"] != "kill" and not row["reason"].strip():
                 sys.exit(f"{path}:{n}: verdict {row['verdict']} needs a reason")
             if len(row["test"].split()) != 3:
@@ -126,6 +131,55 @@ def apply(row, src_root, dst_root):
     return f"{path}:{i + 1}"
 
 
+def flat_list(root, flist):
+    """A file list with its nested lists expanded and every path made absolute."""
+    out = []
+    for line in open(os.path.join(root, flist)):
+        line = line.split("//", 1)[0].strip()
+        if line.startswith("-f "):
+            out += flat_list(root, line[3:].strip())
+        elif line.startswith("+"):
+            out.append(line)
+        elif line:
+            out.append(os.path.join(root, line))
+    return out
+
+
+def prove(row):
+    """Run the row's eqy script on the unmutated tree and the mutant's copy."""
+    script = os.path.join(HERE, row["reason"].split("dv/mutants/", 1)[-1].split()[0])
+    if not script.endswith(".eqy") or not os.path.isfile(script):
+        return row, "error", f"no eqy script named in the reason: {script}", 0.0
+    work = os.path.abspath(os.path.join(out_dir, row["id"]))
+    shutil.rmtree(work, ignore_errors=True)
+    start = time.time()
+    try:
+        where = apply(row, ROOT, os.path.join(work, "src"))
+    except (RuntimeError, OSError) as e:
+        return row, "error", str(e), 0.0
+
+    def flist(match):
+        tree, build = match.group(1), match.group(2)
+        root = ROOT if tree == "GOLD" else os.path.join(work, "src")
+        path = os.path.join(work, f"{tree.lower()}_{build}.f")
+        with open(path, "w") as f:
+            f.write("\n".join(flat_list(root, f"rtl/stf_{build}.f") +
+                              flat_list(ROOT, "syn/stf_syn.f")) + "\n")
+        return path
+
+    text = re.sub(r"@(GOLD|GATE)_F:(\w+)@", flist, open(script).read())
+    with open(os.path.join(work, "proof.eqy"), "w") as f:
+        f.write(text)
+    with open(os.path.join(work, "eqy.log"), "w") as lf:
+        rc = subprocess.run(["eqy", "-f", "-j", str(args.build_jobs), "-d",
+                             os.path.join(work, "eqy"), os.path.join(work, "proof.eqy")],
+                            cwd=work, stdout=lf, stderr=subprocess.STDOUT).returncode
+    log = open(os.path.join(work, "eqy.log")).read()
+    if rc == 0 and "Successfully proved designs equivalent" in log:
+        return row, "proved", f"{where}: eqy proved {os.path.basename(script)}", time.time() - start
+    return row, "error", f"{where}: eqy did not prove it (rc {rc}), log {work}/eqy.log", time.time() - start
+
+
 def mutant(row):
     mid, test = row["id"], row["test"]
     work = os.path.abspath(os.path.join(out_dir, mid))
@@ -149,15 +203,7 @@ def mutant(row):
         return row, "error", line, time.time() - start
     result = "killed" if state == "fail" else "survived"
     detail = line.split("FAIL (", 1)[-1].rstrip(")") if state == "fail" else ""
-    if result == "survived" and row["verdict"] == "eqy":
-        eqy = os.path.join(HERE, row["reason"].split()[0])
-        if not os.path.isfile(eqy):
-            return row, "error", f"no eqy script {eqy}", time.time() - start
-        erc = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), eqy],
-                             cwd=os.path.join(work, "src"), capture_output=True, text=True)
-        result = "proved" if erc.returncode == 0 else "survived"
-        detail = f"eqy {'passed' if erc.returncode == 0 else 'failed'} ({os.path.basename(eqy)})"
-    elif result == "survived" and row["verdict"] == "waive":
+    if result == "survived" and row["verdict"] == "waive":
         result = "waived"
         detail = row["reason"]
     return row, result, f"{where}: {detail}", time.time() - start
@@ -165,8 +211,18 @@ def mutant(row):
 
 def main():
     rows = [r for r in read_table(args.table) if re.search(args.only, r["id"])]
+    if args.eqy:
+        rows = [r for r in rows if ".eqy" in r["reason"]]
     if not rows:
         sys.exit("no mutants selected")
+    if args.eqy:
+        os.makedirs(out_dir, exist_ok=True)
+        bad = 0
+        for row, result, detail, secs in map(prove, rows):
+            bad += result != "proved"
+            print(f"{row['id']:4s} {row['unit']:8s} {secs:6.0f}s  {result.upper():8s} {detail}")
+        print(f"eqy: {len(rows)} run, {len(rows) - bad} proved equivalent, {bad} not proved")
+        sys.exit(1 if bad else 0)
     errors = []
     for r in rows:
         if not listed_pass(r["test"]):
