@@ -165,7 +165,8 @@ from 46 on were found by tests of the built design.
      - The audit during traffic counts dequeued-but-unread cells as leaked.
      - minor
      - Every holder keeps a running count; the audit compares against their sum.
-     - ``AUDIT_ERR`` read as 0 at the end of every top-level test.
+     - ``AUDIT_ERR`` read as 0 at the end of every top-level test; ``tb_stf_fcm``
+       (a holder count kept off by 1, then by 3, under traffic: one audit event each).
 
 Second review of the plan
 -------------------------

@@ -15,6 +15,7 @@ module tb_stf_fcm;
   localparam int RANK_TOL = 12;  // free-count lag between model and the rank
   localparam int SWEEP = NUM_CELLS / 64;
   localparam int TIMEOUT = 600000;
+  localparam int AUDIT_HOLD = 200;  // cycles a holder count is kept off
   localparam logic [SECDED_MAX-1:0] MASK_CORR = 8'h01;
   localparam logic [SECDED_MAX-1:0] MASK_UNCORR = 8'h03;
   // Code word of data bit 3 alone (Hamming positions 1, 2, 4, 7, overall parity 0): the
@@ -849,15 +850,24 @@ module tb_stf_fcm;
     end
     if (n_returns == 0) fail("no cell was returned");
 
-    // The holders' audit catches a count that is off by one
+    // The holders' audit catches a count that is off by one, and counts a standing
+    // mismatch once per value (AUDIT_ERR: once per new mismatch)
     audit_before = n_audit_seen;
     audit_allow  = 1'b1;
     held_offset  = 1;
-    traffic(64, 1'b0);
+    traffic(AUDIT_HOLD, 1'b0);
+    if (n_audit_seen == audit_before) fail("audit missed a holder count off by one");
+    if (n_audit_seen != audit_before + 1) begin
+      fail($sformatf("one standing mismatch counted %0d times", n_audit_seen - audit_before));
+    end
+    held_offset = 3;  // a new value: counted again, once
+    traffic(AUDIT_HOLD, 1'b0);
     held_offset = 0;
     traffic(8, 1'b0);
     audit_allow = 1'b0;
-    if (n_audit_seen == audit_before) fail("audit missed a holder count off by one");
+    if (n_audit_seen != audit_before + 2) begin
+      fail($sformatf("two mismatch values counted %0d times", n_audit_seen - audit_before));
+    end
     traffic(2 * SWEEP, 1'b1);
 
     // The last free cell wanted by both pipes at frame start
