@@ -6,15 +6,13 @@ A mutant is killed when its test fails on the copy: an error or assertion messag
 missing 'TEST PASS' line, a non-zero exit or the test bench's cycle watchdog. The same
 test must also pass on the unmutated tree's binary. A build error, a wall-clock
 time-out, an old text that is not in the file, or a test that does not pass without the
-fault is an error of the run, never a kill. A mutant with verdict 'waive' is run like
-the others and counts as waived if it survives (at most two, each with its reason).
-Exit status 1 on any error, any survivor not waived, a killed mutant listed as waived,
-or more than two waivers.
-
---eqy runs instead the eqy equivalence script named in a row's reason (dv/mutants/eqy/)
-on the unmutated tree (gold) and the mutant's copy (gate); @GOLD_F:<build>@ and
-@GATE_F:<build>@ in the script stand for the two trees' file lists of that build, read
-in the synthesis view.
+fault is an error of the run, never a kill. A mutant with verdict 'eqy' is not
+simulated: the eqy script named in its reason (dv/mutants/eqy/) must prove the unmutated
+tree (gold) and the copy (gate) equivalent; @GOLD_F:<build>@ and @GATE_F:<build>@ in the
+script stand for the two trees' file lists of that build (synthesis view). A mutant with
+verdict 'waive' is run like the others and counts as waived if it survives (at most two,
+each with its reason). Exit status 1 on any error, any survivor not proved or waived, a
+killed mutant listed as waived, or more than two waivers.
 """
 import argparse
 import concurrent.futures as cf
@@ -38,7 +36,6 @@ ap.add_argument("--jobs", type=int, default=3, help="mutants built and run at on
 ap.add_argument("--build-jobs", type=int, default=3, help="C++ jobs per mutant build")
 ap.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one test run")
 ap.add_argument("--only", default="", help="regex on the mutant id")
-ap.add_argument("--eqy", action="store_true", help="run the rows' eqy proofs instead")
 args = ap.parse_args()
 out_dir = os.path.join(args.build_dir, "mutants")
 
@@ -57,8 +54,8 @@ def read_table(path):
             if len(fields) != len(header):
                 sys.exit(f"{path}:{n}: {len(fields)} fields, header has {len(header)}")
             row = dict(zip(header, fields))
-            if row["verdict"] not in ("kill", "waive"):
-                sys.exit(f"{path}:{n}: verdict must be kill or waive")
+            if row["verdict"] not in ("kill", "eqy", "waive"):
+                sys.exit(f"{path}:{n}: verdict must be kill, eqy or waive")
             if row["verdict"] != "kill" and not row["reason"].strip():
                 sys.exit(f"{path}:{n}: verdict {row['verdict']} needs a reason")
             if len(row["test"].split()) != 3:
@@ -147,8 +144,9 @@ def flat_list(root, flist):
 
 def prove(row):
     """Run the row's eqy script on the unmutated tree and the mutant's copy."""
-    script = os.path.join(HERE, row["reason"].split("dv/mutants/", 1)[-1].split()[0])
-    if not script.endswith(".eqy") or not os.path.isfile(script):
+    named = re.search(r"dv/mutants/(eqy/[\w.-]+?\.eqy)", row["reason"])
+    script = os.path.join(HERE, named.group(1)) if named else "(none)"
+    if not os.path.isfile(script):
         return row, "error", f"no eqy script named in the reason: {script}", 0.0
     work = os.path.abspath(os.path.join(out_dir, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
@@ -177,7 +175,7 @@ def prove(row):
     log = open(os.path.join(work, "eqy.log")).read()
     if rc == 0 and "Successfully proved designs equivalent" in log:
         return row, "proved", f"{where}: eqy proved {os.path.basename(script)}", time.time() - start
-    return row, "error", f"{where}: eqy did not prove it (rc {rc}), log {work}/eqy.log", time.time() - start
+    return row, "survived", f"{where}: eqy did not prove it (rc {rc}), log {work}/eqy.log", time.time() - start
 
 
 def mutant(row):
@@ -211,36 +209,27 @@ def mutant(row):
 
 def main():
     rows = [r for r in read_table(args.table) if re.search(args.only, r["id"])]
-    if args.eqy:
-        rows = [r for r in rows if ".eqy" in r["reason"]]
     if not rows:
         sys.exit("no mutants selected")
-    if args.eqy:
-        os.makedirs(out_dir, exist_ok=True)
-        bad = 0
-        for row, result, detail, secs in map(prove, rows):
-            bad += result != "proved"
-            print(f"{row['id']:4s} {row['unit']:8s} {secs:6.0f}s  {result.upper():8s} {detail}")
-        print(f"eqy: {len(rows)} run, {len(rows) - bad} proved equivalent, {bad} not proved")
-        sys.exit(1 if bad else 0)
     errors = []
     for r in rows:
-        if not listed_pass(r["test"]):
+        if r["verdict"] != "eqy" and not listed_pass(r["test"]):
             errors.append(f"{r['id']}: test '{r['test']}' is not a 'pass' test of tests.list")
     os.makedirs(out_dir, exist_ok=True)
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0}
     per_unit = {}
     # Each test also runs on the unmutated tree's binaries (those of make test), alongside
     # the mutant builds; a test that does not pass there makes its kills void
-    tests = sorted({r["test"] for r in rows})
+    tests = sorted({r["test"] for r in rows if r["verdict"] != "eqy"})
     with cf.ThreadPoolExecutor(max_workers=2) as plain, \
             cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
         unmutated = {t: plain.submit(run_test, t, args.build_dir, "unmutated run") for t in tests}
-        for row, result, detail, secs in ex.map(mutant, rows):
+        for row, result, detail, secs in ex.map(lambda r: prove(r) if r["verdict"] == "eqy"
+                                                else mutant(r), rows):
             counts[result] += 1
             u = per_unit.setdefault(row["unit"], {"killed": 0, "other": 0})
             u["killed" if result == "killed" else "other"] += 1
-            if result == "killed" and row["verdict"] != "kill":
+            if result == "killed" and row["verdict"] == "waive":
                 errors.append(f"{row['id']}: killed but listed as {row['verdict']}")
             if result == "error":
                 errors.append(f"{row['id']}: {detail}")
