@@ -16,7 +16,7 @@ Failing tests
 Features not yet built
 ----------------------
 
-* ``make mutants`` and ``make pnr`` (ASAP7 at 4,096 cells) are not in the Makefile yet.
+* ``make pnr`` (ASAP7 at 4,096 cells) is not in the Makefile yet.
 
 Verification limits
 -------------------
@@ -30,7 +30,7 @@ Verification limits
 * ``make coverage`` counts a branch of combinational logic as hit when it is evaluated
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
-* ``make mutants`` is not built (see above).
+@@MUTANTS@@
 * ``qm_one_bank`` (``tb_stf_qm``): the enqueue side is a model of stf_ing's and stf_mcr's
   timing, not those units. In its steady part the bank's 512 copy nodes are tied up by
   the backlog: 7,308 and 6,826 of the 30,000 copy-lane cycles (seeds 1, 2) waited for a

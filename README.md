@@ -45,11 +45,11 @@ clock, 425 MHz, ASAP7.
 
 ```
 make sim TEST=unicast_all SEED=1     # the main simulation: default build, one test
-make lint test elab                  # the checks CI runs on every landing (.ci/run adds -j)
+make lint test elab mutants          # the checks CI runs on every landing (.ci/run adds -j)
 make formal coverage                 # release checks, run before a release
 ```
 
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys with bitwuzla, Python 3, GNU make.
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, eqy and SymbiYosys with bitwuzla, Python 3, GNU make.
 `.ci/run` (`make -j8 lint test elab`) on a clean clone took 18 min 34 s on an 8-core machine (130 tests on four builds and the unit testbenches; the machine shared with other jobs), over the ten minutes aimed at (known issues).
 
 `make pnr` is to run the OpenROAD flow on ASAP7 at 4,096 cells (the reduced build); it is
