@@ -41,6 +41,11 @@ cycle   what happens
   malformed ``tkeep``, before ``NO_CELL``).
 * ``charge_t.headroom`` carries ``adm_rsp_t.headroom`` (lossless frame admitted in XOFF)
   on every cell of the frame.
+* A unicast frame's tallies (``info_t.cnt_a`` at enqueue; ``release_t.ncells`` and
+  ``cnt_a`` at rollback): the cells written, and of those the cells answered ``BKT_MIN``
+  (lossy) or ``BKT_HEADROOM`` (lossless). stf_adm and stf_qm read ``cnt_a`` of lossy
+  frames only, as a lossless release takes HEADROOM first by its cells; ``tb_stf_ing``
+  checks both kinds.
 * ``o_pa_hold`` is high while the pipe has a frame in progress or a beat in the skid FIFO
   or the admission wait, and for 8 cycles after; when it is low ``stf_fcm`` may return
   the pipe's pre-allocated cells and must refill both entries within 4 cycles of it
