@@ -133,8 +133,8 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 18 … 19 cycles | `make test`: `latency` |
 | pause bound | ≤ 50 counted cycles | worst 2 | `make test`: `pause_tc` |
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts equal the model's, all cells free after the drain | met | `make test`: `bad_input` |
-| lossless incast 15-to-1, headroom ≤ 193 cells per port and class, no lossless drop | ≤ 193, no drop | MAC at 25 Gb/s, both lossless TCs, every source at full rate for 10 … 14 XOFF/XON cycles per PG (650,000 cycles, XOFF_TH 32): peak 91 cells (port 7, TC 3), HR_USED read 1,022 = model, no lossless drop, the lossy TC took 10,643 DT_LIMIT drops; port 25.00 Gb/s, worst gap 11 | `make test`: `incast_line_rate` |
-| lossless incast, 200 cells a source | ≤ 193, no drop | peak 76 cells, no lossless drop (incast MAC drains at 3× line rate) | `make test`: `incast_lossless` |
+| lossless incast 15-to-1, headroom ≤ 193 cells per port and class, no lossless drop | ≤ 193, no drop | MAC at 25 Gb/s, both lossless TCs, every source at full rate for at least 10 XOFF/XON cycles per PG (650,000 cycles, XOFF_TH 32): peak 105 cells (port 7, TC 3), HR_USED peak read 1,063 = model, no lossless drop (773 sent, 773 delivered), the lossy TC took 10,297 DT_LIMIT drops; port 25.00 Gb/s, worst gap 11 | `make test`: `incast_line_rate` |
+| lossless incast, 200 cells a source | ≤ 193, no drop | peak 64 cells (port 5, TC 3), HR_USED peak read 213 = model, no lossless drop (incast MAC drains at 3× line rate) | `make test`: `incast_lossless` |
 | headroom, one PG, store-and-forward peer: jumbo at XOFF, 850 cycles of 129 B frames, jumbo finished after the stop | ≤ 193, no drop | peak 156 cells, no drop | `make test`: `hr_two_jumbo` |
 | shaper rate, 100 Mb/s … 25 Gb/s buckets (unit testbench, 300,000-cycle window) | ≤ 0.1 % error above 100 Mb/s | refill credited within 0.0156 % of the rate asked (seeds 1, 2); every window bound of the interface specification held | `make test`: `unit stf_sch_shp` |
 | PFC watchdog storm: a lossless queue paused forever, traffic still arriving | entry as specified; drained; other TCs at line rate | entry cycle (from `o_irq`) equal to the model's; 44 frames drained (`DRAIN_WATCHDOG` as the model) in 2,259 cycles; the port's two lossy TCs 12.78 + 11.69 Gb/s during the drain | `make test`: `watchdog_storm` |
