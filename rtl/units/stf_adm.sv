@@ -87,6 +87,11 @@ module stf_adm
   release_t [ADM_NUM_REL-1:0] rel;
   adm_q_rel_t [ADM_NUM_QREL-1:0] q_rel;
   adm_pg_rel_t [ADM_NUM_REL-1:0] pg_rel;
+  // Pool release operands of each port, masked: ncells of a lossy unicast or multicast
+  // release (SHARED) and cnt_a of a lossy unicast one (its MIN cells)
+  cnt_t [ADM_NUM_REL-1:0] shr_n;
+  cnt_t [ADM_NUM_REL-1:0] shr_a;
+  cnt_t [ADM_NUM_REL-1:0] mc_n;
   rel_sum_t shared_rel;
   rel_sum_t mc_rel;
 
@@ -97,23 +102,21 @@ module stf_adm
     logic frame;  // a unicast frame's tallies or a cut queue's sums
     logic uc_queue_rel;
     logic lossy_uc;
-    shared_rel = '0;
-    mc_rel = '0;
+    logic mc_pkt;
     for (int r = 0; r < ADM_NUM_REL; r++) begin
       frame = (rel[r].kind == REL_UC) || (rel[r].kind == REL_CUT);
       uc_queue_rel = int'(rel[r].queue) < NUM_UC_QUEUES;
       lossy_uc = rel_valid[r] && frame && !rel[r].lossless && uc_queue_rel;
+      mc_pkt = rel_valid[r] && (rel[r].kind == REL_MC);
       pg_rel[r].p_valid = rel_valid[r] && ((rel[r].kind == REL_UC) || (rel[r].kind == REL_MC)
                                            || (rel[r].kind == REL_CUT && rel[r].lossless));
       pg_rel[r].hr_valid = (r < ADM_NUM_QREL) && rel_valid[r] && frame && rel[r].lossless
                            && uc_queue_rel;
       pg_rel[r].pg = {rel[r].src, rel[r].tc};
       pg_rel[r].n = rel[r].ncells;
-      if (lossy_uc) shared_rel = shared_rel + rel_sum_t'(rel[r].ncells) - rel_sum_t'(rel[r].cnt_a);
-      if (rel_valid[r] && rel[r].kind == REL_MC) begin
-        shared_rel = shared_rel + rel_sum_t'(rel[r].ncells);
-        mc_rel = mc_rel + rel_sum_t'(rel[r].ncells);
-      end
+      shr_n[r] = rel[r].ncells & {CNT_W{lossy_uc || mc_pkt}};
+      shr_a[r] = rel[r].cnt_a & {CNT_W{lossy_uc}};
+      mc_n[r] = rel[r].ncells & {CNT_W{mc_pkt}};
       if (r < ADM_NUM_QREL) begin
         q_rel[r].u_valid = rel_valid[r] && (frame || (rel[r].kind == REL_COPY));
         q_rel[r].umin_valid = lossy_uc;
@@ -121,6 +124,17 @@ module stf_adm
         q_rel[r].n = rel[r].ncells;
         q_rel[r].a = rel[r].cnt_a;
       end
+    end
+  end
+
+  // Unconditional sums of the masked operands: one multi-operand add each (carry-save
+  // tree, one carry-propagate adder) instead of a chain of conditional adds
+  always_comb begin
+    shared_rel = '0;
+    mc_rel = '0;
+    for (int r = 0; r < ADM_NUM_REL; r++) begin
+      shared_rel = shared_rel + rel_sum_t'(shr_n[r]) - rel_sum_t'(shr_a[r]);
+      mc_rel = mc_rel + rel_sum_t'(mc_n[r]);
     end
   end
 
@@ -255,7 +269,7 @@ module stf_adm
                - SHF_W'(shared_used_r);
     leak_sum = '0;
     for (int k = 0; k < ADM_NUM_LEAK; k++) begin
-      if (i_leak_valid[k]) leak_sum = leak_sum + (CNT_W + 3)'(i_leak_cells[k]);
+      leak_sum = leak_sum + (CNT_W + 3)'(i_leak_cells[k] & {CNT_W{i_leak_valid[k]}});
     end
     leaked_nxt = leaked_r + cnt_t'(leak_sum);
     reclaim_over_nxt = (reclaim_r > cnt_t'(RECLAIM_ALLOW)) ? reclaim_r - cnt_t'(RECLAIM_ALLOW) : '0;
@@ -530,6 +544,28 @@ module stf_adm
     mc_sum >= 0 && mc_sum <= (REL_SUM_W + 2)'(CNT_MAX));
   a_mc_le_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mc_used_r <= shared_used_r);
+
+  // The masked release sums against the per-port terms, taken release by release
+  rel_sum_t shared_rel_ref;
+  rel_sum_t mc_rel_ref;
+  always_comb begin
+    shared_rel_ref = '0;
+    mc_rel_ref = '0;
+    for (int r = 0; r < ADM_NUM_REL; r++) begin
+      if (rel_valid[r] && rel[r].kind == REL_MC) begin
+        shared_rel_ref = shared_rel_ref + rel_sum_t'(rel[r].ncells);
+        mc_rel_ref = mc_rel_ref + rel_sum_t'(rel[r].ncells);
+      end else if (rel_valid[r] && rel[r].kind inside {REL_UC, REL_CUT} && !rel[r].lossless
+                   && int'(rel[r].queue) < NUM_UC_QUEUES) begin
+        shared_rel_ref = shared_rel_ref + rel_sum_t'(cnt_t'(rel[r].ncells - rel[r].cnt_a));
+      end
+    end
+  end
+
+  a_shared_rel_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_rel == shared_rel_ref);
+  a_mc_rel_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mc_rel == mc_rel_ref);
 
   // Each release port carries only its kinds
   for (genvar r = 0; r < ADM_NUM_REL; r++) begin : g_assert_rel

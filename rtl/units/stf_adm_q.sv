@@ -72,9 +72,16 @@ module stf_adm_q
   end
 
   // ---------------------------------------------------------------------------
-  // Counter updates: every source of the cycle summed per counter
+  // Counter updates: every source of the cycle summed per counter. Operands are masked
+  // by their queue match and summed unconditionally, so that each counter's update is
+  // one multi-operand add (carry-save tree, one carry-propagate adder) rather than a
+  // chain of conditional adds.
   // ---------------------------------------------------------------------------
   always_comb begin
+    logic  hit;
+    cnt_t  rel_n;
+    cnt_t  rel_a;
+    ccnt_t cpy_n;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
       u_uc_sum[q] = sum_t'(u_uc_r[q]);
       umin_sum[q] = sum_t'(umin_r[q]);
@@ -83,25 +90,24 @@ module stf_adm_q
         umin_sum[q] = umin_sum[q] + sum_t'(min_take[p][q]);
       end
       for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        if (i_rel[r].u_valid && i_rel[r].queue == queue_t'(q)) begin
-          u_uc_sum[q] = u_uc_sum[q] - sum_t'(i_rel[r].n);
-        end
-        if (i_rel[r].umin_valid && i_rel[r].queue == queue_t'(q)) begin
-          umin_sum[q] = umin_sum[q] - sum_t'(i_rel[r].a);
-        end
+        hit = i_rel[r].queue == queue_t'(q);
+        rel_n = i_rel[r].n & {CNT_W{i_rel[r].u_valid && hit}};
+        rel_a = i_rel[r].a & {CNT_W{i_rel[r].umin_valid && hit}};
+        u_uc_sum[q] = u_uc_sum[q] - sum_t'(rel_n);
+        umin_sum[q] = umin_sum[q] - sum_t'(rel_a);
       end
     end
     for (int m = 0; m < NUM_MC_QUEUES; m++) begin
       u_mc_sum[m] = sum_t'(u_mc_r[m]);
       for (int k = 0; k < 2; k++) begin
-        if (i_cpy_add_valid[k] && i_cpy_add[k].queue == queue_t'(NUM_UC_QUEUES + m)) begin
-          u_mc_sum[m] = u_mc_sum[m] + sum_t'(i_cpy_add[k].ncells);
-        end
+        hit = i_cpy_add_valid[k] && i_cpy_add[k].queue == queue_t'(NUM_UC_QUEUES + m);
+        cpy_n = i_cpy_add[k].ncells & {CCNT_W{hit}};
+        u_mc_sum[m] = u_mc_sum[m] + sum_t'(cpy_n);
       end
       for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        if (i_rel[r].u_valid && i_rel[r].queue == queue_t'(NUM_UC_QUEUES + m)) begin
-          u_mc_sum[m] = u_mc_sum[m] - sum_t'(i_rel[r].n);
-        end
+        hit = i_rel[r].u_valid && i_rel[r].queue == queue_t'(NUM_UC_QUEUES + m);
+        rel_n = i_rel[r].n & {CNT_W{hit}};
+        u_mc_sum[m] = u_mc_sum[m] - sum_t'(rel_n);
       end
     end
   end
@@ -225,6 +231,49 @@ module stf_adm_q
       u_mc_bad[m] = (u_mc_sum[m] < 0) || (u_mc_sum[m] > UMC_MAX);
     end
   end
+
+  // The masked counter sums against the releases and copies taken one by one
+  logic [NUM_UC_QUEUES-1:0] u_uc_ref_bad;
+  logic [NUM_UC_QUEUES-1:0] umin_ref_bad;
+  logic [NUM_MC_QUEUES-1:0] u_mc_ref_bad;
+  always_comb begin
+    sum_t u_ref;
+    sum_t umin_ref;
+    for (int q = 0; q < NUM_UC_QUEUES; q++) begin
+      u_ref = sum_t'(u_uc_r[q]);
+      umin_ref = sum_t'(umin_r[q]);
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        u_ref = u_ref + sum_t'(chg_hit[p][q]);
+        umin_ref = umin_ref + sum_t'(min_take[p][q]);
+      end
+      for (int r = 0; r < ADM_NUM_QREL; r++) begin
+        if (i_rel[r].queue == queue_t'(q)) begin
+          if (i_rel[r].u_valid) u_ref = u_ref - sum_t'(i_rel[r].n);
+          if (i_rel[r].umin_valid) umin_ref = umin_ref - sum_t'(i_rel[r].a);
+        end
+      end
+      u_uc_ref_bad[q] = u_uc_sum[q] != u_ref;
+      umin_ref_bad[q] = umin_sum[q] != umin_ref;
+    end
+    for (int m = 0; m < NUM_MC_QUEUES; m++) begin
+      u_ref = sum_t'(u_mc_r[m]);
+      for (int k = 0; k < 2; k++) begin
+        if (i_cpy_add_valid[k] && i_cpy_add[k].queue == queue_t'(NUM_UC_QUEUES + m)) begin
+          u_ref = u_ref + sum_t'(i_cpy_add[k].ncells);
+        end
+      end
+      for (int r = 0; r < ADM_NUM_QREL; r++) begin
+        if (i_rel[r].u_valid && i_rel[r].queue == queue_t'(NUM_UC_QUEUES + m)) begin
+          u_ref = u_ref - sum_t'(i_rel[r].n);
+        end
+      end
+      u_mc_ref_bad[m] = u_mc_sum[m] != u_ref;
+    end
+  end
+
+  a_counter_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_uc_ref_bad == '0 && umin_ref_bad == '0 && u_mc_ref_bad == '0);
 
   // Reference for MIN_RSV: the sum of the shadows, one cycle late like it; and
   // the sum of max(QMIN, Umin) once no shadow differs from it.
