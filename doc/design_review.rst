@@ -159,7 +159,8 @@ from 46 on were found by tests of the built design.
      - minor
      - Running counters.
      - ``make synth BUILD=reduced``: no SHFREE or MIN_RSV register among the failing
-       endpoints; the release sum before it (``shared_rel_r``) fails by 540 ps (known
+       endpoints; the release sum before it (``shared_rel_r``) failed by 540 ps, and meets
+       the clock with 704 ps to spare in ``stf_adm`` alone after its rework (known
        issues). Default build not yet timed as a whole.
    * - 21
      - The audit during traffic counts dequeued-but-unread cells as leaked.

@@ -112,7 +112,40 @@ Targets missed or not yet measured
     row into a register at the setup phase and merge the two adder stages of the read
     pipeline into one four-operand sum, keeping the three wait states.
   - ``stf_adm`` ``shared_rel_r`` (the shared-pool release sum of the eight release
-    ports): −540 ps.
+    ports): −540 ps. Reworked since that run (masked operands in one multi-operand sum,
+    microarchitecture "stf_adm timing"; the per-queue sums of ``stf_adm_q`` and LEAKED
+    alike); the whole-design run was not repeated. Figures below are from ``stf_adm``
+    alone (reduced build), synthesized with the flow's synthesis step as
+    ``syn/synth_units.py`` runs it (``make -C $FLOW_HOME DESIGN_CONFIG=syn/config.mk
+    STF_BUILD=reduced STF_TOP=stf_adm WORK_HOME=<dir> NUM_CORES=1 <dir>/results/asap7/
+    stf_reduced_stf_adm/base/1_2_yosys.v``) and timed by ``syn/sta.tcl`` with
+    ``link_design stf_adm`` (no make target yet). The inputs carry the SDC's 706 ps
+    input delay, where the whole design has the driving units' flops.
+
+    ==================================  ====================  ====================
+    figure                              before the rework     after
+    ==================================  ====================  ====================
+    worst slack (both timings)          −1,099.1 ps           −212.6 ps
+    total negative slack                −82,138.4 ps          −131,572.0 ps
+    failing endpoints                   1,054                 1,243
+    ``shared_rel_r``                    −1,099.1 ps           +704.2 ps
+    ``mc_rel_r``                        −192.3 ps             +829.5 ps
+    ``shf_base_r`` (LEAKED)             +148.3 ps             +714.2 ps
+    ``stf_adm_q`` counters              +45.9 ps              +458.9 ps
+    ``stf_adm_pg`` ``p_r``              −230.4 ps             −212.6 ps
+    ``stf_adm_pg`` ``hr_r``             −108.4 ps             −166.5 ps
+    ``stf_adm_pg`` ``split_take_r``     −75.7 ps              −149.6 ps
+    standard cells, area                278,344, 28,601 µm²   235,836, 24,866 µm²
+    ``stf_adm_q`` cells                 91,103                48,778
+    Yosys run, peak memory              11 min 0 s, 2.9 GB    12 min 2 s, 2.9 GB
+    ==================================  ====================  ====================
+
+    Every failing endpoint left is in ``stf_adm_pg`` (P, HR and the HEADROOM split:
+    359, 819 and 65 endpoints), whose per-PG sums are still chains of conditional
+    subtracts of the release ports; not reworked here. Its decode in ``stf_adm`` now
+    reaches it about 95 ps later (the release fields' fanout to the masks); the rest of
+    the change in its figures is its own mapping, its RTL unchanged. The whole-design run
+    above has no failing endpoint in it.
   - ``stf_qm`` per-queue counters (``ll_r``, ``cells_r``, ``min_r``, ``frames_r``) and
     the flags derived from them (``o_q_ready``, ``o_q_nonempty``, ``one_r``, ``two_r``):
     −343 … −202 ps; ``head_node_r``, ``o_q_head``, ``head_cells_r``, ``next_node_r``,
@@ -120,7 +153,7 @@ Targets missed or not yet measured
     conditional add/subtract per queue.
   - ``stf_lnk`` ``u_link`` ``row_s1_r``: −16 ps.
 
-  No fix of these paths was made or timed in this release: the first whole-design
+  No fix of the other paths was made or timed in this release: the first whole-design
   figures came too late in it for a second synthesis run.
 * Default build: not timed as a whole. ``make synth`` mapped twelve of the fourteen unit
   runs; ``stf_adm`` (over 40 min in ABC at 6.7 GB on its per-PG block) and ``stf_qm``

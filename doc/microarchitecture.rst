@@ -88,6 +88,24 @@ stf_adm timing
   the per-queue and per-PG counters. The SOP decision reads HR_USED and MC_USED in cycle 3,
   where they hold the cycle-2 values; the LL_FLOOR term of XOFF adds the pending cycle, so
   the lags above hold. ``o_status`` shows the totals one cycle after the counters.
+* Release sums: the cycle's SHARED and multicast releases are summed into ``shared_rel_r``
+  and ``mc_rel_r`` in the cycle they arrive; SHARED_USED and MC_USED take them the next
+  cycle (the one-cycle trail above, no extra stage). Each sum is one multi-operand add of
+  masked operands, summed unconditionally (a carry-save tree and one carry-propagate
+  adder, not a chain of conditional adds):
+
+  ================  ==============  ================================================
+  sum               operand         taken when the port's release is
+  ================  ==============  ================================================
+  ``shared_rel_r``  ``+ ncells``    a lossy frame or cut of a unicast queue, or a
+                                    multicast packet
+  ``shared_rel_r``  ``- cnt_a``     a lossy frame or cut of a unicast queue (its MIN
+                                    cells)
+  ``mc_rel_r``      ``+ ncells``    a multicast packet
+  ================  ==============  ================================================
+
+  The per-queue counters of ``stf_adm_q`` (U, Umin, multicast U) and LEAKED sum their
+  release, copy and leak operands the same way, masked by the queue match and the valid.
 * QMIN: the accounting uses a shadow copy, max(QMIN, Umin), updated one queue a cycle. A
   lowered QMIN applies at once to the MIN bucket and the SOP test; a raised one applies,
   and MIN_RSV (the sum of the shadows) follows either change, 3 cycles after ``cfg_t``
