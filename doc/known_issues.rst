@@ -30,7 +30,16 @@ Verification limits
 * ``make coverage`` counts a branch of combinational logic as hit when it is evaluated
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
-@@MUTANTS@@
+* ``make mutants``: every unit's share of the 30 runs in CI (no share is still to come).
+  Two are waived, both timing only within what the specification states: ``m12``
+  (``stf_qm``: a pipe's NEXT-fetch channel picks the other pipe's waiting queues; no
+  bound on a queue's reload time after a dequeue is stated) and ``m15`` (``stf_mcr``: with
+  one packet-table bank empty during a reclaim walk a job start yields the bank to the
+  walk start; a listed stall). ``m03`` is proved equivalent by eqy at the reduced build,
+  with ``stf_fcm_bank`` and ``stf_fcm_own`` as black boxes. Each mutant runs against one
+  test. The control/data split of the draw is a rule on the line's text
+  (``dv/mutants/draw.py``), not a reading of each line; ``rtl/common`` and ``stf_top``
+  are not drawn.
 * ``qm_one_bank`` (``tb_stf_qm``): the enqueue side is a model of stf_ing's and stf_mcr's
   timing, not those units. In its steady part the bank's 512 copy nodes are tied up by
   the backlog: 7,308 and 6,826 of the 30,000 copy-lane cycles (seeds 1, 2) waited for a
@@ -160,6 +169,13 @@ Targets missed or not yet measured
 
 Weaknesses
 ----------
+
+* ``cnt_a`` of a lossless frame (its HEADROOM cells) is carried in the frame's info and
+  release records but read by no unit: stf_adm and stf_qm use ``cnt_a`` of lossy frames
+  only and work a lossless release from ``ncells``. Mutant ``m01`` (HEADROOM left out of
+  ``cnt_a``) passed the five top-level tests tried on it (no top-level test can see it,
+  by a reading of every reader of the field) and is killed by ``tb_stf_ing`` against
+  the record's definition in ``stf_pkg``.
 
 * CI time: ``.ci/run`` (``make -j8 lint test elab``) took 18 min 34 s on a clean clone,
   against about ten minutes aimed at: four test-bench builds and four elaborations share
