@@ -224,8 +224,12 @@ def main():
     with cf.ThreadPoolExecutor(max_workers=2) as plain, \
             cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
         unmutated = {t: plain.submit(run_test, t, args.build_dir, "unmutated run") for t in tests}
+        # Top-level builds of the default build are the longest: start them first
+        def cost(r):
+            build = r["test"].split()[0]
+            return 0 if build == "default" else 1 if build != "unit" else 2
         for row, result, detail, secs in ex.map(lambda r: prove(r) if r["verdict"] == "eqy"
-                                                else mutant(r), rows):
+                                                else mutant(r), sorted(rows, key=cost)):
             counts[result] += 1
             u = per_unit.setdefault(row["unit"], {"killed": 0, "other": 0})
             u["killed" if result == "killed" else "other"] += 1
