@@ -75,6 +75,16 @@ class stf_test_base;
     end
   endfunction
 
+  // A frame to port x is still to be taken at ingress (pending, on a peer wire, or on the bus)
+  function bit frame_to_port_left(int x);
+    foreach (env.igdrv[p]) begin
+      stf_ig_driver d = env.igdrv[p];
+      if (d.cur != null && d.cur.sb.bitmap[x]) return 1;
+      foreach (d.pending[i]) foreach (d.pending[i][k]) if (d.pending[i][k].sb.bitmap[x]) return 1;
+    end
+    return 0;
+  endfunction
+
   task run_traffic(int timeout = 300000);
     env.drain(timeout);
   endtask

@@ -11,6 +11,7 @@ class stf_tests_errors extends stf_test_base;
     found = 1;
     case (test)
       "port_disable_mc": port_disable_mc();
+      "disable_busy_pipe": disable_busy_pipe();
       "ecc_inject": ecc_inject();
       default: found = 0;
     endcase
@@ -91,6 +92,100 @@ class stf_tests_errors extends stf_test_base;
         stf_status::soft_error(
             $sformatf("other ports delivered %0d frames, sent %0d", others_out, others_sent));
     end
+    env.final_checks();
+  endtask
+
+  // Half the ports of pipe 0 disabled at once, each in the middle of a jumbo, while the
+  // other half keep sending: read returns come nearly every cycle, so a port's switch to
+  // drain often meets a return of its own. Each time: the frames in progress cut, the
+  // queued ones drained whole and counted DRAIN_DISABLED, the ports send again after
+  task disable_busy_pipe();
+    int rounds = 16;
+    int half = PORTS_PER_PIPE / 2;
+    int v;
+    for (int r = 0; r < rounds; r++) begin
+      int dis[$], keep[$];
+      bit [31:0] mask = (32'h1 << NUM_PORTS) - 1;
+      int found = 0;
+      int clear = 0;
+      int cuts_before;
+      for (int k = 0; k < PORTS_PER_PIPE; k++)
+      if ((k % 2) == (r % 2)) dis.push_back(k);
+      else keep.push_back(k);
+      wait_sent(0);
+      // three jumbo frames to each port to disable, from three sources; the other
+      // sources keep the other ports at line rate
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        longint budget = (longint'(3000) * LINE_TOKENS) / BYTE_COST;
+        longint bytes = 0;
+        int dest;
+        set_load(src, 100);
+        if (src < 3 * half) begin
+          dest = dis[src%half];
+          if (dest == src) dest = dis[(src+1)%half];
+          env.send(env.new_frame(src, lossy_tc(), port_map_t'(1) << dest, 9216), src);
+          continue;
+        end
+        dest = keep[src%half];
+        if (dest == src) dest = keep[(src+1)%half];
+        while (bytes < budget) begin
+          stf_frame f = env.new_frame(src, lossy_tc(), port_map_t'(1) << dest, urange(200, 3000));
+          env.send(f, src);
+          bytes += f.length() + WIRE_OVERHEAD;
+        end
+      end
+      // write when every frame to those ports has been charged (last ingress beat 20
+      // cycles back) and each is sending a frame with more cells to go than it has
+      // credits (so none of it can be read ahead): each is cut
+      for (int c = 0; c < 40000 && !found; c++) begin
+        bit all_mid = 1;
+        bit left = 0;
+        env.wait_cycles(1);
+        foreach (dis[k]) begin
+          stf_eg_frame cur = env.egmon[0].cur[dis[k]];
+          stf_exp e = (cur == null) ? null : env.model.lookup(dis[k], cur.data[0][31:0]);
+          left |= frame_to_port_left(dis[k]);
+          if (e == null || cur.data.size() < 4 ||
+              e.frame.nbeats() - cur.data.size() < env.model.credit_init[dis[k]] + 4)
+            all_mid = 0;
+        end
+        clear = left ? 0 : clear + 1;
+        found = all_mid && clear >= 20;
+      end
+      if (!found) stf_status::fail($sformatf("round %0d: the ports were never all mid-jumbo", r));
+      cuts_before = env.sb.disable_cuts;
+      foreach (dis[k]) mask[dis[k]] = 1'b0;
+      env.csr_write('h0018, mask);
+      // each drain ends with its last cell freed: about 6 cycles a cell
+      v = -1;
+      for (int c = 0; c < 100 && v != env.model.drop_cnt[DR_DRAIN_DISABLED]; c++) begin
+        env.wait_cycles(200);
+        read_reg('h3200 + 4 * DR_DRAIN_DISABLED, v);
+      end
+      if (v != env.model.drop_cnt[DR_DRAIN_DISABLED])
+        stf_status::fail($sformatf("round %0d: DROP[DRAIN_DISABLED] %0d, model %0d, 20000 cycles after the disable",
+                                   r, v, env.model.drop_cnt[DR_DRAIN_DISABLED]));
+      if (env.sb.disable_cuts != cuts_before + half)
+        stf_status::soft_error($sformatf("round %0d: %0d frames cut, %0d ports disabled mid-frame", r,
+                                         env.sb.disable_cuts - cuts_before, half));
+      env.csr_write('h0018, (32'h1 << NUM_PORTS) - 1);
+      env.sb.disable_cut_port.delete();
+      env.wait_cycles(100);  // SOP decisions see the ports enabled again
+    end
+    // every port of the pipe sends again
+    for (int k = 0; k < PORTS_PER_PIPE; k++)
+    env.send(env.new_frame(PORTS_PER_PIPE + k, lossy_tc(), port_map_t'(1) << k, 1500),
+             PORTS_PER_PIPE + k);
+    run_traffic();
+    env.print_drops();
+    $display("DISABLE_BUSY_PIPE %0d writes, %0d frames cut, DRAIN_DISABLED %0d, %0d frames delivered",
+             rounds, env.sb.disable_cuts, env.model.drop_cnt[DR_DRAIN_DISABLED], env.sb.frames_checked);
+    for (int c = 0; c < 50; c++) begin
+      read_reg('h0094, v);
+      if (v == NUM_CELLS) break;
+      env.wait_cycles(100);
+    end
+    if (v != NUM_CELLS) stf_status::soft_error($sformatf("FREE_CELLS %0d after the drain", v));
     env.final_checks();
   endtask
 

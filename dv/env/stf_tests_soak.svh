@@ -146,16 +146,6 @@ class stf_tests_soak extends stf_test_base;
     endcase
   endtask
 
-  // A frame to port x is still to be taken at ingress (pending, on a peer wire, or on the bus)
-  function bit frame_to_port_left(int x);
-    foreach (env.igdrv[p]) begin
-      stf_ig_driver d = env.igdrv[p];
-      if (d.cur != null && d.cur.sb.bitmap[x]) return 1;
-      foreach (d.pending[i]) foreach (d.pending[i][k]) if (d.pending[i][k].sb.bitmap[x]) return 1;
-    end
-    return 0;
-  endfunction
-
   function int soak_size();
     int s = urange(0, 9);
     if (s < 5) return urange(64, 300);
