@@ -25,7 +25,7 @@ clock, 425 MHz, ASAP7.
 | path | what |
 |---|---|
 | `rtl/` | `stf_top.sv`, `units/` (one folder of units), `common/` (package, RAM wrapper, SECDED, FIFO, arbiter), file lists `stf_<build>.f` |
-| `dv/` | top-level environment and tests (`tb/`, `env/`, `tests/`), unit testbenches (`unit/`) |
+| `dv/` | top-level environment and tests (`tb/`, `env/`, `tests/`), unit testbenches (`unit/`), mutants (`mutants/`: draw, table, runner, eqy proofs) |
 | `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst` (unit contracts), `design_review.rst`, `known_issues.rst` |
 | `sw/stf_regs.h` | register header for software |
 | `syn/` | elaboration check (Yosys with slang); OpenROAD flow config, SDC, slow-corner timing and synthesis report (`make synth`); black-box stubs of the ASAP7 macros |
@@ -143,6 +143,7 @@ measured it (`make test` runs them all; logs in `build/logs/`).
 | shaped port, 10 Gb/s | as above | 10.017 Gb/s; SP queue served, DWRR shares within 98 bytes | `make test`: `shaper_port_rate`, `shaper_sp_dwrr` |
 | statistics at peak event rate: 64 B frames on 16 ports, 10 % bad, two-copy multicast | no counter event lost | every counter equal to the model's | `make test`: `counters_full_rate` |
 | coverage of rtl/, all top-level tests merged | 90 % lines and branches, every cover point hit | 99.7 % lines, 97.5 % branches, 37 of 37 cover points, measured before the WRED, watchdog, shaper and statistics RTL; not re-run since | `make coverage` |
+| mutants: 30 one-line RTL faults drawn across the eleven units, half in control logic | each killed by a test, or proved equivalent, at most two waived | 27 killed (each by its one test), 1 proved equivalent by eqy (`m03`), 2 waived as timing only within the stated bounds (`m12`, `m15`; known issues) | `make mutants` |
 | formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction); free list bounded at depths 22 … 26 (see the known issues); last run before this release's RTL changes, not re-run since | `make formal` |
 | 425 MHz, ASAP7 | no negative slack | not met: reduced build −798 ps worst, 6,148 failing endpoints in `stf_csr`, `stf_adm`, `stf_qm`, `stf_lnk` (before placement, see Synthesis); default build not timed as a whole (`stf_adm`, `stf_qm` not mapped yet) | `make synth BUILD=reduced`, `make synth` |
 
