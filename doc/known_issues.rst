@@ -102,39 +102,44 @@ Targets missed or not yet measured
     this entry stand for it.
   - ``stf_adm`` ``shared_rel_r`` (the shared-pool release sum of the eight release
     ports): −540 ps. Reworked since that run (masked operands in one multi-operand sum,
-    microarchitecture "stf_adm timing"; the per-queue sums of ``stf_adm_q`` and LEAKED
-    alike); the whole-design run was not repeated. Figures below are from ``stf_adm``
-    alone (reduced build), synthesized with the flow's synthesis step as
-    ``syn/synth_units.py`` runs it (``make -C $FLOW_HOME DESIGN_CONFIG=syn/config.mk
-    STF_BUILD=reduced STF_TOP=stf_adm WORK_HOME=<dir> NUM_CORES=1 <dir>/results/asap7/
-    stf_reduced_stf_adm/base/1_2_yosys.v``) and timed by ``syn/sta.tcl`` with
-    ``link_design stf_adm`` (no make target yet). The inputs carry the SDC's 706 ps
-    input delay, where the whole design has the driving units' flops.
+    microarchitecture "stf_adm timing"; the per-queue sums of ``stf_adm_q``, LEAKED and
+    then the per-PG sums of ``stf_adm_pg`` alike); the whole-design run was not
+    repeated. Figures below are from ``stf_adm`` alone (reduced build). The first two
+    columns were synthesized with the flow's synthesis step as ``syn/synth_units.py``
+    runs it and timed by ``syn/sta.tcl`` with ``link_design stf_adm``, before the make
+    target existed; the third is ``make synth-unit UNIT=stf_adm BUILD=reduced`` (the
+    same step and timing). Its per-register rows are the worst slack to those flops as
+    synthesized (an OpenSTA query on that target's netlist and SDC). The inputs carry
+    the SDC's 706 ps input delay, where the whole design has the driving units' flops.
 
-    ==================================  ====================  ====================
-    figure                              before the rework     after
-    ==================================  ====================  ====================
-    worst slack (both timings)          −1,099.1 ps           −212.6 ps
-    total negative slack                −82,138.4 ps          −131,572.0 ps
-    failing endpoints                   1,054                 1,243
-    ``shared_rel_r``                    −1,099.1 ps           +704.2 ps
-    ``mc_rel_r``                        −192.3 ps             +829.5 ps
-    ``shf_base_r`` (LEAKED)             +148.3 ps             +714.2 ps
-    ``stf_adm_q`` counters              +45.9 ps              +458.9 ps
-    ``stf_adm_pg`` ``p_r``              −230.4 ps             −212.6 ps
-    ``stf_adm_pg`` ``hr_r``             −108.4 ps             −166.5 ps
-    ``stf_adm_pg`` ``split_take_r``     −75.7 ps              −149.6 ps
-    standard cells, area                278,344, 28,601 µm²   235,836, 24,866 µm²
-    ``stf_adm_q`` cells                 91,103                48,778
-    Yosys run, peak memory              11 min 0 s, 2.9 GB    12 min 2 s, 2.9 GB
-    ==================================  ====================  ====================
+    ==================================  ==============  ==============  ==============
+    figure                              before          release sums    ``stf_adm_pg``
+                                                        reworked        reworked
+    ==================================  ==============  ==============  ==============
+    worst slack (both timings)          −1,099.1 ps     −212.6 ps       +379.5 ps
+    total negative slack                −82,138.4 ps    −131,572.0 ps   0 ps
+    failing endpoints                   1,054           1,243           0
+    ``shared_rel_r``                    −1,099.1 ps     +704.2 ps       +702.3 ps
+    ``mc_rel_r``                        −192.3 ps       +829.5 ps       +820.5 ps
+    ``shf_base_r`` (LEAKED)             +148.3 ps       +714.2 ps       +703.5 ps
+    ``stf_adm_q`` counters              +45.9 ps        +458.9 ps       +435.0 ps
+    ``stf_adm_pg`` ``p_r``              −230.4 ps       −212.6 ps       +494.5 ps
+    ``stf_adm_pg`` ``hr_r``             −108.4 ps       −166.5 ps       +396.1 ps
+    ``stf_adm_pg`` ``split_take_r``     −75.7 ps        −149.6 ps       +447.7 ps
+    ``stf_adm_pg`` ``ll_rel_r``         —               —               +521.8 ps
+    standard cells                      278,344         235,836         168,139
+    standard-cell area                  28,601 µm²      24,866 µm²      19,172 µm²
+    ``stf_adm_pg`` cells                —               —               102,862
+    ``stf_adm_q`` cells                 91,103          48,778          48,670
+    Yosys run, peak memory              11 min 0 s,     12 min 2 s,     9 min 24 s,
+                                        2.9 GB          2.9 GB          2.2 GB
+    ==================================  ==============  ==============  ==============
 
-    Every failing endpoint left is in ``stf_adm_pg`` (P, HR and the HEADROOM split:
-    359, 819 and 65 endpoints), whose per-PG sums are still chains of conditional
-    subtracts of the release ports; not reworked here. Its decode in ``stf_adm`` now
-    reaches it about 95 ps later (the release fields' fanout to the masks); the rest of
-    the change in its figures is its own mapping, its RTL unchanged. The whole-design run
-    above has no failing endpoint in it.
+    ``stf_adm`` alone now meets 425 MHz in the reduced build. Its worst path is
+    ``i_cpy`` to ``o_cng_depth`` (+379.5 ps), a port-to-port path that carries the SDC's
+    input and output delays both; the worst flop endpoint is ``hr_r`` (+396.1 ps). The
+    default build's ``stf_adm`` was not synthesized again, and the whole design was not
+    re-run, so the whole-design figures of this entry stand.
   - ``stf_qm`` per-queue counters (``ll_r``, ``cells_r``, ``min_r``, ``frames_r``) and
     the flags derived from them (``o_q_ready``, ``o_q_nonempty``, ``one_r``, ``two_r``):
     −343 … −202 ps; ``head_node_r``, ``o_q_head``, ``head_cells_r``, ``next_node_r``,
@@ -142,9 +147,9 @@ Targets missed or not yet measured
     conditional add/subtract per queue.
   - ``stf_lnk`` ``u_link`` ``row_s1_r``: −16 ps.
 
-  The ``stf_csr`` read and the ``stf_adm`` release sums were reworked and timed with
-  their unit alone (above); no other path was changed, and the whole design was not
-  synthesized again after these changes.
+  The ``stf_csr`` read, the ``stf_adm`` release sums and the ``stf_adm_pg`` per-PG sums
+  were reworked and timed with their unit alone (above); no other path was changed, and
+  the whole design was not synthesized again after these changes.
 * Default build: not timed as a whole. ``make synth`` mapped twelve of the fourteen unit
   runs; ``stf_adm`` (over 40 min in ABC at 6.7 GB on its per-PG block) and ``stf_qm``
   were stopped unfinished for lack of time, so the default build has no whole-design

@@ -115,6 +115,25 @@ stf_adm timing
 
   The per-queue counters of ``stf_adm_q`` (U, Umin, multicast U) and LEAKED sum their
   release, copy and leak operands the same way, masked by the queue match and the valid.
+  So do the per-PG sums of ``stf_adm_pg``, each operand a port's ``n`` ANDed with its
+  valid and PG match:
+
+  ==================  ==========================================================
+  sum                 operands
+  ==================  ==========================================================
+  P (``p_r``)         P, ``+ 1`` per pipe charging the PG, ``- n`` per release
+                      port (``p_valid``)
+  HR (``hr_r``)       HR ``- n`` per lossless port (``hr_valid``), and beside it
+                      the same sum ``+ 1`` per HEADROOM charge; the first one's
+                      sign picks the clamp (HEADROOM charges only) or the second
+  ``split_take_r``    per lossless port k (the HEADROOM split): ``n`` of each
+                      lossless port of k's PG, and HR of that PG minus the same;
+                      its sign picks min(HR, released)
+  ``ll_rel_r``        ``n`` of each lossless port
+  ==================  ==========================================================
+
+  Each carries an assertion against the plain form (conditional adds, port by port):
+  ``a_p_sum``, ``a_hr_sum``, ``a_split_take_sum``, ``a_ll_rel_sum``.
 * QMIN: the accounting uses a shadow copy, max(QMIN, Umin), updated one queue a cycle. A
   lowered QMIN applies at once to the MIN bucket and the SOP test; a raised one applies,
   and MIN_RSV (the sum of the shadows) follows either change, 3 cycles after ``cfg_t``

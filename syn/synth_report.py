@@ -161,12 +161,15 @@ def main():
         print(f"{inst:<22} {unit:<10} {c:>10,} {a:>13,.1f} {ma:>15,.1f}")
     print(f"{'total':<22} {'':<10} {tot_c:>10,} {tot_a:>13,.1f} {tot_ma:>15,.1f}\n")
 
-    if not macros:
+    if not macros and len(sys.argv) == 3:
         fail("no macros in the netlist")
-    print(f"{'macro':<22} {'count':>6} {'area um2':>12}")
-    for m in sorted(macros):
-        print(f"{m:<22} {macros[m]:>6} {macros[m] * areas[m]:>12,.1f}")
-    print(f"{'total':<22} {sum(macros.values()):>6} {tot_ma:>12,.1f}\n")
+    if macros:
+        print(f"{'macro':<22} {'count':>6} {'area um2':>12}")
+        for m in sorted(macros):
+            print(f"{m:<22} {macros[m]:>6} {macros[m] * areas[m]:>12,.1f}")
+        print(f"{'total':<22} {sum(macros.values()):>6} {tot_ma:>12,.1f}\n")
+    else:
+        print("macros: none in this unit\n")  # a unit without RAMs (stf_adm)
 
     raw_wns = read_value(timing / "raw_wns.rpt", "worst slack")
     raw_tns = read_value(timing / "raw_tns.rpt", "tns")

@@ -42,34 +42,53 @@ module stf_adm_pg
   // HR' = max(0, HR - released) + HEADROOM cells charged.
   // ---------------------------------------------------------------------------
   logic [NUM_PIPES-1:0][NUM_PG-1:0] chg_hit;
+  logic [NUM_PIPES-1:0][NUM_PG-1:0] chg_hr_hit;  // a HEADROOM charge of the PG
+  // Release operands of each port, masked by its valid and PG match
+  cnt_t [NUM_PG-1:0][ADM_NUM_REL-1:0] p_rel_n;
+  cnt_t [NUM_PG-1:0][ADM_NUM_QREL-1:0] hr_rel_n;
   sum_t [NUM_PG-1:0] p_sum;
-  sum_t [NUM_PG-1:0] hr_rel;  // lossless cells released from the PG
   sum_t [NUM_PG-1:0] hr_keep;  // HR - released
+  sum_t [NUM_PG-1:0] hr_keep_inc;  // HR - released + HEADROOM cells charged
   logic [NUM_PG-1:0][1:0] hr_inc;
   cnt_t [NUM_PG-1:0] hr_nxt;
 
   always_comb begin
     for (int g = 0; g < NUM_PG; g++) begin
-      p_sum[g]  = sum_t'(p_r[g]);
-      hr_rel[g] = '0;
       hr_inc[g] = '0;
       for (int p = 0; p < NUM_PIPES; p++) begin
         chg_hit[p][g] = i_chg[p].valid && (i_chg[p].pg == pg_t'(g));
-        p_sum[g] = p_sum[g] + sum_t'(chg_hit[p][g]);
-        hr_inc[g] = hr_inc[g] + 2'(chg_hit[p][g] && i_chg[p].lossless && i_chg[p].headroom);
+        chg_hr_hit[p][g] = chg_hit[p][g] && i_chg[p].lossless && i_chg[p].headroom;
+        hr_inc[g] = hr_inc[g] + 2'(chg_hr_hit[p][g]);
       end
       for (int r = 0; r < ADM_NUM_REL; r++) begin
-        if (i_rel[r].p_valid && i_rel[r].pg == pg_t'(g)) begin
-          p_sum[g] = p_sum[g] - sum_t'(i_rel[r].n);
-        end
+        p_rel_n[g][r] = i_rel[r].n & {CNT_W{i_rel[r].p_valid && (i_rel[r].pg == pg_t'(g))}};
       end
       for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        if (i_rel[r].hr_valid && i_rel[r].pg == pg_t'(g)) begin
-          hr_rel[g] = hr_rel[g] + sum_t'(i_rel[r].n);
-        end
+        hr_rel_n[g][r] = i_rel[r].n & {CNT_W{i_rel[r].hr_valid && (i_rel[r].pg == pg_t'(g))}};
       end
-      hr_keep[g] = sum_t'(hr_r[g]) - hr_rel[g];
-      hr_nxt[g]  = (hr_keep[g] < 0) ? cnt_t'(hr_inc[g]) : cnt_t'(hr_keep[g]) + cnt_t'(hr_inc[g]);
+    end
+  end
+
+  // Unconditional sums of the masked operands: one multi-operand add each (carry-save
+  // tree, one carry-propagate adder). HR - released is summed twice, with and without
+  // the charges, so the clamp's sign and the charge add run side by side.
+  always_comb begin
+    for (int g = 0; g < NUM_PG; g++) begin
+      p_sum[g] = sum_t'(p_r[g]);
+      hr_keep[g] = sum_t'(hr_r[g]);
+      hr_keep_inc[g] = sum_t'(hr_r[g]);
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        p_sum[g] = p_sum[g] + sum_t'(chg_hit[p][g]);
+        hr_keep_inc[g] = hr_keep_inc[g] + sum_t'(chg_hr_hit[p][g]);
+      end
+      for (int r = 0; r < ADM_NUM_REL; r++) begin
+        p_sum[g] = p_sum[g] - sum_t'(p_rel_n[g][r]);
+      end
+      for (int r = 0; r < ADM_NUM_QREL; r++) begin
+        hr_keep[g] = hr_keep[g] - sum_t'(hr_rel_n[g][r]);
+        hr_keep_inc[g] = hr_keep_inc[g] - sum_t'(hr_rel_n[g][r]);
+      end
+      hr_nxt[g] = (hr_keep[g] < 0) ? cnt_t'(hr_inc[g]) : cnt_t'(hr_keep_inc[g]);
     end
   end
 
@@ -81,30 +100,44 @@ module stf_adm_pg
   // ---------------------------------------------------------------------------
   logic [ADM_NUM_QREL-1:0] split_first;
   cnt_t [ADM_NUM_QREL-1:0] split_hr;
+  // Operands of port k's split, masked: cells port j releases from port k's PG
+  cnt_t [ADM_NUM_QREL-1:0][ADM_NUM_QREL-1:0] split_n;
+  cnt_t [ADM_NUM_QREL-1:0] ll_n;  // lossless cells of each port
   logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel;
+  tot_t [ADM_NUM_QREL-1:0] split_left;  // HR - released; negative when HR is short
   tot_t [ADM_NUM_QREL-1:0] split_take;  // cells the port's PG gives from HEADROOM
   logic [CNT_W+2:0] ll_rel;  // all lossless cells released this cycle
   logic [NUM_PIPES-1:0] chg_hr;
   logic [NUM_PIPES-1:0] chg_ll;
 
   always_comb begin
-    ll_rel = '0;
+    logic same_pg;
     for (int k = 0; k < ADM_NUM_QREL; k++) begin
       split_first[k] = i_rel[k].hr_valid;
       split_hr[k] = hr_r[i_rel[k].pg];
-      split_rel[k] = '0;
+      ll_n[k] = i_rel[k].n & {CNT_W{i_rel[k].hr_valid}};
       for (int j = 0; j < ADM_NUM_QREL; j++) begin
-        if (i_rel[j].hr_valid && i_rel[j].pg == i_rel[k].pg) begin
-          split_rel[k] = split_rel[k] + (CNT_W + 3)'(i_rel[j].n);
-          if (j < k) split_first[k] = 1'b0;
-        end
+        same_pg = i_rel[j].hr_valid && (i_rel[j].pg == i_rel[k].pg);
+        split_n[k][j] = i_rel[j].n & {CNT_W{same_pg}};
+        if (j < k && same_pg) split_first[k] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    ll_rel = '0;
+    for (int k = 0; k < ADM_NUM_QREL; k++) begin
+      split_rel[k]  = '0;
+      split_left[k] = TOT_W'(split_hr[k]);
+      for (int j = 0; j < ADM_NUM_QREL; j++) begin
+        split_rel[k]  = split_rel[k] + (CNT_W + 3)'(split_n[k][j]);
+        split_left[k] = split_left[k] - TOT_W'(split_n[k][j]);
       end
       split_take[k] = '0;
       if (split_first[k]) begin
-        split_take[k] = (TOT_W'(split_hr[k]) < TOT_W'(split_rel[k])) ? TOT_W'(split_hr[k]) :
-                                                                        TOT_W'(split_rel[k]);
+        split_take[k] = (split_left[k] < 0) ? TOT_W'(split_hr[k]) : TOT_W'(split_rel[k]);
       end
-      if (i_rel[k].hr_valid) ll_rel = ll_rel + (CNT_W + 3)'(i_rel[k].n);
+      ll_rel = ll_rel + (CNT_W + 3)'(ll_n[k]);
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
       chg_hr[p] = i_chg[p].valid && i_chg[p].lossless && i_chg[p].headroom;
@@ -206,6 +239,66 @@ module stf_adm_pg
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   localparam sum_t CNT_MAX = sum_t'((1 << CNT_W) - 1);
+
+  // Plain forms of the masked sums: conditional adds, release by release
+  sum_t [NUM_PG-1:0] p_sum_ref;
+  sum_t [NUM_PG-1:0] hr_rel;  // lossless cells released from the PG
+  cnt_t [NUM_PG-1:0] hr_nxt_ref;
+  logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel_ref;
+  tot_t [ADM_NUM_QREL-1:0] split_take_ref;
+  logic [CNT_W+2:0] ll_rel_ref;
+  always_comb begin
+    sum_t hr_keep_ref;
+    logic [1:0] hr_inc_ref;
+    for (int g = 0; g < NUM_PG; g++) begin
+      p_sum_ref[g] = sum_t'(p_r[g]);
+      hr_rel[g] = '0;
+      hr_inc_ref = '0;
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (i_chg[p].valid && i_chg[p].pg == pg_t'(g)) begin
+          p_sum_ref[g] = p_sum_ref[g] + sum_t'(1);
+          if (i_chg[p].lossless && i_chg[p].headroom) hr_inc_ref = hr_inc_ref + 2'd1;
+        end
+      end
+      for (int r = 0; r < ADM_NUM_REL; r++) begin
+        if (i_rel[r].p_valid && i_rel[r].pg == pg_t'(g)) begin
+          p_sum_ref[g] = p_sum_ref[g] - sum_t'(i_rel[r].n);
+        end
+      end
+      for (int r = 0; r < ADM_NUM_QREL; r++) begin
+        if (i_rel[r].hr_valid && i_rel[r].pg == pg_t'(g)) begin
+          hr_rel[g] = hr_rel[g] + sum_t'(i_rel[r].n);
+        end
+      end
+      hr_keep_ref = sum_t'(hr_r[g]) - hr_rel[g];
+      hr_nxt_ref[g] = (hr_keep_ref < 0) ? cnt_t'(hr_inc_ref) :
+                                          cnt_t'(hr_keep_ref) + cnt_t'(hr_inc_ref);
+    end
+    ll_rel_ref = '0;
+    for (int k = 0; k < ADM_NUM_QREL; k++) begin
+      split_rel_ref[k] = '0;
+      for (int j = 0; j < ADM_NUM_QREL; j++) begin
+        if (i_rel[j].hr_valid && i_rel[j].pg == i_rel[k].pg) begin
+          split_rel_ref[k] = split_rel_ref[k] + (CNT_W + 3)'(i_rel[j].n);
+        end
+      end
+      split_take_ref[k] = '0;
+      if (split_first[k]) begin
+        split_take_ref[k] = (TOT_W'(split_hr[k]) < TOT_W'(split_rel_ref[k])) ?
+                            TOT_W'(split_hr[k]) : TOT_W'(split_rel_ref[k]);
+      end
+      if (i_rel[k].hr_valid) ll_rel_ref = ll_rel_ref + (CNT_W + 3)'(i_rel[k].n);
+    end
+  end
+
+  a_p_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_sum == p_sum_ref);
+  a_hr_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hr_nxt == hr_nxt_ref);
+  a_split_take_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) split_take == split_take_ref);
+  a_ll_rel_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ll_rel == ll_rel_ref);
 
   logic [NUM_PG-1:0] p_bad;
   logic [NUM_PG-1:0] hr_bad;

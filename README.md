@@ -85,7 +85,9 @@ other unit meets 425 MHz. Run time 61 min 33 s for the flow synthesis (2 jobs; `
 44 min, peak 3.0 GB) and 11 min 33 s for the timing.
 Since then the `stf_csr` statistics read is reworked; `make synth-unit UNIT=stf_csr
 BUILD=reduced` times `stf_csr` alone at +671 ps worst slack, no failing endpoint (−798 ps
-on the RTL before it); the whole design is not re-run.
+on the RTL before it); the whole design is not re-run. Likewise the `stf_adm` release and
+per-PG sums: `make synth-unit UNIT=stf_adm BUILD=reduced` times `stf_adm` alone at
++379.5 ps, no failing endpoint (known issues).
 
 Default build: `make synth` mapped every unit except `stf_adm` and `stf_qm` (1,787,831
 standard cells in those twelve unit runs; `stf_fcm` 48 min and 4.7 GB, `stf_mcr` 23 min);
