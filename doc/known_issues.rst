@@ -135,6 +135,9 @@ Targets missed or not yet measured
                                         2.9 GB          2.9 GB          2.2 GB
     ==================================  ==============  ==============  ==============
 
+    The third column's run was repeated on the same RTL with the same figures (Yosys
+    6 min 0 s on a less loaded machine); ``a_p_sum`` kills mutant m08 in reduced smoke 11.
+
     ``stf_adm`` alone now meets 425 MHz in the reduced build. Its worst path is
     ``i_cpy`` to ``o_cng_depth`` (+379.5 ps), a port-to-port path that carries the SDC's
     input and output delays both; the worst flop endpoint is ``hr_r`` (+396.1 ps). The
