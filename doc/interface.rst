@@ -33,12 +33,12 @@ Global port ``g`` belongs to pipe ``g / PPP`` and is port ``g % PPP`` within it.
 Queues
 ~~~~~~
 
-===============  ======================================  ===========================
-queue            index                                   fed by
-===============  ======================================  ===========================
-unicast          ``port × QPP + TC_QMAP[tc]``            unicast frames
-multicast        ``NPORT × QPP + port × 2 + TC_MCQMAP[tc]``  multicast copies
-===============  ======================================  ===========================
+===============  ============================================  ===========================
+queue            index                                         fed by
+===============  ============================================  ===========================
+unicast          ``port × QPP + TC_QMAP[tc]``                  unicast frames
+multicast        ``NPORT × QPP + port × 2 + TC_MCQMAP[tc]``        multicast copies
+===============  ============================================  ===========================
 
 A TC is *lossless* when its bit is set in ``LOSSLESS_TC``; its priority group (PG) is the
 TC itself.
@@ -50,34 +50,34 @@ All signals are synchronous to ``i_clk`` (425 MHz), sampled on its rising edge. 
 are packed, index 0 in the low bits. Reset values apply while ``i_rst_n`` is low and in
 the first cycle after.
 
-=====================  ===  ==========================  =========  =====================
-port                   dir  width                       reset      notes
-=====================  ===  ==========================  =========  =====================
-``i_clk``              in   1                                      the only clock
-``i_rst_n``            in   1                                      synchronous, active low
-``i_ig_tvalid``        in   NP                                     ingress, per pipe
-``o_ig_tready``        out  NP                          0          low until init done
+=====================  ===  ======================================  =========  =====================
+port                   dir  width                                   reset      notes
+=====================  ===  ======================================  =========  =====================
+``i_clk``              in   1                                                  the only clock
+``i_rst_n``            in   1                                                  synchronous, active low
+``i_ig_tvalid``        in   NP                                                 ingress, per pipe
+``o_ig_tready``        out  NP                                      0          low until init done
 ``i_ig_tdata``         in   NP × 1024
 ``i_ig_tkeep``         in   NP × 128
 ``i_ig_tlast``         in   NP
-``i_ig_tuser``         in   NP × (1 + NPORT + 3 + PORT_W)          see below
-``o_eg_tvalid``        out  NP                          0          egress, per pipe
+``i_ig_tuser``         in   NP × (1 + NPORT + 3 + PORT_W)                      see below
+``o_eg_tvalid``        out  NP                                      0          egress, per pipe
 ``i_eg_tready``        in   NP
 ``o_eg_tdata``         out  NP × 1024
 ``o_eg_tkeep``         out  NP × 128
 ``o_eg_tlast``         out  NP
-``o_eg_tdest``         out  NP × PPORT_W                           port within the pipe
-``o_eg_tuser``         out  NP × (1 + 1 + 3 + PORT_W)              see below
-``i_eg_credit``        in   NPORT                                  one cell credit a pulse
-``o_pfc_xoff``         out  NPORT × 8                   0          XOFF request per TC
-``i_pfc_pause``        in   NPORT × 8                              received pause state
-``i_psel`` …           in                                          APB4, 16-bit address
-``o_prdata``           out  32                          0
-``o_pready``           out  1                           0
-``o_pslverr``          out  1                           0
-``o_init_done``        out  1                           0          free lists built
-``o_irq``              out  1                           0          level, see IRQ_STATUS
-=====================  ===  ==========================  =========  =====================
+``o_eg_tdest``         out  NP × PPORT_W                                       port within the pipe
+``o_eg_tuser``         out  NP × (1 + 1 + 3 + PORT_W)                          see below
+``i_eg_credit``        in   NPORT                                              one cell credit a pulse
+``o_pfc_xoff``         out  NPORT × 8                               0          XOFF request per TC
+``i_pfc_pause``        in   NPORT × 8                                          received pause state
+``i_psel`` …           in                                                      APB4, 16-bit address
+``o_prdata``           out  32                                      0
+``o_pready``           out  1                                       0
+``o_pslverr``          out  1                                       0
+``o_init_done``        out  1                                       0          free lists built
+``o_irq``              out  1                                       0          level, see IRQ_STATUS
+=====================  ===  ======================================  =========  =====================
 
 Ingress AXI4-Stream
 ~~~~~~~~~~~~~~~~~~~
@@ -409,26 +409,26 @@ whenever ``tready`` has been high.
 Reset defaults
 ~~~~~~~~~~~~~~
 
-==============  =================================  =========  =========  =========  =========
-register        formula                            default    reduced    mixed_a    mixed_b
-==============  =================================  =========  =========  =========  =========
-LL_POOL         NC / 8                             2,048      512        512        1,024
-HR_POOL         min(NPORT × 2 × 193, 2 × NC / 5)   6,176      1,638      1,638      3,088
-XOFF_TH[g]      LL_POOL / 16                       128        32         32         64
-XON_TH[g]       XOFF_TH / 2                        64         16         16         32
-LL_FLOOR        LL_POOL / 8                        256        64         64         128
-HR_LIMIT        193                                193        193        193        193
-QMIN[q]         0 if fed only by lossless TCs,     0 / 8      8          8          0 / 8
-                8 else (queue sel 3, 4 at QPP 8)
-alpha, alpha_mc 2^0                                1          1          1          1
-LOSSLESS_TC     TC 3 and 4                         0x18       0x18       0x18       0x18
-TC_QMAP[tc]     tc × QPP / 8                       tc         tc/2       tc/2       tc
-TC_MCQMAP[tc]   tc ≥ 4                             0xF0       0xF0       0xF0       0xF0
-CREDIT_INIT     8                                  8          8          8          8
-QUANTUM[q]      9,216 bytes                        9,216      9,216      9,216      9,216
-SP[q]           0 (all DWRR)                       0          0          0          0
-CAL[p][s]       s mod PPP                          …          …          …          …
-==============  =================================  =========  =========  =========  =========
+================  =================================  =========  =========  =========  =========
+register          formula                            default    reduced    mixed_a    mixed_b
+================  =================================  =========  =========  =========  =========
+LL_POOL           NC / 8                             2,048      512        512        1,024
+HR_POOL           min(NPORT × 2 × 193, 2 × NC / 5)   6,176      1,638      1,638      3,088
+XOFF_TH[g]        LL_POOL / 16                       128        32         32         64
+XON_TH[g]         XOFF_TH / 2                        64         16         16         32
+LL_FLOOR          LL_POOL / 8                        256        64         64         128
+HR_LIMIT          193                                193        193        193        193
+QMIN[q]           0 if fed only by lossless TCs,     0 / 8      8          8          0 / 8
+                  8 else (queue sel 3, 4 at QPP 8)
+alpha, alpha_mc   2^0                                1          1          1          1
+LOSSLESS_TC       TC 3 and 4                         0x18       0x18       0x18       0x18
+TC_QMAP[tc]       tc × QPP / 8                       tc         tc/2       tc/2       tc
+TC_MCQMAP[tc]     tc ≥ 4                             0xF0       0xF0       0xF0       0xF0
+CREDIT_INIT       8                                  8          8          8          8
+QUANTUM[q]        9,216 bytes                        9,216      9,216      9,216      9,216
+SP[q]             0 (all DWRR)                       0          0          0          0
+CAL[p][s]         s mod PPP                          …          …          …          …
+================  =================================  =========  =========  =========  =========
 
 SHFREE from reset (MIN_RSV = 8 × unicast queues with QMIN 8: QPP 8 leaves out queues 3 and
 4 of each port, fed only by TC 3 and 4; at QPP 4 every queue has a lossy TC): default

@@ -397,19 +397,19 @@ counted in ``stf_csr_stats``.
 Statistics (stf_csr_stats)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-======================  =========================  ======================================
-record                  source, cycle              events a cycle at peak
-======================  =========================  ======================================
-``stat_fate_t`` × 2     stf_ing stage 6, last beat  1 per pipe (a frame of one beat)
+======================  ===========================  ======================================
+record                  source, cycle                events a cycle at peak
+======================  ===========================  ======================================
+``stat_fate_t`` × 2     stf_ing stage 6, last beat    1 per pipe (a frame of one beat)
                         (``o_evt``, registered)
-``stat_copy_t`` × 2     stf_mcr S3 (answer of the   1 per copy lane
+``stat_copy_t`` × 2     stf_mcr S3 (answer of the     1 per copy lane
                         queue check)
-``stat_tx_t`` × 2       stf_rd, cycle after the     1 per pipe, either a transmit or a
-``stat_drain_t`` × 2    last egress beat / drained  drain: both go with the pipe's one
-                        release leaving             release a cycle
-XOFF, pause state       stf_adm, ``i_pfc_pause``    up to 256 rises; pending counts,
-                                                    swept one port a cycle
-======================  =========================  ======================================
+``stat_tx_t`` × 2       stf_rd, cycle after the       1 per pipe, either a transmit or a
+``stat_drain_t`` × 2    last egress beat / drained    drain: both go with the pipe's one
+                        release leaving               release a cycle
+XOFF, pause state       stf_adm, ``i_pfc_pause``      up to 256 rises; pending counts,
+                                                      swept one port a cycle
+======================  ===========================  ======================================
 
 Peak: 2 fates + 2 copies + 2 egress events every cycle, each touching a queue row and
 (fates, egress) a port row. One counter RAM per lane and kind of row, so each RAM has at
@@ -521,10 +521,10 @@ array                                    rows × bits  inst  macro              
 ``stf_mcr_pool`` packet pools            128 × 36     2     fakeram7_128x64     1 each
 ``stf_mcr_pool`` node pool               1024 × 48    1     fakeram7_2048x39    1 × 2
 ``stf_mcr_pool`` zero pool               256 × 40     1     fakeram7_128x64     2 × 1
-total                                                       346: 256 of 256x256, 74 of
-                                                            2048x39, 12 of 256x32, 4 of
-                                                            128x64
+total                                                                           346
 =======================================  ===========  ====  ==================  ==========
+
+The 346: 256 of 256x256, 74 of 2048x39, 12 of 256x32, 4 of 128x64.
 
 Reduced build (4,096 cells): data banks 1024 × 1024 on 4 × 4 fakeram7_256x256 each (64);
 free lists and link 1024 × 15 / 18 on one fakeram7_2048x39 each (8); NEXT 640 × 19 on
