@@ -73,8 +73,8 @@ named and reuses the other netlists. `make synth-unit UNIT=stf_csr [BUILD=reduce
 (`build/synth/<build>/unit/<unit>/report.txt`). RAMs over 4,096 bits are on fakeram macros
 (tilings in `doc/microarchitecture.rst`).
 
-Reduced build (4,096 cells, the `make pnr` build), `make synth BUILD=reduced` on this
-tree's RTL: 1,749,872 standard cells, 211,963 µm² of standard cells, 242 macros
+Reduced build (4,096 cells, the `make pnr` build), `make synth BUILD=reduced` on the RTL
+before the `stf_csr` and `stf_adm` reworks below: 1,749,872 standard cells, 211,963 µm² of standard cells, 242 macros
 (255,375 µm²); the largest units `stf_qm` 470,581 cells (its 16 node write queues
 290,000), `stf_adm` 278,344, `stf_csr` 232,060, `stf_mcr` 224,090. Slow corner:
 **worst negative slack −798 ps** (as synthesized and after `repair_design`), total
