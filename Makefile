@@ -56,7 +56,7 @@ $(B)/unit/%/Vtb: $(RTL_SRC) $(wildcard dv/unit/*/*.sv)
 	  -Mdir $(B)/unit/$* -o Vtb > $(B)/unit/$*.build.log 2>&1 || { tail -30 $(B)/unit/$*.build.log; exit 1; }
 
 test: $(TB_BINS) $(UNIT_BINS)
-	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(B) --jobs $(JOBS)
+	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(B) --jobs $(JOBS) --timeout 1800
 
 # ---- mutants: the one-line faults of dv/mutants/mutants.tsv, each in a copy --------
 # Each test also runs on the binaries above; each mutant's copy is built at -O0; the

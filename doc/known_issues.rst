@@ -159,9 +159,13 @@ Targets missed or not yet measured
     conditional add/subtract per queue.
   - ``stf_lnk`` ``u_link`` ``row_s1_r``: −16 ps.
 
-  The ``stf_csr`` read, the ``stf_adm`` release sums and the ``stf_adm_pg`` per-PG sums
-  were reworked and timed with their unit alone (above); no other path was changed, and
-  the whole design was not synthesized again after these changes.
+  The ``stf_csr`` read and the ``stf_adm`` release and per-PG sums were reworked and
+  timed with their unit alone (above). ``make synth BUILD=reduced`` run again after the
+  first two (before the ``stf_adm_pg`` one): worst negative slack −343.7 ps, total
+  −553,900 ps after ``repair_design``, the 20 worst paths all from ``stf_qm``'s queue-cut
+  picker (``u_cut_pick``) to its per-queue counters and flags; its endpoint count and
+  per-unit report were not read. The whole design was not synthesized after the
+  ``stf_adm_pg`` rework; ``stf_qm`` is not reworked.
 * Default build: not timed as a whole. ``make synth`` mapped twelve of the fourteen unit
   runs; ``stf_adm`` (over 40 min in ABC at 6.7 GB on its per-PG block) and ``stf_qm``
   were stopped unfinished for lack of time, so the default build has no whole-design
@@ -185,10 +189,12 @@ Weaknesses
   by a reading of every reader of the field) and is killed by ``tb_stf_ing`` against
   the record's definition in ``stf_pkg``.
 
-* CI time: ``.ci/run`` (``make -j8 lint test elab``) took 18 min 34 s on a clean clone,
-  against about ten minutes aimed at: four test-bench builds and four elaborations share
-  the cores before the tests start, and ``incast_line_rate`` (650,000 cycles) and the
-  three default ``soak`` seeds are the longest runs.
+* CI time: ``.ci/run`` (``make -j8 lint test elab mutants``) took 32 min 42 s on a clean
+  clone with a synthesis run (2 jobs) beside it, against about half an hour aimed at with
+  every release check: the 30 mutant builds (``-O0``, three at once) share the cores with
+  the tests. In that run ``incast_line_rate`` (650,000 cycles; 520 s on a quieter
+  machine) passed ``make test``'s 900 s wall-clock limit and failed; the limit is now
+  1,800 s, not re-run since.
 * A frame whose cells were all read when its port's disable takes effect is sent whole
   (interface specification, Egress); the model drains it at the ``PORT_EN`` write. The
   soak (default, seed 80) once failed on it and passes in this tree; the model does not

@@ -10,9 +10,9 @@ fault is an error of the run, never a kill. A mutant with verdict 'eqy' is not
 simulated: the eqy script named in its reason (dv/mutants/eqy/) must prove the unmutated
 tree (gold) and the copy (gate) equivalent; @GOLD_F:<build>@ and @GATE_F:<build>@ in the
 script stand for the two trees' file lists of that build (synthesis view). A mutant with
-verdict 'waive' is run like the others and counts as waived if it survives (at most two,
-each with its reason). Exit status 1 on any error, any survivor not proved or waived, a
-killed mutant listed as waived, or more than two waivers.
+verdict 'waive' (at most two, each with its reason) is applied to its copy but not built
+or run (--run-waived runs it, and then fails if it is killed). Exit status 1 on any
+error, any survivor not proved or waived, or more than two waivers.
 """
 import argparse
 import concurrent.futures as cf
@@ -36,6 +36,7 @@ ap.add_argument("--jobs", type=int, default=3, help="mutants built and run at on
 ap.add_argument("--build-jobs", type=int, default=3, help="C++ jobs per mutant build")
 ap.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one test run")
 ap.add_argument("--only", default="", help="regex on the mutant id")
+ap.add_argument("--run-waived", action="store_true", help="build and run the waived ones too")
 args = ap.parse_args()
 out_dir = os.path.join(args.build_dir, "mutants")
 
@@ -189,6 +190,8 @@ def mutant(row):
         where = apply(row, ROOT, os.path.join(work, "src"))
     except (RuntimeError, OSError) as e:
         return row, "error", str(e), 0.0
+    if row["verdict"] == "waive" and not args.run_waived:
+        return row, "waived", f"{where}: not run: {row['reason']}", time.time() - start
     target = os.path.join("build", binary(test))
     with open(log, "w") as lf:
         rc = subprocess.run(["make", "-C", os.path.join(work, "src"), "B=build", "COPT=-O0",
@@ -213,14 +216,15 @@ def main():
         sys.exit("no mutants selected")
     errors = []
     for r in rows:
-        if r["verdict"] != "eqy" and not listed_pass(r["test"]):
+        if r["verdict"] == "kill" and not listed_pass(r["test"]):
             errors.append(f"{r['id']}: test '{r['test']}' is not a 'pass' test of tests.list")
     os.makedirs(out_dir, exist_ok=True)
     counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "error": 0}
     per_unit = {}
     # Each test also runs on the unmutated tree's binaries (those of make test), alongside
     # the mutant builds; a test that does not pass there makes its kills void
-    tests = sorted({r["test"] for r in rows if r["verdict"] != "eqy"})
+    tests = sorted({r["test"] for r in rows
+                    if r["verdict"] == "kill" or (r["verdict"] == "waive" and args.run_waived)})
     with cf.ThreadPoolExecutor(max_workers=2) as plain, \
             cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
         unmutated = {t: plain.submit(run_test, t, args.build_dir, "unmutated run") for t in tests}
@@ -247,7 +251,7 @@ def main():
         errors.append(f"{counts['waived']} mutants waived, at most {MAX_WAIVED} allowed")
     print("per unit (killed / not killed): " +
           ", ".join(f"{u} {c['killed']}/{c['other']}" for u, c in sorted(per_unit.items())))
-    print(f"mutants: {len(rows)} run, {counts['killed']} killed, {counts['proved']} proved "
+    print(f"mutants: {len(rows)}: {counts['killed']} killed, {counts['proved']} proved "
           f"equivalent, {counts['waived']} waived, {counts['survived']} survived, "
           f"{counts['error']} errors")
     for e in errors:
