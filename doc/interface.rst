@@ -413,7 +413,8 @@ Reset defaults
 register          formula                            default    reduced    mixed_a    mixed_b
 ================  =================================  =========  =========  =========  =========
 LL_POOL           NC / 8                             2,048      512        512        1,024
-HR_POOL           min(NPORT × 2 × 193, 2 × NC / 5)   6,176      1,638      1,638      3,088
+HR_POOL           min(NPORT × 2 × 193, 2 × NC / 5,   6,176      1,638      324        3,088
+                  room)
 XOFF_TH[g]        LL_POOL / 16                       128        32         32         64
 XON_TH[g]         XOFF_TH / 2                        64         16         16         32
 LL_FLOOR          LL_POOL / 8                        256        64         64         128
@@ -433,9 +434,12 @@ CAL[p][s]         s mod PPP                          …          …          �
 SHFREE from reset (MIN_RSV = 8 × unicast queues with QMIN 8: QPP 8 leaves out queues 3 and
 4 of each port, fed only by TC 3 and 4; at QPP 4 every queue has a lossy TC): default
 16,384 − 2,048 − 6,176 − 768 − 828 = 6,564; reduced 4,096 − 512 − 1,638 − 256 − 444 =
-1,246; mixed_a 4,096 − 512 − 1,638 − 512 − 444 = 990; mixed_b 8,192 − 1,024 − 3,088 − 384
-− 572 = 3,124. The small builds oversubscribe the
-headroom pool: they guarantee 193 cells of headroom to as many PGs at once as HR_POOL / 193.
+1,246; mixed_a 4,096 − 512 − 324 − 512 − 444 = 2,304; mixed_b 8,192 − 1,024 − 3,088 − 384
+− 572 = 3,124. ``room`` = NC − LL_POOL − MIN_RSV − SKID − NPORT × 2 × 72 leaves the shared
+pool two maximum frames a port (one arriving, one leaving), so lossy line-rate traffic of
+every size is carried at reset; it binds in mixed_a only. The small builds oversubscribe the
+headroom pool: they guarantee 193 cells of headroom to as many PGs at once as HR_POOL / 193
+(mixed_a: one).
 
 Scheduling
 ----------

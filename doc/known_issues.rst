@@ -8,10 +8,7 @@ yet built and weakness found. Tests listed as ``known`` in ``dv/tests/tests.list
 Failing tests
 -------------
 
-* ``unicast_9216`` on mixed_a (seed 26): 9,216-byte lossy line-rate permutation traffic at
-  reset configuration takes DT_LIMIT drops (block and model agree): SHFREE from reset is
-  990 cells while store and forward keeps about 144 cells a port accounted. Whether this
-  build must carry it at reset pools is an open question to the specification.
+None.
 
 Features not yet built
 ----------------------

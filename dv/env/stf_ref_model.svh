@@ -311,10 +311,16 @@ class stf_ref_model;
         (32'($clog2(NUM_CELLS)) << 12) | (32'(NUM_PIPES) << 17);
   endfunction
 
+  // min(NPORT x 2 x 193, 2 x NC / 5, room): room leaves SHFREE two 72-cell frames a port
   function int def_hr_pool();
     int full = NUM_PORTS * 2 * 193;
     int cap = (2 * NUM_CELLS) / 5;
-    return (full < cap) ? full : cap;
+    int rsv = 0;
+    int room;
+    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) rsv += reset_qmin(qq);
+    room = NUM_CELLS - NUM_CELLS / 8 - rsv - SKID - NUM_PORTS * 2 * 72;
+    if (cap < full) full = cap;
+    return (room < full) ? room : full;
   endfunction
 
   // MIN_RSV rule: QMIN resets to 0 for a unicast queue the reset TC_QMAP feeds only from

@@ -59,7 +59,7 @@ class stf_tests_env extends stf_test_base;
     // SHFREE from reset, as the interface specification states it per build
     if (PORTS_PER_PIPE == 8 && NUM_CELLS == 16384) doc_shfree = 6564;
     else if (PORTS_PER_PIPE == 4 && NUM_CELLS == 4096) doc_shfree = 1246;
-    else if (PORTS_PER_PIPE == 8 && NUM_CELLS == 4096) doc_shfree = 990;
+    else if (PORTS_PER_PIPE == 8 && NUM_CELLS == 4096) doc_shfree = 2304;
     else doc_shfree = 3124;
     if (m.shfree() != doc_shfree)
       stf_status::soft_error(

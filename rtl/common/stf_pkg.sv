@@ -519,8 +519,6 @@ package stf_pkg;
   localparam int DEF_LL_POOL = NUM_CELLS / 8;
   localparam int DEF_HR_POOL_FULL = NUM_PORTS * 2 * HR_LIMIT_CELLS;
   localparam int DEF_HR_POOL_CAP = (2 * NUM_CELLS) / 5;
-  localparam int DEF_HR_POOL = (DEF_HR_POOL_FULL < DEF_HR_POOL_CAP) ?
-                               DEF_HR_POOL_FULL : DEF_HR_POOL_CAP;
   localparam int DEF_XOFF_TH = DEF_LL_POOL / 16;
   localparam int DEF_XON_TH = DEF_XOFF_TH / 2;
   localparam int DEF_LL_FLOOR = DEF_LL_POOL / 8;
@@ -549,6 +547,14 @@ package stf_pkg;
     for (int sel = 0; sel < QUEUES_PER_PORT; sel++) sum += NUM_PORTS * def_qmin(sel);
     return sum;
   endfunction
+  // HR_POOL also leaves the shared pool two maximum frames per port (one arriving, one
+  // leaving), so lossy line-rate traffic of any size fits the reset configuration
+  localparam int DEF_HR_POOL_ROOM = NUM_CELLS - DEF_LL_POOL - def_min_rsv() - SKID_CELLS -
+                                    NUM_PORTS * 2 * MAX_FRAME_CELLS;
+  localparam int DEF_HR_POOL_MIN = (DEF_HR_POOL_FULL < DEF_HR_POOL_CAP) ?
+                                   DEF_HR_POOL_FULL : DEF_HR_POOL_CAP;
+  localparam int DEF_HR_POOL = (DEF_HR_POOL_MIN < DEF_HR_POOL_ROOM) ?
+                               DEF_HR_POOL_MIN : DEF_HR_POOL_ROOM;
   localparam int DEF_CREDIT = 8;
   localparam int DEF_QUANTUM = MAX_FRAME_BYTES;
 
