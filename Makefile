@@ -1,6 +1,6 @@
 # Stonefish-TM: lint, test and elaboration of every shipped build.
 BUILDS      := default reduced mixed_a mixed_b
-UNITS       := stf_fcm stf_qm stf_cng_wred stf_sch_shp stf_csr_stats stf_ing
+UNITS       := stf_fcm stf_qm stf_cng_wred stf_sch_shp stf_csr_stats stf_ing stf_mcr_rc
 JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
 COPT        ?= -O1

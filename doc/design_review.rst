@@ -431,3 +431,16 @@ is the directed test of the design.
        memories").
      - ``qm_one_bank`` (seeds 1, 2; peak 22 on seed 2, 20 on seed 1); assertion
        ``a_no_overflow`` in ``stf_qm_wq``.
+   * - 47
+     - Copy-node map over the flop line (default build) planned as two banks by node low
+       bit, with the node pool split so that lane l always takes a bank-l node. Frames of
+       bitmap {t, s} from source s: the copy to s is suppressed, t always falls on lane 0
+       and takes a bank-0 node; when bank 0 runs out replication stalls with every bank-1
+       node free.
+     - minor
+     - Not built: the pool stays one pool. Arrays within the flop line (reduced, mixed_a)
+       are one plain array with two writes and two reads a cycle; larger ones keep the
+       banked map with posted writes.
+     - ``multicast_basic`` (default, mixed_b), ``mc_full_rate``, ``port_disable_mc``
+       (default, mixed_b) on the banked map; ``smoke`` on reduced and mixed_a on the plain
+       array.

@@ -313,17 +313,27 @@ Multicast (stf_mcr)
   with its cells, ``src`` and ``tc``, on a fixed lane of ``o_rel`` per source, so no
   arbitration moves it: lane 0 replication, lane 1 + p completions from stf_rd p. When a
   completion and the end of replication meet on one packet, the completion's lane takes
-  it. Completions read the packet's release from a release table (one copy per lane,
-  written at job start; a job start waits while its posted writes are at their mark) in
-  the cycle of their refcount update.
+  it. Completions read the packet's release from a release table (one 1R1W
+  ``stf_ram_tp`` copy per completion lane, both written at job start) in the cycle of
+  their refcount read.
+* ``stf_mcr_rc`` counts: ``MC_PKTS`` × ``MC_RC_W`` in flops, one update unit per lane in
+  two stages. Read: each completion lane reads its packet's count (two 1,024:1 reads);
+  lane 0 reads none, since its packet is the one in replication: its count is 0 at the
+  job's first pair (the entry was released at zero) and afterwards in a replication
+  register that every lane's write to that packet refreshes. Merge: the base is the read
+  value, or the merge stage's write of the cycle before when the packet matches (the read
+  missed it: a one-cycle bypass of up to three writes); each lane adds the deltas of every
+  lane on its packet, so same-packet lanes compute one value, and a zero goes to the last
+  of them. Write-back is decoded: each entry takes the value of the lane naming it.
 
   ======  ===============================================  ==============================
   cycle   completion, lane 1 + p (c: ``i_done_valid[p]``,   replication end, lane 0 (c: S3
           the copy's ``REL_COPY`` at stf_adm)               of the job's last pair)
   ======  ===============================================  ==============================
-  c       completion registered                            refcount update, zero
-  c + 1   refcount update, zero; release table read        release staged, RECLAIM +=
-  c + 2   table data                                       ``REL_MC`` at stf_adm
+  c       completion registered                            refcount update (replication
+                                                           register)
+  c + 1   refcount read; release table read                merge, zero; RECLAIM += cells
+  c + 2   merge, zero; table data                          ``REL_MC`` at stf_adm
   c + 3   padding
   c + 4   release staged, RECLAIM += cells
   c + 5   ``REL_MC`` at stf_adm (``MC_REL_LAG``)
@@ -517,17 +527,19 @@ array                                    rows × bits  inst  macro              
 ``stf_lnk`` INFO                         2560 × 62    8     fakeram7_2048x39    2 × 2 each
 ``stf_mcr`` packet table                 512 × 21     2     fakeram7_256x32     2 × 1 each
 ``stf_mcr_map`` node map                 1024 × 5     8     fakeram7_2048x39    1 each
-``stf_mcr_rc`` release table             512 × 14     4     fakeram7_256x32     2 × 1 each
+``stf_mcr_rc`` release table             1024 × 14    2     fakeregfile_128x64  8 × 1 each
 ``stf_mcr_pool`` packet pools            128 × 36     2     fakeram7_128x64     1 each
 ``stf_mcr_pool`` node pool               1024 × 48    1     fakeram7_2048x39    1 × 2
 ``stf_mcr_pool`` zero pool               256 × 40     1     fakeram7_128x64     2 × 1
-total                                                                           346
+total                                                                           354
 =======================================  ===========  ====  ==================  ==========
 
-The 346: 256 of 256x256, 74 of 2048x39, 12 of 256x32, 4 of 128x64.
+The 354: 256 of 256x256, 74 of 2048x39, 4 of 256x32, 4 of 128x64, 16 of fakeregfile_128x64.
+The ``stf_mcr_rc`` row follows the ``stf_ram_tp`` tiling of the reworked release table;
+``make synth`` has not been re-run on it.
 
 Reduced build (4,096 cells): data banks 1024 × 1024 on 4 × 4 fakeram7_256x256 each (64);
 free lists and link 1024 × 15 / 18 on one fakeram7_2048x39 each (8); NEXT 640 × 19 on
-3 × 1 fakeram7_256x32 (24); INFO 640 × 59 on 5 × 1 fakeram7_128x64 (40); node maps
-256 × 4 in flops; the ``stf_mcr`` tables as in the default build (node pool 256 × 40 on
-2 × 1 fakeram7_128x64): 154 macros.
+3 × 1 fakeram7_256x32 (24); INFO 640 × 59 on 5 × 1 fakeram7_128x64 (40); the node map
+1024 × 4 in flops (one plain array, two writes and two reads a cycle); the other ``stf_mcr``
+tables as in the default build (node pool 256 × 40 on 2 × 1 fakeram7_128x64): 162 macros.

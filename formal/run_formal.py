@@ -34,6 +34,10 @@ SBY_RUNS = [
 ]
 
 
+def sby_unit(sby):
+    return "stf_fcm" if sby == FCM_BMC else "stf_mcr_rc"
+
+
 def task_depth(sby, task):
     with open(os.path.join(ROOT, sby)) as f:
         for tasks, depth in re.findall(r"^([\w ]+): depth (\d+)$", f.read(), re.M):
@@ -46,7 +50,7 @@ SIM_RUNS = [
     ("fcm", "formal/fcm/stf_fcm_fv.sv", "formal/fcm/tb_stf_fcm_fv.sv", "tb_stf_fcm_fv", "stf_fcm",
      ["+CYCLES=200000"], []),
     ("rc", "formal/rc/stf_mcr_rc_fv.sv", "formal/rc/tb_stf_mcr_rc_fv.sv", "tb_stf_mcr_rc_fv",
-     "stf_mcr_rc", ["+CYCLES=20000"], ["rtl/units/stf_mcr_map.sv"]),
+     "stf_mcr_rc", ["+CYCLES=20000"], ["rtl/common/stf_ram_tp.sv"]),
 ]
 
 
@@ -99,7 +103,10 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build-dir", default="build/formal")
     ap.add_argument("--jobs", type=int, default=4)
+    ap.add_argument("--only", choices=("stf_fcm", "stf_mcr_rc"), help="one unit's runs")
     args = ap.parse_args()
+    sby_runs = [r for r in SBY_RUNS if args.only in (None, sby_unit(r[1]))]
+    sim_runs = [r for r in SIM_RUNS if args.only in (None, r[4])]
     for tool in ("sby", "yosys", "yosys-abc", "verilator"):
         if shutil.which(tool) is None:
             print("formal: %s not found" % tool)
@@ -107,18 +114,18 @@ def main():
     os.makedirs(os.path.join(ROOT, args.build_dir), exist_ok=True)
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        sims = {r[0]: pool.submit(sim_job, args.build_dir, *r[:4], r[5], r[6]) for r in SIM_RUNS}
-        sbys = {r[0]: pool.submit(sby_job, args.build_dir, r[0], r[1], r[2]) for r in SBY_RUNS}
+        sims = {r[0]: pool.submit(sim_job, args.build_dir, *r[:4], r[5], r[6]) for r in sim_runs}
+        sbys = {r[0]: pool.submit(sby_job, args.build_dir, r[0], r[1], r[2]) for r in sby_runs}
         sim_res = {k: v.result() for k, v in sims.items()}
         sby_res = {k: v.result() for k, v in sbys.items()}
 
     ok = True
-    sim_of = {"stf_fcm": sim_res["fcm"], "stf_mcr_rc": sim_res["rc"]}
+    sim_of = {r[4]: sim_res[r[0]] for r in sim_runs}
     print("%-46s %-11s %-22s %-30s %s" % ("property", "unit", "kind", "formal", "Verilator"))
-    for name, sby, task, kind, props, expect in SBY_RUNS:
+    for name, sby, task, kind, props, expect in sby_runs:
         if kind == "bmc":
             kind = task_depth(sby, task)
-        unit = "stf_fcm" if sby == FCM_BMC else "stf_mcr_rc"
+        unit = sby_unit(sby)
         harness = SIM_RUNS[0][1] if unit == "stf_fcm" else SIM_RUNS[1][1]
         if props is None:
             props = labels(harness, "c" if task == "cover" else "p")

@@ -1,4 +1,4 @@
-# Refcounts and releases of stf_mcr_rc, packets from the first 8 table entries:
+# Refcounts and releases of stf_mcr_rc built with 16 packet entries:
 # k-induction for the properties, and a cover run that reaches each case
 [tasks]
 prove
@@ -16,7 +16,7 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f rtl/units/stf_mcr_map.sv stf_mcr_rc_fv.sv -G SPAN_W=3 --top stf_mcr_rc_fv
+read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f rtl/common/stf_ram_tp.sv stf_mcr_rc_fv.sv -G SPAN_W=4 --top stf_mcr_rc_fv
 prep -top stf_mcr_rc_fv
 
 [files]
@@ -29,5 +29,5 @@ rtl/units/stf_fcm_bank.sv ../../rtl/units/stf_fcm_bank.sv
 rtl/units/stf_fcm_own.sv ../../rtl/units/stf_fcm_own.sv
 rtl/units/stf_fcm.sv ../../rtl/units/stf_fcm.sv
 rtl/units/stf_mcr_rc.sv ../../rtl/units/stf_mcr_rc.sv
-rtl/units/stf_mcr_map.sv ../../rtl/units/stf_mcr_map.sv
+rtl/common/stf_ram_tp.sv ../../rtl/common/stf_ram_tp.sv
 stf_mcr_rc_fv.sv

@@ -1,10 +1,11 @@
 // Property harness of stf_mcr_rc for SymbiYosys and Verilator: a shadow of one symbolic
 // packet (count, phase, release written at job start), the caller contract, and the checks.
+// The unit is built with 2^SPAN_W packet entries, every one of them in use.
 
 module stf_mcr_rc_fv
   import stf_pkg::*;
 #(
-    parameter int SPAN_W = PKT_W  // packets used: the first 2^SPAN_W table entries
+    parameter int SPAN_W = PKT_W  // packet entries of the unit: 2^SPAN_W
 ) (
     input logic                                   i_clk,
     input logic                                   i_rst_n,
@@ -13,13 +14,13 @@ module stf_mcr_rc_fv
     input pkt_t         [MC_REL_LANES-1:0]        i_pkt,
     input mc_rc_delta_t [MC_REL_LANES-1:0]        i_delta,
     input logic         [MC_REL_LANES-1:0]        i_cand,
+    input logic                                   i_first,
     input mc_rel_t                                i_rep_rel,
     input logic                                   i_tbl_valid,
     input pkt_t                                   i_tbl_pkt,
     input mc_rel_t                                i_tbl_rel,
     input logic                                   i_walk_valid,
     input pkt_t                                   i_walk_pkt,
-    output logic                                  o_tbl_busy,    // for the simulation driver
     output logic         [MC_REL_LANES-1:0]        o_rel_valid,
     output logic         [MC_REL_LANES-1:0][PKT_W-1:0] o_rel_pkt
 );
@@ -31,9 +32,7 @@ module stf_mcr_rc_fv
   // (the completion reached stf_mcr one cycle before its update)
   localparam int LAG_REP = 2;
   localparam int LAG_CPL = MC_REL_LAG - 1;
-  localparam int SEL_W = $clog2(MC_REL_BANKS);
-  localparam int ROW_W = PKT_W - SEL_W;
-  localparam int WBP_W = $clog2(MC_MAP_WB_DEPTH);
+  localparam int ENTRIES = 1 << SPAN_W;
 
   pkt_t [NSRC-1:0] pkt;
   pkt_t walk_pkt;
@@ -41,26 +40,27 @@ module stf_mcr_rc_fv
   release_t [NSRC-1:0] rel;
   cnt_t rel_next_cells;
 
-  // Formal runs use a span of the table: the entries are alike, and a narrow index lets
-  // the tools drop the ones no update can reach
+  // Packet numbers within the unit's entries
   always_comb begin
     for (int s = 0; s < NSRC; s++) pkt[s] = pkt_t'(i_pkt[s][SPAN_W-1:0]);
     walk_pkt = pkt_t'(i_walk_pkt[SPAN_W-1:0]);
     tbl_pkt  = pkt_t'(i_tbl_pkt[SPAN_W-1:0]);
   end
 
-  stf_mcr_rc u_rc (
+  stf_mcr_rc #(
+      .ENTRIES(ENTRIES)
+  ) u_rc (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_valid         (i_valid),
       .i_pkt           (pkt),
       .i_delta         (i_delta),
       .i_cand          (i_cand),
+      .i_first         (i_first),
       .i_rep_rel       (i_rep_rel),
       .i_tbl_valid     (i_tbl_valid),
       .i_tbl_pkt       (tbl_pkt),
       .i_tbl_rel       (i_tbl_rel),
-      .o_tbl_busy      (o_tbl_busy),
       .o_rel_valid     (o_rel_valid),
       .o_rel           (rel),
       .o_rel_pkt       (o_rel_pkt),
@@ -90,6 +90,10 @@ module stf_mcr_rc_fv
   logic [NSRC-1:0] sym_out;  // release of the symbolic packet at the ports
   logic [MC_RC_W-1:0] unit_cnt;
   int n_due;  // zeros in flight to the ports
+  int sym_cnt_prev_r;  // the shadow count one cycle ago: the unit's table lags one cycle
+  pkt_t last0_r;  // packet of the last replication update
+  logic last0_valid_r;
+  logic sym_rep;  // replication update of the symbolic packet
 
   always_comb begin
     sym_cnt_new = sym_cnt_r;
@@ -119,16 +123,25 @@ module stf_mcr_rc_fv
 
   assign sym_tbl  = i_tbl_valid && (tbl_pkt == sym_r);
   assign sym_walk = i_walk_valid && (walk_pkt == sym_r);
-  assign unit_cnt = u_rc.count[sym_r];
+  assign unit_cnt = u_rc.count_r[sym_r[SPAN_W-1:0]];
+  assign sym_rep  = i_valid[0] && (pkt[0] == sym_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sym_r <= pkt_t'(i_sym[SPAN_W-1:0]);
       sym_cnt_r <= 0;
+      sym_cnt_prev_r <= 0;
+      last0_valid_r <= 1'b0;
+      last0_r <= '0;
       {idle_r, live_r, zero_r, out_r} <= 4'b1000;
       for (int s = 0; s < NSRC; s++) due_r[s] <= '0;
     end else begin
       sym_cnt_r <= sym_cnt_new;
+      sym_cnt_prev_r <= sym_cnt_r;
+      if (i_valid[0]) begin
+        last0_valid_r <= 1'b1;
+        last0_r <= pkt[0];
+      end
       if (idle_r && sym_tbl) {idle_r, live_r} <= 2'b01;
       if (live_r && sym_zero) {live_r, zero_r} <= 2'b01;
       if (zero_r && (due != '0)) {zero_r, out_r} <= 2'b01;
@@ -145,9 +158,10 @@ module stf_mcr_rc_fv
   // ---------------------------------------------------------------------------
   // Caller contract (stf_mcr): the count stays in 0 .. 2^MC_RC_W - 1; an update that may
   // end at zero carries i_cand; the release is written at job start, on a free entry,
-  // while the table is not busy and never in the cycle a completion reads that entry;
+  // never in the cycle a completion reads that entry;
   // updates come only between job start and zero; replication passes the packet's
-  // release; the walker takes a packet only after its release
+  // release; a job's first pair finds its count at zero and its later pairs follow it
+  // with no other job's pair between; the walker takes a packet only after its release
   // ---------------------------------------------------------------------------
   logic tbl_rd_same;
   always_comb begin
@@ -164,23 +178,27 @@ module stf_mcr_rc_fv
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_upd || live_r);
   m_rc_tbl_idle :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_tbl || idle_r);
-  m_rc_tbl_room :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_tbl_valid || !o_tbl_busy);
   m_rc_tbl_no_rd :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_tbl_valid || !tbl_rd_same);
   m_rc_rep_rel :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_valid[0] && (pkt[0] == sym_r)) || (i_rep_rel == sym_rel_r));
+  m_rc_first :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !(sym_rep && i_first) || (sym_cnt_r == 0));
+  m_rc_pair_follows :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_valid[0] && !i_first) || (last0_valid_r && (last0_r == pkt[0])));
   m_rc_walk_out :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_walk || out_r);
 
   // ---------------------------------------------------------------------------
   // Properties: one boolean each, for Yosys and Verilator alike
   // ---------------------------------------------------------------------------
-  // The count is the sum of the applied deltas, and zero outside a job
+  // The count is the sum of the applied deltas (in the table a cycle after the update),
+  // and zero outside a job
   p_rc_count_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(unit_cnt) == sym_cnt_r) && (live_r || (sym_cnt_r == 0)));
+    (int'(unit_cnt) == sym_cnt_prev_r) && (live_r || (sym_cnt_r == 0)));
   for (genvar s = 0; s < NSRC; s++) begin : g_lane
     // The release of each zero leaves on the zeroing lane exactly the lag later, and the
     // packet is released at no other time or lane; with due one-hot per zero, once
@@ -201,37 +219,57 @@ module stf_mcr_rc_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !sym_walk || (unit_cnt == '0));
 
   // Helpers for the induction: the shadow is in one phase at a time, with one zero in
-  // flight exactly in the zero phase; every table copy holds the packet's release from job
-  // start to release, the newest posted write first; a write queue stays within its mark
-  // and its write pointer is its read pointer plus its fill
+  // flight exactly in the zero phase; the packets held in registers are of the span
   p_rc_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((int'(idle_r) + int'(live_r) + int'(zero_r) + int'(out_r)) == 1) &&
-    (n_due == int'(zero_r)));
-  for (genvar c = 0; c < NCPL; c++) begin : g_view
-    for (genvar b = 0; b < MC_REL_BANKS; b++) begin : g_bank
-      mc_rel_t view;
-      logic [ROW_W-1:0] row;
-      assign row = sym_r[PKT_W-1:SEL_W];
-      always_comb begin
-        view = u_rc.u_rel_tbl.g_copy[c].g_bank[b].u_ram.mem_r[row];
-        for (int j = 0; j < MC_MAP_WB_DEPTH; j++) begin
-          if ((j < int'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_cnt_r)) &&
-              (u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_mem_r[
-                  WBP_W'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_rd_r + WBP_W'(j))].row == row)) begin
-            view = u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_mem_r[
-                WBP_W'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_rd_r + WBP_W'(j))].data;
-          end
-        end
-      end
-      p_rc_tbl_held :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (idle_r || out_r || (int'(sym_r[SEL_W-1:0]) != b) || (view == sym_rel_r)) &&
-        (int'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_cnt_r) <= MC_MAP_WB_MARK) &&
-        (u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_wr_r == WBP_W'(
-            u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_rd_r +
-            WBP_W'(u_rc.u_rel_tbl.g_copy[c].g_bank[b].wb_cnt_r))));
+    (n_due == int'(zero_r)) && ((sym_r >> SPAN_W) == '0) &&
+    (!u_rc.rep_valid_r || ((u_rc.rep_pkt_r >> SPAN_W) == '0)));
+  // Inside the unit: the merge stage holds the shadow's last step; a merge-stage update
+  // of the packet starts from the current count (read, or bypass of the last write); the
+  // last writes and the replication register hold the table's value; the merge stage
+  // carries the shadow's step and replication's release; the last replication packet is
+  // the replication register's
+  logic [NSRC-1:0] m_sym;
+  int m_sum;
+  always_comb begin
+    m_sum = 0;
+    for (int s = 0; s < NSRC; s++) begin
+      m_sym[s] = u_rc.m_valid_r[s] && (pkt_t'(u_rc.m_pkt_r[s]) == sym_r);
+      if (m_sym[s]) m_sum = m_sum + int'(u_rc.m_delta_r[s]);
     end
+  end
+  p_rc_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sym_cnt_r == sym_cnt_prev_r + m_sum);
+  for (genvar s = 0; s < NSRC; s++) begin : g_pipe
+    logic wb_sym;
+    assign wb_sym = u_rc.wb_valid_r[s] && (pkt_t'(u_rc.wb_pkt_r[s]) == sym_r);
+    p_rc_base :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !m_sym[s] || ((u_rc.base[s] == mc_rc_delta_t'(unit_cnt)) && (live_r || zero_r)));
+    p_rc_bypass :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !wb_sym || (u_rc.wb_cnt_r[s] == mc_rc_delta_t'(unit_cnt)));
+  end
+  p_rc_rep_reg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!(u_rc.rep_valid_r && (pkt_t'(u_rc.rep_pkt_r) == sym_r)) ||
+     (u_rc.rep_cnt_r == unit_cnt)) &&
+    (!m_sym[0] || (u_rc.m_rep_rel_r == sym_rel_r)) &&
+    (last0_valid_r == (u_rc.rep_valid_r || u_rc.m_valid_r[0])) &&
+    (!last0_valid_r ||
+     (last0_r == (u_rc.m_valid_r[0] ? pkt_t'(u_rc.m_pkt_r[0]) : pkt_t'(u_rc.rep_pkt_r)))));
+  // Each table copy holds the packet's release from job start to release
+  for (genvar c = 0; c < NCPL; c++) begin : g_view
+    mc_rel_t view;
+`ifdef SYNTHESIS
+    assign view = u_rc.g_tbl[c].u_tbl.g_flops.mem_r[sym_r[SPAN_W-1:0]];  // within the flop line
+`else
+    assign view = u_rc.g_tbl[c].u_tbl.mem_r[sym_r[SPAN_W-1:0]];
+`endif
+    p_rc_tbl_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_r || out_r || (view == sym_rel_r));
   end
 
   // Reachability: a completion's release after a count above one, a completion meeting
@@ -246,6 +284,9 @@ module stf_mcr_rc_fv
   c_rc_rel_shared :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     sym_zero && (i_valid[0] && (pkt[0] == sym_r)) && (i_valid[1] && (pkt[1] == sym_r)));
+  c_rc_rel_three :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    sym_zero && (i_valid == '1) && (pkt[0] == sym_r) && (pkt[1] == sym_r) && (pkt[2] == sym_r));
   c_rc_walk :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) sym_walk);
 

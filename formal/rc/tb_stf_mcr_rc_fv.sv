@@ -23,13 +23,13 @@ module tb_stf_mcr_rc_fv;
   pkt_t [NSRC-1:0] pkt;
   mc_rc_delta_t [NSRC-1:0] delta;
   logic [NSRC-1:0] cand;
+  logic first;
   mc_rel_t rep_rel;
   logic tbl_valid;
   pkt_t tbl_pkt;
   mc_rel_t tbl_rel;
   logic walk_valid;
   pkt_t walk_pkt;
-  logic tbl_busy;
   logic [NSRC-1:0] rel_valid;
   logic [NSRC-1:0][PKT_W-1:0] rel_pkt;
 
@@ -41,13 +41,13 @@ module tb_stf_mcr_rc_fv;
       .i_pkt       (pkt),
       .i_delta     (delta),
       .i_cand      (cand),
+      .i_first     (first),
       .i_rep_rel   (rep_rel),
       .i_tbl_valid (tbl_valid),
       .i_tbl_pkt   (tbl_pkt),
       .i_tbl_rel   (tbl_rel),
       .i_walk_valid(walk_valid),
       .i_walk_pkt  (walk_pkt),
-      .o_tbl_busy  (tbl_busy),
       .o_rel_valid (rel_valid),
       .o_rel_pkt   (rel_pkt)
   );
@@ -64,6 +64,8 @@ module tb_stf_mcr_rc_fv;
   int n_walk;
   int n_sym_rel;
   int n_shared;
+  int rep_b;  // busy packet of the last replication update, -1 for none
+  logic [BUSY-1:0] paired;  // had its first pair since its job start
 
   task automatic restart();
     sym = pkt_t'($urandom);
@@ -78,22 +80,38 @@ module tb_stf_mcr_rc_fv;
     end
     foreach (count[b]) count[b] = 0;
     foreach (phase[b]) phase[b] = IDLE;
+    rep_b = -1;
+    paired = '0;
   endtask
 
   // One cycle of updates on live packets: each lane accepted only if the count stays in
-  // range; every lane on a packet that ends at zero carries cand (the caller contract)
+  // range; every lane on a packet that ends at zero carries cand (the caller contract).
+  // Replication continues the packet of its last update, or starts a live packet that has
+  // had no pair yet (first pair, count zero).
   task automatic drive_updates();
     int sum[BUSY];
     int lanes[BUSY];
     int bi[NSRC];
     valid = '0;
     cand = '0;
+    first = 1'($urandom);
     rep_rel = mc_rel_t'($urandom);
     foreach (lanes[b]) lanes[b] = 0;
     for (int s = 0; s < NSRC; s++) begin
       int b;
       int d;
       b = $urandom_range(BUSY - 1);
+      if (s == 0) begin
+        first = 1'b1;
+        if ((rep_b >= 0) && ($urandom_range(3) != 0)) begin
+          b = rep_b;
+          first = 1'b0;
+        end else if (paired[b]) begin
+          b = -1;
+          for (int j = 0; j < BUSY; j++) if (!paired[j] && (phase[j] == LIVE)) b = j;
+          if (b < 0) b = 0;
+        end
+      end
       bi[s] = b;
       pkt[s] = busy[b];
       d = (s == 0) ? int'($urandom_range(3)) - 1 : -1;
@@ -102,10 +120,15 @@ module tb_stf_mcr_rc_fv;
       if (lanes[b] == 0) sum[b] = count[b];
       if ((sum[b] + d < 0) || (sum[b] + d > RC_MAX)) continue;
       sum[b] = sum[b] + d;
+      if ((s == 0) && (first == paired[b])) continue;  // first pair only at count zero
       lanes[b]++;
       valid[s] = 1'b1;
       cand[s] = 1'($urandom_range(1));
-      if (s == 0) rep_rel = rel[b];
+      if (s == 0) begin
+        rep_rel = rel[b];
+        rep_b = b;
+        paired[b] = 1'b1;
+      end
     end
     for (int s = 0; s < NSRC; s++) begin
       if (valid[s] && (sum[bi[s]] == 0)) cand[s] = 1'b1;
@@ -117,6 +140,7 @@ module tb_stf_mcr_rc_fv;
         count[b] = sum[b];
         if (sum[b] == 0) begin
           phase[b] = ZERO;
+          if (rep_b == b) rep_b = -1;
           n_zero++;
           if (valid[0] && (bi[0] == b) && (lanes[b] > 1)) n_shared++;
         end
@@ -132,12 +156,13 @@ module tb_stf_mcr_rc_fv;
     tbl_pkt = pkt_t'($urandom);
     tbl_rel = mc_rel_t'($urandom);
     b = $urandom_range(BUSY - 1);
-    if ((phase[b] == IDLE) && !tbl_busy && ($urandom_range(3) == 0)) begin
+    if ((phase[b] == IDLE) && ($urandom_range(3) == 0)) begin
       tbl_valid = 1'b1;
       tbl_pkt = busy[b];
       tbl_rel.cells = ccnt_t'($urandom_range(MAX_FRAME_CELLS, 1));
       rel[b] = tbl_rel;
       phase[b] = LIVE;  // updates from the next cycle
+      paired[b] = 1'b0;
     end
   endtask
 
@@ -168,6 +193,7 @@ module tb_stf_mcr_rc_fv;
     pkt = '0;
     delta = '0;
     cand = '0;
+    first = 1'b0;
     rep_rel = '0;
     tbl_valid = 1'b0;
     tbl_pkt = '0;

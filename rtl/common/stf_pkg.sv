@@ -823,7 +823,6 @@ package stf_pkg;
   localparam int MC_MAP_BANKS = 4;            // copy-node queue map banks, by node low bits
   localparam int MC_MAP_WB_DEPTH = 16;        // posted writes per map bank
   localparam int MC_MAP_WB_MARK = 8;          // replication pauses at this fill
-  localparam int MC_REL_BANKS = 2;            // release table banks, by packet low bit
   // Copy completion at stf_mcr (with its REL_COPY at stf_adm) to the packet's REL_MC
   localparam int MC_REL_LAG = 5;
 

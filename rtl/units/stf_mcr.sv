@@ -72,7 +72,6 @@ module stf_mcr
   cnt_t held_dec;  // freed or leaked by the walker
   cnt_t reclaim_r;  // cells of released packets not yet freed or leaked
   cnt_t rel_next_cells;
-  logic rel_tbl_busy;
   logic unused_cfg;
 
   function automatic logic [JPTR_W-1:0] job_ptr_add(input logic [JPTR_W-1:0] ptr,
@@ -224,7 +223,7 @@ module stf_mcr
   assign advance = cur_valid_r && !stall;
   assign job_ready = (job_cnt_r != '0) && (!cur_valid_r || (advance && sel_last));
   // The release table takes the packet's entry at job start
-  assign job_load = job_ready && pkt_avail[wr_bank] && !rel_tbl_busy;
+  assign job_load = job_ready && pkt_avail[wr_bank];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -551,11 +550,11 @@ module stf_mcr
       .i_pkt           (rc_pkt),
       .i_delta         (rc_d),
       .i_cand          (rc_cand),
+      .i_first         (s3_r.first),
       .i_rep_rel       (rep_rel),
       .i_tbl_valid     (job_load),
       .i_tbl_pkt       (new_pkt),
       .i_tbl_rel       (job_rel),
-      .o_tbl_busy      (rel_tbl_busy),
       .o_rel_valid     (o_rel_valid),
       .o_rel           (o_rel),
       .o_rel_pkt       (zero_id),
