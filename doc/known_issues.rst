@@ -24,9 +24,9 @@ Verification limits
 * ``make formal``: the free-list properties of ``stf_fcm`` are bounded only (depths 22 to
   26 from reset; initialization takes 17 cycles, so 5 to 9 cycles of traffic), too short
   for a freed cell to come round its list again: reuse is checked by the Verilator run of
-  the same properties. The ``stf_mcr_rc`` proofs (k-induction) send updates to the first
-  8 packet entries only, as ``MC_PKTS`` is not a build parameter. ECC, injection and leak
-  paths are outside the formal harnesses.
+  the same properties. The ``stf_mcr_rc`` proofs (k-induction) build it with 16 packet
+  entries (all in use), not 1,024; the Verilator run of the same harness uses 1,024. ECC,
+  injection and leak paths are outside the formal harnesses.
 * ``make coverage`` counts a branch of combinational logic as hit when it is evaluated
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
@@ -173,6 +173,14 @@ Targets missed or not yet measured
   without the bottom-up split reached 21 GB in Yosys (technology mapping) and was
   stopped; ABC on the flattened ``stf_adm`` alone was stopped by the out-of-memory killer
   at 10.7 GB.
+* Area: ``stf_mcr`` misses its budget. ``make synth-unit UNIT=stf_mcr BUILD=reduced``:
+  115,884 cells (50,000 budget): refcount table in flops 50,358 (three write lanes, two
+  1,024:1 reads), copy-node map 1,024 × 4 in flops 37,851 (two writes, two reads; at the
+  wrappers' 4,096-bit flop line). ``make synth-unit UNIT=stf_mcr``: 133,971 (70,000
+  budget), refcounts 57,857, banked node map with posted writes 42,553. A refcount table
+  in 1R1W RAMs needs a split by egress pipe (each completion lane the only writer of its
+  pipe's counts, replication's end through the replication register); the node map goes
+  if the completion carries the copy's queue (``cpy_done_t`` from stf_rd). Neither is built.
 * Area: ``stf_qm``'s posted-write queues take 290,000 of its 470,581 cells in the reduced
   build (16 queues of 24 entries with forwarding to the reads), more than the whole of
   ``stf_mcr``; not yet reworked.
@@ -254,7 +262,8 @@ Weaknesses
 * ``stf_mcr``: a copy that completes while its packet's replication is still stalled
   (copy nodes or node-map write buffers at their mark for about 20 cycles) releases the
   packet 2 cycles after replication ends, not 5 cycles after the copy: not predicted.
-  The per-completion release table adds four 512 × 14 single-port tables.
+  The per-completion release table is two 1,024 × 14 ``stf_ram_tp`` copies (16
+  fakeregfile_128x64 macros).
 * The WRED verdict path (profile mux, LFSR shift, 17-bit compare in one cycle) is
   untimed until synthesis runs.
 * The SOP decision's XOFF read (``stf_adm_pg``: a mux over the PGs' XOFF flops in SOP

@@ -29,7 +29,7 @@ SBY_RUNS = [
     ("fl_audit_quiet", FCM_BMC, "audit_quiet", "bmc", ["p_fl_audit_quiet"], "pass"),
     ("fl_owned_free", FCM_BMC, "owned_free", "bmc",
      ["p_fl_refusal_exact (unit's own cells freed)"], "pass"),
-    ("rc_prove", RC_SBY, "prove", "proof, k-induction 5", None, "pass"),
+    ("rc_prove", RC_SBY, "prove", "proof, k-induction 8", None, "pass"),
     ("rc_cover", RC_SBY, "cover", "cover, depth 12", None, "pass"),
 ]
 

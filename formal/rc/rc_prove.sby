@@ -6,7 +6,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 5
+prove: depth 8
 cover: mode cover
 cover: depth 12
 vcd_sim on
