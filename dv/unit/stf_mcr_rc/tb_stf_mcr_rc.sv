@@ -59,18 +59,18 @@ module tb_stf_mcr_rc;
     OUT
   } phase_e;
 
-  int      m_cnt      [MC_PKTS];
-  phase_e  m_phase    [MC_PKTS];
-  logic    m_paired   [MC_PKTS];
-  mc_rel_t m_rel      [MC_PKTS];
-  int      last_rep;  // packet of the last replication update, -1 for none
-  int      exp_pkt    [int][NSRC];  // cycle -> lane -> packet released, -1 for none
-  int      cycle;
-  int      fails;
-  int      n_rel;
-  int      n_shared3;  // replication and both completions zero one packet together
-  int      n_shared_cpl;
-  int      n_back;  // same packet updated in two cycles in a row
+  int m_cnt[MC_PKTS];
+  phase_e m_phase[MC_PKTS];
+  logic m_paired[MC_PKTS];
+  mc_rel_t m_rel[MC_PKTS];
+  int last_rep;  // packet of the last replication update, -1 for none
+  int exp_pkt[int][NSRC];  // cycle -> lane -> packet released, -1 for none
+  int cycle;
+  int fails;
+  int n_rel;
+  int n_shared3;  // replication and both completions zero one packet together
+  int n_shared_cpl;
+  int n_back;  // same packet updated in two cycles in a row
 
   function automatic void expect_rel(int at, int lane, int p);
     if (!exp_pkt.exists(at)) begin
@@ -105,8 +105,8 @@ module tb_stf_mcr_rc;
   endfunction
 
   // Drive one cycle of updates (legal by construction) and record the model's releases
-  task automatic step(logic [NSRC-1:0] v, pkt_t [NSRC-1:0] p, int d[NSRC], logic f,
-                      logic tv = 1'b0, pkt_t tp = '0, logic wv = 1'b0, pkt_t wp = '0);
+  task automatic step(logic [NSRC-1:0] v, pkt_t [NSRC-1:0] p, int d[NSRC], logic f, logic tv = 1'b0,
+                      pkt_t tp = '0, logic wv = 1'b0, pkt_t wp = '0);
     int sum[int];
     int last[int];
     int touched[int];
@@ -173,8 +173,9 @@ module tb_stf_mcr_rc;
           if ((int'(rel_pkt[l]) != e) || (rel[l].kind != REL_MC) ||
               (rel[l].ncells != cnt_t'(m_rel[e].cells)) || (rel[l].src != m_rel[e].src) ||
               (rel[l].tc != m_rel[e].tc)) begin
-            $error("tb_stf_mcr_rc: cycle %0d lane %0d released packet %0d cells %0d, model packet %0d cells %0d",
-                   cycle, l, rel_pkt[l], rel[l].ncells, e, m_rel[e].cells);
+            $error(
+                "tb_stf_mcr_rc: cycle %0d lane %0d released packet %0d cells %0d, model packet %0d cells %0d",
+                cycle, l, rel_pkt[l], rel[l].ncells, e, m_rel[e].cells);
             fails++;
           end
         end
@@ -288,7 +289,7 @@ module tb_stf_mcr_rc;
       v = '0;
       f = 1'b0;
       for (int s = 0; s < NSRC; s++) begin
-        p[s] = hot[$urandom_range(HOT - 1)];
+        p[s] = hot[$urandom_range(HOT-1)];
         d[s] = (s == 0) ? $urandom_range(3) - 1 : -1;
       end
       if ((last_rep >= 0) && $urandom_range(3) != 0) p[0] = pkt_t'(last_rep);
@@ -299,8 +300,8 @@ module tb_stf_mcr_rc;
         t[s] = $urandom_range(1);
         if (t[s] && legal(t, p, d, f)) v = t;
       end
-      tp = hot[$urandom_range(HOT - 1)];
-      wp = hot[$urandom_range(HOT - 1)];
+      tp = hot[$urandom_range(HOT-1)];
+      wp = hot[$urandom_range(HOT-1)];
       tv = (m_phase[tp] == IDLE) && ($urandom_range(3) == 0);
       for (int s = 1; s < NSRC; s++) if (v[s] && (p[s] == tp)) tv = 1'b0;
       wv = (m_phase[wp] == OUT) && ($urandom_range(2) == 0) && !(tv && (wp == tp));
@@ -340,8 +341,9 @@ module tb_stf_mcr_rc;
     directed(MC_PKTS - 4);
     random_phase(RANDOM_CYCLES);
     idle(MC_REL_LAG + 2);
-    $display("tb_stf_mcr_rc: %0d releases checked, %0d three-lane zeros, %0d two-completion zeros, %0d back-to-back cases",
-             n_rel, n_shared3, n_shared_cpl, n_back);
+    $display(
+        "tb_stf_mcr_rc: %0d releases checked, %0d three-lane zeros, %0d two-completion zeros, %0d back-to-back cases",
+        n_rel, n_shared3, n_shared_cpl, n_back);
     if ((n_shared3 < 3) || (n_shared_cpl < 2) || (n_rel < 100)) begin
       $error("tb_stf_mcr_rc: stimulus missed a case");
       fails++;
