@@ -438,9 +438,9 @@ is the directed test of the design.
        and takes a bank-0 node; when bank 0 runs out replication stalls with every bank-1
        node free.
      - minor
-     - Not built: the pool stays one pool. Arrays within the flop line (reduced, mixed_a)
-       are one plain array with two writes and two reads a cycle; larger ones keep the
-       banked map with posted writes.
+     - Not built: the pool stays one pool. A map within the flop line (reduced) is one
+       plain array with two writes and two reads a cycle; larger ones (default, mixed_a,
+       mixed_b) keep the banked map with posted writes.
      - ``multicast_basic`` (default, mixed_b), ``mc_full_rate``, ``port_disable_mc``
-       (default, mixed_b) on the banked map; ``smoke`` on reduced and mixed_a on the plain
-       array.
+       (default, mixed_b) on the banked map; ``smoke`` and ``soak`` (seeds 83, 85) on
+       reduced on the plain array.

@@ -327,10 +327,10 @@ Multicast (stf_mcr)
   of them. Write-back is decoded: each entry takes the value of the lane naming it.
 * ``stf_mcr_map``, copy node to multicast queue: written at S3 by the passing copies (two
   a cycle), read the cycle after each completion (two a cycle), never the same node in one
-  cycle. Within the 4,096-bit flop line (reduced, mixed_a: 1,024 × 4) it is one plain
-  array with decoded writes and registered reads. Larger (default 4,096 × 5, mixed_b
-  2,048 × 4): one copy per reader, 4 banks by node low bits on single-port RAMs, 16-entry
-  posted-write queues with forwarding; replication stalls while a queue holds 8.
+  cycle. Within the 4,096-bit flop line (reduced: 1,024 × 4) it is one plain array with
+  decoded writes and registered reads. Larger (default 4,096 × 5, mixed_a 1,024 × 5,
+  mixed_b 2,048 × 4): one copy per reader, 4 banks by node low bits on single-port RAMs,
+  16-entry posted-write queues with forwarding; replication stalls while a queue holds 8.
 
   ======  ===============================================  ==============================
   cycle   completion, lane 1 + p (c: ``i_done_valid[p]``,   replication end, lane 0 (c: S3
