@@ -431,3 +431,27 @@ is the directed test of the design.
        memories").
      - ``qm_one_bank`` (seeds 1, 2; peak 22 on seed 2, 20 on seed 1); assertion
        ``a_no_overflow`` in ``stf_qm_wq``.
+   * - 47
+     - RAM tiling by fewest tiles alone: the reduced ``stf_lnk`` INFO (640 × 59) moves
+       from 5 × fakeram7_128x64 to 2 × fakeram7_2048x39 (159,744 bits for 37,760) and
+       NEXT (640 × 19) from 3 × fakeram7_256x32 to one (79,872 bits for 12,160): the
+       unit's macro outline grows from 36,421 to 94,835 µm², and its 28 macros are still
+       over 16 a block.
+     - serious (area)
+     - Fewer tiles are taken only among types within 2× of the cheapest tiling's
+       placement cost (``COST_SLACK_PCT``). At 1.5× the small one-port types won the node
+       maps and raised ``stf_mcr`` (default) from 26 to 33 macros, so 2× is kept and the
+       stf_lnk area is the accepted price of 68 → 28 macros. The units still over 16 a
+       block (stf_buf, stf_lnk, stf_csr) are listed in the unit contracts, "RAMs and
+       macros", for merged arrays or split layout blocks.
+     - Macro count and outline area per unit from a Yosys elaboration of both builds
+       (unit contracts, "RAMs and macros"); ``make synth-unit`` reports of stf_rd and
+       stf_ing.
+   * - 48
+     - ``SYNTH_MEMORY_MAX_BITS`` back to the flow's 4,096: a unit that still infers a
+       plain array over 4,096 bits outside the RAM wrappers stops ``make synth``.
+     - minor
+     - ``make elab`` now fails on an inferred memory over 4,096 bits in the synthesis
+       view; none in the default or reduced build (largest: the stf_ing skid FIFO,
+       2 × 1,178).
+     - ``make elab`` (``syn/elab_check.py``).

@@ -178,6 +178,14 @@ Targets missed or not yet measured
   ``stf_mcr``; not yet reworked.
 * Timing is before placement only: no wire load, no clock tree, no hold check, no fast
   corner; ``make pnr`` is not built.
+* Area: ``stf_ing`` is 29,008 standard cells per pipe against 25 k (``make synth-unit
+  UNIT=stf_ing BUILD=reduced PIPE=0``, rollback ring on a macro); its two-beat skid FIFO
+  (``u_skid``, 2 × 1,169 bits of flops with their load and read muxes) takes 12,502 of
+  them and is not reworked.
+* Layout: at most 16 RAM macros a layout block is missed by ``stf_buf`` (64 reduced,
+  216 default), ``stf_lnk`` (28, 56) and ``stf_csr`` (88, 88), counted from a Yosys
+  elaboration (unit contracts, "RAMs and macros"): each has more arrays or wider arrays
+  than the tiling rule can fold; merged arrays or several layout blocks are needed.
 
 Weaknesses
 ----------
@@ -283,14 +291,17 @@ Weaknesses
   while the macro is idle or writing; the platform's one-port models drive X when idle
   and the old word on a write. ``stf_buf`` and ``stf_lnk_mem`` take the data in the cycle
   after the read; the other callers were not checked for a later use.
-* ``fakeregfile_128x64`` has no read-during-write behaviour in its Liberty; the
+* The ``fakeregfile_*`` macros have no read-during-write behaviour in their Liberty; the
   ``stf_ram_tp`` contract (old word on a read of the row written in that cycle) is
-  assumed of it (the counter RAMs of ``stf_csr_stats`` use it).
+  assumed of them (the counter RAMs of ``stf_csr_stats`` use it; the ``stf_ing`` ring
+  forwards such a write, and the ``stf_rd`` ROB never reads a slot in its write cycle).
 * ``make synth`` times before placement: ideal clock, no wire load and no buffering of
   high-fanout nets (the netlist from Yosys has none), and the reset is left out; slacks
   on nets of high fanout are pessimistic and those of long wires optimistic.
-* The ``stf_rd`` reorder buffers (16 × 1,024 bits per pipe) stay flops;
-  ``SYNTH_MEMORY_MAX_BITS`` is raised to 16,384 for them.
+* ``stf_rd`` sends ``tdata`` from the ROB data RAM's read register, read only when the
+  head loads into the egress register: under ``tready`` low it relies on the
+  ``fakeregfile_64x64`` output holding its last read while ``ren_in`` is low, which its
+  Liberty does not state (the platform's Verilog drives X there).
 * The coverage build reads a few unit-internal signals by hierarchical name
   (``dv/tb/stf_cover.sv``); renaming them breaks ``make coverage`` only.
 * Shapers: T ≥ −2 × (9,216 + OVERHEAD) (assertion ``a_tok_floor``) holds for one RATE

@@ -56,6 +56,10 @@ cycle   what happens
 * ``o_held_cells``: cells written for the frame in progress plus cells in the rollback
   ring not yet freed. A handoff (enqueue, job, free) moves a count in the same cycle as
   the receiver's.
+* The rollback ring (``RING_DEPTH`` cell pointers) is a ``stf_ram_tp`` read every cycle
+  at the next cycle's free pointer; a write to that row in the read's cycle is forwarded
+  from a register, so ``o_free_cell`` is the entry at the free pointer in the same cycle
+  as with the ring in flops.
 
 stf_adm timing
 ~~~~~~~~~~~~~~
@@ -174,6 +178,12 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
   otherwise its next cell is read on the send path (credit, ROB slot) as that beat, or,
   when that cell is its last, the frame finishes whole. The rest are drain reads; the
   release goes out after the last cell's free. A frame with no cell read drains whole.
+* The ROB data (``ROB_SLOTS`` × ``DATA_W``) is a ``stf_ram_tp``: written by the bank
+  return at its tag, read at the head in the cycle the head loads into the egress
+  register. The RAM's read register is the egress data register (held while ``tvalid``
+  and not ``tready``, as the head is not read then), so the egress timing is that of a
+  flop ROB: a beat the cycle after its load, one a cycle under ``tready``. A slot is read
+  only once filled, the cycle after its write, so no read meets a write of its slot.
 
 PFC watchdog (stf_cng_wd, stf_adm, stf_sch, stf_rd)
 ---------------------------------------------------
@@ -494,40 +504,75 @@ after it arrives.
 RAMs and macros (stf_ram_sp, stf_ram_tp)
 ----------------------------------------
 
-Under ``SYNTHESIS`` the wrappers map an array of more than 4,096 bits onto ASAP7 macros;
-smaller arrays stay flops. ``stf_ram_sp`` tiles one ``fakeram7_*`` macro type in depth
-and width (``stf_ram_macro`` holds one macro): it takes the type of least placement cost,
-that is the LEF outline grown by the 2 µm halo plus 1,000 µm² a macro (power ring, pin
-escape) plus the read mux of a depth tiling. A depth tiling registers the tile of the last
-read and muxes the tiles' outputs; the macro's access (218 ps) leaves the read in the same
-cycle, so the read latency stays one cycle. ``stf_ram_tp`` tiles ``fakeregfile_128x64``
-(1R1W, write mask tied on). The macros are Liberty black boxes (stubs in ``syn/macros``).
+Under ``SYNTHESIS`` the wrappers map an array of more than 4,096 bits (``stf_ram_tp``:
+``FLOP_MAX_BITS``, default 4,096) onto ASAP7 macros; smaller arrays stay flops.
+``stf_ram_sp`` tiles one one-port type (``fakeram7_*``, ``fakeram_*``; ``stf_ram_macro``
+holds one macro), ``stf_ram_tp`` one 1R1W ``fakeregfile_*`` type (``stf_ram_rf``, write
+mask tied on), in depth and width. Rule: the type with the fewest tiles, since the macro
+count of a layout block drives its placement and routing (at most 16 a block is the
+layout target), among the types whose placement cost is within 2× that of the cheapest
+tiling (``COST_SLACK_PCT``); then the least placement cost. Placement cost: the LEF
+outline grown by the 2 µm halo, plus 1,000 µm² a macro (power ring, pin escape), plus
+the read mux of a depth tiling. A depth tiling registers the tile of the last read and muxes the tiles'
+outputs; the macro's access (218–227 ps) leaves the read in the same cycle, so the read
+latency stays one cycle. The macros are Liberty black boxes (stubs in ``syn/macros``).
 The synthesis view relies on the macro's output holding its last read while the macro is
 not enabled, as a compiled SRAM does; the platform's one-port models drive X there.
 
-Default build (``make synth``: macros by type in the report):
+Macros per array (from a Yosys elaboration of ``stf_top`` with ``SYNTHESIS``, macro cells
+counted by instance; ``make synth`` reports them by type):
 
-=======================================  ===========  ====  ==================  ==========
-array                                    rows × bits  inst  macro               macros
-=======================================  ===========  ====  ==================  ==========
-``stf_buf`` data bank                    2048 × 1024  8     fakeram7_256x256    8 × 4 each
-``stf_fcm_bank`` free list               2048 × 16    8     fakeram7_2048x39    1 each
-``stf_lnk`` link                         2048 × 20    8     fakeram7_2048x39    1 each
-``stf_lnk`` NEXT                         2560 × 21    8     fakeram7_2048x39    2 × 1 each
-``stf_lnk`` INFO                         2560 × 62    8     fakeram7_2048x39    2 × 2 each
-``stf_mcr`` packet table                 512 × 21     2     fakeram7_256x32     2 × 1 each
-``stf_mcr_map`` node map                 1024 × 5     8     fakeram7_2048x39    1 each
-``stf_mcr_rc`` release table             512 × 14     4     fakeram7_256x32     2 × 1 each
-``stf_mcr_pool`` packet pools            128 × 36     2     fakeram7_128x64     1 each
-``stf_mcr_pool`` node pool               1024 × 48    1     fakeram7_2048x39    1 × 2
-``stf_mcr_pool`` zero pool               256 × 40     1     fakeram7_128x64     2 × 1
-total                                                                           346
-=======================================  ===========  ====  ==================  ==========
+====================================  ===========  ====  ==================  ========  ========
+array                                 rows × bits  inst  macro (default)     default   reduced
+====================================  ===========  ====  ==================  ========  ========
+``stf_buf`` data bank                 2048 × 1024  8     fakeram7_2048x39    1 × 27    4 × 4 ¹
+``stf_fcm_bank`` free list            2048 × 16    8     fakeram7_2048x39    1         1
+``stf_lnk`` link                      2048 × 20    8     fakeram7_2048x39    1         1
+``stf_lnk`` NEXT                      2560 × 21    8     fakeram7_2048x39    2 × 1     1
+``stf_lnk`` INFO                      2560 × 62    8     fakeram7_2048x39    2 × 2     1 × 2
+``stf_mcr`` packet table              512 × 21     2     fakeram7_2048x39    1         1
+``stf_mcr_map`` node map              1024 × 5     8     fakeram7_2048x39    1         flops
+``stf_mcr_rc`` release table          512 × 14     4     fakeram7_2048x39    1         1
+``stf_mcr_pool`` packet pools         128 × 36     2     fakeram7_128x64     1         1
+``stf_mcr_pool`` node pool            1024 × 48    1     fakeram7_2048x39    1 × 2     1 ²
+``stf_mcr_pool`` zero pool            256 × 40     1     fakeram_256x64      1         1
+``stf_ing`` rollback ring             128 × 14     2     fakeregfile_128x64  1         1
+``stf_rd`` ROB data                   16 × 1024    2     fakeregfile_64x64   1 × 16    1 × 16
+``stf_csr_ctr`` queue counters ×2     128 × 320    2     fakeregfile_128x64  1 × 5     1 × 5 ³
+``stf_csr_ctr`` pipe queues ×2        80 × 256     2     fakeregfile_128x64  1 × 4     1 × 4 ³
+``stf_csr_ctr`` copy queues ×2        32 × 320     2     fakeregfile_64x64   1 × 5     1 × 5
+``stf_csr_ctr`` PFC counters ×2       16 × 1024    1     fakeregfile_64x64   1 × 16    1 × 16
+total                                                                        421       228
+====================================  ===========  ====  ==================  ========  ========
 
-The 346: 256 of 256x256, 74 of 2048x39, 12 of 256x32, 4 of 128x64.
+Depth × width tiles each; ×2: main and mirror copy. Reduced build (4,096 cells): ¹ banks
+1024 × 1024 on fakeram7_256x256 (1 × 27 fakeram7_2048x39 would be more tiles); free lists
+and link 1024 rows, NEXT 640 × 19 and INFO 640 × 59 on fakeram7_2048x39; node maps
+256 × 4 in flops; ² node pool 256 × 40 on fakeram_256x64; ³ 32 and 24 rows on
+fakeregfile_64x64; ring 128 × 12.
 
-Reduced build (4,096 cells): data banks 1024 × 1024 on 4 × 4 fakeram7_256x256 each (64);
-free lists and link 1024 × 15 / 18 on one fakeram7_2048x39 each (8); NEXT 640 × 19 on
-3 × 1 fakeram7_256x32 (24); INFO 640 × 59 on 5 × 1 fakeram7_128x64 (40); node maps
-256 × 4 in flops; the ``stf_mcr`` tables as in the default build (node pool 256 × 40 on
-2 × 1 fakeram7_128x64): 154 macros.
+Macros per unit and their LEF outline area, before the fewest-tiles rule (least
+placement cost, ``fakeram7_*`` and ``fakeregfile_128x64`` only) and after, same
+elaboration count:
+
+=========  ======================  ======================  =====================  =====================
+unit       default before          default after           reduced before         reduced after
+=========  ======================  ======================  =====================  =====================
+stf_buf    256, 715,008 µm²        216, 731,587 µm²        64, 178,752 µm²        64, 178,752 µm²
+stf_lnk    56, 189,671 µm²         56, 189,671 µm²         68, 36,421 µm²         28, 94,835 µm²
+stf_mcr    26, 39,528 µm²          19, 55,616 µm²          18, 6,380 µm²          10, 22,449 µm²
+stf_fcm    8, 27,096 µm²           8, 27,096 µm²           4, 13,548 µm²          4, 13,548 µm²
+stf_csr    88, 24,719 µm²          88, 22,284 µm²          88, 24,719 µm²         88, 20,599 µm²
+stf_rd     0 (flops)               16 a pipe, 3,746 µm²    0 (flops)              16 a pipe, 3,746 µm²
+stf_ing    0 (flops)               1 a pipe, 281 µm²       0 (flops)              1 a pipe, 281 µm²
+total      434, 996,021 µm²        421, 1,034,307 µm²      242, 259,820 µm²       228, 338,235 µm²
+=========  ======================  ======================  =====================  =====================
+
+The price is macro area where a shallow array goes onto a deep macro: the reduced
+``stf_lnk`` NEXT (640 rows) and INFO take one and two fakeram7_2048x39 for three and five
+smaller tiles, 2.6× the unit's macro outline.
+
+Over the 16 a block: ``stf_buf`` (one tiling per bank), ``stf_lnk`` (20 arrays in the
+reduced build, 24 in the default, at least one macro each) and ``stf_csr`` (eight
+counter RAMs of up to 16 tiles); these need their arrays merged or the unit laid out as
+several blocks.

@@ -40,16 +40,13 @@ export ABC_AREA           = 1
 # Units stay modules so that area and paths are reported per unit
 export SYNTH_HIERARCHICAL = $(if $(STF_FLAT),0,1)
 export SYNTH_CANONICALIZE_TCL = $(STF_ROOT)/syn/keep_units.tcl
-# The flow refuses any inferred memory over this size. Arrays over 4,096 bits sit behind
-# the RAM wrappers, on macros; the one larger flop array left is the stf_rd reorder buffer
-# (16 x 1,024 per pipe, written by the bank returns and read at the head), kept in flops.
-export SYNTH_MEMORY_MAX_BITS = 16384
 # No adder map: the flow's ripple full-adder mapping is slower than Yosys' own
 export ADDER_MAP_FILE     =
 
 STF_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256 fakeram7_256x32 \
              fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
-             fakeregfile_128x64
+             fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 \
+             fakeram_64x22 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(STF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(STF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Judge one elaboration: parse the check and latch reports and scan the flattened
-netlist for undriven (x-driven) bits. Any line it cannot classify is a failure."""
+netlist for undriven (x-driven) bits and for inferred memories over the synthesis flow's
+limit. Any line it cannot classify is a failure."""
 import re
 import sys
 
@@ -46,11 +47,21 @@ elif counts[0]:
 # connection to an x constant. x bits inside cells (don't-care mux inputs, out-of-range
 # array reads, unclocked read ports) are not nets and are not counted.
 undriven = []
+# The flow refuses an inferred memory over SYNTH_MEMORY_MAX_BITS (its default, 4,096):
+# larger arrays belong on macros behind the RAM wrappers
+MEMORY_MAX_BITS = 4096
+big_mems = []
 in_cell = False
 with open(f"{out}/stf_top.il") as f:
     for line in f:
         s = line.strip()
-        if s.startswith("cell "):
+        if s.startswith("memory "):
+            m = re.match(r"^memory .*\bwidth (\d+) .*\bsize (\d+) .*?(\S+)$", s)
+            if not m:
+                problems.append(f"netlist: unparsed memory line: {s[:160]}")
+            elif int(m.group(1)) * int(m.group(2)) > MEMORY_MAX_BITS:
+                big_mems.append(f"{m.group(3)} {m.group(2)} x {m.group(1)}")
+        elif s.startswith("cell "):
             in_cell = True
         elif s == "end":
             in_cell = False
@@ -61,6 +72,10 @@ with open(f"{out}/stf_top.il") as f:
 if undriven:
     problems.append(f"netlist: {len(undriven)} nets with undriven bits, e.g.")
     problems.extend("  " + u for u in undriven[:20])
+
+if big_mems:
+    problems.append(f"netlist: {len(big_mems)} inferred memories over {MEMORY_MAX_BITS} bits:")
+    problems.extend("  " + m for m in big_mems)
 
 for p in problems:
     print(p)

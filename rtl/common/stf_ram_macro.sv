@@ -1,4 +1,4 @@
-// One ASAP7 fakeram7 one-port macro, picked by index (see stf_ram_sp's macro table).
+// One ASAP7 one-port macro (fakeram7_*, fakeram_*), picked by index (see stf_ram_sp's macro table).
 // Synthesis only: the macros are Liberty black boxes with identical pin names.
 
 module stf_ram_macro #(
@@ -97,9 +97,69 @@ module stf_ram_macro #(
           .rd_out (o_rdata)
       );
     end
-    default:
-    begin : g_64x28
+    8: begin : g_64x28
       fakeram7_64x28 u_mem (
+          .clk    (i_clk),
+          .ce_in  (i_ce),
+          .we_in  (i_we),
+          .addr_in(i_addr),
+          .wd_in  (i_wdata),
+          .rd_out (o_rdata)
+      );
+    end
+    9: begin : g_r256x128
+      fakeram_256x128 u_mem (
+          .clk    (i_clk),
+          .ce_in  (i_ce),
+          .we_in  (i_we),
+          .addr_in(i_addr),
+          .wd_in  (i_wdata),
+          .rd_out (o_rdata)
+      );
+    end
+    10: begin : g_r256x64
+      fakeram_256x64 u_mem (
+          .clk    (i_clk),
+          .ce_in  (i_ce),
+          .we_in  (i_we),
+          .addr_in(i_addr),
+          .wd_in  (i_wdata),
+          .rd_out (o_rdata)
+      );
+    end
+    11: begin : g_r32x46
+      fakeram_32x46 u_mem (
+          .clk    (i_clk),
+          .ce_in  (i_ce),
+          .we_in  (i_we),
+          .addr_in(i_addr),
+          .wd_in  (i_wdata),
+          .rd_out (o_rdata)
+      );
+    end
+    12: begin : g_r512x8
+      fakeram_512x8 u_mem (
+          .clk    (i_clk),
+          .ce_in  (i_ce),
+          .we_in  (i_we),
+          .addr_in(i_addr),
+          .wd_in  (i_wdata),
+          .rd_out (o_rdata)
+      );
+    end
+    13: begin : g_r64x20
+      fakeram_64x20 u_mem (
+          .clk    (i_clk),
+          .ce_in  (i_ce),
+          .we_in  (i_we),
+          .addr_in(i_addr),
+          .wd_in  (i_wdata),
+          .rd_out (o_rdata)
+      );
+    end
+    default:
+    begin : g_r64x22
+      fakeram_64x22 u_mem (
           .clk    (i_clk),
           .ce_in  (i_ce),
           .we_in  (i_we),

@@ -1,6 +1,6 @@
 // Single-port RAM wrapper: one read or write per cycle, read data one cycle later.
 // Contents are not reset. Simulation model, and under SYNTHESIS a tiling of the ASAP7
-// fakeram7 macros for arrays over FLOP_MAX_BITS (flops below).
+// one-port macros for arrays over FLOP_MAX_BITS (flops below).
 
 module stf_ram_sp #(
   parameter int DEPTH = 1024,
@@ -18,25 +18,48 @@ module stf_ram_sp #(
 `ifdef SYNTHESIS
   localparam int FLOP_MAX_BITS = 4096;
 
-  // fakeram7 macros of the platform: rows, bits, and placement cost in um2, i.e. the
+  // One-port macros of the platform: rows, bits, and placement cost in um2, i.e. the
   // LEF outline grown by the 2 um macro halo, plus 1,000 for the macro's power ring,
   // pin escape and placement (an estimate). The read mux of a depth tiling costs about
   // 0.1 um2 a bit per extra tile. Index order is stf_ram_macro's.
-  localparam int NUM_MACROS = 9;
-  localparam int MACRO_DEPTH[NUM_MACROS] = '{256, 2048, 64, 256, 256, 128, 64, 64, 64};
-  localparam int MACRO_WIDTH[NUM_MACROS] = '{256, 39, 256, 32, 34, 64, 21, 25, 28};
-  localparam int MACRO_COST[NUM_MACROS] = '{4278, 5151, 2892, 1569, 1595, 1530, 1145, 1171, 1186};
+  localparam int NUM_MACROS = 15;
+  localparam int MACRO_DEPTH[NUM_MACROS] = '{
+      256, 2048, 64, 256, 256, 128, 64, 64, 64, 256, 256, 32, 512, 64, 64
+  };
+  localparam int MACRO_WIDTH[NUM_MACROS] = '{
+      256, 39, 256, 32, 34, 64, 21, 25, 28, 128, 64, 46, 8, 20, 22
+  };
+  localparam int MACRO_COST[NUM_MACROS] = '{
+      4278, 5151, 2892, 1569, 1595, 1530, 1145, 1171, 1186, 2823, 1953, 1153, 1376, 1142, 1150
+  };
+
+  function automatic int macro_tiles(int m);
+    return ((DEPTH + MACRO_DEPTH[m] - 1) / MACRO_DEPTH[m]) *
+        ((WIDTH + MACRO_WIDTH[m] - 1) / MACRO_WIDTH[m]);
+  endfunction
 
   function automatic int macro_cost(int m);
     int n_deep = (DEPTH + MACRO_DEPTH[m] - 1) / MACRO_DEPTH[m];
-    int n_wide = (WIDTH + MACRO_WIDTH[m] - 1) / MACRO_WIDTH[m];
-    return n_deep * n_wide * MACRO_COST[m] + (n_deep - 1) * WIDTH / 10;
+    return macro_tiles(m) * MACRO_COST[m] + (n_deep - 1) * WIDTH / 10;
   endfunction
 
+  // Fewest tiles (a layout block's macro count drives its placement and routing), among
+  // the types within COST_SLACK_PCT of the cheapest tiling; then least placement cost
+  localparam int COST_SLACK_PCT = 200;
+
   function automatic int pick_macro();
-    int best = 0;
+    int cheapest = 0;
+    int best = -1;
     for (int m = 1; m < NUM_MACROS; m++) begin
-      if (macro_cost(m) < macro_cost(best)) best = m;
+      if (macro_cost(m) < macro_cost(cheapest)) cheapest = m;
+    end
+    for (int m = 0; m < NUM_MACROS; m++) begin
+      if (macro_cost(m) * 100 <= macro_cost(cheapest) * COST_SLACK_PCT) begin
+        if ((best < 0) || (macro_tiles(m) < macro_tiles(best)) ||
+            ((macro_tiles(m) == macro_tiles(best)) && (macro_cost(m) < macro_cost(best)))) begin
+          best = m;
+        end
+      end
     end
     return best;
   endfunction

@@ -489,7 +489,7 @@ module stf_ing
   // ---------------------------------------------------------------------------
   // Rollback ring: [cells being freed][cells of the frame in progress]
   // ---------------------------------------------------------------------------
-  cell_ptr_t ring_r[RING_DEPTH];  // flops: one write and one read a cycle
+  cell_ptr_t ring_rdata;  // entry at free_rd_r, read a cycle ago
   // Pointers carry a wrap bit
   logic [RING_PTR_W-1:0] free_rd_r;  // oldest cell not yet freed
   logic [RING_PTR_W-1:0] prog_base_r;  // first cell of the frame in progress
@@ -501,6 +501,10 @@ module stf_ing
   logic [RING_PTR_W-1:0] free_level_nxt;
   logic [RING_PTR_W-1:0] held_nxt;
   logic free_accept;
+  logic [RING_IDX_W-1:0] ring_rd_idx;  // free_rd_nxt: next cycle's free_rd_r
+  logic [RING_IDX_W-1:0] free_rd_inc;
+  logic ring_fwd_valid_r;  // the row read last cycle was written in that cycle
+  cell_ptr_t ring_fwd_r;
   cnt_t held_r;
 
   always_comb begin
@@ -512,7 +516,7 @@ module stf_ing
     // Frees start in the cycle of a bad EOP: with nothing pending, free_rd_r
     // already points at the frame's first cell.
     o_free_valid = (free_rd_r != prog_base_r) || (eop_bad && (wr_ptr_r != prog_base_r));
-    o_free_cell = ring_r[free_rd_r[RING_IDX_W-1:0]];
+    o_free_cell = ring_fwd_valid_r ? ring_fwd_r : ring_rdata;
     free_accept = o_free_valid && i_free_ready;
     free_rd_nxt = free_rd_r + RING_PTR_W'(free_accept);
     free_level_nxt = prog_base_nxt - free_rd_nxt;
@@ -536,9 +540,37 @@ module stf_ing
     end
   end
 
-  // Ring entries: data only, not reset
+  // Ring entries on a two-port RAM, read every cycle at the next free pointer; the
+  // increment is formed before the free handshake, which only selects. The RAM returns
+  // the old word for a row written in the read's cycle, so that write is forwarded.
+  assign free_rd_inc = free_rd_r[RING_IDX_W-1:0] + 1'b1;
+  assign ring_rd_idx = free_accept ? free_rd_inc : free_rd_r[RING_IDX_W-1:0];
+
+  stf_ram_tp #(
+      .DEPTH        (RING_DEPTH),
+      .WIDTH        ($bits(cell_ptr_t)),
+      .FLOP_MAX_BITS(0)
+  ) u_ring (
+      .i_clk  (i_clk),
+      .i_re   (1'b1),
+      .i_raddr(ring_rd_idx),
+      .o_rdata(ring_rdata),
+      .i_we   (s5_wr),
+      .i_waddr(ring_wr_addr[RING_IDX_W-1:0]),
+      .i_wdata(i_pa_head)
+  );
+
   always_ff @(posedge i_clk) begin
-    if (s5_wr) ring_r[ring_wr_addr[RING_IDX_W-1:0]] <= i_pa_head;
+    if (!i_rst_n) begin
+      ring_fwd_valid_r <= 1'b0;
+    end else begin
+      ring_fwd_valid_r <= s5_wr && (ring_wr_addr[RING_IDX_W-1:0] == ring_rd_idx);
+    end
+  end
+
+  // Forwarded entry: data only, qualified by ring_fwd_valid_r
+  always_ff @(posedge i_clk) begin
+    ring_fwd_r <= i_pa_head;
   end
 
   assign o_held_cells = held_r;
@@ -670,6 +702,14 @@ module stf_ing
   a_ring_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(RING_PTR_W'(prog_base_r - free_rd_r)) <= int'(RING_PTR_W'(wr_ptr_r - free_rd_r)));
+  // The ring RAM with its forward reads as a flop array written by the same writes
+  cell_ptr_t ring_shadow_r[RING_DEPTH];
+  always_ff @(posedge i_clk) begin
+    if (s5_wr) ring_shadow_r[ring_wr_addr[RING_IDX_W-1:0]] <= i_pa_head;
+  end
+  a_ring_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_free_valid |-> o_free_cell == ring_shadow_r[free_rd_r[RING_IDX_W-1:0]]);
   a_free_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_free_valid && !i_free_ready |=> o_free_valid && $stable(

@@ -157,7 +157,7 @@ module stf_rd
   logic      [ROB_SLOTS-1:0] rob_cut_r;  // uncorrectable link: the frame ends here
   logic      [ROB_SLOTS-1:0] rob_stop_r;  // port disabled: the frame's last sent beat
   rob_meta_t [ROB_SLOTS-1:0] rob_meta_r;
-  logic      [   DATA_W-1:0] rob_data_r                                                [ROB_SLOTS];
+  logic                      rob_data_we;  // a bank return into its slot
   rob_tag_t                  rob_head_r;
   rob_tag_t                  rob_tail_r;
   logic      [      ROB_W:0] rob_count_r;
@@ -485,7 +485,7 @@ module stf_rd
   // ROB and egress register
   // ---------------------------------------------------------------------------
   logic                   eg_valid_r;
-  logic      [DATA_W-1:0] eg_data_r;
+  logic      [DATA_W-1:0] eg_data;  // ROB data RAM's read register: the egress data
   logic      [KEEP_W-1:0] eg_keep_r;
   logic                   eg_last_r;
   logic                   eg_err_r;
@@ -545,9 +545,26 @@ module stf_rd
   // Slot contents are qualified by busy/filled: not reset
   always_ff @(posedge i_clk) begin
     if (rob_alloc) rob_meta_r[rob_tail_r] <= alloc_meta;
-    if (i_rsp_valid && !i_rsp.drain) rob_data_r[i_rsp.tag] <= i_rsp.data;
-    if (eg_load) eg_data_r <= rob_data_r[rob_head_r];
   end
+
+  // ROB data: the head is read in the cycle it loads into the egress register, and the
+  // RAM's read register is that register's data (held while not read, so under tready
+  // back-pressure). A slot is read only once filled, a cycle after its write: no
+  // read-during-write of one slot.
+  assign rob_data_we = i_rsp_valid && !i_rsp.drain;
+
+  stf_ram_tp #(
+      .DEPTH(ROB_SLOTS),
+      .WIDTH(DATA_W)
+  ) u_rob_data (
+      .i_clk  (i_clk),
+      .i_re   (eg_load),
+      .i_raddr(rob_head_r),
+      .o_rdata(eg_data),
+      .i_we   (rob_data_we),
+      .i_waddr(i_rsp.tag),
+      .i_wdata(i_rsp.data)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -570,7 +587,7 @@ module stf_rd
   end
 
   assign o_tvalid = eg_valid_r;
-  assign o_tdata = eg_data_r;
+  assign o_tdata = eg_data;
   assign o_tkeep = eg_keep_r;
   assign o_tlast = eg_last_r;
   assign o_tdest = eg_meta_r.port;
@@ -753,6 +770,9 @@ module stf_rd
   a_rsp_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rsp_valid && !i_rsp.drain |-> rob_busy_r[i_rsp.tag] && !rob_filled_r[i_rsp.tag]);
+  a_rob_data_no_rdw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    eg_load && rob_data_we |-> (i_rsp.tag != rob_head_r));
   a_rsp_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rsp_pc |-> (rsp_last ? prev_busy_r[rsp_port] :

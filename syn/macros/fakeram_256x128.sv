@@ -1,0 +1,13 @@
+// Black-box stub of the ASAP7 platform macro fakeram_256x128 (ports from its Liberty), so
+// that the synthesis view of stf_ram_sp elaborates; synthesis takes the Liberty cell.
+
+(* blackbox *)
+module fakeram_256x128 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [127:0] wd_in,
+    output logic [127:0] rd_out
+);
+endmodule
