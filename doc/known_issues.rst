@@ -178,8 +178,8 @@ Targets missed or not yet measured
   ``stf_mcr``; not yet reworked.
 * Timing is before placement only: no wire load, no clock tree, no hold check, no fast
   corner; ``make pnr`` is not built.
-* Area: ``stf_ing`` is 29,008 standard cells per pipe against 25 k (``make synth-unit
-  UNIT=stf_ing BUILD=reduced PIPE=0``, rollback ring on a macro); its two-beat skid FIFO
+* Area: ``stf_ing`` is 29,007 standard cells per pipe against 25 k (``make synth-unit
+  UNIT=stf_ing BUILD=reduced PIPE=0``, rollback ring on one macro); its two-beat skid FIFO
   (``u_skid``, 2 × 1,169 bits of flops with their load and read muxes) takes 12,502 of
   them and is not reworked.
 * Layout: at most 16 RAM macros a layout block is missed by ``stf_buf`` (64 reduced,

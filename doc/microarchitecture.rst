@@ -60,6 +60,9 @@ cycle   what happens
   at the next cycle's free pointer; a write to that row in the read's cycle is forwarded
   from a register, so ``o_free_cell`` is the entry at the free pointer in the same cycle
   as with the ring in flops.
+  ``make synth-unit UNIT=stf_ing BUILD=reduced PIPE=0``: 29,007 standard cells (37,488 in
+  ``make synth BUILD=reduced`` with the ring in flops), one fakeregfile_128x64, worst
+  slack +529.0 ps.
 
 stf_adm timing
 ~~~~~~~~~~~~~~
@@ -184,6 +187,9 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
   and not ``tready``, as the head is not read then), so the egress timing is that of a
   flop ROB: a beat the cycle after its load, one a cycle under ``tready``. A slot is read
   only once filled, the cycle after its write, so no read meets a write of its slot.
+  ``make synth-unit UNIT=stf_rd BUILD=reduced PIPE=0``: 13,059 standard cells (83,799 in
+  ``make synth BUILD=reduced`` with the ROB in flops), 16 fakeregfile_64x64, worst slack
+  +873.4 ps.
 
 PFC watchdog (stf_cng_wd, stf_adm, stf_sch, stf_rd)
 ---------------------------------------------------
