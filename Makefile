@@ -9,7 +9,8 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
                -CFLAGS $(COPT) --build-jobs $(VJOBS)
 B           := build
 
-.PHONY: all lint test elab mutants clean sim coverage formal synth synth-timing synth-unit
+.PHONY: all lint test elab mutants clean sim coverage formal synth synth-timing synth-unit pnr \
+        pnr-report
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -161,6 +162,28 @@ synth-unit:
 	echo $$(( $$(date +%s) - start )) > $(UNIT_DIR)/timing/timing_seconds
 	python3 syn/synth_report.py $(UNIT_DIR) $(BUILD) $(UNIT) > $(UNIT_DIR)/report.txt; \
 	  status=$$?; cat $(UNIT_DIR)/report.txt; exit $$status
+
+# ---- pnr: OpenROAD flow layout, block by block (doc/layout.rst) ------------------------
+# make pnr [BUILD=reduced] [BLOCK="stf_cng stf_ing_p0"]: each block from the netlist of
+# make synth (SYN_DIR) through floorplan, placement, CTS, routing and the final report
+# (build/pnr/<build>/<block>); PNR_JOBS runs side by side while memory allows, each run on
+# PNR_CORES threads and capped at PNR_MEM_MB of address space.
+BLOCK       ?=
+PNR_JOBS    ?= 1
+PNR_CORES   ?= 2
+PNR_MEM_MB  ?= 8000
+PNR_DIR     := $(B)/pnr/$(BUILD)
+pnr:
+	python3 syn/pnr_run.py $(BUILD) $(SYN_DIR) $(PNR_DIR) --blocks "$(BLOCK)" \
+	  --jobs $(PNR_JOBS) --cores $(PNR_CORES) --mem-mb $(PNR_MEM_MB); run=$$?; \
+	  $(MAKE) --no-print-directory pnr-report BUILD=$(BUILD) BLOCK="$(BLOCK)"; report=$$?; \
+	  test $$run -eq 0 && test $$report -eq 0
+
+# The table of the runs that make pnr left
+pnr-report:
+	@mkdir -p $(PNR_DIR)
+	python3 syn/pnr_report.py $(BUILD) $(PNR_DIR) $(BLOCK) > $(PNR_DIR)/report.txt; \
+	  status=$$?; cat $(PNR_DIR)/report.txt; exit $$status
 
 clean:
 	rm -rf $(B)

@@ -5,6 +5,12 @@
 STF_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 STF_BUILD ?= default
 STF_FLIST := $(STF_ROOT)/rtl/stf_$(STF_BUILD).f
+# A layout block (make pnr) is a unit, or a per-pipe unit with its pipe: stf_ing_p0
+ifneq ($(STF_BLOCK),)
+STF_PIPE  := $(filter 0 1,$(lastword $(subst _p, ,$(STF_BLOCK))))
+STF_TOP   := $(patsubst %_p$(STF_PIPE),%,$(STF_BLOCK))
+STF_UNIT  := $(STF_TOP)
+endif
 STF_TOP   ?= stf_top
 STF_UNITS  = stf_ing stf_sch stf_rd stf_fcm stf_buf stf_lnk stf_adm stf_cng stf_qm stf_mcr \
              stf_csr
@@ -59,5 +65,67 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# ---- Layout (make pnr): floorplan to detailed route of one block --------------------
+# The block's netlist is the one make synth left (STF_NETLIST, passed by syn/pnr_run.py).
+ifneq ($(STF_BLOCK),)
+export SYNTH_NETLIST_FILES = $(STF_NETLIST)
+export SDC_FILE            = $(STF_ROOT)/syn/pnr.sdc
+export STF_SDC_SHARED      = $(STF_ROOT)/syn/constraints.sdc
+
+# Core utilization (% of the core taken by cells and macros). Pins sit on M4 (left,
+# right) and M5 (top, bottom), one every two tracks (0.096 um): a die of side s has about
+# 41 s slots. The pin-limited blocks get a larger die, sized for their port bits at about
+# 80 % of the slots: stf_cng 4,655 and stf_sch 4,651 port bits (3,965 and 4,610 um2 of
+# cells), stf_rd 4,347 (13,389 um2). The macro blocks (stf_buf, stf_lnk, stf_adm, stf_qm,
+# stf_mcr, stf_csr, stf_fcm) leave room for the channels between macros.
+STF_UTIL_stf_cng = 20
+STF_UTIL_stf_sch = 22
+STF_UTIL_stf_rd  = 35
+STF_UTIL_stf_lnk = 30
+STF_UTIL_stf_buf = 35
+export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_UNIT)),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# Macros: a 10 um halo on each side makes a 20 um channel between two macros, room for
+# the 200-odd pins of a fakeram edge to fan out on M2-M5 (a 2 um halo packed the tiles
+# of stf_lnk 4 um apart and its detailed route did not finish); the rows stop 2 um
+# short of the macro.
+export MACRO_PLACE_HALO  = 10 10
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
+
+# Pins: none on the stretch of a die edge that a macro (within STF_PIN_KEEPOUT um) faces
+# (syn/pnr_pins.tcl adds those -exclude regions after macro placement)
+export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks -corner_avoidance 2
+export STF_PIN_KEEPOUT     = 30
+export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
+
+# Clock tree: flops and macro clock pins in one balanced tree. The fakeram models have
+# no clock-tree insertion delay, so the default separate macro tree arrived ~655 ps
+# early on stf_lnk and its hold paths into the macros failed; -balance_levels and
+# macro clusters of the flop cluster size keep both on the same number of levels.
+export CTS_ARGS = -sink_clustering_enable -balance_levels -repair_clock_nets \
+                  -macro_clustering_size 30 -macro_clustering_max_diameter 50
+# Repair hold and setup with a margin for the change from estimated to routed wires
+export HOLD_SLACK_MARGIN  = 20
+export SETUP_SLACK_MARGIN = 20
+
+# Per-corner slack after each step (and unrouted nets after detailed routing)
+STF_CORNERS_TCL          = $(STF_ROOT)/syn/pnr_corners.tcl
+export POST_FLOORPLAN_TCL    = $(STF_CORNERS_TCL)
+export POST_DETAIL_PLACE_TCL = $(STF_CORNERS_TCL)
+export POST_CTS_TCL          = $(STF_CORNERS_TCL)
+export POST_GLOBAL_ROUTE_TCL = $(STF_CORNERS_TCL)
+export POST_DETAIL_ROUTE_TCL = $(STF_CORNERS_TCL)
+export POST_FINAL_REPORT_TCL = $(STF_CORNERS_TCL)
+
+# Routing on M2-M7 (M1 is the cells' own; setRC.tcl has no model above M7); the clock
+# on M4 and above. The fakerams block M1-M4, so only the upper layers cross them.
+export MIN_ROUTING_LAYER     = M2
+export MAX_ROUTING_LAYER     = M7
+export MIN_CLK_ROUTING_LAYER = M4
+endif

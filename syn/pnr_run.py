@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Layout of each block (make pnr): one OpenROAD flow run per block, floorplan to the final
+report, on the netlist that make synth left; runs side by side only while memory allows."""
+import argparse
+import json
+import os
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+FLOW = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
+BLOCKS = ["stf_ing_p0", "stf_ing_p1", "stf_fcm", "stf_buf", "stf_lnk", "stf_adm", "stf_qm",
+          "stf_mcr", "stf_sch_p0", "stf_sch_p1", "stf_rd_p0", "stf_rd_p1", "stf_cng", "stf_csr"]
+
+
+def mem_available_mb():
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) // 1024
+    return 0
+
+
+def start(block, args):
+    nick = f"stf_{args.build}_{block}"
+    netlist = Path(args.syn_dir).resolve() / nick / "results/asap7" / nick / "base/1_2_yosys.v"
+    home = Path(args.out).resolve() / block
+    home.mkdir(parents=True, exist_ok=True)
+    if not netlist.exists():
+        print(f"pnr_run: {block}: no netlist {netlist} (make synth BUILD={args.build})")
+        (home / "run.json").write_text(json.dumps({"status": "no netlist"}))
+        return None
+    target = home / "logs/asap7" / nick / "base/6_report.log"
+    cmd = ["prlimit", f"--as={args.mem_mb * 1024 * 1024}", "make", "--no-print-directory",
+           "-C", FLOW, f"DESIGN_CONFIG={ROOT}/syn/config.mk", f"STF_BUILD={args.build}",
+           f"STF_BLOCK={block}", f"STF_NETLIST={netlist}", f"WORK_HOME={home}",
+           f"NUM_CORES={args.cores}", str(target)]
+    # the flow's make gets none of the variables given to make pnr (BLOCK, BUILD, ...)
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    log = open(home / "flow.log", "w")
+    proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                            env=dict(env, TMPDIR="/tmp"))
+    print(f"pnr_run: {block} started ({home / 'flow.log'})", flush=True)
+    return {"block": block, "home": home, "proc": proc, "log": log, "start": time.time()}
+
+
+def finish(run, status):
+    run["log"].close()
+    secs = int(time.time() - run["start"])
+    (run["home"] / "run.json").write_text(json.dumps({"status": status, "seconds": secs}))
+    print(f"pnr_run: {run['block']} {status} after {secs} s", flush=True)
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("build")
+    ap.add_argument("syn_dir")
+    ap.add_argument("out")
+    ap.add_argument("--blocks", default="")
+    ap.add_argument("--jobs", type=int, default=1)
+    ap.add_argument("--cores", type=int, default=2)
+    ap.add_argument("--mem-mb", type=int, default=8000, help="address-space cap of a run")
+    ap.add_argument("--min-free-mb", type=int, default=3000, help="stop a run below this")
+    args = ap.parse_args()
+    blocks = args.blocks.split() or BLOCKS
+    unknown = [b for b in blocks if b not in BLOCKS]
+    if unknown:
+        sys.exit(f"pnr_run: not a block: {' '.join(unknown)}")
+    waiting, running, failed = list(blocks), [], False
+    low_samples = 0
+    while waiting or running:
+        # a new run only while another cap's worth of memory is free
+        if waiting and len(running) < args.jobs and \
+                (not running or mem_available_mb() > args.mem_mb + args.min_free_mb):
+            run = start(waiting.pop(0), args)
+            if run is None:
+                failed = True
+            else:
+                running.append(run)
+            continue
+        time.sleep(5)
+        # three samples in a row (15 s), so that another build's short peak does not count
+        low_samples = low_samples + 1 if mem_available_mb() < args.min_free_mb else 0
+        low = low_samples >= 3
+        for run in reversed(list(running)):
+            rc = run["proc"].poll()
+            if rc is None and low:
+                os.killpg(run["proc"].pid, signal.SIGTERM)
+                run["proc"].wait()
+                rc = "low memory"
+                low, low_samples = False, 0  # the newest run goes first
+            if rc is None:
+                continue
+            running.remove(run)
+            status = "done" if rc == 0 else ("stopped: free memory under "
+                                             f"{args.min_free_mb} MB" if rc == "low memory"
+                                             else f"flow failed (exit {rc})")
+            failed |= status != "done"
+            finish(run, status)
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
