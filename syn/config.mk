@@ -104,10 +104,10 @@ export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks -corner_avo
 export STF_PIN_KEEPOUT     = 30
 export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
 
-# Clock tree: flops and macro clock pins in one balanced tree. The fakeram models have
-# no clock-tree insertion delay, so the default separate macro tree arrived ~655 ps
-# early on stf_lnk and its hold paths into the macros failed; -balance_levels and
-# macro clusters of the flop cluster size keep both on the same number of levels.
+# Clock tree: flops and macro clock pins balanced against each other. The stock settings
+# built separate macro and flop trees on stf_lnk with ~655 ps between them and its hold
+# paths into the macros failed; -balance_levels and macro clusters are meant to keep both
+# at the same depth (not yet run on a macro block).
 export CTS_ARGS = -sink_clustering_enable -balance_levels -repair_clock_nets \
                   -macro_clustering_size 30 -macro_clustering_max_diameter 50
 # Repair hold and setup with a margin for the change from estimated to routed wires

@@ -115,9 +115,14 @@ def main():
         logs = home / "logs/asap7" / nick / "base"
         reports = home / "reports/asap7" / nick / "base"
         run = home / "run.json"
-        status = json.loads(run.read_text()).get("status") if run.exists() else "not run"
+        info = json.loads(run.read_text()) if run.exists() else {}
+        status = info.get("status", "not run")
         if status != "done":
             failures.append(f"{block}: {status}")
+        if info.get("commit"):
+            print(f"{block:<11} run of {info.get('date')}: commit {info['commit']}, rtl "
+                  f"{info['rtl']}, config {info['config']}, netlist {info['netlist']}, "
+                  f"{status}")
         fp = logs / "2_1_floorplan.json"
         fpm = json.loads(fp.read_text()) if fp.exists() else {}
         pins, core = fpm.get("floorplan__design__io"), fpm.get("floorplan__design__core__area")

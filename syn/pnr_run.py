@@ -2,6 +2,7 @@
 """Layout of each block (make pnr): one OpenROAD flow run per block, floorplan to the final
 report, on the netlist that make synth left; runs side by side only while memory allows."""
 import argparse
+import hashlib
 import json
 import os
 import signal
@@ -14,6 +15,23 @@ ROOT = Path(__file__).resolve().parent.parent
 FLOW = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
 BLOCKS = ["stf_ing_p0", "stf_ing_p1", "stf_fcm", "stf_buf", "stf_lnk", "stf_adm", "stf_qm",
           "stf_mcr", "stf_sch_p0", "stf_sch_p1", "stf_rd_p0", "stf_rd_p1", "stf_cng", "stf_csr"]
+
+
+CONFIG = ["syn/config.mk", "syn/constraints.sdc", "syn/pnr.sdc", "syn/pnr_pins.tcl",
+          "syn/pnr_corners.tcl"]
+
+
+def hashes(netlist):
+    """What the run is made from: RTL tree (git, '+' if edited since), config, netlist."""
+    def git(*a):
+        return subprocess.run(["git", "-C", str(ROOT), *a], capture_output=True,
+                              text=True).stdout.strip()
+    rtl = git("rev-parse", "--short=12", "HEAD:rtl") + ("+" if git("status", "--porcelain",
+                                                               "rtl") else "")
+    cfg = hashlib.sha1(b"".join((ROOT / f).read_bytes() for f in CONFIG)).hexdigest()[:12]
+    net = hashlib.sha1(netlist.read_bytes()).hexdigest()[:12]
+    return {"commit": git("rev-parse", "--short=12", "HEAD"), "rtl": rtl, "config": cfg,
+            "netlist": net}
 
 
 def mem_available_mb():
@@ -43,13 +61,15 @@ def start(block, args):
     proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
                             env=dict(env, TMPDIR="/tmp"))
     print(f"pnr_run: {block} started ({home / 'flow.log'})", flush=True)
-    return {"block": block, "home": home, "proc": proc, "log": log, "start": time.time()}
+    return {"block": block, "home": home, "proc": proc, "log": log, "start": time.time(),
+            "hashes": hashes(netlist), "date": time.strftime("%Y-%m-%d %H:%M UTC", time.gmtime())}
 
 
 def finish(run, status):
     run["log"].close()
     secs = int(time.time() - run["start"])
-    (run["home"] / "run.json").write_text(json.dumps({"status": status, "seconds": secs}))
+    (run["home"] / "run.json").write_text(json.dumps(dict(run["hashes"], status=status,
+                                                          seconds=secs, date=run["date"])))
     print(f"pnr_run: {run['block']} {status} after {secs} s", flush=True)
 
 

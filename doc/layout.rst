@@ -1,0 +1,78 @@
+Layout
+======
+
+``make pnr`` lays out the reduced build (4,096 cells) block by block with the stock
+OpenROAD flow (OpenROAD-flow-scripts, ``$FLOW_HOME``, ASAP7), one flow run per block with
+that module as top, from the netlist that ``make synth`` left for it.
+
+Blocks
+------
+
+A block is one unit of the build, a per-pipe unit once per pipe (``stf_ing_p0``,
+``stf_ing_p1``, ``stf_sch_p*``, ``stf_rd_p*``), as ``make synth`` synthesizes them.
+Cells and macros from ``make synth BUILD=reduced`` (this tree, before placement):
+
+========== ======== ====== ========= ========================================
+block      cells    macros port bits  layout
+========== ======== ====== ========= ========================================
+stf_lnk    17,322   68     3,296     macro block, 30 % utilization
+stf_cng    35,014   0      4,655     pin-limited, 20 % (run, below)
+stf_ing_p* 37,488   0      4,369     40 %
+stf_sch_p* 38,981   0      4,651     pin-limited, 22 %
+stf_buf    75,423   64     4,522     over 40,000 cells: needs sub-blocks
+stf_rd_p*  83,799   0      4,347     over 40,000 cells: needs sub-blocks
+stf_adm    168,139  0      4,965     over 40,000 cells: needs sub-blocks
+stf_qm, stf_mcr, stf_csr, stf_fcm    synthesis not finished when read
+========== ======== ====== ========= ========================================
+
+Units past about 40,000 cells take too long to route on this machine (about 30,000
+cells route in an hour, 60,000 take 18 GB); their sub-blocks (``stf_adm_pg``,
+``stf_adm_q``, …) need their own netlists first, which ``make synth`` does not write yet.
+
+Running
+-------
+
+``make pnr [BUILD=reduced] [BLOCK="stf_cng stf_ing_p0"] [SYN_DIR=…]``
+
+* ``syn/pnr_run.py`` starts one flow run per block (``build/pnr/<build>/<block>``,
+  ``flow.log``) to the final report (``6_report``), on ``PNR_CORES`` threads (2) under an
+  address-space cap of ``PNR_MEM_MB`` (8,000); a second run starts only while another
+  cap's worth of memory plus 3 GB is free (``PNR_JOBS``, 1), and a run is stopped when free
+  memory stays under 3 GB for 15 s.
+* ``syn/config.mk`` takes the block as ``STF_BLOCK`` and the build as ``STF_BUILD``; the
+  flow skips synthesis and reads ``SYNTH_NETLIST_FILES``.
+* ``syn/pnr.sdc`` sources ``syn/constraints.sdc`` (one clock of 2,353 ps, 30 % of it for
+  each port) and adds an input drive and an output load; a block's I/O budgets are the
+  shared SDC's, so each side of a block-to-block wire has 30 % and the top-level route
+  40 %. There are no timing exceptions.
+* ``syn/pnr_corners.tcl`` writes the worst and total slack at WC and BC after the
+  floorplan, detailed placement, CTS, global route and final report, and the nets without
+  wires after detailed route.
+* ``make pnr-report`` (run by ``make pnr``) prints one table (``syn/pnr_report.py``): a row
+  per block and stage with cells, macros, pins, core area, utilization, global-route
+  overflow or unrouted nets, DRC violations, setup WNS/TNS and hold WNS at both corners,
+  run time and peak memory. It fails on a stage not reached, a missing or unparsed
+  report, an unrouted net, a DRC violation, or negative setup or hold slack at either
+  corner after the final report.
+
+Settings
+--------
+
+============== ===========================================================================
+floorplan      square core, 2 um margin; utilization per block, 40 % by default
+pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
+               41 slots per um of die side); none on an edge stretch a macro faces within
+               30 um (``syn/pnr_pins.tcl``, after macro placement)
+pin-limited    die sized for the port bits at about 80 % of the slots
+macros         10 um halo (20 um channels), rows 2 um short of the macros
+clock tree     ``-balance_levels``, macro clusters, so that macro and flop clock pins sit
+               at one depth
+repair         setup and hold margin 20 ps
+routing        M2–M7 (the fakerams block M1–M4), clock from M4
+============== ===========================================================================
+
+Runs
+----
+
+Filled in by the runs below; every figure is from ``make pnr BUILD=reduced BLOCK=…``
+with ``SYN_DIR`` pointing at a ``make synth BUILD=reduced`` run of the same commit.
