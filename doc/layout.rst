@@ -65,8 +65,8 @@ pins           M4 left and right, M5 top and bottom, one every two tracks (0.096
                30 um (``syn/pnr_pins.tcl``, after macro placement)
 pin-limited    die sized for the port bits at about 80 % of the slots
 macros         10 um halo (20 um channels), rows 2 um short of the macros
-clock tree     ``-balance_levels``, macro clusters, so that macro and flop clock pins sit
-               at one depth
+clock tree     macro clock pins clustered (30 within 50 um) as the flops are; the balance
+               of the macro and flop trees is not yet run on a macro block
 repair         setup and hold margin 20 ps
 routing        M2–M7 (the fakerams block M1–M4), clock from M4
 ============== ===========================================================================

@@ -104,11 +104,11 @@ export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks -corner_avo
 export STF_PIN_KEEPOUT     = 30
 export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
 
-# Clock tree: flops and macro clock pins balanced against each other. The stock settings
-# built separate macro and flop trees on stf_lnk with ~655 ps between them and its hold
-# paths into the macros failed; -balance_levels and macro clusters are meant to keep both
-# at the same depth (not yet run on a macro block).
-export CTS_ARGS = -sink_clustering_enable -balance_levels -repair_clock_nets \
+# Clock tree: macro clock pins clustered like flops (up to 30 within 50 um) so that the
+# macro tree gets buffer levels of its own. On stf_lnk the stock settings left ~655 ps
+# between the macro and flop trees and its hold paths into the macros failed; whether
+# this closes it is not yet run (-balance_levels is obsolete in this OpenROAD).
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                   -macro_clustering_size 30 -macro_clustering_max_diameter 50
 # Repair hold and setup with a margin for the change from estimated to routed wires
 export HOLD_SLACK_MARGIN  = 20

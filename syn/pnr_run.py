@@ -55,6 +55,14 @@ def start(block, args):
            "-C", FLOW, f"DESIGN_CONFIG={ROOT}/syn/config.mk", f"STF_BUILD={args.build}",
            f"STF_BLOCK={block}", f"STF_NETLIST={netlist}", f"WORK_HOME={home}",
            f"NUM_CORES={args.cores}", str(target)]
+    # A stopped run resumes at its first unfinished step if its netlist is unchanged: the
+    # flow's netlist copy has no canonicalize output, so make would redo every step.
+    results = home / "results/asap7" / nick / "base"
+    copy = results / "1_2_yosys.v"
+    if (results / "1_synth.odb").exists() and copy.exists() and \
+            copy.read_bytes() == netlist.read_bytes():
+        cmd[3:3] = ["-o", str(results / "1_synth.odb"), "-o", str(results / "1_synth.sdc")]
+        print(f"pnr_run: {block}: resuming after the last finished step", flush=True)
     # the flow's make gets none of the variables given to make pnr (BLOCK, BUILD, ...)
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     log = open(home / "flow.log", "w")
