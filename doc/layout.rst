@@ -36,9 +36,12 @@ Running
 
 * ``syn/pnr_run.py`` starts one flow run per block (``build/pnr/<build>/<block>``,
   ``flow.log``) to the final report (``6_report``), on ``PNR_CORES`` threads (2) under an
-  address-space cap of ``PNR_MEM_MB`` (8,000); a second run starts only while another
-  cap's worth of memory plus 3 GB is free (``PNR_JOBS``, 1), and a run is stopped when free
-  memory stays under 3 GB for 15 s.
+  address-space cap of ``PNR_MEM_MB`` (8,000). A run starts with 6 GB free, a second one
+  beside it (``PNR_JOBS``, 1) only while another cap's worth is free too. When free memory
+  (``MemAvailable``) stays under 3 GB for 15 s the newest run is stopped and later resumed
+  at its first unfinished step (up to six times); a block that finds no 6 GB free within an
+  hour is not run and fails. A rerun of ``make pnr`` also resumes a block whose netlist is
+  unchanged; remove ``build/pnr/<build>/<block>`` to start it afresh.
 * ``syn/config.mk`` takes the block as ``STF_BLOCK`` and the build as ``STF_BUILD``; the
   flow skips synthesis and reads ``SYNTH_NETLIST_FILES``.
 * ``syn/pnr.sdc`` sources ``syn/constraints.sdc`` (one clock of 2,353 ps, 30 % of it for

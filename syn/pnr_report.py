@@ -22,7 +22,7 @@ STAGES = [
 CORNER_RE = re.compile(r"^(WC|BC) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$")
 LOG_RE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
                     r"Peak memory: (\d+)KB")
-GRT_RE = re.compile(r"^Total\s+\d+\s+\d+\s+\S+%\s+(\d+)\s*/", re.M)
+GRT_RE = re.compile(r"^Total\s+\d+\s+\d+\s+\S+%\s+\d+\s*/\s*\d+\s*/\s*(\d+)\s*$", re.M)
 
 
 def step_logs(logs, prefix):

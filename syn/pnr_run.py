@@ -91,23 +91,39 @@ def main():
     ap.add_argument("--cores", type=int, default=2)
     ap.add_argument("--mem-mb", type=int, default=8000, help="address-space cap of a run")
     ap.add_argument("--min-free-mb", type=int, default=3000, help="stop a run below this")
+    ap.add_argument("--max-stops", type=int, default=6, help="resumes after a stop")
+    ap.add_argument("--max-wait", type=int, default=3600, help="s to wait for memory")
     args = ap.parse_args()
     blocks = args.blocks.split() or BLOCKS
     unknown = [b for b in blocks if b not in BLOCKS]
     if unknown:
         sys.exit(f"pnr_run: not a block: {' '.join(unknown)}")
     waiting, running, failed = list(blocks), [], False
-    low_samples = 0
+    stops = {b: 0 for b in blocks}
+    low_samples, idle = 0, None
     while waiting or running:
-        # a new run only while another cap's worth of memory is free
-        if waiting and len(running) < args.jobs and \
-                (not running or mem_available_mb() > args.mem_mb + args.min_free_mb):
+        # a run starts (or resumes) with twice the floor free, a second one only while
+        # another cap's worth is free too
+        free = mem_available_mb()
+        if waiting and len(running) < args.jobs and free > 2 * args.min_free_mb and \
+                (not running or free > args.mem_mb + args.min_free_mb):
             run = start(waiting.pop(0), args)
             if run is None:
                 failed = True
             else:
                 running.append(run)
             continue
+        if waiting and not running:
+            idle = idle or time.time()
+            if time.time() - idle > args.max_wait:
+                print(f"pnr_run: {waiting[0]}: under {2 * args.min_free_mb} MB free for "
+                      f"{args.max_wait} s, not run", flush=True)
+                home = Path(args.out) / waiting.pop(0)
+                home.mkdir(parents=True, exist_ok=True)
+                (home / "run.json").write_text(json.dumps({"status": "no memory to run"}))
+                failed, idle = True, None
+        else:
+            idle = None
         time.sleep(5)
         # three samples in a row (15 s), so that another build's short peak does not count
         low_samples = low_samples + 1 if mem_available_mb() < args.min_free_mb else 0
@@ -122,6 +138,13 @@ def main():
             if rc is None:
                 continue
             running.remove(run)
+            if rc == "low memory" and stops[run["block"]] < args.max_stops:
+                # resumes at its first unfinished step when memory is back
+                stops[run["block"]] += 1
+                finish(run, f"stopped ({stops[run['block']]}): free memory under "
+                            f"{args.min_free_mb} MB, to resume")
+                waiting.insert(0, run["block"])
+                continue
             status = "done" if rc == 0 else ("stopped: free memory under "
                                              f"{args.min_free_mb} MB" if rc == "low memory"
                                              else f"flow failed (exit {rc})")
