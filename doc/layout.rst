@@ -77,5 +77,26 @@ routing        M2–M7 (the fakerams block M1–M4), clock from M4
 Runs
 ----
 
-Filled in by the runs below; every figure is from ``make pnr BUILD=reduced BLOCK=…``
-with ``SYN_DIR`` pointing at a ``make synth BUILD=reduced`` run of the same commit.
+``make pnr BUILD=reduced BLOCK=stf_cng SYN_DIR=<make synth BUILD=reduced of this
+commit's RTL> PNR_MEM_MB=7000`` (2 threads), the only block run so far: stf_cng has the
+fewest cells of the blocks without macros (stf_lnk has fewer cells but 68 macros, and its
+RAM tiling is being changed). Slack in ps after each step (``make pnr-report``):
+
+========= ====== ========= ======== ======== ======== ======== ===== =====
+stage     cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+========= ====== ========= ======== ======== ======== ======== ===== =====
+floorplan 35,030           +242.2   +603.6   +98.0    +47.0    72    483
+place     35,505           +17.2    +485.5   +102.7   +49.6    689   917
+cts       35,805           +34.2    +496.6   +92.9    +40.4    259   850
+grt       35,807 0         +27.4    +486.6   +95.1    +42.6    847   1,230
+========= ====== ========= ======== ======== ======== ======== ===== =====
+
+No total negative slack at any step. Die 144.8 × 144.8 um, core 19,758 um², 20.1 %
+utilization, 4,655 pins in 5,868 slots; global route 9.1 % of the M2–M7 resources, no
+overflow, 218,411 um of wire. The run was stopped twice by the memory guard while other
+builds filled the machine (in CTS and in global route) and resumed; a step's time is
+that of its finished attempt.
+
+Of stf_cng's 4,655 port bits 4,229 reach no cell in the netlist (``PPL-0004``): most of
+``i_cfg`` (1,834 bits) and ``i_q_head`` (2,496 bits) is unused, and the die is sized for
+those pins.
