@@ -97,6 +97,10 @@ overflow, 218,411 um of wire. The run was stopped twice by the memory guard whil
 builds filled the machine (in CTS and in global route) and resumed; a step's time is
 that of its finished attempt.
 
-Of stf_cng's 4,655 port bits 4,229 reach no cell in the netlist (``PPL-0004``): most of
-``i_cfg`` (1,834 bits) and ``i_q_head`` (2,496 bits) is unused, and the die is sized for
-those pins.
+Of stf_cng's 4,655 port bits 4,229 reach no cell in its netlist (``PPL-0004``): 1,826 of
+the 1,834 bits of ``i_cfg``, 2,368 of the 2,496 of ``i_q_head``, 19 of ``i_csr_req`` and 16
+of ``i_q_ready``; the die is sized for those pins.
+
+The worst setup path after global route runs from ``i_csr_req`` to ``o_csr_rsp``
+through the block without a flop: it has the 40 % of the period left between the two
+port budgets.
