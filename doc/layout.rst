@@ -93,9 +93,15 @@ grt       35,807 0         +27.4    +486.6   +95.1    +42.6    847   1,230
 
 No total negative slack at any step. Die 144.8 × 144.8 um, core 19,758 um², 20.1 %
 utilization, 4,655 pins in 5,868 slots; global route 9.1 % of the M2–M7 resources, no
-overflow, 218,411 um of wire. The run was stopped twice by the memory guard while other
-builds filled the machine (in CTS and in global route) and resumed; a step's time is
-that of its finished attempt.
+overflow, 218,411 um of wire.
+
+Detailed route (709 s, 6,767 MB peak) ran out of the 7,000 MB cap (``Error: out of
+memory``) at 20 % of its first pass with no violation so far, growing about 1.9 GB per
+10 % (4,740 MB at 10 %, 6,605 MB at 20 %); at that rate the pass needs about 20 GB, more
+than this machine has free. So there is no detailed route, DRC count, routed-net count
+or final timing yet, and ``make pnr`` fails. The run was also stopped twice by the memory
+guard while other builds filled the machine (in CTS and in global route) and resumed; a
+step's time is that of its finished attempt.
 
 Of stf_cng's 4,655 port bits 4,229 reach no cell in its netlist (``PPL-0004``): 1,826 of
 the 1,834 bits of ``i_cfg``, 2,368 of the 2,496 of ``i_q_head``, 19 of ``i_csr_req`` and 16

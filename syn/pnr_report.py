@@ -45,7 +45,13 @@ def read_stage(base, reports, logs, stage):
     row, errors = {"stage": name}, []
     mfile = logs / f"{metrics}.json"
     if not mfile.exists():
-        return None, []
+        # a step that ran and did not finish: its time and peak memory, if logged
+        t = step_logs(logs, log_prefix)
+        if t is None:
+            return None, []
+        row["stage"] = name + "!"
+        row["secs"], row["peak"] = t
+        return row, [f"{name}: did not finish (see {log_prefix}* logs)"]
     try:
         m = json.loads(mfile.read_text())
     except ValueError:
@@ -105,8 +111,8 @@ def main():
             f"{'core um2':>9} {'util':>5} {'unrouted':>8} {'drc':>5} "
             f"{'WC wns':>8} {'WC tns':>10} {'BC wns':>8} {'BC tns':>10} "
             f"{'WC hold':>8} {'BC hold':>8} {'time s':>7} {'peak MB':>7}")
-    print(f"make pnr BUILD={build}: times in ps, slack after each stage; "
-          "unrouted is global-route overflow at grt")
+    print(f"make pnr BUILD={build}: slack in ps after each stage; unrouted is "
+          "global-route overflow at grt; a stage marked ! did not finish")
     print(head)
     failures = []
     for block in blocks:
@@ -126,14 +132,15 @@ def main():
         fp = logs / "2_1_floorplan.json"
         fpm = json.loads(fp.read_text()) if fp.exists() else {}
         pins, core = fpm.get("floorplan__design__io"), fpm.get("floorplan__design__core__area")
-        last, total_secs, peak = None, 0, 0
+        last, total_secs, peak, printed = None, 0, 0, False
         for stage in STAGES:
             row, errors = read_stage(home, reports, logs, stage)
             failures += [f"{block}: {e}" for e in errors]
             if row is None:
                 failures.append(f"{block}: {stage[0]} not reached")
                 continue
-            last = row
+            last = None if row["stage"].endswith("!") else row
+            printed = True
             total_secs += row.get("secs", 0)
             peak = max(peak, row.get("peak", 0))
             wc, bc = row.get("WC", [None] * 4), row.get("BC", [None] * 4)
@@ -149,7 +156,7 @@ def main():
                             "DRC violations"), (row.get("overflow"), "global-route overflow")):
                 if v:
                     failures.append(f"{block}: {row['stage']}: {v} {what}")
-        if last is not None:
+        if printed:
             print(f"{block:<11} {'total':<9} {'':>7} {'':>6} {'':>5} {'':>9} {'':>5} {'':>8} "
                   f"{'':>5} {'':>8} {'':>10} {'':>8} {'':>10} {'':>8} {'':>8} "
                   f"{total_secs:>7} {peak:>7}")
