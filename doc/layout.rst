@@ -12,22 +12,24 @@ A block is one unit of the build, a per-pipe unit once per pipe (``stf_ing_p0``,
 ``stf_ing_p1``, ``stf_sch_p*``, ``stf_rd_p*``), as ``make synth`` synthesizes them.
 Cells and macros from ``make synth BUILD=reduced`` (this tree, before placement):
 
-========== ======== ====== ========= ========================================
-block      cells    macros port bits  layout
-========== ======== ====== ========= ========================================
-stf_lnk    17,322   68     3,296     macro block, 30 % utilization
-stf_cng    35,014   0      4,655     pin-limited, 20 % (run, below)
-stf_ing_p* 37,488   0      4,369     40 %
-stf_sch_p* 38,981   0      4,651     pin-limited, 22 %
-stf_buf    75,423   64     4,522     over 40,000 cells: needs sub-blocks
-stf_rd_p*  83,799   0      4,347     over 40,000 cells: needs sub-blocks
-stf_adm    168,139  0      4,965     over 40,000 cells: needs sub-blocks
-stf_qm, stf_mcr, stf_csr, stf_fcm    synthesis not finished when read
-========== ======== ====== ========= ========================================
+=========== ======= ====== ========= ====================================
+block       cells   macros port bits layout
+=========== ======= ====== ========= ====================================
+stf_lnk     17,322  68     3,296     macro block, 30 % utilization
+stf_cng     35,014  0      4,655     pin-limited, 20 % (run, below)
+stf_ing_p*  37,488  0      4,369     pin-limited, 30 %
+stf_sch_p*  38,981  0      4,651     pin-limited, 22 %
+stf_buf     75,423  64     4,522     over 40,000 cells: needs sub-blocks
+stf_rd_p*   83,799  0      4,347     over 40,000 cells: needs sub-blocks
+stf_adm     168,139 0      4,965     over 40,000 cells: needs sub-blocks
+=========== ======= ====== ========= ====================================
+
+stf_qm, stf_mcr, stf_csr and stf_fcm had not finished synthesis when these were read.
 
 Units past about 40,000 cells take too long to route on this machine (about 30,000
-cells route in an hour, 60,000 take 18 GB); their sub-blocks (``stf_adm_pg``,
-``stf_adm_q``, …) need their own netlists first, which ``make synth`` does not write yet.
+cells route in an hour, 60,000 take 18 GB; stf_cng's 35,014 already ran out of memory in
+detailed route, below); their sub-blocks (``stf_adm_pg``, ``stf_adm_q``, …) need their
+own netlists first, which ``make synth`` does not write yet.
 
 Running
 -------

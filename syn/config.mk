@@ -78,10 +78,11 @@ export STF_SDC_SHARED      = $(STF_ROOT)/syn/constraints.sdc
 # right) and M5 (top, bottom), one every two tracks (0.096 um): a die of side s has about
 # 41 s slots. The pin-limited blocks get a larger die, sized for their port bits at about
 # 80 % of the slots: stf_cng 4,655 and stf_sch 4,651 port bits (3,965 and 4,610 um2 of
-# cells), stf_rd 4,347 (13,389 um2). The macro blocks (stf_buf, stf_lnk, stf_adm, stf_qm,
-# stf_mcr, stf_csr, stf_fcm) leave room for the channels between macros.
+# cells), stf_ing 4,369 (5,628 um2), stf_rd 4,347 (13,389 um2). The macro blocks (stf_buf,
+# stf_lnk) leave room for the channels between macros.
 STF_UTIL_stf_cng = 20
 STF_UTIL_stf_sch = 22
+STF_UTIL_stf_ing = 30
 STF_UTIL_stf_rd  = 35
 STF_UTIL_stf_lnk = 30
 STF_UTIL_stf_buf = 35
