@@ -91,16 +91,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
-# Macros: a 10 um halo on each side makes a 20 um channel between two macros, room for
-# the 200-odd pins of a fakeram edge to fan out on M2-M5 (a 2 um halo packed the tiles
-# of stf_lnk 4 um apart and its detailed route did not finish); the rows stop 2 um
-# short of the macro.
-export MACRO_PLACE_HALO  = 10 10
+# Macros: a 5 um halo on each side makes a 10 um channel between two macros, about 200
+# M5 and 270 M3 tracks across it for the 138 pins on a fakeram's edge (a 2 um halo packed
+# the tiles of stf_lnk 4 um apart and its detailed route did not finish; a 10 um halo
+# left no room for its cells at 30 %, MPL-0065); the rows stop 2 um short of the macro.
+export MACRO_PLACE_HALO  = 5 5
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
-# Pins: none on the stretch of a die edge that a macro (within STF_PIN_KEEPOUT um) faces
-# (syn/pnr_pins.tcl adds those -exclude regions after macro placement)
+# Pins: none on the stretch of a die edge that a macro's pin side faces (within
+# STF_PIN_KEEPOUT um; syn/pnr_pins.tcl adds those -exclude regions after macro placement)
 export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks -corner_avoidance 2
 export STF_PIN_KEEPOUT     = 30
 export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl

@@ -17,6 +17,10 @@ BLOCKS = ["stf_ing_p0", "stf_ing_p1", "stf_fcm", "stf_buf", "stf_lnk", "stf_adm"
           "stf_mcr", "stf_sch_p0", "stf_sch_p1", "stf_rd_p0", "stf_rd_p1", "stf_cng", "stf_csr"]
 
 
+# the flow's last result of each stage that make pnr can stop after (PNR_STAGE)
+STAGE_ODB = {"floorplan": "2_floorplan.odb", "pins": "3_2_place_iop.odb",
+             "place": "3_place.odb", "cts": "4_cts.odb", "grt": "5_1_grt.odb",
+             "route": "5_route.odb"}
 CONFIG = ["syn/config.mk", "syn/constraints.sdc", "syn/pnr.sdc", "syn/pnr_pins.tcl",
           "syn/pnr_corners.tcl"]
 
@@ -50,14 +54,15 @@ def start(block, args):
         print(f"pnr_run: {block}: no netlist {netlist} (make synth BUILD={args.build})")
         (home / "run.json").write_text(json.dumps({"status": "no netlist"}))
         return None
-    target = home / "logs/asap7" / nick / "base/6_report.log"
+    results = home / "results/asap7" / nick / "base"
+    target = home / "logs/asap7" / nick / "base/6_report.log" if args.stage == "final" \
+        else results / STAGE_ODB[args.stage]
     cmd = ["prlimit", f"--as={args.mem_mb * 1024 * 1024}", "make", "--no-print-directory",
            "-C", FLOW, f"DESIGN_CONFIG={ROOT}/syn/config.mk", f"STF_BUILD={args.build}",
            f"STF_BLOCK={block}", f"STF_NETLIST={netlist}", f"WORK_HOME={home}",
            f"NUM_CORES={args.cores}", str(target)]
     # A stopped run resumes at its first unfinished step if its netlist is unchanged: the
     # flow's netlist copy has no canonicalize output, so make would redo every step.
-    results = home / "results/asap7" / nick / "base"
     copy = results / "1_2_yosys.v"
     if (results / "1_synth.odb").exists() and copy.exists() and \
             copy.read_bytes() == netlist.read_bytes():
@@ -91,6 +96,7 @@ def main():
     ap.add_argument("--cores", type=int, default=2)
     ap.add_argument("--mem-mb", type=int, default=8000, help="address-space cap of a run")
     ap.add_argument("--min-free-mb", type=int, default=3000, help="stop a run below this")
+    ap.add_argument("--stage", default="final", choices=list(STAGE_ODB) + ["final"])
     ap.add_argument("--max-stops", type=int, default=6, help="resumes after a stop")
     ap.add_argument("--max-wait", type=int, default=3600, help="s to wait for memory")
     args = ap.parse_args()
