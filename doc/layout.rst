@@ -34,7 +34,9 @@ own netlists first, which ``make synth`` does not write yet.
 Running
 -------
 
-``make pnr [BUILD=reduced] [BLOCK="stf_cng stf_ing_p0"] [SYN_DIR=…]``
+``make pnr [BUILD=reduced] [BLOCK="stf_cng stf_ing_p0"] [SYN_DIR=…] [PNR_STAGE=…]``
+(``PNR_STAGE`` floorplan, pins, place, cts, grt or route stops after that stage; the
+report then fails for the stages not run)
 
 * ``syn/pnr_run.py`` starts one flow run per block (``build/pnr/<build>/<block>``,
   ``flow.log``) to the final report (``6_report``), on ``PNR_CORES`` threads (2) under an
@@ -66,10 +68,11 @@ Settings
 ============== ===========================================================================
 floorplan      square core, 2 um margin; utilization per block, 40 % by default
 pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
-               41 slots per um of die side); none on an edge stretch a macro faces within
-               30 um (``syn/pnr_pins.tcl``, after macro placement)
+               41 slots per um of die side); none on an edge stretch that a macro's pin
+               side faces within 30 um (``syn/pnr_pins.tcl``, after macro placement)
 pin-limited    die sized for the port bits at about 80 % of the slots
-macros         10 um halo (20 um channels), rows 2 um short of the macros
+macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across for the 138
+               pins on a fakeram edge), rows 2 um short of the macros
 clock tree     macro clock pins clustered (30 within 50 um) as the flops are; the balance
                of the macro and flop trees is not yet run on a macro block
 repair         setup and hold margin 20 ps
@@ -112,3 +115,12 @@ of ``i_q_ready``; the die is sized for those pins.
 The worst setup path after global route runs from ``i_csr_req`` to ``o_csr_rsp``
 through the block without a flop: it has the 40 % of the period left between the two
 port budgets.
+
+``make pnr BUILD=reduced BLOCK=stf_lnk PNR_STAGE=pins`` (same netlist source) took
+stf_lnk through macro and pin placement only: 17,854 cells and 68 macros on a 362.9 um
+die (30.1 %), WC setup +762.0 ps, BC hold +28.9 ps after the floorplan. The macro placer
+left at least 9.98 um between macros and put the edge macros 7 um from the die edge with
+their pins turned inward, so no edge stretch was excluded; 3,125 of the 3,298 pins then
+lie within 30 um of a macro's back. Excluding every edge stretch behind a macro left
+3,079 slots for 3,296 pins (``PPL-0024``); a 10 um halo left no room for the cells
+(``MPL-0065``). Not placed, routed or timed further.
