@@ -96,7 +96,10 @@ cts       35,805           +34.2    +496.6   +92.9    +40.4    259   850
 grt       35,807 0         +27.4    +486.6   +95.1    +42.6    847   1,230
 ========= ====== ========= ======== ======== ======== ======== ===== =====
 
-No total negative slack at any step. Die 144.8 × 144.8 um, core 19,758 um², 20.1 %
+The run is of commit 809de10 (RTL tree 7747058fc574, config 979113987a22, netlist
+7ca3bc53fbb9, as ``make pnr-report`` prints them); its floorplan, placement and clock
+tree ran on the config of 593524c, which differed for this block only in an obsolete
+``-balance_levels`` that this OpenROAD ignores. No total negative slack at any step. Die 144.8 × 144.8 um, core 19,758 um², 20.1 %
 utilization, 4,655 pins in 5,868 slots; global route 9.1 % of the M2–M7 resources, no
 overflow, 218,411 um of wire.
 
