@@ -573,9 +573,11 @@ Every unicast SOP decision and every multicast copy check evaluates the profile 
 queue q on U[q] and returns a verdict: nothing, *mark* (``ecn_ce`` on the frame's or
 copy's egress beats) or *drop*.
 
-Profile, per queue (unicast and multicast), registers ``WRED_MIN[q]``, ``WRED_MAX[q]``,
-``WRED_CTL[q]`` = {``SLOPE`` (0 … 15), ``WRED_EN``, ``ECN_EN``}. With R the compared LFSR
-value (below), the queue is *hit* when
+Eight profiles p = 0 … 7, registers ``WRED_MIN[p]``, ``WRED_MAX[p]``, ``WRED_CTL[p]`` =
+{``SLOPE`` (0 … 15), ``WRED_EN``, ``ECN_EN``}, shared by the queues: ``WRED_PROF[q]``
+(unicast and multicast) selects the profile of queue q. Below, MIN, MAX, ``SLOPE``,
+``WRED_EN`` and ``ECN_EN`` are those of q's profile. With R the compared LFSR value
+(below), the queue is *hit* when
 
 ======================================  =========================================
 U[q]                                    hit
@@ -607,7 +609,8 @@ at its SOP decision; a lossless frame is only ever marked.
 * A copy is refused by its U test (U[q] < alpha[q] × SHFREE) first; only a copy that passes
   it is refused by WRED. ``CPY_DROP`` counts every refused copy, ``CPY_WRED`` those refused
   by WRED. A refused copy is not enqueued (no copy node, no U).
-* Reset: every profile is ``WRED_MIN = WRED_MAX = all ones``, ``WRED_CTL = 0``: nothing.
+* Reset: every profile is ``WRED_MIN = WRED_MAX = all ones``, ``WRED_CTL = 0``: nothing;
+  every ``WRED_PROF[q]`` is 0.
 
 Evaluation points
 ~~~~~~~~~~~~~~~~~
@@ -654,8 +657,8 @@ Lags
 ~~~~
 
 * A frame whose first beat is accepted in cycle t is evaluated in cycle t + 2 (the SOP
-  decision's sample cycle). It uses the profile and the seed of APB writes whose access
-  phase is at or before cycle t + 1.
+  decision's sample cycle). It uses the profile, the profile index and the seed of APB
+  writes whose access phase is at or before cycle t + 1.
 * A copy check sees writes whose access phase is before its cycle; the copy check's cycle
   is not seen at the ports, so tests change the profiles of multicast queues and seeds 2, 3
   only while no multicast job is being replicated.
@@ -668,7 +671,16 @@ Changes from ECN marking at ``ECN_TH``
 ``ECN_TH[q]`` (0x100C + 0x10q) and ``QCFG[q]`` bit 5 (ECN enable) are removed: 0x100C +
 0x10q is outside the map (``PSLVERR``), ``QCFG`` bit 5 reads 0 and is not stored. The old
 setting "ECN enable, ``ECN_TH = th``" is ``WRED_MIN = WRED_MAX = th``, ``WRED_CTL = ECN_EN``
-(0x20): marked when U[q] ≥ th, as before.
+(0x20) in a profile that q selects: marked when U[q] ≥ th, as before.
+
+Changes from a profile per queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The per-queue ``WRED_MIN[q]``, ``WRED_MAX[q]``, ``WRED_CTL[q]`` at 0x5000 + 0x10q are
+replaced by eight profiles at 0x5000 + 0x10p and ``WRED_PROF[q]`` at 0x5800 + 4q. Queues
+with equal settings share a profile; software with more than eight distinct settings
+merges them. 0x5080 … 0x57FF and indices past the build's queues read 0 without
+``PSLVERR`` (unit window).
 
 PFC watchdog
 ------------
@@ -1053,12 +1065,14 @@ ECC_UNCORR[m]
 0x3360 Q_CUT             RO     queue cuts                              0
 0x3364 CPY_WRED          RO     copies refused by WRED (also in         0
                                 ``CPY_DROP``)
-0x5000 + 0x10q           RW     [15:0] cells (stf_cng window)           all ones
-WRED_MIN[q]
-0x5004 + 0x10q           RW     [15:0] cells (stf_cng window)           all ones
-WRED_MAX[q]
-0x5008 + 0x10q           RW     [3:0] SLOPE, [4] WRED_EN, [5] ECN_EN    0
-WRED_CTL[q]                     (stf_cng window)
+0x5000 + 0x10p           RW     [15:0] cells, profile p = 0 … 7         all ones
+WRED_MIN[p]                     (stf_cng window)
+0x5004 + 0x10p           RW     [15:0] cells, profile p                 all ones
+WRED_MAX[p]
+0x5008 + 0x10p           RW     [3:0] SLOPE, [4] WRED_EN, [5] ECN_EN    0
+WRED_CTL[p]                     of profile p (stf_cng window)
+0x5800 + 4q              RW     [2:0] WRED profile of queue q           0
+WRED_PROF[q]                    (stf_cng window)
 0x4000 + 0x10q           RW     [21:0] RATE of queue q, 0 unlimited     0
 SHP_RATE[q]
 0x4004 + 0x10q           RW     [17:0] BURST of queue q, bytes          16,384
@@ -1085,6 +1099,6 @@ window               unit        registers
 0x00B0 … 0x00BC      stf_cng     WRED LFSR seeds (WRED and ECN)
 0x0400 … 0x04FF      stf_cng     PFC watchdog (PFC watchdog)
 0x4000 … 0x4FFF      stf_sch     shapers, queues and ports (Shapers)
-0x5000 … 0x5FFF      stf_cng     WRED and ECN profiles per queue (WRED and ECN)
+0x5000 … 0x5FFF      stf_cng     WRED and ECN profiles, profile per queue (WRED and ECN)
 0x6000 … 0xFFFF      stf_csr     statistics (Statistics)
 ===================  ==========  ====================================================

@@ -367,14 +367,17 @@ point k     ``i_valid[k]``, ``i_queue[k]``, ``i_depth[k]`` from stf_adm
   drop; ``o_cpy.wred`` is its U test and a drop; ``o_cpy.ecn`` the mark.
 * stf_mcr S3 reports ``mcr_evt_t.wred[l]`` with ``cpy_drop[l]`` for a copy refused by
   WRED (``CPY_WRED`` in stf_csr).
-* Verdict path per point: the 160:1 profile mux runs beside stf_adm's depth mux (128:1
-  SOP, 32:1 copies), the LFSR is shifted right by ``SLOPE`` after the mux, then one
-  17-bit compare ``MIN + (R >> SLOPE) < U`` (equal to ``R < (U − MIN) << SLOPE``) beside
-  ``U ≥ MIN`` and ``U ≥ MAX``, and the verdict flop. No failing endpoint in ``make synth
-  BUILD=reduced`` (before placement); the default build is not timed as a whole yet.
-* State: 160 profiles of 2 × ``CNT_W`` + 6 flops (5,760 in the default build), 4 × 16
-  LFSR flops. An LFSR advances at the edge ending its evaluation cycle; a seed write
-  (``csr_req_t.wr``) at the same edge wins.
+* Verdict path per point: the queue's 3-bit profile index (NQ:1, beside stf_adm's depth
+  mux), the 8:1 profile select, the LFSR shifted right by ``SLOPE``, then
+  ``U + ~MIN + ~(R >> SLOPE) + 1 ≥ 0`` (``MIN + (R >> SLOPE) < U``, equal to
+  ``R < (U − MIN) << SLOPE``) as one carry-save level and one carry chain, beside
+  ``U ≥ MIN`` and ``U ≥ MAX``, and the verdict flop. No stage is added: the verdict is
+  registered in the evaluation cycle as before, so no lag at the ports changes.
+  ``make synth-unit UNIT=stf_cng BUILD=reduced``: see the known issues for the figures.
+* State: 8 profiles of 2 × ``CNT_W`` + 6 flops, ``NUM_QUEUES`` × 3 index flops (480 in the
+  default build), 4 × 16 LFSR flops. An LFSR advances at the edge ending its evaluation
+  cycle; a seed write (``csr_req_t.wr``) at the same edge wins. A profile or index write
+  at the end of cycle w is used by evaluations from w + 1.
 * Register window: decoded from ``csr_req_t.addr`` in both phases, ``hit`` and ``rdata``
   in the setup phase, writes at ``wr``; ``err`` is never set.
 

@@ -266,20 +266,25 @@
 
 
 /* ---- WRED and ECN (stf_cng) ------------------------------------------------- */
-/* Profile per queue (unicast and multicast). Replaces ECN_TH (0x100C + 0x10q) and QCFG
- * bit 5: ECN marking at th is WRED_MIN = WRED_MAX = th, WRED_CTL = STF_WRED_CTL_ECN_EN. */
+/* Eight profiles p, shared by the queues; STF_WRED_PROF(q) selects queue q's profile.
+ * Replaces ECN_TH (0x100C + 0x10q) and QCFG bit 5: ECN marking at th is a profile with
+ * WRED_MIN = WRED_MAX = th, WRED_CTL = STF_WRED_CTL_ECN_EN. */
+#define STF_WRED_PROFILES       8u
 #define STF_WRED_TH_MASK        ((2u << STF_LOG2(STF_NUM_CELLS)) - 1u)  /* log2(NC) + 1 bits */
-#define STF_WRED_MIN(q)         (0x5000u + 0x10u * (q))
+#define STF_WRED_MIN(p)         (0x5000u + 0x10u * (p))
 #define STF_WRED_MIN_RESET      STF_WRED_TH_MASK
-#define STF_WRED_MAX(q)         (0x5004u + 0x10u * (q))
+#define STF_WRED_MAX(p)         (0x5004u + 0x10u * (p))
 #define STF_WRED_MAX_RESET      STF_WRED_TH_MASK
-#define STF_WRED_CTL(q)         (0x5008u + 0x10u * (q))
+#define STF_WRED_CTL(p)         (0x5008u + 0x10u * (p))
 #define STF_WRED_CTL_SLOPE_SHIFT 0
 #define STF_WRED_CTL_SLOPE_FIELD 0x0000000Fu  /* hit when LFSR < (U - MIN) << SLOPE */
 #define STF_WRED_CTL_WRED_EN    (1u << 4)
 #define STF_WRED_CTL_ECN_EN     (1u << 5)    /* a hit marks instead of dropping */
 #define STF_WRED_CTL_MASK       0x0000003Fu
 #define STF_WRED_CTL_RESET      0x00000000u
+#define STF_WRED_PROF(q)        (0x5800u + 4u * (q))  /* profile of queue q */
+#define STF_WRED_PROF_MASK      0x00000007u
+#define STF_WRED_PROF_RESET     0x00000000u
 
 /* LFSR of evaluation point k: 0/1 SOP of pipe 0/1, 2/3 copy lanes. Reads the state
  * (the next compared value); a write loads it, 0 loads 1. */

@@ -263,6 +263,17 @@ class stf_env;
       @(negedge sys.clk);
   endtask
 
+  // WRED and ECN: profile p (0 ... 7) and the profile a queue uses
+  task wred_profile(int p, int wmin, int wmax, bit [31:0] ctl);
+    csr_write('h5000 + 'h10 * p, wmin);
+    csr_write('h5004 + 'h10 * p, wmax);
+    csr_write('h5008 + 'h10 * p, ctl);
+  endtask
+
+  task wred_queue(int qq, int p);
+    csr_write('h5800 + 4 * qq, p);
+  endtask
+
   task csr_write(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     bit [31:0] rdata;
     bit err, ok, refuse;

@@ -1502,7 +1502,7 @@ class stf_ref_model;
     foreach (shfree_hist[h]) shfree_hist[h] = shfree();
   endfunction
   // ===================================================================== WRED and ECN
-  // Profile per queue, four 16-bit LFSRs (points 0, 1: unicast SOP decisions of pipe 0, 1;
+  // Eight profiles, a profile index per queue, four 16-bit LFSRs (points 0, 1: unicast SOP decisions of pipe 0, 1;
   // points 2, 3: copies by bitmap-bit parity). Register writes apply when the APB driver
   // ends them: tests change profiles and seeds only while nothing is evaluated.
 
@@ -1520,11 +1520,18 @@ class stf_ref_model;
   int wred_slope_evals[NUM_QUEUES], wred_slope_hits[NUM_QUEUES];  // with MIN <= U < MAX
   int wred_q_drops[NUM_QUEUES];  // unicast frames dropped WRED and copies refused by WRED
 
+  localparam int WRED_PROFILES = 8;
+
   function int wred_reg_info(int addr, output bit [31:0] mask, output bit [31:0] rst);
-    int qq = (addr - 'h5000) / 'h10;
+    int pp = (addr - 'h5000) / 'h10;
     mask = '0;
     rst  = '0;
-    if (qq >= NUM_QUEUES) return 4;  // unit window: reads 0
+    if (addr >= 'h5800) begin  // WRED_PROF[q]: [2:0] profile of queue q
+      if (addr >= 'h5800 + 4 * NUM_QUEUES) return 4;
+      mask = WRED_PROFILES - 1;
+      return 1;
+    end
+    if (pp >= WRED_PROFILES) return 4;  // unit window: reads 0
     case (addr % 'h10)
       0, 4: begin
         mask = DEPTH_MAX;
@@ -1536,11 +1543,13 @@ class stf_ref_model;
     return 1;
   endfunction
 
+  // The per-queue arrays hold the profile each queue's index selects
   function void wred_apply_regs();
     for (int qq = 0; qq < NUM_QUEUES; qq++) begin
-      bit [31:0] ctl = reg_value('h5008 + 'h10 * qq);
-      wred_min[qq] = reg_value('h5000 + 'h10 * qq);
-      wred_max[qq] = reg_value('h5004 + 'h10 * qq);
+      int pp = reg_value('h5800 + 4 * qq);
+      bit [31:0] ctl = reg_value('h5008 + 'h10 * pp);
+      wred_min[qq] = reg_value('h5000 + 'h10 * pp);
+      wred_max[qq] = reg_value('h5004 + 'h10 * pp);
       wred_slope[qq] = ctl[3:0];
       wred_en[qq] = ctl[4];
       wred_ecn_en[qq] = ctl[5];

@@ -21,6 +21,7 @@ class stf_tests_csr extends stf_test_base;
     int addrs[$];
     int unmapped[$];
     int reserved[$];
+    int wred_p[2] = '{0, 7};  // WRED profiles
     int wred_q[2] = '{0, NUM_QUEUES - 1};
     // Random pools and thresholds below move XOFF; that is not what this test checks
     env.check_xoff = 0;
@@ -123,16 +124,22 @@ class stf_tests_csr extends stf_test_base;
     end
     // WRED and ECN registers (stf_cng window): reset values, a seed of 0, a profile
     for (int k = 0; k < 4; k++) env.check_reg('h00B0 + 4 * k, 'hACE1 + k, "LFSR_SEED reset", '1);
+    foreach (wred_p[i]) begin
+      env.check_reg('h5000 + 'h10 * wred_p[i], 2 * NUM_CELLS - 1, "WRED_MIN reset", '1);
+      env.check_reg('h5004 + 'h10 * wred_p[i], 2 * NUM_CELLS - 1, "WRED_MAX reset", '1);
+      env.check_reg('h5008 + 'h10 * wred_p[i], 0, "WRED_CTL reset", '1);
+      env.csr_write('h5000 + 'h10 * wred_p[i], 32'hFFFF_0000 | (17 + i));
+      env.csr_write('h5008 + 'h10 * wred_p[i], 32'hFFFF_FFF0 | i);
+      env.check_reg('h5000 + 'h10 * wred_p[i], 17 + i, "WRED_MIN read back", '1);
+      env.check_reg('h5008 + 'h10 * wred_p[i], 32'h30 | i, "WRED_CTL read back", '1);
+      env.csr_write('h5000 + 'h10 * wred_p[i], 2 * NUM_CELLS - 1);
+      env.csr_write('h5008 + 'h10 * wred_p[i], 0);
+    end
     foreach (wred_q[i]) begin
-      env.check_reg('h5000 + 'h10 * wred_q[i], 2 * NUM_CELLS - 1, "WRED_MIN reset", '1);
-      env.check_reg('h5004 + 'h10 * wred_q[i], 2 * NUM_CELLS - 1, "WRED_MAX reset", '1);
-      env.check_reg('h5008 + 'h10 * wred_q[i], 0, "WRED_CTL reset", '1);
-      env.csr_write('h5000 + 'h10 * wred_q[i], 32'hFFFF_0000 | (17 + i));
-      env.csr_write('h5008 + 'h10 * wred_q[i], 32'hFFFF_FFF0 | i);
-      env.check_reg('h5000 + 'h10 * wred_q[i], 17 + i, "WRED_MIN read back", '1);
-      env.check_reg('h5008 + 'h10 * wred_q[i], 32'h30 | i, "WRED_CTL read back", '1);
-      env.csr_write('h5000 + 'h10 * wred_q[i], 2 * NUM_CELLS - 1);
-      env.csr_write('h5008 + 'h10 * wred_q[i], 0);
+      env.check_reg('h5800 + 4 * wred_q[i], 0, "WRED_PROF reset", '1);
+      env.csr_write('h5800 + 4 * wred_q[i], 32'hFFFF_FFF8 | (5 + i));
+      env.check_reg('h5800 + 4 * wred_q[i], 5 + i, "WRED_PROF read back", '1);
+      env.csr_write('h5800 + 4 * wred_q[i], 0);
     end
     env.csr_write('h00B8, 0);
     env.check_reg('h00B8, 1, "LFSR_SEED[2] after writing 0", '1);
@@ -154,7 +161,7 @@ class stf_tests_csr extends stf_test_base;
     env.csr_write('h0000, 32'h0);
     env.check_reg('h0000, 32'h5354_4D01, "ID after a write", '1);
     // Reserved addresses read 0 without PSLVERR; unmapped addresses set PSLVERR
-    reserved = '{'h0400, 'h04FC, 'h4000, 'h500C, 'h5000 + 'h10 * NUM_QUEUES};
+    reserved = '{'h0400, 'h04FC, 'h4000, 'h500C, 'h5080, 'h57FC, 'h5800 + 4 * NUM_QUEUES};
     foreach (reserved[i]) env.check_reg(reserved[i], 0, "reserved address", '1);
     unmapped = '{
         'h003C,

@@ -132,11 +132,12 @@ class stf_tests_mcx extends stf_test_base;
     env.final_checks();
   endtask
 
-  // The former "ECN enable, ECN_TH = th" as a WRED and ECN profile
+  // The former "ECN enable, ECN_TH = th" as a WRED and ECN profile (one of profiles
+  // 1 ... 7, shared by the queues given the same threshold)
   task ecn_profile(int qq, int th);
-    env.csr_write('h5000 + 'h10 * qq, th);
-    env.csr_write('h5004 + 'h10 * qq, th);
-    env.csr_write('h5008 + 'h10 * qq, 32'h20);
+    int p = 1 + th % 7;
+    env.wred_profile(p, th, th, 32'h20);
+    env.wred_queue(qq, p);
   endtask
 
   // Every frame to two ports, so that two copies a cycle leave replication at line rate

@@ -143,9 +143,8 @@ class stf_tests_sched extends stf_test_base;
     int port_x = 1;
     int q = env.model.uc_queue(port_x, 0);
     int marked = 0;
-    env.csr_write('h5000 + 'h10 * q, 40);  // WRED_MIN, cells
-    env.csr_write('h5004 + 'h10 * q, 40);  // WRED_MAX: mark from 40 cells up
-    env.csr_write('h5008 + 'h10 * q, 32'h20);  // WRED_CTL: ECN_EN
+    env.wred_profile(1, 40, 40, 32'h20);  // MIN = MAX: mark from 40 cells up, ECN_EN
+    env.wred_queue(q, 1);
     foreach (env.igdrv[p]) begin
       int src = p * PORTS_PER_PIPE + 2;
       set_load(src, 100);

@@ -67,7 +67,8 @@ class stf_soak_cfg;
     end
     foreach (ecn[i]) begin
       ecn[i] = urange(0, 99) < ecn_pct;
-      ecn_th[i] = urange(4, 160);
+      // Queue i marks by WRED profile 1 + i mod 7: the queues of a profile share its threshold
+      ecn_th[i] = (i < 7) ? urange(4, 160) : ecn_th[i%7];
     end
     ll_pool = NUM_CELLS * ll_pool_pct / 100;
     hr_pool = NUM_CELLS * hr_pool_pct / 100;
@@ -110,9 +111,8 @@ class stf_soak_cfg;
       if (uc) env.csr_write('h1004 + 'h10 * qq, qmin[qq]);
       env.csr_write('h1008 + 'h10 * qq, quantum[qq]);
       if (ecn_on) begin  // marked from ecn_th up: WRED_MIN = WRED_MAX, ECN_EN
-        env.csr_write('h5000 + 'h10 * qq, ecn_th[qq]);
-        env.csr_write('h5004 + 'h10 * qq, ecn_th[qq]);
-        env.csr_write('h5008 + 'h10 * qq, 32'h20);
+        env.wred_profile(1 + qq % 7, ecn_th[qq], ecn_th[qq], 32'h20);
+        env.wred_queue(qq, 1 + qq % 7);
       end
     end
     write_feature_regs(env);

@@ -1,5 +1,6 @@
 // Top-level tests: WRED and ECN profiles under overload: drop, mark, slopes, MIN = MAX and
-// MIN > MAX on unicast queues of both pipes and on multicast queues, a lossless queue.
+// MIN > MAX on unicast queues of both pipes and on multicast queues, a lossless queue, one
+// profile shared by a unicast and a multicast queue.
 
 class stf_tests_wred extends stf_test_base;
   localparam int CTL_ECN = 32'h20, CTL_WRED = 32'h10;
@@ -7,6 +8,7 @@ class stf_tests_wred extends stf_test_base;
   // One profiled queue: what the test sets and what it must see
   typedef struct {
     int qq;
+    int pr;  // profile 0 ... 7
     int wmin, wmax;
     bit [31:0] ctl;
     string what;
@@ -26,17 +28,17 @@ class stf_tests_wred extends stf_test_base;
     endcase
   endtask
 
-  task set_profile(int qq, int wmin, int wmax, bit [31:0] ctl, string what);
+  task set_profile(int qq, int pr, int wmin, int wmax, bit [31:0] ctl, string what);
     profile_t p;
     p.qq = qq;
+    p.pr = pr;
     p.wmin = wmin;
     p.wmax = wmax;
     p.ctl = ctl;
     p.what = what;
     profiles.push_back(p);
-    env.csr_write('h5000 + 'h10 * qq, wmin);
-    env.csr_write('h5004 + 'h10 * qq, wmax);
-    env.csr_write('h5008 + 'h10 * qq, ctl);
+    env.wred_profile(pr, wmin, wmax, ctl);
+    env.wred_queue(qq, pr);
   endtask
 
   // Lossy overload onto ports A (pipe 0) and B (pipe 1), unicast TC 0 and 7 and copies,
@@ -65,19 +67,26 @@ class stf_tests_wred extends stf_test_base;
     for (int k = 0; k < 4; k++)
       env.check_reg('h00B0 + 4 * k, seed[k], $sformatf("LFSR_SEED[%0d] written", k), '1);
     // Unicast: slopes, MIN = MAX, MIN > MAX (hit from MIN up), a lossless drop profile
-    set_profile(env.model.uc_queue(port_a, 0), 16, 160, CTL_WRED | 9, "unicast drop, slope 9");
-    set_profile(env.model.uc_queue(port_a, 7), 8, 64, CTL_ECN | 11, "unicast mark, slope 11");
-    set_profile(env.model.uc_queue(port_b, 0), 40, 40, CTL_WRED, "unicast drop, MIN = MAX");
-    set_profile(env.model.uc_queue(port_b, 7), 60, 20, CTL_ECN | CTL_WRED | 4,
+    // Profile 0 stays at its reset value: every other queue is never hit. Profiles 2 and 6
+    // are each shared by a unicast and a multicast queue.
+    set_profile(env.model.uc_queue(port_a, 0), 1, 16, 160, CTL_WRED | 9, "unicast drop, slope 9");
+    set_profile(env.model.uc_queue(port_a, 7), 2, 8, 64, CTL_ECN | 11, "unicast mark, slope 11");
+    set_profile(env.model.uc_queue(port_b, 0), 6, 36, 36, CTL_WRED, "unicast drop, MIN = MAX");
+    set_profile(env.model.uc_queue(port_b, 7), 3, 60, 20, CTL_ECN | CTL_WRED | 4,
                 "unicast mark, MIN > MAX");
-    set_profile(env.model.uc_queue(port_c, ll_tc), 8, 24, CTL_WRED | 12,
+    set_profile(env.model.uc_queue(port_c, ll_tc), 4, 8, 24, CTL_WRED | 12,
                 "lossless, drop profile");
     // Multicast queues of A and B (TC 0 and 7 map to the two queues of a port)
-    set_profile(env.model.mc_queue(port_a, 0), 4, 120, CTL_WRED | 10, "copies drop, slope 10");
-    set_profile(env.model.mc_queue(port_a, 7), 24, 24, CTL_ECN, "copies mark, MIN = MAX");
-    set_profile(env.model.mc_queue(port_b, 0), 32, 32, CTL_WRED, "copies drop, MIN = MAX");
-    set_profile(env.model.mc_queue(port_b, 7), 0, 200, CTL_ECN | CTL_WRED | 8,
+    set_profile(env.model.mc_queue(port_a, 0), 5, 4, 120, CTL_WRED | 10, "copies drop, slope 10");
+    set_profile(env.model.mc_queue(port_a, 7), 2, 8, 64, CTL_ECN | 11,
+                "copies mark, slope 11 (profile of a unicast queue)");
+    set_profile(env.model.mc_queue(port_b, 0), 6, 36, 36, CTL_WRED,
+                "copies drop, MIN = MAX (profile of a unicast queue)");
+    set_profile(env.model.mc_queue(port_b, 7), 7, 0, 200, CTL_ECN | CTL_WRED | 8,
                 "copies mark, slope 8");
+    foreach (profiles[i])
+      env.check_reg('h5800 + 4 * profiles[i].qq, profiles[i].pr,
+                    $sformatf("WRED_PROF[%0d]", profiles[i].qq), '1);
     // The marking unicast queues at alpha 1/8: their depth stays near SHFREE / 8
     env.csr_write('h1000 + 'h10 * env.model.uc_queue(port_a, 7), 32'hD);
     env.csr_write('h1000 + 'h10 * env.model.uc_queue(port_b, 7), 32'hD);

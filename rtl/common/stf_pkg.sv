@@ -799,7 +799,9 @@ package stf_pkg;
 
   typedef logic [LFSR_W-1:0] lfsr_t;
 
-  // Per-queue profile
+  // WRED profile: eight shared, a profile index per queue
+  localparam int WRED_PROFILES = 8;
+  localparam int WRED_PROF_W = $clog2(WRED_PROFILES);
   typedef struct packed {
     cnt_t min_th;
     cnt_t max_th;

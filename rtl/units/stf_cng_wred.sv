@@ -1,5 +1,6 @@
-// WRED and ECN verdicts: per-queue profiles, one LFSR per evaluation point, and the
-// profile and seed registers (interface specification, "WRED and ECN").
+// WRED and ECN verdicts: eight shared profiles, a profile index per queue, one LFSR per
+// evaluation point, and the profile, index and seed registers (interface specification,
+// "WRED and ECN").
 
 module stf_cng_wred
   import stf_pkg::*;
@@ -13,23 +14,24 @@ module stf_cng_wred
     // Verdicts, registered: the cycle after the evaluation
     output logic     [CNG_POINTS-1:0] o_mark,
     output logic     [CNG_POINTS-1:0] o_drop,
-    // Register window: profiles 0x5000 + 0x10q, seeds 0x00B0 + 4k
+    // Register window: profiles 0x5000 + 0x10p, indices 0x5800 + 4q, seeds 0x00B0 + 4k
     input  csr_req_t                  i_csr_req,
     output csr_rsp_t                  o_csr_rsp
 );
 
   localparam logic [15:0] A_SEED_BASE = 16'h00B0;
-  localparam logic [3:0] A_PROF_PAGE = 4'h5;
-  localparam int REG_MIN = 0;  // word offsets in a queue's 16-byte profile block
+  localparam logic [3:0] A_WRED_PAGE = 4'h5;
+  localparam int REG_MIN = 0;  // word offsets in a profile's 16-byte block
   localparam int REG_MAX = 1;
   localparam int REG_CTL = 2;
   localparam int PT_W = $clog2(CNG_POINTS);
-  localparam int SUM_W = ((CNT_W > LFSR_W) ? CNT_W : LFSR_W) + 1;
+  localparam int SUM_W = ((CNT_W > LFSR_W) ? CNT_W : LFSR_W) + 1;  // min + (R >> slope)
   localparam int CTL_W = SLOPE_W + 2;
   localparam int CTL_WRED_EN = SLOPE_W;
   localparam int CTL_ECN_EN = SLOPE_W + 1;
+  localparam int QIDX_W = 9;  // queue field of the index block, address bits [10:2]
 
-  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [WRED_PROF_W-1:0] prof_idx_t;
 
   // x^16 + x^14 + x^13 + x^11 + 1, shifting toward the MSB
   function automatic lfsr_t lfsr_step(input lfsr_t s);
@@ -43,26 +45,33 @@ module stf_cng_wred
     return v;
   endfunction
 
-  wred_prof_t [NUM_QUEUES-1:0] prof_r;
-  lfsr_t      [CNG_POINTS-1:0] lfsr_r;
+  wred_prof_t [WRED_PROFILES-1:0] prof_r;
+  prof_idx_t  [   NUM_QUEUES-1:0] pidx_r;
+  lfsr_t      [   CNG_POINTS-1:0] lfsr_r;
 
   // ---------------------------------------------------------------------------
   // Register window: decoded from the address in both phases, answered in setup
   // ---------------------------------------------------------------------------
-  logic                        prof_sel;
-  logic                        seed_sel;
-  queue_t                      reg_queue;
-  logic       [           1:0] reg_word;
-  logic       [      PT_W-1:0] reg_point;
-  logic       [          31:0] reg_rdata;
-  wred_prof_t                  reg_prof;
+  logic                   prof_sel;
+  logic                   pidx_sel;
+  logic                   seed_sel;
+  prof_idx_t              reg_prof_idx;
+  logic      [QIDX_W-1:0] reg_queue;
+  logic      [       1:0] reg_word;
+  logic      [  PT_W-1:0] reg_point;
+  logic      [      31:0] reg_rdata;
+  wred_prof_t             reg_prof;
 
-  assign reg_queue = queue_t'(i_csr_req.addr[4+:QUEUE_W]);
+  assign reg_prof_idx = prof_idx_t'(i_csr_req.addr[4+:WRED_PROF_W]);
+  assign reg_queue = i_csr_req.addr[2+:QIDX_W];
   assign reg_word = i_csr_req.addr[3:2];
   assign reg_point = i_csr_req.addr[2+:PT_W];
-  assign reg_prof = prof_r[reg_queue];
-  assign prof_sel  = (i_csr_req.addr[15:12] == A_PROF_PAGE) &&
-      (int'(i_csr_req.addr[11:4]) < NUM_QUEUES) && (int'(reg_word) <= REG_CTL);
+  assign reg_prof = prof_r[reg_prof_idx];
+  // Profiles 0x5000 ... 0x507F, indices 0x5800 + 4q
+  assign prof_sel  = (i_csr_req.addr[15:12] == A_WRED_PAGE) && (i_csr_req.addr[11] == 1'b0) &&
+      (int'(i_csr_req.addr[10:4]) < WRED_PROFILES) && (int'(reg_word) <= REG_CTL);
+  assign pidx_sel  = (i_csr_req.addr[15:12] == A_WRED_PAGE) && (i_csr_req.addr[11] == 1'b1) &&
+      (int'(reg_queue) < NUM_QUEUES);
   assign seed_sel  = (i_csr_req.addr[15:4] == A_SEED_BASE[15:4]) &&
       (int'(i_csr_req.addr[3:2]) < CNG_POINTS);
 
@@ -70,6 +79,8 @@ module stf_cng_wred
     reg_rdata = '0;
     if (seed_sel) begin
       reg_rdata = 32'(lfsr_r[reg_point]);
+    end else if (pidx_sel) begin
+      reg_rdata = 32'(pidx_r[reg_queue]);
     end else if (prof_sel) begin
       unique case (int'(reg_word))
         REG_MIN: reg_rdata = 32'(reg_prof.min_th);
@@ -79,17 +90,19 @@ module stf_cng_wred
     end
   end
 
-  assign o_csr_rsp.hit   = i_csr_req.setup && (prof_sel || seed_sel);
+  assign o_csr_rsp.hit   = i_csr_req.setup && (prof_sel || pidx_sel || seed_sel);
   assign o_csr_rsp.err   = 1'b0;  // every value is taken
   assign o_csr_rsp.rdata = o_csr_rsp.hit ? reg_rdata : '0;
 
   // Writes in the access phase
   logic                   prof_wr;
+  logic                   pidx_wr;
   logic  [CNG_POINTS-1:0] seed_wr;
   logic  [          31:0] wr_value;
   lfsr_t                  seed_value;
 
   assign prof_wr = i_csr_req.wr && prof_sel;
+  assign pidx_wr = i_csr_req.wr && pidx_sel;
   assign wr_value = merge(reg_rdata, i_csr_req.wdata, i_csr_req.strb);
   assign seed_value = (lfsr_t'(wr_value) == '0) ? lfsr_t'(1) : lfsr_t'(wr_value);  // never 0
 
@@ -100,31 +113,45 @@ module stf_cng_wred
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        prof_r[q].min_th  <= '1;
-        prof_r[q].max_th  <= '1;
-        prof_r[q].slope   <= '0;
-        prof_r[q].wred_en <= 1'b0;
-        prof_r[q].ecn_en  <= 1'b0;
+      for (int p = 0; p < WRED_PROFILES; p++) begin
+        prof_r[p].min_th  <= '1;
+        prof_r[p].max_th  <= '1;
+        prof_r[p].slope   <= '0;
+        prof_r[p].wred_en <= 1'b0;
+        prof_r[p].ecn_en  <= 1'b0;
       end
     end else if (prof_wr) begin
       unique case (int'(reg_word))
-        REG_MIN: prof_r[reg_queue].min_th <= cnt_t'(wr_value);
-        REG_MAX: prof_r[reg_queue].max_th <= cnt_t'(wr_value);
+        REG_MIN: prof_r[reg_prof_idx].min_th <= cnt_t'(wr_value);
+        REG_MAX: prof_r[reg_prof_idx].max_th <= cnt_t'(wr_value);
         default: begin
-          prof_r[reg_queue].slope   <= wr_value[SLOPE_W-1:0];
-          prof_r[reg_queue].wred_en <= wr_value[CTL_WRED_EN];
-          prof_r[reg_queue].ecn_en  <= wr_value[CTL_ECN_EN];
+          prof_r[reg_prof_idx].slope   <= wr_value[SLOPE_W-1:0];
+          prof_r[reg_prof_idx].wred_en <= wr_value[CTL_WRED_EN];
+          prof_r[reg_prof_idx].ecn_en  <= wr_value[CTL_ECN_EN];
         end
       endcase
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pidx_r <= '0;
+    end else if (pidx_wr) begin
+      pidx_r[reg_queue] <= prof_idx_t'(wr_value);
+    end
+  end
+
   // ---------------------------------------------------------------------------
-  // Verdicts. R < (U - min) << slope is evaluated as min + (R >> slope) < U (exact),
-  // so the shift runs beside the depth mux and one compare follows it.
+  // Verdicts. R < (U - min) << slope is evaluated as min + (R >> slope) < U (exact), as
+  // U + ~min + ~(R >> slope) + 1 >= 0: one carry-save level and one carry chain after the
+  // 8:1 profile select and the shift, so no add precedes the compare.
   // ---------------------------------------------------------------------------
+  typedef logic [SUM_W:0] diff_t;  // signed: U - min - (R >> slope) - 1
+
+  prof_idx_t  [CNG_POINTS-1:0] qprof;
   wred_prof_t [CNG_POINTS-1:0] prof;
+  lfsr_t      [CNG_POINTS-1:0] r_shift;
+  diff_t      [CNG_POINTS-1:0] rand_diff;
   logic       [CNG_POINTS-1:0] hit;
   logic       [CNG_POINTS-1:0] mark;
   logic       [CNG_POINTS-1:0] drop;
@@ -132,12 +159,14 @@ module stf_cng_wred
   logic       [CNG_POINTS-1:0] drop_r;
 
   always_comb begin
-    sum_t level;  // min + (R >> slope)
     for (int k = 0; k < CNG_POINTS; k++) begin
-      prof[k] = prof_r[i_queue[k]];
-      level = sum_t'(prof[k].min_th) + sum_t'(lfsr_t'(lfsr_r[k] >> prof[k].slope));
+      qprof[k] = pidx_r[i_queue[k]];
+      prof[k] = prof_r[qprof[k]];
+      r_shift[k] = lfsr_r[k] >> prof[k].slope;
+      rand_diff[k] = diff_t'(i_depth[k]) + ~diff_t'(prof[k].min_th) + ~diff_t'(r_shift[k]) +
+          diff_t'(1);
       hit[k] = (i_depth[k] >= prof[k].min_th) &&
-          ((i_depth[k] >= prof[k].max_th) || (sum_t'(i_depth[k]) > level));
+          ((i_depth[k] >= prof[k].max_th) || !rand_diff[k][SUM_W]);
       mark[k] = i_valid[k] && hit[k] && prof[k].ecn_en;
       drop[k] = i_valid[k] && hit[k] && !prof[k].ecn_en && prof[k].wred_en;
     end
@@ -172,6 +201,9 @@ module stf_cng_wred
   if (CNT_W > LFSR_W) begin : g_width_check
     $error("stf_cng_wred: depth wider than the LFSR compare");
   end
+  if (NUM_QUEUES > 2 ** QIDX_W) begin : g_index_check
+    $error("stf_cng_wred: queues beyond the index block");
+  end
 
   for (genvar k = 0; k < CNG_POINTS; k++) begin : g_assert
     a_lfsr_nonzero :
@@ -200,7 +232,8 @@ module stf_cng_wred
       i_valid[k] |-> int'(i_queue[k]) < NUM_QUEUES);
   end
   a_one_write_target :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(prof_wr && seed_wr != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({prof_wr, pidx_wr, seed_wr != '0}));
 `endif
 
 endmodule

@@ -6,6 +6,7 @@ module tb_stf_cng_wred;
 
   localparam int CYCLES = 20000;
   localparam int HOT_QUEUES = 6;  // queues the random phase uses, so profiles get reused
+  localparam int PROFILES = 8;
   localparam int TH_MAX = (1 << CNT_W) - 1;
 
   logic clk = 1'b0;
@@ -33,9 +34,10 @@ module tb_stf_cng_wred;
   );
 
   // Model state
-  int unsigned m_min[NUM_QUEUES];
-  int unsigned m_max[NUM_QUEUES];
-  int unsigned m_ctl[NUM_QUEUES];  // {ECN_EN, WRED_EN, SLOPE[4]}
+  int unsigned m_min[PROFILES];
+  int unsigned m_max[PROFILES];
+  int unsigned m_ctl[PROFILES];  // {ECN_EN, WRED_EN, SLOPE[4]}
+  int unsigned m_pidx[NUM_QUEUES];  // profile of each queue
   int unsigned m_lfsr[CNG_POINTS];
 
   int fails;
@@ -47,10 +49,11 @@ module tb_stf_cng_wred;
   endfunction
 
   // Verdict of the specification's tables: 0 nothing, 1 mark, 2 drop
-  function automatic int verdict(int unsigned q, int unsigned u, int unsigned r, output bit in_rand,
-                                 output bit rand_hit);
+  function automatic int verdict(int unsigned qq, int unsigned u, int unsigned r,
+                                 output bit in_rand, output bit rand_hit);
     longint unsigned span;
     bit hit;
+    int unsigned q = m_pidx[qq];
     int unsigned slope = m_ctl[q] & 32'hF;
     bit wred_en = m_ctl[q][4];
     bit ecn_en = m_ctl[q][5];
@@ -96,7 +99,8 @@ module tb_stf_cng_wred;
     int unsigned q = (addr - 32'h5000) >> 4;
     hit = 1;
     if (addr >= 32'h00B0 && addr <= 32'h00BC) return m_lfsr[(addr-32'h00B0)>>2];
-    if (addr >= 32'h5000 && addr <= 32'h5FFF && q < NUM_QUEUES) begin
+    if (addr >= 32'h5800 && addr < 32'h5800 + 4 * NUM_QUEUES) return m_pidx[(addr-32'h5800)>>2];
+    if (addr >= 32'h5000 && addr <= 32'h5FFF && q < PROFILES) begin
       case (addr[3:2])
         0: return m_min[q];
         1: return m_max[q];
@@ -118,6 +122,8 @@ module tb_stf_cng_wred;
     if (addr < 32'h5000) begin
       v = v & 32'hFFFF;
       m_lfsr[(addr-32'h00B0)>>2] = (v == 0) ? 1 : v;
+    end else if (addr >= 32'h5800) begin
+      m_pidx[(addr-32'h5800)>>2] = v & (PROFILES - 1);
     end else begin
       case (addr[3:2])
         0: m_min[q] = v & TH_MAX;
@@ -145,7 +151,7 @@ module tb_stf_cng_wred;
   endtask
 
   // A random profile: spans from one cell to past the depths driven, some degenerate
-  function automatic void random_profile(int unsigned q, output int unsigned min_v,
+  function automatic void random_profile(output int unsigned min_v,
                                          output int unsigned max_v, output int unsigned ctl);
     min_v = $urandom_range(0, 300);
     case ($urandom_range(0, 3))
@@ -165,11 +171,12 @@ module tb_stf_cng_wred;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_stf_cng_wred: seed %0d, %0d queues", seed, NUM_QUEUES);
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      m_min[q] = TH_MAX;
-      m_max[q] = TH_MAX;
-      m_ctl[q] = 0;
+    for (int p = 0; p < PROFILES; p++) begin
+      m_min[p] = TH_MAX;
+      m_max[p] = TH_MAX;
+      m_ctl[p] = 0;
     end
+    for (int q = 0; q < NUM_QUEUES; q++) m_pidx[q] = 0;
     for (int k = 0; k < CNG_POINTS; k++) m_lfsr[k] = 32'hACE1 + k;
     valid = '0;
     queue = '0;
@@ -185,8 +192,12 @@ module tb_stf_cng_wred;
     check_read(32'h5004);
     check_read(32'h5008);
     check_read(32'h500C);
-    check_read(32'h5000 + 16 * (NUM_QUEUES - 1) + 8);
-    check_read(32'h5000 + 16 * NUM_QUEUES);
+    check_read(32'h5000 + 16 * (PROFILES - 1) + 8);
+    check_read(32'h5000 + 16 * PROFILES);
+    check_read(32'h5800);
+    check_read(32'h5800 + 4 * (NUM_QUEUES - 1));
+    check_read(32'h5800 + 4 * NUM_QUEUES);
+    check_read(32'h57FC);
     check_read(32'h00C0);
     check_read(32'h1000);
 
@@ -199,16 +210,21 @@ module tb_stf_cng_wred;
     check_read(32'h5010);
     do_write(32'h5018, 32'hFFFF_FFFF);
     check_read(32'h5018);
+    do_write(32'h5800 + 4 * (NUM_QUEUES - 1), 32'hFFFF_FFFF);
+    check_read(32'h5800 + 4 * (NUM_QUEUES - 1));
+    do_write(32'h5804, 32'h0000_0105, 4'b0010);  // strobe off the field: nothing written
+    check_read(32'h5804);
 
     for (int i = 0; i < HOT_QUEUES; i++) hot[i] = $urandom_range(0, NUM_QUEUES - 1);
     hot[0] = NUM_QUEUES - 1;
-    for (int i = 0; i < HOT_QUEUES; i++) begin
+    for (int p = 0; p < PROFILES; p++) begin
       int unsigned a, b, c;
-      random_profile(hot[i], a, b, c);
-      do_write(32'h5000 + 16 * hot[i], a);
-      do_write(32'h5004 + 16 * hot[i], b);
-      do_write(32'h5008 + 16 * hot[i], c);
+      random_profile(a, b, c);
+      do_write(32'h5000 + 16 * p, a);
+      do_write(32'h5004 + 16 * p, b);
+      do_write(32'h5008 + 16 * p, c);
     end
+    for (int i = 0; i < HOT_QUEUES; i++) do_write(32'h5800 + 4 * hot[i], $urandom_range(0, 7));
 
     // Random evaluations on all points, with register writes landing among them
     begin
@@ -239,26 +255,31 @@ module tb_stf_cng_wred;
           csr_req.strb = csr_strb;
           csr_step = 2;
         end else if ($urandom_range(0, 15) == 0) begin
-          int unsigned q, a, b, c;
-          q = hot[$urandom_range(0, HOT_QUEUES - 1)];
-          random_profile(q, a, b, c);
+          int unsigned q, pr, a, b, c;
+          q  = hot[$urandom_range(0, HOT_QUEUES - 1)];
+          pr = $urandom_range(0, PROFILES - 1);
+          random_profile(a, b, c);
           csr_strb = 4'hF;
-          case ($urandom_range(0, 3))
+          case ($urandom_range(0, 4))
             0: begin
               csr_addr = 32'h00B0 + 4 * $urandom_range(0, CNG_POINTS - 1);
               csr_data = ($urandom_range(0, 7) == 0) ? 0 : $urandom_range(0, 65535);
             end
             1: begin
-              csr_addr = 32'h5000 + 16 * q;
+              csr_addr = 32'h5000 + 16 * pr;
               csr_data = a;
             end
             2: begin
-              csr_addr = 32'h5004 + 16 * q;
+              csr_addr = 32'h5004 + 16 * pr;
               csr_data = b;
             end
-            default: begin
-              csr_addr = 32'h5008 + 16 * q;
+            3: begin
+              csr_addr = 32'h5008 + 16 * pr;
               csr_data = c;
+            end
+            default: begin
+              csr_addr = 32'h5800 + 4 * q;  // the queue moves to another profile
+              csr_data = $urandom_range(0, 15);
             end
           endcase
           csr_req.setup = 1'b1;
@@ -275,7 +296,7 @@ module tb_stf_cng_wred;
           int unsigned q, lo, u;
           bit in_rand, rand_hit;
           q = hot[$urandom_range(0, HOT_QUEUES - 1)];
-          lo = (m_min[q] < m_max[q]) ? m_min[q] : m_max[q];
+          lo = (m_min[m_pidx[q]] < m_max[m_pidx[q]]) ? m_min[m_pidx[q]] : m_max[m_pidx[q]];
           u = lo + $urandom_range(0, 450);
           if ($urandom_range(0, 9) == 0) u = $urandom_range(0, TH_MAX);
           if (u > TH_MAX) u = TH_MAX;
@@ -305,11 +326,12 @@ module tb_stf_cng_wred;
       csr_req = '0;
     end
     for (int k = 0; k < CNG_POINTS; k++) check_read(32'h00B0 + 4 * k);
-    for (int i = 0; i < HOT_QUEUES; i++) begin
-      check_read(32'h5000 + 16 * hot[i]);
-      check_read(32'h5004 + 16 * hot[i]);
-      check_read(32'h5008 + 16 * hot[i]);
+    for (int p = 0; p < PROFILES; p++) begin
+      check_read(32'h5000 + 16 * p);
+      check_read(32'h5004 + 16 * p);
+      check_read(32'h5008 + 16 * p);
     end
+    for (int i = 0; i < HOT_QUEUES; i++) check_read(32'h5800 + 4 * hot[i]);
 
     $display("evaluations %0d: marks %0d, drops %0d, between MIN and MAX hit %0d missed %0d",
              n_eval, n_mark, n_drop, n_rand_hit, n_rand_miss);
