@@ -431,3 +431,16 @@ is the directed test of the design.
        memories").
      - ``qm_one_bank`` (seeds 1, 2; peak 22 on seed 2, 20 on seed 1); assertion
        ``a_no_overflow`` in ``stf_qm_wq``.
+   * - 47
+     - Shaper RATE/BURST table, two buckets a row (default 44 rows): at the last even
+       slot of the buckets (86) the wheel fetches row 44, past the table; at slot 87 it
+       becomes the current row, so slots 0 and 1 after the wrap would refill from a
+       wrong RATE and BURST.
+     - minor
+     - None needed: the row index counts wheel slots modulo K (a power of two, at least
+       NB) and wraps at K / 2 rows, not at NB / 2; rows past NB / 2 are the idle slots
+       and the read port returns the reset (unlimited) row for them, never an undefined
+       one; the row for slots 0 and 1 is fetched at slot K − 2 or K − 1.
+     - Assertions ``a_rb_cur_fresh``, ``a_rb_nxt_fresh`` (held rows equal the table's,
+       every cycle, across the wrap), ``a_rb_fetch_in_time``; ``tb_stf_sch_shp`` seeds
+       1, 2 with rates on every bucket and back-to-back register accesses.

@@ -178,6 +178,19 @@ Targets missed or not yet measured
   ``stf_mcr``; not yet reworked.
 * Timing is before placement only: no wire load, no clock tree, no hold check, no fast
   corner; ``make pnr`` is not built.
+* ``stf_cng`` cells, 15 k reduced: missed. ``make synth-unit UNIT=stf_cng BUILD=reduced``:
+  18,109 cells (35,014 in ``make synth BUILD=reduced`` before the shared WRED profiles),
+  of which ``stf_cng_wred`` 7,436 and ``stf_cng_wd`` 10,571: the watchdog's timer and
+  storm TC per unicast queue are flops with their own compares, not reworked. 445 pins;
+  worst slack +392.9 ps, no failing endpoint. The default build (30 k) is not measured.
+* ``stf_sch`` cells, 20 k reduced per pipe: missed. ``make synth-unit UNIT=stf_sch
+  BUILD=reduced PIPE=0``: 29,092 cells (38,981 a pipe in ``make synth BUILD=reduced``
+  before the DWRR and RATE/BURST rework), of which ``stf_sch_shp`` 20,784; 1,125 pins
+  (4,651 before the narrowed ports); worst slack +144.0 ps (``i_storm`` to
+  ``o_deq_queue``, a port-to-port path), no failing endpoint.
+  T of every bucket stays in flops with a refill lane and two charge lanes (NB:1 reads
+  and a per-bucket write select); a token table is the next step. The default build
+  (40 k) is not measured.
 
 Weaknesses
 ----------

@@ -213,6 +213,25 @@ stf_rd drain context    ``stf_rd_wd``: one frame (``rd_wd_frame_t``) from its jo
                         ``drain_len``. A bad link word ends the frame there (the rest leaks).
 ======================  =====================================================================
 
+Scheduler (stf_sch)
+-------------------
+
+* Inputs: only this pipe's queues, as ``[PPP][QA]`` (queue k of local port i: unicast
+  k < QPP, then the two multicast queues), and of each head only ``len`` and ``tc``;
+  ``i_storm`` as ``[PPP][QPP]``. ``stf_top`` slices ``o_q_ready``, ``o_q_nonempty`` and
+  ``o_q_head`` of stf_qm per pipe; stf_cng gets ``ready``, ``lossless`` and ``tc`` of
+  the unicast queues.
+* DWRR per port evaluates one queue a cycle, the one at the pointer ``dw_ptr_r``: its
+  deficit is read from the port's deficit table (QA × 17 bits, a flop array, one read
+  port addressed by the pointer register, one write port). In the round and head known:
+  the head fits (choice) or the visit adds ``QUANTUM`` and moves the pointer on; out of
+  the round: the pointer moves, in that cycle, to the next queue in the round (no
+  deficit access). A DWRR dequeue is of the pointer's queue (the pointer stays on a
+  choice, ``a_deq_at_ptr``), so its charge uses the same read; a visit needs the port
+  active, which it is not in its dequeue cycle, so one write a cycle. The next cycle's
+  read sees the write (no forwarding). SP choice, eligibility and the choice register
+  are as before: choice at d − 1, dequeue at d.
+
 Shapers (stf_sch, stf_sch_shp)
 ------------------------------
 
@@ -244,6 +263,16 @@ d + 3   the port's next choice sees the new T (``stf_sch`` holds the port for
 * Three adders per pipe on T (refill, queue charge, port charge) and stage A's sums; no
   adder per bucket. The wheel slot counter and a (port, queue, phase) counter run
   together, so stage A's meeting test is a small equality, not an index computation.
+* RATE and BURST sit in a table of two buckets a row (NB / 2 rows × 80 bits: 3,520 bits
+  default, 1,120 reduced, so a plain flop array with reset, one read port, one write
+  port); the unlimited flags and T stay in flops. The wheel holds the row of slots 2j,
+  2j + 1 in ``rb_cur_r`` and fetches row j + 1 into ``rb_nxt_r`` in either cycle of that
+  pair that no register access takes: an APB setup phase (the only cycle a RATE or BURST
+  access reads, for its answer or its strobe merge, kept in ``rb_old_r``) is always
+  followed by its access phase, so one of the two is free (``a_rb_fetch_in_time``). A
+  write at the end of cycle w updates the table and every held row, so stage A at w + 1
+  uses it (``a_rb_cur_fresh``, ``a_rb_nxt_fresh``). Rows past NB / 2 are idle slots and
+  read as unlimited; the row index wraps with the wheel (K a power of two).
 * Registers answer in the setup phase from ``i_csr_req.addr`` (combinational mux);
   writes apply at ``i_csr_req.wr``. Both pipes store ``SHP_OVERHEAD``, pipe 0 answers.
 * Deepest path (from the RTL): stage B, an 88-to-1 mux of 39-bit T, a 39-bit add and

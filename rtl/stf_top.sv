@@ -107,6 +107,21 @@ module stf_top
   info_t       [NODE_BANKS-1:0] nf_rdata;
   logic        [NODE_BANKS-1:0] nf_uncorr;
 
+  // stf_qm -> stf_sch, stf_cng: each consumer's queues and the head fields it reads
+  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_ready;
+  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_nonempty;
+  len_t        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_len;
+  tc_t         [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_tc;
+  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT-1:0] sch_storm;
+  // cfg_t fields of each pipe's ports and queues, to its stf_sch
+  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0] sch_port_en;
+  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_sp;
+  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0][QUANT_W-1:0] sch_quantum;
+  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][CREDIT_W-1:0] sch_credit_init;
+  logic        [NUM_UC_QUEUES-1:0] cng_q_ready;
+  logic        [NUM_UC_QUEUES-1:0] cng_q_lossless;
+  tc_t         [NUM_UC_QUEUES-1:0] cng_q_tc;
+
   // stf_sch <-> stf_rd
   logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0] rd_need_job;
   logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0] rd_can_issue;
@@ -201,6 +216,37 @@ module stf_top
   // ---------------------------------------------------------------------------
   // Ingress and egress pipes
   // ---------------------------------------------------------------------------
+  // Queue k of local port i of pipe p: unicast k < QPP, then its multicast queues
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      for (int i = 0; i < PORTS_PER_PIPE; i++) begin
+        for (int k = 0; k < QUEUES_PER_PORT_ALL; k++) begin
+          queue_t qq;
+          port_t  gp;
+          gp = port_t'(p * PORTS_PER_PIPE + i);
+          qq = (k < QUEUES_PER_PORT) ? uc_queue(gp, QPP_W'(k)) :
+              mc_queue(gp, 1'(k - QUEUES_PER_PORT));
+          sch_q_ready[p][i][k]    = q_ready[qq];
+          sch_q_nonempty[p][i][k] = q_nonempty[qq];
+          sch_q_len[p][i][k]      = q_head[qq].len;
+          sch_q_tc[p][i][k]       = q_head[qq].tc;
+          sch_sp[p][i][k]         = cfg.sp[qq];
+          sch_quantum[p][i][k]    = cfg.quantum[qq];
+        end
+        sch_port_en[p][i]     = cfg.port_en[p*PORTS_PER_PIPE+i];
+        sch_credit_init[p][i] = cfg.credit_init[p*PORTS_PER_PIPE+i];
+        for (int k = 0; k < QUEUES_PER_PORT; k++) begin
+          sch_storm[p][i][k] = storm[UCQ_W'(uc_queue(port_t'(p * PORTS_PER_PIPE + i), QPP_W'(k)))];
+        end
+      end
+    end
+    for (int q = 0; q < NUM_UC_QUEUES; q++) begin
+      cng_q_ready[q]    = q_ready[q];
+      cng_q_lossless[q] = q_head[q].lossless;
+      cng_q_tc[q]       = q_head[q].tc;
+    end
+  end
+
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
     stf_ing #(
       .PIPE(p)
@@ -250,10 +296,15 @@ module stf_top
     ) u_sch (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_cfg         (cfg),
-      .i_q_ready     (q_ready),
-      .i_q_nonempty  (q_nonempty),
-      .i_q_head      (q_head),
+      .i_port_en     (sch_port_en[p]),
+      .i_sp          (sch_sp[p]),
+      .i_quantum     (sch_quantum[p]),
+      .i_cal         (cfg.cal[p]),
+      .i_credit_init (sch_credit_init[p]),
+      .i_q_ready     (sch_q_ready[p]),
+      .i_q_nonempty  (sch_q_nonempty[p]),
+      .i_q_len       (sch_q_len[p]),
+      .i_q_tc        (sch_q_tc[p]),
       .o_deq_valid   (deq_valid[p]),
       .o_deq_queue   (deq_queue[p]),
       .i_pause       (i_pfc_pause[p*PORTS_PER_PIPE +: PORTS_PER_PIPE]),
@@ -268,7 +319,7 @@ module stf_top
       .o_grant_valid (grant_valid[p]),
       .o_grant_port  (grant_port[p]),
       .o_job_drain   (job_drain[p]),
-      .i_storm       (storm),
+      .i_storm       (sch_storm[p]),
       .i_wd_need_job (wd_need_job[p]),
       .i_wd_can_issue(wd_can_issue[p]),
       .i_wd_bank     (wd_bank[p]),
@@ -452,15 +503,16 @@ module stf_top
   stf_cng u_cng (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_cfg  (cfg),
+    .i_port_en(cfg.port_en),
     .i_valid(cng_valid),
     .i_queue(cng_queue),
     .i_depth(cng_depth),
     .o_mark (cng_mark),
     .o_drop (cng_drop),
     .i_pause  (i_pfc_pause),
-    .i_q_ready(q_ready),
-    .i_q_head (q_head),
+    .i_q_ready   (cng_q_ready),
+    .i_q_lossless(cng_q_lossless),
+    .i_q_tc      (cng_q_tc),
     .o_storm  (storm),
     .o_wd_evt (wd_evt),
     .i_csr_req(csr_ureq),

@@ -6,16 +6,18 @@ module stf_cng
 (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
-    input  cfg_t                                 i_cfg,
+    input  port_map_t                            i_port_en,  // PORT_EN
     input  logic     [CNG_POINTS-1:0]            i_valid,
     input  queue_t   [CNG_POINTS-1:0]            i_queue,
     input  cnt_t     [CNG_POINTS-1:0]            i_depth,
     output logic     [CNG_POINTS-1:0]            o_mark,
     output logic     [CNG_POINTS-1:0]            o_drop,
-    // PFC watchdog: pause state and queue heads in, storm state and events out
+    // PFC watchdog: pause state and the unicast queues' heads (ready, lossless, TC) in,
+    // storm state and events out
     input  logic     [ NUM_PORTS-1:0][NUM_TC-1:0] i_pause,
-    input  logic     [NUM_QUEUES-1:0]            i_q_ready,
-    input  info_t    [NUM_QUEUES-1:0]            i_q_head,
+    input  logic     [NUM_UC_QUEUES-1:0]         i_q_ready,
+    input  logic     [NUM_UC_QUEUES-1:0]         i_q_lossless,
+    input  tc_t      [NUM_UC_QUEUES-1:0]         i_q_tc,
     output ucq_map_t                             o_storm,
     output wd_evt_t                              o_wd_evt,
     // Register window (interface specification, "Register map")
@@ -41,10 +43,11 @@ module stf_cng
   stf_cng_wd u_wd (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_cfg    (i_cfg),
+      .i_port_en(i_port_en),
       .i_pause  (i_pause),
-      .i_q_ready(i_q_ready),
-      .i_q_head (i_q_head),
+      .i_q_ready   (i_q_ready),
+      .i_q_lossless(i_q_lossless),
+      .i_q_tc      (i_q_tc),
       .o_storm  (o_storm),
       .o_evt    (o_wd_evt),
       .i_csr_req(i_csr_req),

@@ -6,11 +6,12 @@ module stf_cng_wd
 (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
-    input  cfg_t                                  i_cfg,
+    input  port_map_t                             i_port_en,  // PORT_EN
     // Received pause state and cached queue heads (stf_qm)
     input  logic     [ NUM_PORTS-1:0][NUM_TC-1:0] i_pause,
-    input  logic     [NUM_QUEUES-1:0]             i_q_ready,
-    input  info_t    [NUM_QUEUES-1:0]             i_q_head,
+    input  logic     [NUM_UC_QUEUES-1:0]          i_q_ready,
+    input  logic     [NUM_UC_QUEUES-1:0]          i_q_lossless,
+    input  tc_t      [NUM_UC_QUEUES-1:0]          i_q_tc,
     // Storm state, registered: stf_adm drops at SOP, stf_sch drains
     output ucq_map_t                              o_storm,
     output wd_evt_t                               o_evt,
@@ -162,8 +163,8 @@ module stf_cng_wd
 
   always_comb begin
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      watch[q] = en_r && i_cfg.port_en[ucq_port(q)] && i_q_ready[q] && i_q_head[q].lossless &&
-          i_pause[ucq_port(q)][i_q_head[q].tc];
+      watch[q] = en_r && i_port_en[ucq_port(q)] && i_q_ready[q] && i_q_lossless[q] &&
+          i_pause[ucq_port(q)][i_q_tc[q]];
       clear[q] = !i_pause[ucq_port(q)][storm_tc_r[q]];
     end
   end
@@ -226,7 +227,7 @@ module stf_cng_wd
       clear_r <= clear;
       for (int q = 0; q < NUM_UC_QUEUES; q++) begin
         // The TC that enters the storm is the head's of the cycle that W was seen in
-        if (!storm_r[q] && !enter[q]) storm_tc_r[q] <= i_q_head[q].tc;
+        if (!storm_r[q] && !enter[q]) storm_tc_r[q] <= i_q_tc[q];
       end
       timer_r <= timer_nxt;
       storm_r <= storm_nxt;
@@ -258,8 +259,7 @@ module stf_cng_wd
 
   // Only PORT_EN is used; multicast queue heads never storm
   logic unused_in;
-  assign unused_in = ^{i_cfg, i_q_ready[NUM_QUEUES-1:NUM_UC_QUEUES], i_q_head[NUM_QUEUES-1:NUM_UC_QUEUES],
-                       i_csr_req.write};
+  assign unused_in = i_csr_req.write;
 
   // ---------------------------------------------------------------------------
   // Assertions

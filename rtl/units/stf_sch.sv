@@ -9,11 +9,18 @@ module stf_sch
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
-    input  cfg_t                                      i_cfg,
-    // Cached queue heads (stf_qm); this pipe uses its ports' queues
-    input  logic     [    NUM_QUEUES-1:0]             i_q_ready,
-    input  logic     [    NUM_QUEUES-1:0]             i_q_nonempty,
-    input  info_t    [    NUM_QUEUES-1:0]             i_q_head,
+    // Configuration of this pipe's ports and queues (cfg_t fields, sliced in stf_top)
+    input  logic     [PORTS_PER_PIPE-1:0]                                 i_port_en,
+    input  logic     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0]              i_sp,
+    input  logic     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0][QUANT_W-1:0] i_quantum,
+    input  logic     [     CAL_SLOTS-1:0][PPORT_W-1:0]                    i_cal,
+    input  logic     [PORTS_PER_PIPE-1:0][CREDIT_W-1:0]                   i_credit_init,
+    // Cached queue heads (stf_qm) of this pipe's queues: queue k of local port p (unicast
+    // 0 ... QPP - 1, then multicast), only the head fields read here
+    input  logic     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] i_q_ready,
+    input  logic     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] i_q_nonempty,
+    input  len_t     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] i_q_len,
+    input  tc_t      [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] i_q_tc,
     output logic                                      o_deq_valid,
     output queue_t                                    o_deq_queue,
     // Received pause state and credit returns of this pipe's ports
@@ -31,8 +38,9 @@ module stf_sch
     output logic                                      o_grant_valid,
     output pport_t                                    o_grant_port,
     output logic                                      o_job_drain,
-    // PFC watchdog: stormed queues leave the normal choice and go to the drain context
-    input  ucq_map_t                                  i_storm,
+    // PFC watchdog: stormed queues (this pipe's unicast queues) leave the normal choice
+    // and go to the drain context
+    input  logic     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT-1:0] i_storm,
     input  logic                                      i_wd_need_job,
     input  logic                                      i_wd_can_issue,
     input  logic     [        BANK_W-1:0]             i_wd_bank,
@@ -53,7 +61,6 @@ module stf_sch
   localparam int ROOM_W = RQC_W + 1;
 
   typedef logic [QSEL_W-1:0] qsel_t;
-  typedef logic [UCQ_W-1:0] ucq_t;
   typedef logic [DEF_W-1:0] deficit_t;
   typedef logic [CREDIT_W-1:0] credit_t;
 
@@ -74,11 +81,11 @@ module stf_sch
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Per-port choice: SP (highest index) over DWRR, recomputed every cycle
+  // Per-port choice: SP (highest index) over DWRR. DWRR evaluates one queue a cycle, the
+  // one at the port's pointer: its deficit is read from the port's table at the pointer.
   // ---------------------------------------------------------------------------
   logic     [PORTS_PER_PIPE-1:0][NUM_TC-1:0] pause_r;
-  deficit_t [PORTS_PER_PIPE-1:0][    QA-1:0] deficit_r;
-  deficit_t [PORTS_PER_PIPE-1:0][    QA-1:0] deficit_nxt;
+  deficit_t [PORTS_PER_PIPE-1:0][    QA-1:0] def_tab;  // deficit table, one per port
   qsel_t    [PORTS_PER_PIPE-1:0]             dw_ptr_r;
   qsel_t    [PORTS_PER_PIPE-1:0]             dw_ptr_nxt;
   logic     [PORTS_PER_PIPE-1:0][HOLD_W-1:0] hold_r;
@@ -93,125 +100,110 @@ module stf_sch
   len_t     [PORTS_PER_PIPE-1:0]             choice_len_nxt;
   logic     [PORTS_PER_PIPE-1:0]             choice_drain_r;  // chosen with the port disabled
 
-  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_ready;
-  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_nonempty;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_elig;
-  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_fits;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_sp;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_storm;  // unicast queue in storm
-  len_t     [PORTS_PER_PIPE-1:0][    QA-1:0] q_len;
-  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] fits_r;  // head fits the deficit, a cycle old
-  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] ready_d_r;
-  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] fits_nxt;
-  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_fits_visit;  // fits once the quantum is added
-  logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_credit_zero;
-  deficit_t [PORTS_PER_PIPE-1:0][    QA-1:0] deficit_plus;
   logic     [PORTS_PER_PIPE-1:0]             port_en;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_conform;  // queue and port buckets, registered
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_ok;
   logic     [PORTS_PER_PIPE-1:0]             deq_port;  // one-hot, this cycle
   logic     [PORTS_PER_PIPE-1:0]             active;
+  // Deficit table lanes: one read at the pointer, one write a cycle
+  deficit_t [PORTS_PER_PIPE-1:0]             def_rd;
+  logic     [PORTS_PER_PIPE-1:0]             def_we;
+  qsel_t    [PORTS_PER_PIPE-1:0]             def_widx;
+  deficit_t [PORTS_PER_PIPE-1:0]             def_wdata;
 
   always_comb begin
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
-      port_en[p] = i_cfg.port_en[global_port(p)];
+      port_en[p] = i_port_en[p];
       for (int k = 0; k < QA; k++) begin
-        q_ready[p][k] = i_q_ready[port_queue(p, k)];
-        q_nonempty[p][k] = i_q_nonempty[port_queue(p, k)];
-        q_len[p][k] = i_q_head[port_queue(p, k)].len;
-        q_sp[p][k] = i_cfg.sp[port_queue(p, k)];
-        q_storm[p][k] = (k < QUEUES_PER_PORT) && i_storm[ucq_t'(port_queue(p, k))];
+        q_sp[p][k] = i_sp[p][k];
+        q_storm[p][k] = (k < QUEUES_PER_PORT) && i_storm[p][k%QUEUES_PER_PORT];
         // A disabled port drains its queues whatever their pause state and shapers; a
         // stormed queue drains through the watchdog drain context only
         shp_ok[p][k] = shp_conform[p][k] || !port_en[p];
-        q_elig[p][k] = q_ready[p][k] && !q_storm[p][k] &&
-            !(pause_r[p][i_q_head[port_queue(p, k)].tc] && port_en[p]) && shp_ok[p][k];
-        q_fits[p][k] = deficit_t'(q_len[p][k]) <= deficit_r[p][k];
-        deficit_plus[p][k] = deficit_r[p][k] + deficit_t'(i_cfg.quantum[port_queue(p, k)]);
-        q_fits_visit[p][k] = deficit_t'(q_len[p][k]) <= deficit_plus[p][k];
-        q_credit_zero[p][k] = (deficit_r[p][k] == '0);
+        q_elig[p][k] = i_q_ready[p][k] && !q_storm[p][k] &&
+            !(pause_r[p][i_q_tc[p][k]] && port_en[p]) && shp_ok[p][k];
       end
     end
   end
 
   always_comb begin
     logic [QA-1:0] sp_mask;
-    logic [QA-1:0] dw_mask;
+    logic [QA-1:0] rr_mask;
     logic [QA-1:0] dw_upper;
     logic [QA-1:0] dw_pick;
-    logic [QA-1:0] dw_onehot;
-    logic [QA-1:0] rr_mask;
-    logic dw_here;
-    logic dw_fits;
     logic sp_any;
     logic dw_any;
+    logic at_ptr;  // the pointer's queue is in the round
+    logic here;  // ... and its head is known
+    logic fits;
     logic visit;
     qsel_t sp_k;
     qsel_t dw_k;
+    qsel_t ptr;
+    deficit_t quantum;
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      ptr = dw_ptr_r[p];
       active[p] = !deq_port[p] && (hold_r[p] == '0);
       sp_mask = q_elig[p] & q_sp[p];
-      // fits_r is registered from the next deficit, so the compares are off the update
-      // path. It is for last cycle's head: a queue that just turned ready uses it only
-      // once it was ready a cycle, except with no deficit, where no head fits.
-      dw_mask = q_elig[p] & ~q_sp[p] & (ready_d_r[p] | q_credit_zero[p]);
       // The round takes part of every DWRR queue that has frames: one that is loading
       // its next head (stf_qm drops ready for a few cycles after a dequeue) holds the
       // pointer instead of being skipped, or each visit would send one frame.
       // A queue its shapers hold back is not in the round: it earns no quantum.
-      rr_mask = ~q_sp[p] & ~q_storm[p] & (q_elig[p] | (q_nonempty[p] & ~q_ready[p] & shp_ok[p]));
+      rr_mask = ~q_sp[p] & ~q_storm[p] &
+          (q_elig[p] | (i_q_nonempty[p] & ~i_q_ready[p] & shp_ok[p]));
       sp_any = |sp_mask;
       dw_any = |rr_mask;
       sp_k = '0;
       for (int k = 0; k < QA; k++) begin
         if (sp_mask[k]) sp_k = qsel_t'(k);
       end
-      // Round robin from the pointer: first eligible at or above it, else the lowest
+      // Where the pointer goes when its queue leaves the round: the first queue in the
+      // round above it, else the lowest
       for (int k = 0; k < QA; k++) begin
-        dw_upper[k] = rr_mask[k] && (qsel_t'(k) >= dw_ptr_r[p]);
+        dw_upper[k] = rr_mask[k] && (qsel_t'(k) > ptr);
       end
       dw_pick = (|dw_upper) ? dw_upper : rr_mask;
       dw_k = '0;
-      dw_onehot = '0;
       for (int k = QA - 1; k >= 0; k--) begin
-        if (dw_pick[k]) begin
-          dw_k = qsel_t'(k);
-          dw_onehot = QA'(1) << k;
-        end
+        if (dw_pick[k]) dw_k = qsel_t'(k);
       end
-      // One-hot select keeps the encoder off the deficit update path
-      dw_here = |(dw_onehot & dw_mask);  // the picked queue's head is known
-      dw_fits = |(dw_onehot & fits_r[p] & ready_d_r[p]);
+      // Only the pointer's queue meets its deficit: one read, one compare, one add
+      def_rd[p] = def_tab[p][ptr];
+      quantum = deficit_t'(i_quantum[p][0]);
+      for (int k = 1; k < QA; k++) begin
+        if (ptr == qsel_t'(k)) quantum = deficit_t'(i_quantum[p][k]);
+      end
+      at_ptr = rr_mask[ptr];
+      here = at_ptr && q_elig[p][ptr] && !q_sp[p][ptr];
+      fits = deficit_t'(i_q_len[p][ptr]) <= def_rd[p];
       // A DWRR visit whose head does not fit adds the quantum and moves on
-      visit   = active[p] && !sp_any && dw_here && !dw_fits;
+      visit = active[p] && !sp_any && here && !fits;
 
-      for (int k = 0; k < QA; k++) begin
-        fits_nxt[p][k] = (visit && dw_onehot[k]) ? q_fits_visit[p][k] : q_fits[p][k];
-      end
-      choice_valid_nxt[p] = active[p] && (sp_any || (dw_here && dw_fits));
-      choice_k_nxt[p] = sp_any ? sp_k : dw_k;
+      choice_valid_nxt[p] = active[p] && (sp_any || (here && fits));
+      choice_k_nxt[p] = sp_any ? sp_k : ptr;
       choice_dwrr_nxt[p] = !sp_any;
-      choice_len_nxt[p] = q_len[p][choice_k_nxt[p]];
+      choice_len_nxt[p] = i_q_len[p][choice_k_nxt[p]];
 
-      dw_ptr_nxt[p] = dw_ptr_r[p];
+      dw_ptr_nxt[p] = ptr;
       if (visit) begin
-        dw_ptr_nxt[p] = qsel_inc(dw_k);
-      end else if (active[p] && !sp_any && dw_any) begin
+        dw_ptr_nxt[p] = qsel_inc(ptr);
+      end else if (active[p] && !sp_any && dw_any && !at_ptr) begin
         dw_ptr_nxt[p] = dw_k;
       end
 
-      for (int k = 0; k < QA; k++) begin
-        deficit_nxt[p][k] = deficit_r[p][k];
-        if (deq_port[p] && choice_dwrr_r[p] && (choice_k_r[p] == qsel_t'(k))) begin
-          deficit_nxt[p][k] = deficit_r[p][k] - deficit_t'(choice_len_r[p]);
-        end else if (visit && dw_onehot[k]) begin
-          deficit_nxt[p][k] = deficit_plus[p][k];
-        end
-        // The deficit is kept while the queue is not ready: stf_qm drops ready for a few
-        // cycles after every dequeue while it loads the next head, so ready low does not
-        // mean empty. A visit adds a quantum only when the head does not fit, so the
-        // kept credit stays below one quantum plus one frame.
-      end
+      // A DWRR dequeue is of the pointer's queue (the pointer stays on a choice), so the
+      // read at the pointer serves its charge. A visit needs the port active, which it is
+      // not in its dequeue cycle: one write a cycle.
+      // The deficit is kept while the queue is not ready: stf_qm drops ready for a few
+      // cycles after every dequeue while it loads the next head, so ready low does not
+      // mean empty. A visit adds a quantum only when the head does not fit, so the kept
+      // credit stays below one quantum plus one frame.
+      def_we[p] = (deq_port[p] && choice_dwrr_r[p]) || visit;
+      def_widx[p] = ptr;
+      def_wdata[p] = deq_port[p] ? def_rd[p] - deficit_t'(choice_len_r[p]) : def_rd[p] + quantum;
 
       if (deq_port[p]) begin
         hold_nxt[p] = HOLD_W'(HOLD_CYCLES);
@@ -219,6 +211,17 @@ module stf_sch
         hold_nxt[p] = hold_r[p] - 1'b1;
       end else begin
         hold_nxt[p] = '0;
+      end
+    end
+  end
+
+  // Deficit tables: QA entries a port (under 4,096 bits in every build), one read port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      def_tab <= '0;
+    end else begin
+      for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+        if (def_we[p]) def_tab[p][def_widx[p]] <= def_wdata[p];
       end
     end
   end
@@ -272,10 +275,14 @@ module stf_sch
   logic               job_wd_r;
   logic               wd_deq;
   queue_t             wd_queue;
+  logic   [  WDQ-1:0] wd_storm;  // unicast queue j = local port x QPP + k of this pipe
+  logic   [  WDQ-1:0] wd_ready;
 
   always_comb begin
     for (int j = 0; j < WDQ; j++) begin
-      wd_cand[j]  = i_storm[WDQ_BASE+j] && i_q_ready[WDQ_BASE+j];
+      wd_storm[j] = i_storm[j/QUEUES_PER_PORT][j%QUEUES_PER_PORT];
+      wd_ready[j] = i_q_ready[j/QUEUES_PER_PORT][j%QUEUES_PER_PORT];
+      wd_cand[j]  = wd_storm[j] && wd_ready[j];
       wd_upper[j] = wd_cand[j] && (WDQ_W'(j) >= wd_ptr_r);
     end
     wd_pick = (|wd_upper) ? wd_upper : wd_cand;
@@ -286,7 +293,7 @@ module stf_sch
     wd_queue = queue_t'(WDQ_BASE) + queue_t'(wd_pick_idx_r);
     // The pick is a cycle old: the queue must still be stormed and ready
     wd_deq = wd_pick_valid_r && i_wd_need_job && !wd_hold_r && !deq_any &&
-        i_storm[ucq_t'(wd_queue)] && i_q_ready[wd_queue];
+        wd_storm[wd_pick_idx_r] && wd_ready[wd_pick_idx_r];
   end
 
   always_ff @(posedge i_clk) begin
@@ -337,9 +344,6 @@ module stf_sch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pause_r <= '0;
-      fits_r <= '0;
-      ready_d_r <= '0;
-      deficit_r <= '0;
       dw_ptr_r <= '0;
       hold_r <= '0;
       choice_valid_r <= '0;
@@ -350,9 +354,6 @@ module stf_sch
       job_drain_r <= 1'b0;
     end else begin
       pause_r <= i_pause;
-      fits_r <= fits_nxt;
-      ready_d_r <= q_ready;
-      deficit_r <= deficit_nxt;
       dw_ptr_r <= dw_ptr_nxt;
       hold_r <= hold_nxt;
       choice_valid_r <= choice_valid_nxt;
@@ -394,7 +395,7 @@ module stf_sch
 
   // The next slot's port is looked up a cycle ahead, off the grant path
   assign slot_next = slot_r + 1'b1;
-  assign cal_next = i_cfg.cal[PIPE][slot_next];
+  assign cal_next = i_cal[slot_next];
   assign rob_ok = (i_rob_free != '0);
 
   always_comb begin
@@ -438,7 +439,7 @@ module stf_sch
     logic [CREDIT_W:0] used_r_p1;  // used + 1, compared for two credits left
     logic [CREDIT_W:0] used_inc_p1;
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
-      init = i_cfg.credit_init[global_port(p)];
+      init = i_credit_init[p];
       used_inc = credit_used_r[p] + 1'b1;
       used_dec = credit_used_r[p] - 1'b1;
       used_r_p1 = {1'b0, credit_used_r[p]} + 1'b1;
@@ -489,10 +490,6 @@ module stf_sch
 
   assign o_evt = evt_r;
 
-  // Only this pipe's ports and queues are used
-  logic unused_cfg;
-  assign unused_cfg = ^i_cfg;
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -506,7 +503,7 @@ module stf_sch
 
   a_deq_needed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    deq_any |-> i_rd_need_job[deq_idx] && i_q_ready[o_deq_queue]);
+    deq_any |-> i_rd_need_job[deq_idx] && i_q_ready[deq_idx][choice_k_r[deq_idx]]);
   a_deq_no_repeat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     deq_any |=> !deq_any || (deq_idx != $past(
@@ -516,17 +513,17 @@ module stf_sch
   a_pause_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     deq_any && port_en[deq_idx] |->
-      !(i_pause[deq_idx][i_q_head[o_deq_queue].tc] &&
-        pause_d1[deq_idx][i_q_head[o_deq_queue].tc] &&
-        pause_d2[deq_idx][i_q_head[o_deq_queue].tc]));
+      !(i_pause[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]] &&
+        pause_d1[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]] &&
+        pause_d2[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]]));
   // PFC watchdog: stormed queues leave only through the drain context, one job at a time,
   // in cycles without a normal dequeue; drain reads only in cycles without a normal grant
   a_storm_not_normal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    deq_any && (int'(o_deq_queue) < NUM_UC_QUEUES) |-> !i_storm[ucq_t'(o_deq_queue)]);
+    deq_any |-> !q_storm[deq_idx][choice_k_r[deq_idx]]);
   a_wd_deq_storm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wd_deq |-> !deq_any && i_storm[ucq_t'(o_deq_queue)] && i_q_ready[o_deq_queue] &&
+    wd_deq |-> !deq_any && wd_storm[wd_pick_idx_r] && wd_ready[wd_pick_idx_r] &&
       (port_pipe(
       queue_port(o_deq_queue)
   ) == PIPE_W'(PIPE)));
@@ -546,7 +543,11 @@ module stf_sch
   a_deficit_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_deq_valid && choice_dwrr_r[deq_idx] |->
-      deficit_t'(choice_len_r[deq_idx]) <= deficit_r[deq_idx][choice_k_r[deq_idx]]);
+      deficit_t'(choice_len_r[deq_idx]) <= def_tab[deq_idx][choice_k_r[deq_idx]]);
+  // The charge lane reads the deficit at the pointer: a DWRR dequeue is of that queue
+  a_deq_at_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_any && choice_dwrr_r[deq_idx] |-> choice_k_r[deq_idx] == dw_ptr_r[deq_idx]);
   a_grant_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_grant_valid |-> i_rd_can_issue[o_grant_port]);
@@ -568,9 +569,7 @@ module stf_sch
       credit_take[p] |-> credit_used_r[p] != '1);
     a_credit_nonneg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      credit_take[p] |-> credit_used_r[p] < i_cfg.credit_init[global_port(
-        p
-    )]);
+      credit_take[p] |-> credit_used_r[p] < i_credit_init[p]);
   end
 `endif
 

@@ -1,5 +1,6 @@
 // Token-bucket shapers of one stf_sch: a bucket per queue and per port of the pipe, a
-// refresh wheel that refills one bucket a cycle, the dequeue charge, and the registers.
+// refresh wheel that refills one bucket a cycle from the RATE/BURST table, the dequeue
+// charge, and the registers.
 
 module stf_sch_shp
   import stf_pkg::*;
@@ -30,9 +31,22 @@ module stf_sch_shp
   localparam int TOK_FLOOR_BYTES = 2 * MAX_CHARGE;
   localparam int QIDX_W = 8;  // queue index field of the window, address bits [11:4]
 
+  // RATE and BURST table: two buckets a row, so the wheel needs the one read port every
+  // other cycle and leaves the other to register reads
+  localparam int RB_ROWS = (NB + 1) / 2;
+  localparam int RB_ROW_W = SHP_WHEEL_W - 1;  // a row per two wheel slots
+
   typedef logic [QSEL_W-1:0] sel_t;
   typedef logic [BYTES_W-1:0] bytes_t;
   typedef logic [CHARGE_W-1:0] charge_t;
+  typedef logic [RB_ROW_W-1:0] row_t;
+  typedef struct packed {
+    shp_burst_t burst;
+    shp_rate_t  rate;
+  } rb_t;
+  typedef rb_t [1:0] rb_row_t;  // lane = bucket bit 0
+
+  localparam rb_t RB_RESET = '{burst: shp_burst_t'(DEF_SHP_BURST), rate: SHP_RATE_UNLIMITED};
 
   function automatic shp_tok_t to_fx(input bytes_t bytes);
     return shp_tok_t'({1'b0, bytes, {SHP_FRAC_W{1'b0}}});
@@ -56,12 +70,9 @@ module stf_sch_shp
     return merged;
   endfunction
 
-  shp_rate_t  [NB-1:0] rate_r;
-  shp_rate_t  [NB-1:0] rate_nxt;
+  rb_row_t    [RB_ROWS-1:0] rb_tab;
   logic       [NB-1:0] unl_r;  // RATE is the unlimited value
   logic       [NB-1:0] unl_nxt;
-  shp_burst_t [NB-1:0] burst_r;
-  shp_burst_t [NB-1:0] burst_nxt;
   shp_tok_t   [NB-1:0] tok_r;
   shp_tok_t   [NB-1:0] tok_nxt;
   shp_ovh_t            ovh_r;
@@ -119,6 +130,40 @@ module stf_sch_shp
   sel_t       chg1_sel_r;
   len_t       chg1_len_r;
 
+  // ---------------------------------------------------------------------------
+  // RATE/BURST table read port: the wheel's row for slots 2j, 2j + 1 is held in rb_cur_r;
+  // the next row is fetched into rb_nxt_r in a cycle of slots 2j, 2j + 1 that no
+  // register access takes. An APB setup phase is followed by its access phase, so at most
+  // one of the two cycles is taken. A write updates the table and every held copy.
+  // ---------------------------------------------------------------------------
+  rb_row_t    rb_cur_r;
+  rb_row_t    rb_nxt_r;
+  logic       rb_nxt_valid_r;
+  rb_row_t    rb_cur_nxt;
+  rb_row_t    rb_nxt_nxt;
+  logic       rb_nxt_valid_nxt;
+  logic       rb_csr;  // a RATE/BURST access in its setup phase takes the read port
+  logic       rb_fetch;
+  row_t       rb_raddr;
+  rb_row_t    rb_rdata;
+  logic       rb_we;
+  row_t       rb_wrow;
+  logic       rb_wlane;
+  logic       rb_wrate;  // RATE, else BURST
+  logic [31:0] rb_old_r;  // the field as read in the setup phase, for the strobe merge
+  row_t       slot_row;
+  row_t       fetch_row;
+
+  // A held row with the write of this cycle applied
+  function automatic rb_row_t rb_patch(input rb_row_t row, input logic lane,
+                                       input logic is_rate, input shp_rate_t value);
+    rb_row_t patched;
+    patched = row;
+    if (is_rate) patched[lane].rate = shp_rate_t'(value);
+    else patched[lane].burst = shp_burst_t'(value);
+    return patched;
+  endfunction
+
   // Stage A of the wheel, and stage 2 of the charge: a charge that meets the refill of
   // its bucket folds into it (refill first, then the charge), so the lanes never write
   // the same bucket. The sums are three-operand (one carry-save level and one add).
@@ -144,8 +189,8 @@ module stf_sch_shp
     a_burst = '0;
     a_unl   = 1'b1;
     if (int'(slot_r) < NB) begin
-      a_rate  = rate_r[slot_r];
-      a_burst = burst_r[slot_r];
+      a_rate  = rb_cur_r[slot_r[0]].rate;
+      a_burst = rb_cur_r[slot_r[0]].burst;
       a_unl   = unl_r[slot_r];
     end
     match_q = chg1_valid_r && (phase_r == SHP_WH_QUEUE) && (wh_port_r == chg1_port_r) &&
@@ -171,7 +216,7 @@ module stf_sch_shp
   logic     chg2_q_r;  // charge the queue bucket by the charge lane
   logic     chg2_p_r;  // charge the port bucket by the charge lane
   shp_bkt_t chg2_qb_r;
-  shp_bkt_t chg2_pb_r;
+  pport_t   chg2_port_r;  // the port bucket charged: NQB + port
   charge_t  chg2_amt_r;  // len + OVERHEAD
 
   // ---------------------------------------------------------------------------
@@ -182,18 +227,27 @@ module stf_sch_shp
   logic     rf_over;
   shp_tok_t q_new;
   shp_tok_t p_new;
+  shp_tok_t [           NQB-1:0] tok_q;
+  shp_tok_t [PORTS_PER_PIPE-1:0] tok_p;
+
+  assign tok_q = tok_r[NQB-1:0];
+  assign tok_p = tok_r[NB-1:NQB];
 
   always_comb begin
     rf_tok  = tok_r[rf_bkt_r];
     rf_over = rf_tok > rf_lim_r;
     rf_new  = (rf_unl_r || rf_over) ? rf_cap_r : rf_tok + rf_delta_r;
-    q_new   = tok_r[chg2_qb_r] - to_fx(bytes_t'(chg2_amt_r));
-    p_new   = tok_r[chg2_pb_r] - to_fx(bytes_t'(chg2_amt_r));
+    // The queue lane reads only queue buckets, the port lane only port buckets
+    q_new   = tok_q[chg2_qb_r] - to_fx(bytes_t'(chg2_amt_r));
+    p_new   = tok_p[chg2_port_r] - to_fx(bytes_t'(chg2_amt_r));
     for (int b = 0; b < NB; b++) begin
       tok_nxt[b] = tok_r[b];
       if (rf_valid_r && (rf_bkt_r == shp_bkt_t'(b))) tok_nxt[b] = rf_new;
-      if (chg2_q_r && (chg2_qb_r == shp_bkt_t'(b))) tok_nxt[b] = q_new;
-      if (chg2_p_r && (chg2_pb_r == shp_bkt_t'(b))) tok_nxt[b] = p_new;
+      if (b < NQB) begin
+        if (chg2_q_r && (chg2_qb_r == shp_bkt_t'(b))) tok_nxt[b] = q_new;
+      end else begin
+        if (chg2_p_r && (chg2_port_r == pport_t'(b - NQB))) tok_nxt[b] = p_new;
+      end
     end
   end
 
@@ -258,20 +312,23 @@ module stf_sch_shp
     end
     dec_bkt_valid = gport_ok && (port_pipe(dec_gport) == PIPE_W'(PIPE)) &&
         (dec_reg != SHP_REG_NONE);
+    // Both pipes hold OVERHEAD; pipe 0 answers for it
+    dec_hit = dec_bkt_valid || (dec_ovh && (PIPE == 0));
+  end
 
+  // Read data: RATE and BURST through the table's read port, addressed by the decode
+  always_comb begin
     dec_rdata = '0;
     if (dec_bkt_valid) begin
       unique case (dec_reg)
-        SHP_REG_RATE:   dec_rdata = 32'(rate_r[dec_bkt]);
-        SHP_REG_BURST:  dec_rdata = 32'(burst_r[dec_bkt]);
+        SHP_REG_RATE:   dec_rdata = 32'(rb_rdata[dec_bkt[0]].rate);
+        SHP_REG_BURST:  dec_rdata = 32'(rb_rdata[dec_bkt[0]].burst);
         SHP_REG_TOKENS: dec_rdata = 32'(signed'(tok_r[dec_bkt][SHP_TOK_W-1:SHP_FRAC_W]));
         default:        dec_rdata = '0;
       endcase
     end else if (dec_ovh) begin
       dec_rdata = 32'(ovh_r);
     end
-    // Both pipes hold OVERHEAD; pipe 0 answers for it
-    dec_hit = dec_bkt_valid || (dec_ovh && (PIPE == 0));
   end
 
   // The access kind is not needed: reads have no side effect, writes come as wr
@@ -285,21 +342,64 @@ module stf_sch_shp
       };
 
   always_comb begin
-    rate_nxt  = rate_r;
-    unl_nxt   = unl_r;
-    burst_nxt = burst_r;
-    ovh_nxt   = ovh_r;
-    wr_value  = apply_strb(dec_rdata, i_csr_req.wdata, i_csr_req.strb);
-    if (i_csr_req.wr && dec_bkt_valid) begin
-      if (dec_reg == SHP_REG_RATE) begin
-        rate_nxt[dec_bkt] = shp_rate_t'(wr_value);
-        unl_nxt[dec_bkt]  = (shp_rate_t'(wr_value) == SHP_RATE_UNLIMITED);
-      end else if (dec_reg == SHP_REG_BURST) begin
-        burst_nxt[dec_bkt] = shp_burst_t'(wr_value);
-      end
+    unl_nxt  = unl_r;
+    ovh_nxt  = ovh_r;
+    wr_value = apply_strb(rb_old_r, i_csr_req.wdata, i_csr_req.strb);
+    rb_we    = i_csr_req.wr && dec_bkt_valid &&
+        ((dec_reg == SHP_REG_RATE) || (dec_reg == SHP_REG_BURST));
+    rb_wrow  = row_t'(dec_bkt >> 1);
+    rb_wlane = dec_bkt[0];
+    rb_wrate = (dec_reg == SHP_REG_RATE);
+    if (rb_we && rb_wrate) begin
+      unl_nxt[dec_bkt] = (shp_rate_t'(wr_value) == SHP_RATE_UNLIMITED);
     end
     if (i_csr_req.wr && dec_ovh) begin
       ovh_nxt = shp_ovh_t'(apply_strb(32'(ovh_r), i_csr_req.wdata, i_csr_req.strb));
+    end
+  end
+
+  // Read port and the held rows
+  assign slot_row = slot_r[SHP_WHEEL_W-1:1];
+  assign fetch_row = slot_row + 1'b1;  // wraps with the wheel
+  assign rb_csr = i_csr_req.setup && dec_bkt_valid &&
+      ((dec_reg == SHP_REG_RATE) || (dec_reg == SHP_REG_BURST));
+  assign rb_raddr = rb_csr ? row_t'(dec_bkt >> 1) : fetch_row;
+  assign rb_rdata = (int'(rb_raddr) < RB_ROWS) ? rb_tab[rb_raddr] : {2{RB_RESET}};
+  assign rb_fetch = !rb_nxt_valid_r && !rb_csr;
+
+  always_comb begin
+    rb_cur_nxt = rb_cur_r;
+    rb_nxt_nxt = rb_nxt_r;
+    rb_nxt_valid_nxt = rb_nxt_valid_r;
+    if (slot_r[0]) begin  // the row's last slot: the next row becomes current
+      rb_cur_nxt = rb_nxt_valid_r ? rb_nxt_r : rb_rdata;
+      rb_nxt_valid_nxt = 1'b0;
+    end else if (rb_fetch) begin
+      rb_nxt_nxt = rb_rdata;
+      rb_nxt_valid_nxt = 1'b1;
+    end
+    // Rows held for the next cycle: current slot_nxt >> 1, next one above it
+    if (rb_we && (rb_wrow == (slot_r[0] ? fetch_row : slot_row))) begin
+      rb_cur_nxt = rb_patch(rb_cur_nxt, rb_wlane, rb_wrate, shp_rate_t'(wr_value));
+    end
+    if (rb_we && (rb_wrow == (slot_r[0] ? fetch_row + 1'b1 : fetch_row))) begin
+      rb_nxt_nxt = rb_patch(rb_nxt_nxt, rb_wlane, rb_wrate, shp_rate_t'(wr_value));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_tab <= {RB_ROWS{{2{RB_RESET}}}};
+      rb_cur_r <= {2{RB_RESET}};
+      rb_nxt_r <= {2{RB_RESET}};
+      rb_nxt_valid_r <= 1'b0;
+      rb_old_r <= '0;
+    end else begin
+      if (rb_we) rb_tab[rb_wrow] <= rb_patch(rb_tab[rb_wrow], rb_wlane, rb_wrate, shp_rate_t'(wr_value));
+      rb_cur_r <= rb_cur_nxt;
+      rb_nxt_r <= rb_nxt_nxt;
+      rb_nxt_valid_r <= rb_nxt_valid_nxt;
+      if (i_csr_req.setup) rb_old_r <= dec_rdata;
     end
   end
 
@@ -308,9 +408,7 @@ module stf_sch_shp
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rate_r <= {NB{SHP_RATE_UNLIMITED}};
       unl_r <= '1;
-      burst_r <= {NB{shp_burst_t'(DEF_SHP_BURST)}};
       tok_r <= {NB{to_fx(bytes_t'(DEF_SHP_BURST))}};
       ovh_r <= shp_ovh_t'(DEF_SHP_OVERHEAD);
       slot_r <= '0;
@@ -330,12 +428,10 @@ module stf_sch_shp
       chg2_q_r <= 1'b0;
       chg2_p_r <= 1'b0;
       chg2_qb_r <= '0;
-      chg2_pb_r <= '0;
+      chg2_port_r <= '0;
       chg2_amt_r <= '0;
     end else begin
-      rate_r <= rate_nxt;
       unl_r <= unl_nxt;
-      burst_r <= burst_nxt;
       tok_r <= tok_nxt;
       ovh_r <= ovh_nxt;
       slot_r <= slot_r + 1'b1;
@@ -356,7 +452,7 @@ module stf_sch_shp
       chg2_q_r <= chg1_valid_r && !match_q && !unl_r[chg_qb];
       chg2_p_r <= chg1_valid_r && !match_p && !unl_r[chg_pb];
       chg2_qb_r <= chg_qb;
-      chg2_pb_r <= chg_pb;
+      chg2_port_r <= chg1_port_r;
       chg2_amt_r <= charge_t'(chg1_len_r) + charge_t'(ovh_r);
     end
   end
@@ -365,6 +461,27 @@ module stf_sch_shp
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The table as one bucket a row, for the checks below
+  shp_rate_t  [NB-1:0] rate_v;
+  shp_burst_t [NB-1:0] burst_v;
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      rate_v[b]  = rb_tab[b/2][b%2].rate;
+      burst_v[b] = rb_tab[b/2][b%2].burst;
+    end
+  end
+
+  // The wheel's row is always fetched in time, and the held rows are the table's
+  a_rb_fetch_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_r[0] && !rb_nxt_valid_r |-> !rb_csr);
+  a_rb_cur_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(slot_row) < RB_ROWS |-> rb_cur_r == rb_tab[slot_row]);
+  a_rb_nxt_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rb_nxt_valid_r && int'(fetch_row) < RB_ROWS |-> rb_nxt_r == rb_tab[fetch_row]);
+
   logic   deq_d1;
   logic   deq_d2;
   pport_t deq_port_d1;
@@ -396,7 +513,8 @@ module stf_sch_shp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) merge |-> deq_d1);
   a_lanes_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rf_valid_r |-> !(chg2_q_r && chg2_qb_r == rf_bkt_r) && !(chg2_p_r && chg2_pb_r == rf_bkt_r));
+    rf_valid_r |-> !(chg2_q_r && chg2_qb_r == rf_bkt_r) &&
+      !(chg2_p_r && port_bucket(chg2_port_r) == rf_bkt_r));
   // The refill never leaves T above the cap
   a_refill_capped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rf_valid_r |-> rf_new <= rf_cap_r);
@@ -413,24 +531,24 @@ module stf_sch_shp
     ));
     a_unl_flag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      unl_r[b] == (rate_r[b] == SHP_RATE_UNLIMITED));
+      unl_r[b] == (rate_v[b] == SHP_RATE_UNLIMITED));
     // An unlimited bucket is never charged: T only moves to BURST (at a visit)
     a_unlimited_uncharged :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        rate_r[b] == SHP_RATE_UNLIMITED
+        rate_v[b] == SHP_RATE_UNLIMITED
     ) && $past(
-        rate_r[b] == SHP_RATE_UNLIMITED, 2
+        rate_v[b] == SHP_RATE_UNLIMITED, 2
     ) && (tok_r[b] != $past(
         tok_r[b]
     )) |-> tok_r[b] == to_fx(
-        bytes_t'($past(burst_r[b], 2))
+        bytes_t'($past(burst_v[b], 2))
     ));
   end
   for (genvar p = 0; p < PORTS_PER_PIPE; p++) begin : g_port_chk
     for (genvar k = 0; k < QA; k++) begin : g_queue_chk
       a_unlimited_conform :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (rate_r[p*QA+k] == SHP_RATE_UNLIMITED) && (rate_r[NQB+p] == SHP_RATE_UNLIMITED) |->
+        (rate_v[p*QA+k] == SHP_RATE_UNLIMITED) && (rate_v[NQB+p] == SHP_RATE_UNLIMITED) |->
           o_conform[p][k]);
     end
   end

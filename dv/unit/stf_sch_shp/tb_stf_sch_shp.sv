@@ -105,7 +105,7 @@ module tb_stf_sch_shp;
   int force_bkt;
 
   // ---------------------------------------------------------------------------
-  // Register access: setup cycle, access cycle, idle cycle
+  // Register access: setup cycle, access cycle, then idle or the next setup
   // ---------------------------------------------------------------------------
   typedef struct {
     bit write;
@@ -360,7 +360,9 @@ module tb_stf_sch_shp;
         end
       end
 
-      // Register access state
+      // Register access state; half the transfers follow the last access phase at once
+      // (setup phases two cycles apart, as stf_csr can issue them)
+      if (csr_state == 2 && csr_ops.size() > 0 && $urandom_range(0, 1) == 1) csr_state = 0;
       unique case (csr_state)
         0: begin
           if (csr_ops.size() > 0) begin
