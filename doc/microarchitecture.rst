@@ -229,6 +229,25 @@ stf_rd drain context    ``stf_rd_wd``: one frame (``rd_wd_frame_t``) from its jo
                         ``drain_len``. A bad link word ends the frame there (the rest leaks).
 ======================  =====================================================================
 
+Scheduler (stf_sch)
+-------------------
+
+* Inputs: only this pipe's queues, as ``[PPP][QA]`` (queue k of local port i: unicast
+  k < QPP, then the two multicast queues), and of each head only ``len`` and ``tc``;
+  ``i_storm`` as ``[PPP][QPP]``. ``stf_top`` slices ``o_q_ready``, ``o_q_nonempty`` and
+  ``o_q_head`` of stf_qm per pipe; stf_cng gets ``ready``, ``lossless`` and ``tc`` of
+  the unicast queues.
+* DWRR per port evaluates one queue a cycle, the one at the pointer ``dw_ptr_r``: its
+  deficit is read from the port's deficit table (QA × 17 bits, a flop array, one read
+  port addressed by the pointer register, one write port). In the round and head known:
+  the head fits (choice) or the visit adds ``QUANTUM`` and moves the pointer on; out of
+  the round: the pointer moves, in that cycle, to the next queue in the round (no
+  deficit access). A DWRR dequeue is of the pointer's queue (the pointer stays on a
+  choice, ``a_deq_at_ptr``), so its charge uses the same read; a visit needs the port
+  active, which it is not in its dequeue cycle, so one write a cycle. The next cycle's
+  read sees the write (no forwarding). SP choice, eligibility and the choice register
+  are as before: choice at d − 1, dequeue at d.
+
 Shapers (stf_sch, stf_sch_shp)
 ------------------------------
 
@@ -260,6 +279,16 @@ d + 3   the port's next choice sees the new T (``stf_sch`` holds the port for
 * Three adders per pipe on T (refill, queue charge, port charge) and stage A's sums; no
   adder per bucket. The wheel slot counter and a (port, queue, phase) counter run
   together, so stage A's meeting test is a small equality, not an index computation.
+* RATE and BURST sit in a table of two buckets a row (NB / 2 rows × 80 bits: 3,520 bits
+  default, 1,120 reduced, so a plain flop array with reset, one read port, one write
+  port); the unlimited flags and T stay in flops. The wheel holds the row of slots 2j,
+  2j + 1 in ``rb_cur_r`` and fetches row j + 1 into ``rb_nxt_r`` in either cycle of that
+  pair that no register access takes: an APB setup phase (the only cycle a RATE or BURST
+  access reads, for its answer or its strobe merge, kept in ``rb_old_r``) is always
+  followed by its access phase, so one of the two is free (``a_rb_fetch_in_time``). A
+  write at the end of cycle w updates the table and every held row, so stage A at w + 1
+  uses it (``a_rb_cur_fresh``, ``a_rb_nxt_fresh``). Rows past NB / 2 are idle slots and
+  read as unlimited; the row index wraps with the wheel (K a power of two).
 * Registers answer in the setup phase from ``i_csr_req.addr`` (combinational mux);
   writes apply at ``i_csr_req.wr``. Both pipes store ``SHP_OVERHEAD``, pipe 0 answers.
 * Deepest path (from the RTL): stage B, an 88-to-1 mux of 39-bit T, a 39-bit add and
@@ -399,14 +428,17 @@ point k     ``i_valid[k]``, ``i_queue[k]``, ``i_depth[k]`` from stf_adm
   drop; ``o_cpy.wred`` is its U test and a drop; ``o_cpy.ecn`` the mark.
 * stf_mcr S3 reports ``mcr_evt_t.wred[l]`` with ``cpy_drop[l]`` for a copy refused by
   WRED (``CPY_WRED`` in stf_csr).
-* Verdict path per point: the 160:1 profile mux runs beside stf_adm's depth mux (128:1
-  SOP, 32:1 copies), the LFSR is shifted right by ``SLOPE`` after the mux, then one
-  17-bit compare ``MIN + (R >> SLOPE) < U`` (equal to ``R < (U − MIN) << SLOPE``) beside
-  ``U ≥ MIN`` and ``U ≥ MAX``, and the verdict flop. No failing endpoint in ``make synth
-  BUILD=reduced`` (before placement); the default build is not timed as a whole yet.
-* State: 160 profiles of 2 × ``CNT_W`` + 6 flops (5,760 in the default build), 4 × 16
-  LFSR flops. An LFSR advances at the edge ending its evaluation cycle; a seed write
-  (``csr_req_t.wr``) at the same edge wins.
+* Verdict path per point: the queue's 3-bit profile index (NQ:1, beside stf_adm's depth
+  mux), the 8:1 profile select, the LFSR shifted right by ``SLOPE``, then
+  ``U + ~MIN + ~(R >> SLOPE) + 1 ≥ 0`` (``MIN + (R >> SLOPE) < U``, equal to
+  ``R < (U − MIN) << SLOPE``) as one carry-save level and one carry chain, beside
+  ``U ≥ MIN`` and ``U ≥ MAX``, and the verdict flop. No stage is added: the verdict is
+  registered in the evaluation cycle as before, so no lag at the ports changes.
+  ``make synth-unit UNIT=stf_cng BUILD=reduced``: see the known issues for the figures.
+* State: 8 profiles of 2 × ``CNT_W`` + 6 flops, ``NUM_QUEUES`` × 3 index flops (480 in the
+  default build), 4 × 16 LFSR flops. An LFSR advances at the edge ending its evaluation
+  cycle; a seed write (``csr_req_t.wr``) at the same edge wins. A profile or index write
+  at the end of cycle w is used by evaluations from w + 1.
 * Register window: decoded from ``csr_req_t.addr`` in both phases, ``hit`` and ``rdata``
   in the setup phase, writes at ``wr``; ``err`` is never set.
 
