@@ -431,3 +431,26 @@ is the directed test of the design.
        memories").
      - ``qm_one_bank`` (seeds 1, 2; peak 22 on seed 2, 20 on seed 1); assertion
        ``a_no_overflow`` in ``stf_qm_wq``.
+   * - 47
+     - Per-source write rings drained from the head only, urgent at the near-full level:
+       a copy ring pushed every cycle loses a drain whenever a read or another ring's
+       head takes its head's bank, and never wins it back; after a few such cycles it
+       passes 6 entries and ``o_near_full`` stops copies and unicast with two copies a
+       cycle offered (97 % of the copies taken, near full in 3 % of the cycles, where
+       per-bank queues took all).
+     - serious
+     - Each ring drains either of its two oldest entries, up to two a cycle; a ring head
+       above ``QM_WQ_URGENT`` = 2 entries goes ahead of a read that was not refused in
+       the last cycle (ahead of every read above 6). Urgency alone at 2, without the
+       refused-read rule, starved reads (a queue not ready for 400 cycles in
+       ``qm_one_bank``).
+     - ``unit stf_qm:qm_rate`` (seeds 1, 2: at least 98 % of the copies, near full at
+       most 2 % of the cycles; seen 99.7 %, 1–5 of 1,500 cycles); ``qm_one_bank``.
+   * - 48
+     - Queue cut taking U and Umin from stf_adm "less the frames in flight": a frame
+       count subtracted from a cell count, with no stated source for the cells in flight
+       and no rule for an enqueue in the cut's cycle.
+     - minor
+     - Not built: the cut still takes U, Umin and the lossless cells from stf_qm's own
+       per-queue counts (unchanged).
+     - ``unit stf_qm`` (cut phase), ``cut_leak``, ``cut_lossless_incast``.

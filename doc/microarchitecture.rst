@@ -265,30 +265,34 @@ Node memories (stf_qm, stf_lnk)
 
 NEXT and INFO words are in ``NODE_BANKS`` single-port banks, bank = node id low bits,
 address = node id high bits. Read data is corrected and valid ``NODE_RD_LAT`` cycles after
-the read. stf_qm posts writes in per-bank write queues (``QM_WQ_DEPTH`` = 24 entries) and
-forwards a queued word to a read of the same address. An enqueue behind a queued frame
-writes NEXT of the tail and INFO of its node; one that heads an empty queue writes neither.
+the read. stf_qm posts writes, per node memory, in one ring per enqueue source (unicast
+pipe 0, pipe 1, copy 0, copy 1; ``QM_WQ_DEPTH`` = 16 entries, one push a cycle; its two
+oldest entries may drain, in any order) and forwards a queued word to a read of the same
+node. An enqueue behind a queued frame writes NEXT of the tail and INFO of its node; one
+that heads an empty queue writes neither. A unicast frame's ``info_t.head`` is its node
+id: the unicast rings do not store it.
 
-* Each bank does one operation a cycle: the oldest queued write when its queue holds more
-  than 8 entries, else a read, else the oldest write.
-* ``o_near_full`` (registered) is high in cycle c while a write queue holds more than 8
-  entries (fewer than ``QM_WQ_NEAR_FREE`` = 16 free), counting the writes of enqueues up
-  to c − 2 and the RAM writes up to c − 1. ``o_cpy_ready`` is low in exactly those cycles.
+* A push supersedes every queued write of the same node (a node freed and reused while
+  its old write still waits): at most one live entry per node, so forwarding takes it
+  and an old word never lands after a new one. Drained and superseded entries leave the
+  front of the ring, up to two a cycle.
+* Each bank does one operation a cycle, in this order: the head of a ring holding more
+  than ``QM_WQ_URGENT`` = 2 entries (more than 6: ahead of every read; else ahead of a
+  read that was not refused in the last cycle); a read; another ring head; the second
+  entry of a ring. Rings of one bank in a rotating order.
+* ``o_near_full`` (registered) is high in cycle c while a ring holds more than 6 entries
+  (fewer than ``QM_WQ_NEAR_FREE`` = 10 free), counting the writes of enqueues up to
+  c − 2 and the RAM writes up to c − 1. ``o_cpy_ready`` is low in exactly those cycles.
   stf_ing still enqueues in the cycle ``o_near_full`` rises and in the 6 after
   (``o_tready`` registered, enqueue 6 cycles after the last beat).
-* Worst case for one bank, every node in it:
-
-  ======  ==========================================================================
-  level   cycle
-  ======  ==========================================================================
-  8       near-full level, a read holding the bank (reads keep it there under load)
-  12      4 writes in, none drained: ``o_near_full`` rises
-  15      4 in (the enqueues and copies of the last cycle before), 1 drained
-  22      2 in and 1 drained in each of 7 cycles: the unicast enqueues in flight
-  ======  ==========================================================================
-
-  22 ≤ 24. ``dv/unit/stf_qm/wq_bound.py`` searches every sequence the contract allows
-  and finds the same worst level.
+* Worst case for one ring, with nothing drained: a unicast enqueue in e needs
+  ``o_near_full`` low in e − 7, so the ring held at most 6 entries then; the writes of
+  the enqueues of e − 8 … e land in e − 7 … e + 1: 6 + 9 = 15 ≤ 16. A copy ring takes a
+  copy only while it holds at most 6: 8. ``dv/unit/stf_qm/wq_bound.py`` searches every
+  sequence the contract allows and finds the same worst levels.
+* Rate: with two copies offered every cycle and unicast at 70 % a pipe to random banks,
+  both pipes dequeueing, the rings take at least 98 % of the copies and ``o_near_full``
+  is high in at most 2 % of the cycles (``unit stf_qm:qm_rate``).
 
 Free-cell manager (stf_fcm)
 ---------------------------

@@ -653,12 +653,13 @@ package stf_pkg;
   // stf_qm
   // ---------------------------------------------------------------------------
   localparam int QM_ENQ_SRC = NUM_PIPES + 2;  // unicast enqueues, then copies 0 and 1
-  // Posted writes per node bank. Worst case for one bank: 8 queued (near-full level, a
-  // read holding the bank), + 4 as o_near_full rises, + 3 from the last enqueues and
-  // copies before it, + 1 a cycle for the 7 cycles of unicast enqueues still in the
-  // ingress pipelines: 22
-  localparam int QM_WQ_DEPTH = 24;
-  localparam int QM_WQ_NEAR_FREE = 16;        // o_near_full below this many free entries
+  // Posted writes: one ring per enqueue source and node memory. A unicast ring, from
+  // its last cycle at or below the near-full level (6), takes the 2 writes staged or
+  // enqueued and the 7 enqueues still in the ingress pipelines: 15 with nothing
+  // drained; a copy ring 8
+  localparam int QM_WQ_DEPTH = 16;
+  localparam int QM_WQ_NEAR_FREE = 10;        // o_near_full below this many free entries
+  localparam int QM_WQ_URGENT = 2;            // a ring head beats reads above this level
   localparam int QM_LL_SLOTS = 2;             // lossless queues tracked per egress port
 
   typedef logic [NODE_ROW_W-1:0] node_row_t;

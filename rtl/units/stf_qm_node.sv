@@ -1,5 +1,5 @@
-// One node memory (NEXT or INFO) seen from stf_qm: staged writes into per-bank posted
-// write queues, two read channels with bank arbitration and write-queue forwarding.
+// One node memory (NEXT or INFO) seen from stf_qm: staged writes into one posted write
+// ring per enqueue source, two read channels with bank arbitration and forwarding.
 
 module stf_qm_node
   import stf_pkg::*;
@@ -32,7 +32,10 @@ module stf_qm_node
 );
 
   localparam int WQ_CNT_W = $clog2(QM_WQ_DEPTH + 1);
-  localparam int URGENT_LEVEL = QM_WQ_DEPTH - QM_WQ_NEAR_FREE;
+  localparam int NEAR_LEVEL = QM_WQ_DEPTH - QM_WQ_NEAR_FREE;
+  localparam int RING_W = (QM_ENQ_SRC > 1) ? $clog2(QM_ENQ_SRC) : 1;
+  // INFO: a unicast frame's head cell is its node id; those rings do not store it
+  localparam int NODE_DATA_W = (WIDTH == $bits(info_t)) ? CELL_W : 0;
 
   typedef logic [NODE_BANK_W-1:0] bank_t;
 
@@ -70,68 +73,72 @@ module stf_qm_node
   end
 
   // ---------------------------------------------------------------------------
-  // Per-bank write queues
+  // Write rings, one per enqueue source
   // ---------------------------------------------------------------------------
-  logic      [NODE_BANKS-1:0][QM_ENQ_SRC-1:0]            push_valid;
-  node_row_t [QM_ENQ_SRC-1:0]                            push_addr;
-  logic      [NODE_BANKS-1:0]                            wq_pop;
-  logic      [NODE_BANKS-1:0]                            wq_head_valid;
-  node_row_t [NODE_BANKS-1:0]                            wq_head_addr;
-  logic      [NODE_BANKS-1:0][     WIDTH-1:0]            wq_head_data;
-  logic      [NODE_BANKS-1:0][  WQ_CNT_W-1:0]            wq_count;
-  logic      [NODE_BANKS-1:0][  WQ_CNT_W-1:0]            wq_count_nxt;
-  node_row_t [ NUM_PIPES-1:0]                            lookup_addr;
-  logic      [NODE_BANKS-1:0][ NUM_PIPES-1:0]            lookup_hit;
-  logic      [NODE_BANKS-1:0][ NUM_PIPES-1:0][WIDTH-1:0] lookup_data;
-  logic      [NODE_BANKS-1:0]                            wq_urgent;
+  logic  [QM_ENQ_SRC-1:0][         1:0]            wq_drain;
+  logic  [QM_ENQ_SRC-1:0][         1:0]            wq_front_live;
+  node_t [QM_ENQ_SRC-1:0][         1:0]            wq_front_node;
+  logic  [QM_ENQ_SRC-1:0][         1:0][WIDTH-1:0] wq_front_data;
+  logic  [QM_ENQ_SRC-1:0][WQ_CNT_W-1:0]            wq_count;
+  logic  [QM_ENQ_SRC-1:0][WQ_CNT_W-1:0]            wq_count_nxt;
+  logic  [ NUM_PIPES-1:0]                          lookup_hit;
+  logic  [ NUM_PIPES-1:0][   WIDTH-1:0]            lookup_data;
+  logic  [QM_ENQ_SRC-1:0]                          ring_urgent;
+  logic  [NODE_BANKS-1:0]                          wq_urgent;
+  logic  [NODE_BANKS-1:0]                          wq_near;
 
+  stf_qm_wq #(
+      .RINGS          (QM_ENQ_SRC),
+      .DEPTH          (QM_WQ_DEPTH),
+      .WIDTH          (WIDTH),
+      .LOOKUP_N       (NUM_PIPES),
+      .NODE_DATA_RINGS((NODE_DATA_W > 0) ? NUM_PIPES : 0),
+      .NODE_DATA_W    (NODE_DATA_W)
+  ) u_wq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push_valid (wr_valid_r),
+      .i_push_node  (wr_node_r),
+      .i_push_data  (wr_data_r),
+      .i_drain      (wq_drain),
+      .o_front_live (wq_front_live),
+      .o_front_node (wq_front_node),
+      .o_front_data (wq_front_data),
+      .o_count      (wq_count),
+      .o_count_nxt  (wq_count_nxt),
+      .i_lookup_node(i_rd_node),
+      .o_lookup_hit (lookup_hit),
+      .o_lookup_data(lookup_data)
+  );
+
+  // Past QM_WQ_URGENT entries a ring's head takes its bank ahead of a read that did not
+  // wait last cycle; past the near-full level, ahead of every read
   always_comb begin
-    for (int k = 0; k < QM_ENQ_SRC; k++) begin
-      push_addr[k] = node_row(wr_node_r[k]);
-      for (int b = 0; b < NODE_BANKS; b++) begin
-        push_valid[b][k] = wr_valid_r[k] && (wr_node_r[k][NODE_BANK_W-1:0] == bank_t'(b));
-      end
-    end
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      lookup_addr[p] = node_row(i_rd_node[p]);
+    wq_urgent = '0;
+    wq_near   = '0;
+    for (int r = 0; r < QM_ENQ_SRC; r++) begin
+      bank_t b;
+      b = wq_front_node[r][0][NODE_BANK_W-1:0];
+      ring_urgent[r] = wq_front_live[r][0] && (int'(wq_count[r]) > QM_WQ_URGENT);
+      if (ring_urgent[r]) wq_urgent[b] = 1'b1;
+      if (ring_urgent[r] && (int'(wq_count[r]) > NEAR_LEVEL)) wq_near[b] = 1'b1;
     end
   end
 
-  for (genvar b = 0; b < NODE_BANKS; b++) begin : g_bank
-    stf_qm_wq #(
-        .DEPTH   (QM_WQ_DEPTH),
-        .ADDR_W  (NODE_ROW_W),
-        .WIDTH   (WIDTH),
-        .PUSH_N  (QM_ENQ_SRC),
-        .LOOKUP_N(NUM_PIPES)
-    ) u_wq (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_push_valid (push_valid[b]),
-        .i_push_addr  (push_addr),
-        .i_push_data  (wr_data_r),
-        .i_pop        (wq_pop[b]),
-        .o_head_valid (wq_head_valid[b]),
-        .o_head_addr  (wq_head_addr[b]),
-        .o_head_data  (wq_head_data[b]),
-        .o_count      (wq_count[b]),
-        .o_count_nxt  (wq_count_nxt[b]),
-        .i_lookup_addr(lookup_addr),
-        .o_lookup_hit (lookup_hit[b]),
-        .o_lookup_data(lookup_data[b])
-    );
-    // Past the near-full level the drain takes the bank ahead of reads
-    assign wq_urgent[b] = (int'(wq_count[b]) > URGENT_LEVEL);
-  end
-
   // ---------------------------------------------------------------------------
-  // Bank arbitration: urgent drain, then reads (channel priority alternates),
-  // then drain
+  // Bank arbitration: urgent ring heads, then reads (channel priority alternates),
+  // then the other heads, then the second entries of the rings; rings of one bank in
+  // a rotating order. Two drains a cycle per ring let a ring catch up on a lost cycle;
+  // a read refused once goes ahead of urgent heads below the near-full level.
   // ---------------------------------------------------------------------------
-  logic  [PIPE_W-1:0]    chan_pri_r;  // channel that wins a bank conflict
-  bank_t [NUM_PIPES-1:0] rd_bank;
-  logic  [NODE_BANKS-1:0] bank_read;
-  logic  [NUM_PIPES-1:0] rd_uses_bank;
+  logic  [    PIPE_W-1:0]                      chan_pri_r;  // channel that wins a bank conflict
+  logic  [    RING_W-1:0]                      ring_pri_r;  // ring that wins a drain conflict
+  bank_t [ NUM_PIPES-1:0]                      rd_bank;
+  logic  [NODE_BANKS-1:0]                      bank_read;
+  logic  [ NUM_PIPES-1:0]                      rd_uses_bank;
+  logic  [ NUM_PIPES-1:0]                      rd_wait_r;  // request refused last cycle
+  logic  [NODE_BANKS-1:0]                      bank_drain;
+  logic  [NODE_BANKS-1:0][QM_ENQ_SRC-1:0][1:0] drain_sel;  // one-hot (ring, slot)
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -139,17 +146,18 @@ module stf_qm_node
     end
     o_rd_grant = '0;
     rd_uses_bank = '0;
-    bank_read  = '0;
+    bank_read = '0;
     // NUM_PIPES channels in priority order starting at chan_pri_r. A read that hits a
-    // queued write is served from the write queue and leaves the RAM idle: reading the
+    // queued write is served from the write ring and leaves the RAM idle: reading the
     // RAM word (not yet written) would report a false SECDED error.
     for (int n = 0; n < NUM_PIPES; n++) begin
       int p;
       p = int'(chan_pri_r) + n;
       if (p >= NUM_PIPES) p -= NUM_PIPES;
-      if (i_rd_valid[p] && lookup_hit[rd_bank[p]][p]) begin
+      if (i_rd_valid[p] && lookup_hit[p]) begin
         o_rd_grant[p] = 1'b1;
-      end else if (i_rd_valid[p] && !wq_urgent[rd_bank[p]] && !bank_read[rd_bank[p]]) begin
+      end else if (i_rd_valid[p] && !wq_near[rd_bank[p]]
+          && (rd_wait_r[p] || !wq_urgent[rd_bank[p]]) && !bank_read[rd_bank[p]]) begin
         o_rd_grant[p] = 1'b1;
         rd_uses_bank[p] = 1'b1;
         bank_read[rd_bank[p]] = 1'b1;
@@ -157,16 +165,56 @@ module stf_qm_node
     end
   end
 
+  // Each bank picks on its own (a ring slot belongs to one bank): pass 0 urgent heads,
+  // 1 other heads, 2 second entries; within a pass, rings from ring_pri_r on
   always_comb begin
     for (int b = 0; b < NODE_BANKS; b++) begin
-      wq_pop[b]  = wq_head_valid[b] && !bank_read[b];
-      o_en[b]    = bank_read[b] || wq_pop[b];
-      o_we[b]    = wq_pop[b];
-      o_addr[b]  = wq_head_addr[b];
-      o_wdata[b] = wq_head_data[b];
+      logic found;
+      found = 1'b0;
+      drain_sel[b] = '0;
+      for (int pass = 0; pass < 3; pass++) begin
+        for (int half = 0; half < 2; half++) begin
+          for (int r = 0; r < QM_ENQ_SRC; r++) begin
+            int k;
+            k = (pass == 2) ? 1 : 0;
+            if (!found && ((RING_W'(r) >= ring_pri_r) == (half == 0)) && wq_front_live[r][k]
+                && (wq_front_node[r][k][NODE_BANK_W-1:0] == bank_t'(b))
+                && ((pass != 0) || ring_urgent[r]) && !bank_read[b]) begin
+              found = 1'b1;
+              drain_sel[b][r][k] = 1'b1;
+            end
+          end
+        end
+      end
+      bank_drain[b] = found;
+    end
+    for (int r = 0; r < QM_ENQ_SRC; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        wq_drain[r][k] = 1'b0;
+        for (int b = 0; b < NODE_BANKS; b++) wq_drain[r][k] = wq_drain[r][k] | drain_sel[b][r][k];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NODE_BANKS; b++) begin
+      node_t drain_node;
+      drain_node = '0;
+      o_wdata[b] = '0;
+      for (int r = 0; r < QM_ENQ_SRC; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          if (drain_sel[b][r][k]) begin
+            drain_node = drain_node | wq_front_node[r][k];
+            o_wdata[b] = o_wdata[b] | wq_front_data[r][k];
+          end
+        end
+      end
+      o_en[b]   = bank_read[b] || bank_drain[b];
+      o_we[b]   = bank_drain[b];
+      o_addr[b] = node_row(drain_node);
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (rd_uses_bank[p] && (rd_bank[p] == bank_t'(b))) begin
-          o_addr[b] = lookup_addr[p];
+          o_addr[b] = node_row(i_rd_node[p]);
         end
       end
     end
@@ -175,8 +223,12 @@ module stf_qm_node
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chan_pri_r <= '0;
+      ring_pri_r <= '0;
+      rd_wait_r  <= '0;
     end else begin
+      rd_wait_r  <= i_rd_valid & ~o_rd_grant;
       chan_pri_r <= (int'(chan_pri_r) == NUM_PIPES - 1) ? '0 : chan_pri_r + 1'b1;
+      ring_pri_r <= (int'(ring_pri_r) == QM_ENQ_SRC - 1) ? '0 : ring_pri_r + 1'b1;
     end
   end
 
@@ -191,8 +243,8 @@ module stf_qm_node
       flight_in[p].valid    = o_rd_grant[p];
       flight_in[p].tag      = i_rd_tag[p];
       flight_in[p].bank     = rd_bank[p];
-      flight_in[p].fwd      = lookup_hit[rd_bank[p]][p];
-      flight_in[p].fwd_data = lookup_data[rd_bank[p]][p];
+      flight_in[p].fwd      = lookup_hit[p];
+      flight_in[p].fwd_data = lookup_data[p];
     end
   end
 
@@ -219,15 +271,15 @@ module stf_qm_node
   end
 
   // ---------------------------------------------------------------------------
-  // Near full: any bank's queue, with this cycle's pushes, has few free entries
+  // Near full: any ring, with this cycle's push and pop, has few free entries
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_near_full <= 1'b0;
     end else begin
       o_near_full <= 1'b0;
-      for (int b = 0; b < NODE_BANKS; b++) begin
-        if (int'(wq_count_nxt[b]) > URGENT_LEVEL) o_near_full <= 1'b1;
+      for (int r = 0; r < QM_ENQ_SRC; r++) begin
+        if (int'(wq_count_nxt[r]) > NEAR_LEVEL) o_near_full <= 1'b1;
       end
     end
   end
@@ -246,7 +298,7 @@ module stf_qm_node
   end
   for (genvar b = 0; b < NODE_BANKS; b++) begin : g_assert_bank
     a_one_op :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bank_read[b] && wq_pop[b]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bank_read[b] && bank_drain[b]));
   end
 `endif
 

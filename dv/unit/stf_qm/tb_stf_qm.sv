@@ -1,6 +1,7 @@
 // Unit test of stf_qm against per-queue SystemVerilog queues, with a behavioural model
 // of the NEXT/INFO banks (single-port, data NODE_RD_LAT after the read, random contents).
 // +TEST=qm_one_bank: every node in one bank at the contract's enqueue rate.
+// +TEST=qm_rate: copies at two a cycle with unicast, random banks: the write rings keep up.
 
 module tb_stf_qm;
   import stf_pkg::*;
@@ -166,9 +167,10 @@ module tb_stf_qm;
   assign nf_uncorr = nf_err_pipe[NODE_RD_LAT-1];
 
   // ---------------------------------------------------------------------------
-  // qm_one_bank: posted writes expected from the enqueues, checked against the RAM
-  // write ports in order per bank; their count is the write-queue level that
-  // o_near_full follows (unit contracts, "Node memories")
+  // qm_one_bank: posted writes expected from the enqueues, one queue per write ring
+  // (enqueue source), checked against the RAM write ports; a write superseded by a later
+  // one of the same node leaves its ring without a RAM write. The ring's entries are the
+  // level that o_near_full follows (unit contracts, "Node memories")
   // ---------------------------------------------------------------------------
   localparam int WQ_NEAR_LEVEL = QM_WQ_DEPTH - QM_WQ_NEAR_FREE;  // near full above this
   localparam int WORD_W = $bits(info_t);
@@ -178,65 +180,88 @@ module tb_stf_qm;
 
   typedef struct {
     longint stamp;  // cycle of the enqueue
-    int row;
+    longint dead_from;  // first cycle the entry is superseded (0: live)
+    longint written;  // cycle of its RAM write (0: none)
+    node_t node;
     logic [WORD_W-1:0] data;
   } exp_write_t;
 
-  exp_write_t exp_wr[2][NODE_BANKS][$];
+  exp_write_t exp_wr[2][QM_ENQ_SRC][$];
   bit check_wq = 1'b0;
   int wq_peak[2] = '{0, 0};
   int wq_near_rises = 0;
   int wq_near_cycles = 0;
   int ram_writes = 0;
+  int superseded = 0;
   logic near_full_last = 1'b0;
 
   function automatic string mem_name(int mem);
     return (mem == MEM_NEXT) ? "NEXT" : "INFO";
   endfunction
 
-  // Writes of enqueues up to cycle `upto`, not yet seen at the RAM port
-  function automatic int wq_level(int mem, int b, longint upto);
+  // Entries of enqueues up to cycle `upto` still in the ring
+  function automatic int wq_level(int mem, int ring, longint upto);
     int n;
     n = 0;
-    foreach (exp_wr[mem][b][i]) if (exp_wr[mem][b][i].stamp <= upto) n++;
+    foreach (exp_wr[mem][ring][i]) if (exp_wr[mem][ring][i].stamp <= upto) n++;
     return n;
   endfunction
 
-  function automatic void expect_write(int mem, node_t node, logic [WORD_W-1:0] data);
-    exp_wr[mem][int'(node)%NODE_BANKS].push_back('{stamp: cycle, row: int'(node) / NODE_BANKS,
-                                                 data: data});
+  // The write is pushed the cycle after the enqueue and supersedes the ring entries of
+  // its node from the cycle after that
+  function automatic void expect_write(int mem, int ring, node_t node, logic [WORD_W-1:0] data);
+    for (int r = 0; r < QM_ENQ_SRC; r++) begin
+      foreach (exp_wr[mem][r][i]) begin
+        if (exp_wr[mem][r][i].node == node && exp_wr[mem][r][i].dead_from == 0
+            && exp_wr[mem][r][i].written == 0) begin
+          exp_wr[mem][r][i].dead_from = cycle + 2;
+          superseded++;
+        end
+      end
+    end
+    exp_wr[mem][ring].push_back('{stamp: cycle, dead_from: 0, written: 0, node: node, data: data});
   endfunction
 
-  function automatic void check_ram_write(int mem, int b, int row, logic [WORD_W-1:0] data);
+  // A RAM write is the head of one ring: pushed, and not superseded before this cycle
+  // Gone from the ring's front in this cycle: superseded before it, or written in it
+  function automatic bit wq_gone(int mem, int r, int i);
     exp_write_t e;
-    if (exp_wr[mem][b].size() == 0 || exp_wr[mem][b][0].stamp > cycle - 2)
-      $fatal(
-          1,
-          "cycle %0d: %s bank %0d write of row %0d with no posted write due",
-          cycle,
-          mem_name(
-              mem
-          ),
-          b,
-          row
-      );
-    e = exp_wr[mem][b].pop_front();
-    if (e.row != row || e.data !== data)
-      $fatal(
-          1,
-          "cycle %0d: %s bank %0d write row %0d data %0h, expected row %0d data %0h (enqueue of cycle %0d)",
-          cycle,
-          mem_name(
-              mem
-          ),
-          b,
-          row,
-          data,
-          e.row,
-          e.data,
-          e.stamp
-      );
-    ram_writes++;
+    e = exp_wr[mem][r][i];
+    return e.stamp <= cycle - 2 && ((e.dead_from != 0 && e.dead_from <= cycle) || e.written == cycle);
+  endfunction
+
+  // A RAM write is one of the two oldest entries of one ring: pushed, not superseded
+  // before this cycle and not yet written
+  function automatic void check_ram_write(int mem, int b, int row, logic [WORD_W-1:0] data);
+    for (int r = 0; r < QM_ENQ_SRC; r++) begin
+      for (int i = 0; i < 2 && i < exp_wr[mem][r].size(); i++) begin
+        exp_write_t e;
+        e = exp_wr[mem][r][i];
+        if (e.stamp > cycle - 2 || (e.dead_from != 0 && e.dead_from <= cycle) || e.written != 0)
+          continue;
+        if (int'(e.node) % NODE_BANKS != b || int'(e.node) / NODE_BANKS != row) continue;
+        if (e.data !== data)
+          $fatal(
+              1,
+              "cycle %0d: %s bank %0d write row %0d data %0h, expected %0h (ring %0d, enqueue of cycle %0d)",
+              cycle,
+              mem_name(
+                  mem
+              ),
+              b,
+              row,
+              data,
+              e.data,
+              r,
+              e.stamp
+          );
+        exp_wr[mem][r][i].written = cycle;
+        ram_writes++;
+        return;
+      end
+    end
+    $fatal(1, "cycle %0d: %s bank %0d write of row %0d data %0h is no ring's front entry", cycle,
+           mem_name(mem), b, row, data);
   endfunction
 
   // Sampled at the end of each cycle: `cycle` is the cycle that ends
@@ -247,8 +272,8 @@ module tb_stf_qm;
       // o_near_full of a cycle: the writes of enqueues two or more cycles back, less the
       // RAM writes before this cycle, leave fewer than QM_WQ_NEAR_FREE free in a queue
       for (int mem = 0; mem < 2; mem++) begin
-        for (int b = 0; b < NODE_BANKS; b++) begin
-          if (wq_level(mem, b, cycle - 2) > WQ_NEAR_LEVEL) near = 1'b1;
+        for (int r = 0; r < QM_ENQ_SRC; r++) begin
+          if (wq_level(mem, r, cycle - 2) > WQ_NEAR_LEVEL) near = 1'b1;
         end
       end
       if (near_full !== near)
@@ -260,15 +285,14 @@ module tb_stf_qm;
         $fatal(1, "cycle %0d: o_cpy_ready %b with o_near_full %0b", cycle, cpy_ready, near_full);
       if (debug)
         $display(
-            "cycle %0d: o_near_full %0b, bank %0d level NEXT %0d INFO %0d, enqueues %0d copies %0d",
+            "cycle %0d: o_near_full %0b, ring 0 level NEXT %0d INFO %0d, enqueues %0d copies %0d",
             cycle,
             near_full,
-            ONE_BANK,
             wq_level(
-                MEM_NEXT, ONE_BANK, cycle - 2
+                MEM_NEXT, 0, cycle - 2
             ),
             wq_level(
-                MEM_INFO, ONE_BANK, cycle - 2
+                MEM_INFO, 0, cycle - 2
             ),
             $countones(
                 enq_valid
@@ -287,16 +311,25 @@ module tb_stf_qm;
         if (nf_en[b] && nf_we[b])
           check_ram_write(MEM_INFO, b, int'(nf_addr[b]), WORD_W'(nf_wdata[b]));
       end
+      // Up to two entries gone from a ring's front leave in this cycle
+      for (int mem = 0; mem < 2; mem++) begin
+        for (int r = 0; r < QM_ENQ_SRC; r++) begin
+          if (exp_wr[mem][r].size() != 0 && wq_gone(mem, r, 0)) begin
+            if (exp_wr[mem][r].size() > 1 && wq_gone(mem, r, 1)) void'(exp_wr[mem][r].pop_front());
+            void'(exp_wr[mem][r].pop_front());
+          end
+        end
+      end
       // With the writes of last cycle's enqueues queued, no queue is past its depth
       for (int mem = 0; mem < 2; mem++) begin
-        for (int b = 0; b < NODE_BANKS; b++) begin
+        for (int b = 0; b < QM_ENQ_SRC; b++) begin
           int level;
           level = wq_level(mem, b, cycle - 1);
           if (level > wq_peak[mem]) wq_peak[mem] = level;
           if (level > QM_WQ_DEPTH)
             $fatal(
                 1,
-                "cycle %0d: %s bank %0d write queue at %0d entries, depth %0d",
+                "cycle %0d: %s ring %0d at %0d entries, depth %0d",
                 cycle,
                 mem_name(
                     mem
@@ -364,6 +397,9 @@ module tb_stf_qm;
     return int'(port_pipe(queue_port(queue_t'(q))));
   endfunction
 
+  bit short_frames = 1'b0;  // qm_rate: one-cell frames, so the buffer never fills
+  int cpy_pct = -1;  // qm_rate: copy rate apart from the unicast rate
+
   function automatic info_t make_info(int q, logic is_copy);
     info_t info;
     info = random_bits_info();
@@ -374,6 +410,7 @@ module tb_stf_qm;
       1: info.len = len_t'($urandom_range(129, 1500));
       default: info.len = len_t'($urandom_range(1, MAX_FRAME_BYTES));
     endcase
+    if (short_frames) info.len = len_t'($urandom_range(64, 128));
     info.mc = is_copy;
     info.lossless = is_lossless_queue(q);
     if (info.lossless) info.tc = tc_t'(3 + (q % QUEUES_PER_PORT) - 1);
@@ -605,6 +642,7 @@ module tb_stf_qm;
         enq[p].queue = queue_t'(q);
         enq[p].node = node;
         enq[p].info = make_info(q, 1'b0);
+        enq[p].info.head = cell_ptr_t'(node);
         model_push(q, enq[p]);
         held_exp += longint'(frame_cells(enq[p].info.len));
         if (taken[q]) same_queue_pairs++;
@@ -620,7 +658,8 @@ module tb_stf_qm;
       logic room;
       q = pick_mc_queue();
       room = mc_cells[q] + longint'(MAX_FRAME_CELLS) <= longint'(NUM_CELLS);
-      if (room && (int'($urandom_range(99)) < enq_pct) && take_node(1'b1, node)) begin
+      if (room && (int'($urandom_range(99)) < ((cpy_pct >= 0) ? cpy_pct : enq_pct))
+          && take_node(1'b1, node)) begin
         cpy_valid[c] = 1'b1;
         cpy[c].queue = queue_t'(q);
         cpy[c].node  = node;
@@ -669,6 +708,7 @@ module tb_stf_qm;
     enq[0].queue = queue_t'(q);
     void'(take_node(1'b0, enq[0].node));
     enq[0].info = make_info(q, 1'b0);
+    enq[0].info.head = cell_ptr_t'(enq[0].node);
     model_push(q, enq[0]);
     held_exp += longint'(frame_cells(enq[0].info.len));
     step(0, 0);
@@ -686,6 +726,7 @@ module tb_stf_qm;
     enq[0].queue = queue_t'(q);
     void'(take_node(1'b0, enq[0].node));
     enq[0].info = make_info(q, 1'b0);
+    enq[0].info.head = cell_ptr_t'(enq[0].node);
     model_push(q, enq[0]);
     held_exp += longint'(frame_cells(enq[0].info.len));
     step(0, 0);
@@ -695,6 +736,7 @@ module tb_stf_qm;
     enq[1].queue = queue_t'(q);
     void'(take_node(1'b0, enq[1].node));
     enq[1].info = make_info(q, 1'b0);
+    enq[1].info.head = cell_ptr_t'(enq[1].node);
     model_push(q, enq[1]);
     held_exp += longint'(frame_cells(enq[1].info.len));
     @(negedge clk);
@@ -749,12 +791,12 @@ module tb_stf_qm;
 
   // Model push and the posted writes it needs: NEXT of the tail, INFO of the node;
   // a node that heads an empty queue writes nothing
-  function automatic void enqueue_one_bank(qentry_t e);
+  function automatic void enqueue_one_bank(qentry_t e, int ring);
     int q;
     q = int'(e.queue);
     if (model[q].size() != 0) begin
-      expect_write(MEM_NEXT, model[q][$].entry.node, WORD_W'(e.node));
-      expect_write(MEM_INFO, e.node, WORD_W'(e.info));
+      expect_write(MEM_NEXT, ring, model[q][$].entry.node, WORD_W'(e.node));
+      expect_write(MEM_INFO, ring, e.node, WORD_W'(e.info));
     end
     model_push(q, e);
   endfunction
@@ -819,7 +861,8 @@ module tb_stf_qm;
         enq[p].queue = queue_t'(q);
         enq[p].node  = node;
         enq[p].info  = one_bank_info(q, 1'b0);
-        enqueue_one_bank(enq[p]);
+        enq[p].info.head = cell_ptr_t'(node);
+        enqueue_one_bank(enq[p], p);
         held_exp += longint'(frame_cells(enq[p].info.len));
         if (taken[q]) same_queue_pairs++;
         if (deq_valid[pipe_of(q)] && deq_queue[pipe_of(q)] == queue_t'(q)) enq_deq_same++;
@@ -851,7 +894,7 @@ module tb_stf_qm;
       if (cpy_held[c] && cpy_ready[c]) begin
         int q;
         q = int'(cpy_hold[c].queue);
-        enqueue_one_bank(cpy_hold[c]);
+        enqueue_one_bank(cpy_hold[c], NUM_PIPES + c);
         if (taken[q]) same_queue_pairs++;
         taken[q] = 1'b1;
         cpy_held[c] = 1'b0;
@@ -914,11 +957,11 @@ module tb_stf_qm;
     for (int i = 0; i < 30; i++) one_bank_step(1'b0);
     if (left != 0) $fatal(1, "drain: %0d frames left in the model", left);
     for (int mem = 0; mem < 2; mem++) begin
-      for (int b = 0; b < NODE_BANKS; b++) begin
+      for (int b = 0; b < QM_ENQ_SRC; b++) begin
         if (exp_wr[mem][b].size() != 0)
           $fatal(
               1,
-              "%s bank %0d: %0d posted writes never reached the RAM",
+              "%s ring %0d: %0d posted writes never left the ring",
               mem_name(
                   mem
               ),
@@ -943,14 +986,45 @@ module tb_stf_qm;
           "burst part: %0d allowed enqueues without a free node",
           uc_no_node + cpy_no_node - steady_no_node
       );
-    $display("qm_one_bank: forwarded NEXT %0d INFO %0d, read stalls %0d", fwd_next, fwd_info,
-             read_stall);
-    // The case aimed at: near full often, with enqueues still arriving from upstream
-    // that took a queue past the near-full level by more than the unicast lag
+    $display("qm_one_bank: forwarded NEXT %0d INFO %0d, read stalls %0d, superseded writes %0d",
+             fwd_next, fwd_info, read_stall, superseded);
+    // The case aimed at: near full often, with unicast enqueues still arriving from
+    // upstream that took a ring past the level a copy ring can reach (near-full level + 2)
     if (wq_near_rises < 1000 || uc_in_flight == 0 || four_enq == 0
-        || (wq_peak[MEM_INFO] <= WQ_NEAR_LEVEL + UC_NF_LAG
-            && wq_peak[MEM_NEXT] <= WQ_NEAR_LEVEL + UC_NF_LAG))
+        || (wq_peak[MEM_INFO] <= WQ_NEAR_LEVEL + 2 && wq_peak[MEM_NEXT] <= WQ_NEAR_LEVEL + 2))
       $fatal(1, "qm_one_bank: near-full case not reached");
+  endtask
+
+  // qm_rate: two copies offered every cycle and unicast at 70 % a pipe, nodes in random
+  // banks, both pipes dequeueing every cycle: the write rings must keep up (copies
+  // accepted, o_near_full rare)
+  task automatic qm_rate();
+    int cycles;
+    int offered;
+    int accepted;
+    int near;
+    int uc;
+    phase = PH_RANDOM;
+    short_frames = 1'b1;
+    cpy_pct = 100;
+    cycles = 1500;
+    offered = 0;
+    accepted = 0;
+    near = 0;
+    uc = 0;
+    for (int i = 0; i < 100; i++) step(70, 100);
+    for (int i = 0; i < cycles; i++) begin
+      step(70, 100);
+      offered += $countones(cpy_valid);
+      accepted += $countones(cpy_valid & cpy_ready);
+      uc += $countones(enq_valid);
+      if (near_full) near++;
+    end
+    $display("qm_rate: %0d cycles: copies %0d of %0d offered, %0d unicast enqueues, near full %0d cycles",
+             cycles, accepted, offered, uc, near);
+    if (offered < cycles * 19 / 10) $fatal(1, "qm_rate: copies not offered at the rate aimed at");
+    if (accepted < offered * 98 / 100 || near > cycles / 50)
+      $fatal(1, "qm_rate: write rings do not keep up with the enqueue rate");
   endtask
 
   int seed;
@@ -1011,6 +1085,10 @@ module tb_stf_qm;
     if (test_name == "qm_one_bank") begin
       qm_one_bank();
       $display("TEST PASS tb_stf_qm qm_one_bank");
+      $finish;
+    end else if (test_name == "qm_rate") begin
+      qm_rate();
+      $display("TEST PASS tb_stf_qm qm_rate");
       $finish;
     end else if (test_name != "") begin
       $fatal(1, "unknown test %s", test_name);

@@ -1,24 +1,26 @@
 #!/usr/bin/env python3
-"""Worst level of one stf_qm node-bank write queue: exhaustive search over the enqueues
-and bank reads the unit contracts allow, printing the worst level and the run that reaches it."""
+"""Worst level of one stf_qm write ring (one enqueue source, one node memory): exhaustive
+search over the pushes and drains the unit contracts allow, printing the worst level and
+the run that reaches it."""
 import argparse
 
 ap = argparse.ArgumentParser()
-ap.add_argument("--depth", type=int, default=24, help="QM_WQ_DEPTH")
-ap.add_argument("--near-free", type=int, default=16, help="QM_WQ_NEAR_FREE")
+ap.add_argument("--depth", type=int, default=16, help="QM_WQ_DEPTH")
+ap.add_argument("--near-free", type=int, default=10, help="QM_WQ_NEAR_FREE")
 ap.add_argument("--uc-lag", type=int, default=7,
                 help="o_near_full in cycle e - lag stops a unicast enqueue in e")
-ap.add_argument("--cpy-lag", type=int, default=0, choices=(0, 1),
-                help="o_near_full in cycle e - lag refuses a copy in e")
+ap.add_argument("--copy", action="store_true",
+                help="a copy ring: o_near_full in cycle e refuses the copy in e")
 args = ap.parse_args()
 
 near_level = args.depth - args.near_free  # near full (and drain ahead of reads) above this
 
-# State at the start of a cycle: level (count_r), writes landing this cycle (staged last
-# cycle), o_near_full of the last uc_lag cycles (oldest first).
-# Per cycle: up to 2 unicast and 2 copy enqueues as allowed, each with one write to the
-# bank (an enqueue to an empty queue writes none, so any number 0..2 is possible); one
-# write drained, unless the level is at most near_level and a read takes the bank.
+# State at the start of a cycle: level (count_r), write landing this cycle (staged last
+# cycle), o_near_full of the last uc_lag cycles (oldest first). o_near_full of a cycle is
+# level > near_level of that cycle (registered from the last cycle's count_nxt); any other
+# ring may hold it high too, so it may be high at any level.
+# Per cycle: at most one enqueue of the source as allowed (an enqueue may write nothing);
+# at most one drain, or none (the bank read or taken by another ring's head).
 start = (0, 0, (False,) * args.uc_lag)
 parent = {start: None}
 frontier = [start]
@@ -27,16 +29,13 @@ while frontier:
     nxt = []
     for state in frontier:
         level, landing, history = state
-        near = level > near_level
-        uc_ok = not history[0]
-        cpy_ok = not (history[-1] if args.cpy_lag else near)
-        for uc in range(3 if uc_ok else 1):
-            for cpy in range(3 if cpy_ok else 1):
-                for read in ((False, True) if level and not near else (False,)):
-                    drained = 1 if level and not read else 0
-                    new = (level - drained + landing, uc + cpy, history[1:] + (near,))
+        for near in ((True,) if level > near_level else (False, True)):
+            ok = not (near if args.copy else history[0])
+            for push in ((0, 1) if ok else (0,)):
+                for drain in ((0, 1) if level else (0,)):
+                    new = (level - drain + landing, push, history[1:] + (near,))
                     if new not in parent:
-                        parent[new] = (state, uc, cpy, read)
+                        parent[new] = (state, push, drain, near)
                         nxt.append(new)
                         if new[0] > worst:
                             worst, worst_state = new[0], new
@@ -45,11 +44,12 @@ while frontier:
 run = []
 state = worst_state
 while parent[state] is not None:
-    prev, uc, cpy, read = parent[state]
-    run.append((prev, uc, cpy, read))
+    prev, push, drain, near = parent[state]
+    run.append((prev, push, drain, near))
     state = prev
-print("level  near  landing  read  unicast  copies")
-for (level, landing, _), uc, cpy, read in reversed(run[:14]):
-    print(f"{level:5d}  {int(level > near_level):4d}  {landing:7d}  {int(read):4d}  {uc:7d}  {cpy:6d}")
-print(f"worst level {worst} of depth {args.depth} (near full above {near_level})")
+print("level  near  landing  drain  enqueue")
+for (level, landing, _), push, drain, near in reversed(run[:14]):
+    print(f"{level:5d}  {int(near):4d}  {landing:7d}  {drain:5d}  {push:7d}")
+kind = "copy" if args.copy else "unicast"
+print(f"{kind} ring: worst level {worst} of depth {args.depth} (near full above {near_level})")
 raise SystemExit(0 if worst <= args.depth else 1)
