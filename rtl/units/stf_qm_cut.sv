@@ -1,6 +1,6 @@
-// Queue cut sequence: picks one broken queue, resets it (through o_cut_now), and
-// releases its cells: the lossy part from the queue's sums, then one release per
-// ingress port of its lossless cells.
+// Queue cut sequence: picks one broken queue (a registered pick), resets it (through
+// o_cut_now), and releases its cells: the lossy part from the queue's sums, then one
+// release per ingress port of its lossless cells.
 
 module stf_qm_cut
   import stf_pkg::*;
@@ -48,20 +48,44 @@ module stf_qm_cut
   logic                      rel_valid_r;
   release_t                  rel_r;
 
+  // The pick is registered, so the cut reaches the queue state from a flop. A broken
+  // queue has no read in flight and takes none: it stays broken until its cut.
+  logic                      pick_load;
+  logic                      pick_valid_r;
+  queue_t                    pick_queue_r;
+  logic     [NUM_QUEUES-1:0] pick_gnt_r;
+
   stf_rr_arb #(
       .N(NUM_QUEUES)
   ) u_cut_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (i_broken),
-      .i_advance  (o_cut_now),
+      .i_advance  (pick_load),
       .o_gnt      (cut_pick_gnt),
       .o_gnt_idx  (cut_pick_idx),
       .o_gnt_valid(cut_pick_valid)
   );
 
-  assign o_cut_now   = (cut_state_r == CUT_IDLE) && cut_pick_valid;
-  assign o_cut_queue = queue_t'(cut_pick_idx);
+  assign pick_load = !pick_valid_r && cut_pick_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_queue_r <= '0;
+      pick_gnt_r   <= '0;
+    end else if (pick_load) begin
+      pick_valid_r <= 1'b1;
+      pick_queue_r <= queue_t'(cut_pick_idx);
+      pick_gnt_r   <= cut_pick_gnt;
+    end else if (o_cut_now) begin
+      pick_valid_r <= 1'b0;
+      pick_gnt_r   <= '0;
+    end
+  end
+
+  assign o_cut_now   = (cut_state_r == CUT_IDLE) && pick_valid_r;
+  assign o_cut_queue = pick_queue_r;
 
   always_comb begin
     logic port_found;
@@ -118,7 +142,7 @@ module stf_qm_cut
     end else begin
       cut_state_r <= cut_state_nxt;
       cap_port_r <= cap_port_nxt;
-      q_cut_r <= o_cut_now ? cut_pick_gnt : '0;
+      q_cut_r <= o_cut_now ? pick_gnt_r : '0;
       rel_valid_r <= rel_valid_nxt;
       rel_r <= rel_nxt;
       if (o_cut_now) begin
