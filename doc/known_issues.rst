@@ -165,7 +165,8 @@ Targets missed or not yet measured
   −553,900 ps after ``repair_design``, the 20 worst paths all from ``stf_qm``'s queue-cut
   picker (``u_cut_pick``) to its per-queue counters and flags; its endpoint count and
   per-unit report were not read. The whole design was not synthesized after the
-  ``stf_adm_pg`` rework; ``stf_qm`` is not reworked.
+  ``stf_adm_pg`` rework, nor after the ``stf_qm`` rework (its unit figures are under
+  Area below).
 * Default build: not timed as a whole. ``make synth`` mapped twelve of the fourteen unit
   runs; ``stf_adm`` (over 40 min in ABC at 6.7 GB on its per-PG block) and ``stf_qm``
   were stopped unfinished for lack of time, so the default build has no whole-design
@@ -173,9 +174,14 @@ Targets missed or not yet measured
   without the bottom-up split reached 21 GB in Yosys (technology mapping) and was
   stopped; ABC on the flattened ``stf_adm`` alone was stopped by the out-of-memory killer
   at 10.7 GB.
-* Area: ``stf_qm``'s posted-write queues take 290,000 of its 470,581 cells in the reduced
-  build (16 queues of 24 entries with forwarding to the reads), more than the whole of
-  ``stf_mcr``; not yet reworked.
+* Area: ``stf_qm`` is 231,997 cells in the reduced build (``make synth-unit UNIT=stf_qm
+  BUILD=reduced``; budget 60,000): per-queue state and counts 99,419 (``cells_r``,
+  ``min_r``, ``ll_r``, ``frames_r`` still kept per queue, with their per-queue adders),
+  ``stf_qm_llsum`` 51,857 (adders per slot), the write rings 73,038 (INFO 46,818, NEXT
+  26,220: the push and lookup node-id compares over 64 entries a memory), the cut
+  5,310. Its worst slack in that run is +3.0 ps (no failing endpoint), from the NEXT
+  rings' read pointer to ``o_nx_wdata``. The default build's ``stf_qm`` was not
+  synthesized.
 * Timing is before placement only: no wire load, no clock tree, no hold check, no fast
   corner; ``make pnr`` is not built.
 
@@ -214,11 +220,12 @@ Weaknesses
 * PFC watchdog: ``WD_TICK``, ``WD_DETECT`` and ``WD_RESTORE`` written while enabled apply
   from the next tick; the compare values follow a write by one cycle.
 
-* ``stf_qm`` write queues are 24 deep (was 16) with near-full above 8 entries: about
-  6,000 more flops over the 16 queues in the default build, not synthesized; the 22-entry worst case is worked
-  on the unit contract's lags (the search in ``dv/unit/stf_qm/wq_bound.py``), not proved
-  on the RTL, which ``qm_one_bank`` and the ``a_no_overflow`` assertion check by
-  simulation.
+* ``stf_qm`` write rings (one per enqueue source and node memory, 16 deep): the
+  15-entry worst case is worked on the unit contract's lags (the search in
+  ``dv/unit/stf_qm/wq_bound.py``), not proved on the RTL, which ``qm_one_bank`` and the
+  ``a_no_overflow`` assertion check by simulation. Their rate with two copies a cycle is
+  measured in one traffic mix only (``qm_rate``: 99.7 % of the copies, near full in at
+  most 5 of 1,500 cycles, where the per-bank queues they replace took every copy).
 * ``stf_qm`` tracks per-ingress-port cells for two lossless queues per port. ``LOSSLESS_TC``
   refuses more than two TCs, and ``LOSSLESS_TC``/``TC_QMAP`` writes that move a lossless
   queue are refused while ``LL_USED`` or ``HR_USED`` is not 0; a write in the 4 cycles
