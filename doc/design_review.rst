@@ -431,3 +431,17 @@ is the directed test of the design.
        memories").
      - ``qm_one_bank`` (seeds 1, 2; peak 22 on seed 2, 20 on seed 1); assertion
        ``a_no_overflow`` in ``stf_qm_wq``.
+   * - 47
+     - Statistics without mirror RAMs, every queue lane behind a one-entry skid: under
+       saturated replication both copy lanes take a copy every cycle; a read of a
+       multicast queue counter takes a slot and fills the copy lanes' skids, which never
+       drain (no cycle without a copy), so the next multicast ``Q_CNT`` read or write
+       waits for as long as the multicast load lasts (``PREADY`` low without bound).
+     - serious
+     - Multicast queue counters swept (``stf_csr_cq``): both copy lanes pend in narrow
+       accumulators per queue, swept one queue a cycle into one RAM; a register access
+       takes the sweep's slot and the row's accumulators, so it never waits for a copy.
+       Fate and egress lanes keep the skid: they are busy every cycle only above line
+       rate or in a port drain (known issues).
+     - ``tb_stf_csr_stats`` copy flood (both copy lanes every cycle, 200 multicast
+       ``Q_CNT`` reads back to back, each within the fewest wait states and one snapshot).

@@ -797,8 +797,8 @@ address                type   fields                                          re
 Statistics
 ----------
 
-Every counter is 64 bits, counts up from 0 at reset, wraps, and is not cleared by
-software: take differences between reads. Watermarks clear on write.
+Every counter is 64 bits, counts up from 0 at reset and wraps; software may preload or
+clear it (Writing). Watermarks clear on write.
 
 Events
 ~~~~~~
@@ -846,9 +846,9 @@ pause received     ``i_pfc_pause[i][g]`` rises       ``PAUSE_CNT[i][g]`` +1
   and drained ones: ``Q_ENQ_FRAMES`` = ``Q_TX_FRAMES`` + drained + frames lost to a queue
   cut + frames queued.
 * Lag: an event is in a counter read whose setup phase is 16 or more cycles after the
-  event's cycle (48 for ``XOFF_CNT`` and ``PAUSE_CNT``, which are swept one port a cycle).
-  The other counters of the register map (``DROP[r]``, ``ECC_*``, ``DBL_*``, ``AUDIT_ERR``,
-  ``SUP_*``, ``CPY_DROP``, ``CREDIT_OVF``, ``Q_CUT``) are 64 bits with the same lag.
+  event's cycle (``XOFF_CNT`` and ``PAUSE_CNT`` too). The other counters of the register
+  map (``DROP[r]``, ``ECC_*``, ``DBL_*``, ``AUDIT_ERR``, ``SUP_*``, ``CPY_DROP``,
+  ``CREDIT_OVF``, ``Q_CUT``) are 64 bits with the same lag.
 * ``DBL_FREE``, ``DBL_ALLOC``: every refused free or allocation counts, two in one cycle
   count two. ``AUDIT_ERR``: once per new mismatch (Error containment).
 
@@ -859,11 +859,30 @@ Reading
   (also through the 32-bit addresses at 0x3000 … 0x33FF) takes the whole 64-bit value at
   one cycle and latches its high word; a read of any high-word address returns the high
   word latched by the last low-word read (0 after reset). Read low, then high.
-* Reads in 0x6000 … 0xFFFF and in 0x3000 … 0x33FF (counters and error logs) have 3 wait states
-  (``PREADY`` low in the first 3 cycles of the access phase); every other access, and
-  every write, has none. Counter updates never wait for a read.
+* Reads in 0x6000 … 0xFFFF and in 0x3000 … 0x33FF (counters and error logs) have 4 or
+  more wait states (``PREADY`` low in at least the first 4 cycles of the access phase).
+  A ``Q_CNT`` read may wait longer: after a previous ``Q_CNT`` access, until a cycle
+  without an event on each event lane of the queue (unicast: the frame fates of both
+  pipes and the transmits and drains of the queue's pipe; multicast: those transmits and
+  drains). At line rate such cycles come every few cycles. Every other read and write has
+  no wait state, except counter writes (Writing). Counter updates never wait for an
+  access.
+* The value read is the counter at one cycle between the setup phase and ``PREADY``.
 * Counters clear in the cycles after reset, inside the free-list build; ``o_init_done``
   rises only when both are done, and reads before that return 0.
+
+Writing
+~~~~~~~
+
+* Every 64-bit counter at 0x6000 … 0xA7FF (``Q_CNT``, ``P_CNT`` k < 6, ``DROP64``,
+  ``ECC_*64``, the error counters at 0x9470 … 0x94F8, ``XOFF_CNT``, ``PAUSE_CNT``) takes a
+  write. A write of the high word (+4) is held; a write of the low word sets the counter
+  to {held word, ``PWDATA``} at one cycle and the held word returns to 0, so one low-word
+  write of 0 clears a counter. Write high, then low. ``PSTRB`` is ignored; ``Q_CNT`` k = 7,
+  ``P_CNT`` k = 6, 7 and the 0x3000 … 0x33FF aliases ignore writes.
+* A low-word write waits as a read of that counter does (4 or more wait states). Events
+  before the cycle it takes effect (between the setup phase and ``PREADY``) are
+  overwritten; later ones count on top of the written value.
 
 Watermarks and PG state
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -881,20 +900,20 @@ Statistics registers
 ====================================  ====  =============================================
 address                               type  content
 ====================================  ====  =============================================
-0x6000 + 0x40q + 8k ``Q_CNT[q][k]``   RO    queue q (0 … NUM_QUEUES − 1), k: 0
+0x6000 + 0x40q + 8k ``Q_CNT[q][k]``   RW    queue q (0 … NUM_QUEUES − 1), k: 0
                                             ``Q_ENQ_FRAMES``, 1 ``Q_ENQ_BYTES``, 2
                                             ``Q_TX_FRAMES``, 3 ``Q_TX_BYTES``, 4
                                             ``Q_DROP_FRAMES``, 5 ``Q_DROP_BYTES``, 6
                                             ``Q_ECN_FRAMES``, 7 reads 0
-0x9000 + 0x40i + 8k ``P_CNT[i][k]``   RO    port i, k: 0 ``RX_FRAMES``, 1 ``RX_BYTES``, 2
+0x9000 + 0x40i + 8k ``P_CNT[i][k]``   RW    port i, k: 0 ``RX_FRAMES``, 1 ``RX_BYTES``, 2
                                             ``TX_FRAMES``, 3 ``TX_BYTES``, 4
                                             ``DROP_FRAMES``, 5 ``DROP_BYTES``, 6 and 7
                                             read 0
-0x9400 + 8r ``DROP64[r]``             RO    ``DROP[r]``, r = 0 … 13
-0x9480 + 8m ``ECC_CORR64[m]``         RO    ``ECC_CORR[m]``, m = 0 … 3
-0x94A0 + 8m ``ECC_UNCORR64[m]``       RO    ``ECC_UNCORR[m]``
-0x9470 ``CPY_WRED64``                 RO    ``CPY_WRED``
-0x94C0 … 0x94F8                       RO    ``DBL_FREE``, ``DBL_ALLOC``, ``AUDIT_ERR``,
+0x9400 + 8r ``DROP64[r]``             RW    ``DROP[r]``, r = 0 … 13
+0x9480 + 8m ``ECC_CORR64[m]``         RW    ``ECC_CORR[m]``, m = 0 … 3
+0x94A0 + 8m ``ECC_UNCORR64[m]``       RW    ``ECC_UNCORR[m]``
+0x9470 ``CPY_WRED64``                 RW    ``CPY_WRED``
+0x94C0 … 0x94F8                       RW    ``DBL_FREE``, ``DBL_ALLOC``, ``AUDIT_ERR``,
                                             ``SUP_SRC``, ``SUP_DIS``, ``CPY_DROP``,
                                             ``CREDIT_OVF``, ``Q_CUT`` (8 bytes each, in
                                             that order)
@@ -902,11 +921,12 @@ address                               type  content
 0x9820 + 0x40i + 4g ``PG_HR_WM``      RW    [15:0] HR watermark, [31] XOFF(i,g) (RO);
                                             write clears
 0x9C00 + 4q ``QDEPTH_WM[q]``          RW    [15:0] U[q] watermark; write clears
-0xA000 + 0x80i + 8g ``XOFF_CNT``      RO    rises of ``o_pfc_xoff[i][g]``
-0xA040 + 0x80i + 8g ``PAUSE_CNT``     RO    rises of ``i_pfc_pause[i][g]``
+0xA000 + 0x80i + 8g ``XOFF_CNT``      RW    rises of ``o_pfc_xoff[i][g]``
+0xA040 + 0x80i + 8g ``PAUSE_CNT``     RW    rises of ``i_pfc_pause[i][g]``
 ====================================  ====  =============================================
 
 Other addresses in 0x6000 … 0xFFFF give ``PSLVERR``; writes to RO registers are ignored.
+RW counters are written as Writing says.
 The 0x3xxx counters read the low word of: ``RX_FRAMES[i]`` = ``P_CNT[i][0]``,
 ``TX_FRAMES[i]`` = ``P_CNT[i][2]``, ``DROP_FRAMES[i]`` = ``P_CNT[i][4]``, ``DROP[r]`` =
 ``DROP64[r]``, and so on; ``RX_FRAMES`` now counts at the last ingress beat.
@@ -965,6 +985,7 @@ Reset and initialization
   the first cycle after reset.
 * Counters and status registers read 0 after reset. The counter RAMs are cleared one row
   a cycle (at most 128 cycles), inside the free-list build; ``o_init_done`` waits for both.
+  A counter write held (high word) is dropped by a reset.
 
 Register map
 ------------
@@ -973,7 +994,8 @@ APB4, 32-bit data, byte addresses (``PADDR[1:0]`` ignored), ``PSTRB`` honoured o
 registers. Pool, threshold and depth fields are ``log2(NC) + 1`` bits wide in each build;
 bits above read 0 and are not stored, as are ``TC_QMAP`` bits above ``log2(QPP)``. Alpha
 values below −6 act as −6. ``DROP[r]`` exists for r = 0 … 13. ``PREADY`` is high in the
-first cycle of the access phase, except for counter reads (3 wait states, Statistics).
+first cycle of the access phase, except for statistics reads and counter writes (4 or more
+wait states, Statistics, Reading): a master waits on ``PREADY``, not a fixed count.
 ``PSLVERR`` is set for an address outside the map and for a refused write (Statistics,
 configuration rules). The counters at 0x3000 … 0x33FF are the low words of 64-bit
 counters (Statistics). ``W1C``: write 1 to clear.

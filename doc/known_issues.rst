@@ -47,12 +47,9 @@ Verification limits
   wait. The one-bank
   case is not reached at the top level, where the node bank of an enqueue is not chosen
   by the ports.
-* ``counter_read_atomic`` needs 16.8 M cycles: no counter can take more than 256 bytes a
-  cycle (one 128-byte beat per pipe) and the specification offers no preload, so the
-  2^32 carry of a low word is reached only by a long run. It is in
-  ``dv/tests/long.list``, not in ``make test``; a short probe of its traffic ran at about
-  2,500 cycles/s, so the full run takes about 2 h. It has not been run to the carry:
-  until it has, the 64-bit read rule across a carry is unchecked.
+* The reference model does not follow writes to the error counters at 0x9400 … 0x94F8
+  (it keeps them in 32-bit counts); no top-level test writes them, ``tb_stf_csr_stats``
+  and ``tb_stf_csr`` do.
 * Statistics checks not made: ``ECC_CORR64`` (its count depends on reads of the flipped
   word), watermarks of multicast queues (replication time is not visible), the
   SOP-decision side of the pool-write lag, and a ``LOSSLESS_TC`` refusal with HR_USED
@@ -303,9 +300,11 @@ Weaknesses
 * The holders' audit counts a mismatch once it has stood 8 cycles with one value (leak
   reports reach LEAKED a few cycles after the holders drop the cells); a mismatch that
   lasts less is not reported. The sweep audit counts once per run of mismatching passes.
-* Counter RAMs are kept twice (a mirror per lane for register reads): 344 Kbit in the
-  default build. The PFC transition RAM (16 rows of 1,024 bits) maps onto 128-row macros
-  with most rows unused; a narrower sweep (one port and TC group a cycle) would fit better.
+* A ``Q_CNT`` read or write waits for a cycle without an event on the queue's fate and
+  egress lanes after a previous ``Q_CNT`` access (the event that met it is held in a
+  one-entry skid). A pipe that takes a frame fate every cycle (one-beat frames above line
+  rate) or drains a port's queues back to back holds such an access (``PREADY`` low) for as
+  long; the test bench's APB driver gives up after 4,096 access cycles.
 * The statistics read path and the 64-bit field adds of the counter lanes are timed in
   the reduced build only (``make synth-unit UNIT=stf_csr BUILD=reduced``: no failing
   endpoint); the default build's ``stf_csr`` is mapped but not timed.

@@ -385,10 +385,11 @@ Configuration and events (stf_csr)
 (``stf_pkg``, "Statistics event records") are pulses sampled by stf_csr every cycle and
 counted in ``stf_csr_stats``.
 
-* APB: decode and read data registered in the setup phase; no wait states, except reads
-  of counters (0x3000 … 0x33FF, 0x6000 … 0xFFFF): the setup phase registers the read's
-  rows in stf_csr_stats, whose data is ready 3 cycles later (``PREADY`` in the 4th access
-  cycle).
+* APB: decode and read data registered in the setup phase; no wait states, except
+  statistics reads (0x3000 … 0x33FF, 0x6000 … 0xFFFF) and counter writes: the setup phase
+  registers the access in stf_csr_stats, which takes a slot of the counter's lanes at the
+  first cycle they are ready and ends 3 cycles later (``PREADY`` in the 5th access cycle
+  at the earliest).
   A refused write (``LOSSLESS_TC``, ``TC_QMAP``) is decided in the setup phase from the
   write data and ``LL_USED``/``HR_USED``.
 * ``o_init_done`` = free lists built and counter RAMs cleared (a row a cycle, 128 cycles
@@ -408,81 +409,93 @@ record                  source, cycle                events a cycle at peak
 ``stat_drain_t`` × 2    last egress beat / drained    drain: both go with the pipe's one
                         release leaving               release a cycle
 XOFF, pause state       stf_adm, ``i_pfc_pause``      up to 256 rises; pending counts,
-                                                      swept one port a cycle
+                                                      swept one port and TC a cycle
 ======================  ===========================  ======================================
 
 Peak: 2 fates + 2 copies + 2 egress events every cycle, each touching a queue row and
-(fates, egress) a port row. One counter RAM per lane and kind of row, so each RAM has at
-most one read-modify-write a cycle; a register read adds the lanes that can touch the
-counter.
+(fates, egress) a port row. Counters that one event lane updates at most once a cycle sit
+in that lane's counter RAM (one read-modify-write a cycle); counters that several lanes
+update in one cycle pend in narrow accumulators swept into a 64-bit RAM. No RAM is kept
+twice: a register access takes a slot of the lanes it needs.
 
 =========  ==========================  =======================  ===========  =============
 RAM        lane                        rows (default)           word         read sums
 =========  ==========================  =======================  ===========  =============
 FQ × 2     fate, pipe p                unicast queues (128)     5 × 64       Q: FQ0 + FQ1
-FP × 2     fate, pipe p                ports (16)               4 × 64       + EQ(pipe of
-CQ × 2     copy lane l                 multicast queues (32)    5 × 64       q), or CQ0 +
-EQ × 2     egress, pipe p (a queue's   the pipe's queues (80)   4 × 64       CQ1 + EQ;
-           events come from its pipe)                                        P: FP0 + FP1 +
-EP × 2     egress, pipe p: tx row      ports (16)               4 × 64       EP0 + EP1
-           egress port, drain row src
-PFC        sweep                       ports (16)               16 × 64      one lane
+EQ × 2     egress, pipe p (a queue's   the pipe's queues (80)   4 × 64       + EQ(pipe of
+           events come from its pipe)                                        q), or CQ +
+CQ         swept: both copy lanes      multicast queues (32)    5 × 64       EQ; P, error,
+SW         swept: port counters        6 × NPORT + 32 (128)     64           PFC: one lane
+           (row k × NPORT + i), error
+           counters (row 6 × NPORT + c)
+PFC        swept: rises per port, TC   NPORT × 8 (128)          2 × 64
 =========  ==========================  =======================  ===========  =============
 
-FQ/CQ fields: enqueued frames, bytes, dropped frames, bytes, ECN frames; FP: received
-frames, bytes, dropped frames, bytes; EQ/EP: transmitted frames, bytes, dropped
-(drained) frames, bytes. Each RAM is ``stf_ram_tp`` twice: the main copy for the
-read-modify-write and a mirror written with the same word, whose read port serves
-register reads, so a read never takes an update's read slot. A one-port RAM cannot do a
-read and a write every cycle, so it cannot sustain one read-modify-write a cycle; a read
-port shared with register reads would starve them at a sustained event a cycle. Default
-build: 344 Kbit of counter RAM including mirrors; FP and EP (4,096 bits each) stay flops.
+FQ/CQ fields: enqueued frames, bytes, ECN frames, dropped frames, bytes; EQ: transmitted
+frames, bytes, drained frames, bytes. A fate is enqueued or dropped, an egress event a
+transmit or a drain, so the dropped (drained) fields are alternates of the first two and
+share their adders (3 adders for FQ, 2 for EQ). All RAMs map to macros in both builds.
 
-Files: ``stf_csr_stats`` (lanes, register decode and read path, watermarks),
-``stf_csr_ctr`` (one lane's RAMs and read-modify-write), ``stf_csr_pfc`` (PFC sweep),
-``stf_csr_errs`` (flop counters and first-error logs). ``dv/unit/stf_csr_stats`` drives
-every lane every cycle (hot rows for same-row updates) and checks reads against an
-independent count, exactly at the lag below, across 2^32 on one byte counter, and after a
-reset with counts in the RAMs.
-
-Read-modify-write (``stf_csr_ctr``), event in cycle c at the lane input (one cycle after
-the unit's record):
+Event lanes (``stf_csr_ctr``, FQ and EQ): an event on a stf_csr_stats input in cycle c is
+at the lane input in c + 1 (registered):
 
 ======  ==============================================================================
 cycle   what happens
 ======  ==============================================================================
-c       main RAM read of the row
-c + 1   read data; forwarding: the sum in stage c + 2 of the same row (previous event),
-        else the word written in c + 1 of the same row (event before), else the RAM word
-c + 2   each field + its increment (a ≤ 14-bit add into 64 bits); main and mirror written
+S0      slot: a register operation, else the skid's event, else the new event; RAM read
+        of its row. An event meeting an operation or a full skid goes into the skid (one
+        entry); the skid drains in the first cycle without a new event
+S1      read data, or the word written in the cycle before for the same row (the RAM
+        returns the old word); each field + its increment (a ≤ 14-bit add into 64 bits),
+        or the written value; RAM write; the word registered
 ======  ==============================================================================
 
-So an event on a stf_csr_stats input in cycle c is in a register read whose setup phase
-is at c + 3 or later (``tb_stf_csr_stats`` checks this exactly), and in the read of the
-interface specification's "16 cycles after the event".
+Swept lanes (CQ ``stf_csr_cq``, SW ``stf_csr_sweep``, PFC ``stf_csr_pfc``): each cycle
+the slot's row (an operation's, else the sweep pointer's, round-robin) takes its
+accumulators into the same two-stage read-modify-write, and they restart at this cycle's
+increments. Accumulators per row: CQ copies of both lanes; SW a port's received (both
+fates), transmitted (its pipe), dropped (both fates and both drains) frames and bytes,
+and the error increments of ``stf_csr_errs``; PFC rises of ``o_pfc_xoff`` and of
+``i_pfc_pause`` (registered once). Widths hold what one row can take in the longest gap
+between its slots, ROWS + ROWS / 4 + 2 cycles (operations are 5 or more cycles apart);
+assertions check that no accumulator reaches its maximum.
 
-Register read, setup phase s (APB ``PREADY`` low in s + 1 … s + 3, high in s + 4):
+Register access, setup phase s (APB ``PREADY`` high in t + 4):
 
 ======  ==============================================================================
 cycle   what happens
 ======  ==============================================================================
-s       address decoded; each lane's row, the read kind and a flop counter's or
-        register's value registered (nothing from ``PADDR`` reaches a RAM pin in s)
-s + 1   R0: every lane's mirror read at its registered row
-s + 2   R1: field select into four 64-bit operands, registered
-s + 3   R2: four-operand sum (two carry-save levels, one carry-propagate add); low word
-        out, high word latched (a low-word read), or the latch out (a high-word read)
+s       address decoded; rows, access kind, write value ({held high word, ``PWDATA``}) and
+        a register's or log's value registered (nothing from ``PADDR`` reaches a RAM pin)
+t ≥ s+1 the operation takes the slot of every lane of the counter in one cycle, once all
+        are ready (a swept lane always is; an event lane when its skid is empty): a read
+        adds 0 (event lanes) or the row's accumulators (swept lanes); a write forces the
+        field to the value (FQ/CQ lane of pipe 0, or EQ for ``Q_TX_*``) or to 0 (the
+        other lanes that keep the field)
+t + 1   lanes' S1
+t + 2   the lanes' words registered; field select into three 64-bit operands, registered
+t + 3   three-operand sum (one carry-save level, one carry-propagate add); low word out,
+        high word latched (a low-word read), or the latch out (a high-word read)
 ======  ==============================================================================
 
-The 64-bit value of a RAM counter is one snapshot of all its lanes at the edge ending
-s + 1; flop counters, watermarks and PG state are taken at the edge ending s. One read is
-in flight (APB), so the control registered in s holds to s + 3.
+The 64-bit value of a counter is one snapshot of all its lanes: every lane takes the slot
+in cycle t, and each lane's word holds the events that were on the stf_csr_stats inputs
+up to t − 2. Registers, logs, watermarks and PG state are taken at the edge ending s. One
+access is in flight (APB), so the control registered in s holds to t + 3. An event lane
+can be busy every cycle only at more than line rate (fates, transmits) or during a drain
+of a port's queues (drains); copy lanes can be busy for as long as replication is
+saturated, which is why the multicast queues are swept. So an event lane's skid that
+fills at an operation drains within a few cycles at line rate; a second ``Q_CNT`` access
+waits for that.
 
-PFC transitions: per port and TC, rises of ``o_pfc_xoff`` and of ``i_pfc_pause``
-(registered once) add to a pending count (``log2(NPORT + 1)`` bits); each cycle one port's
-pending counts go into the PFC RAM row by row, round-robin, so a port waits at most NPORT
-cycles. The 64-bit error and drop counters are flops (30 of them; a RAM lane with its
-pipeline is larger); their increments are registered from the events, then added.
+Files: ``stf_csr_stats`` (event lanes, register decode and access path, watermarks),
+``stf_csr_ctr`` (one lane's RAM and read-modify-write), ``stf_csr_cq``, ``stf_csr_sweep``,
+``stf_csr_pfc`` (swept lanes), ``stf_csr_errs`` (error increments and first-error logs).
+``dv/unit/stf_csr_stats`` drives every lane every cycle (hot rows for same-row updates)
+and checks each read against an independent count: the value of one cycle between the
+setup phase and the data, every event 3 or more cycles before the setup phase in it;
+across 2^32 on one byte counter by traffic and after a preload on a port and a queue
+counter; counter writes of every kind; and after a reset with counts in the RAMs.
 
 Watermarks: ``HR`` and ``P`` per PG come from ``stf_adm`` (``o_pg_hr``, ``o_pg_p``,
 registers), U from ``o_qdepth``; each watermark flop takes the max every cycle, and a

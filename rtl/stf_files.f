@@ -36,6 +36,8 @@ rtl/units/stf_mcr.sv
 rtl/units/stf_csr_ctr.sv
 rtl/units/stf_csr_pfc.sv
 rtl/units/stf_csr_errs.sv
+rtl/units/stf_csr_sweep.sv
+rtl/units/stf_csr_cq.sv
 rtl/units/stf_csr_stats.sv
 rtl/units/stf_csr.sv
 rtl/stf_top.sv

@@ -308,7 +308,10 @@
 
 /* ---- Statistics (stf_csr) --------------------------------------------------- *
  * 64-bit counters: low word at +0, high at +4. A low-word read latches the high word;
- * a high-word read returns the latch. Reads have 3 wait states. Not cleared by software. */
+ * a high-word read returns the latch. Write (preload or clear): write the high word (held),
+ * then the low word, which sets both at once; a low write alone sets the high word to 0.
+ * PSTRB is ignored. The 0x3xxx aliases are read-only. Reads and low-word writes wait
+ * STF_STATS_MIN_WAIT cycles or more (PREADY). */
 #define STF_Q_CNT(q, k)         (0x6000u + 0x40u * (q) + 8u * (k))
 #define STF_Q_ENQ_FRAMES        0u
 #define STF_Q_ENQ_BYTES         1u
@@ -352,6 +355,6 @@
 #define STF_XOFF_CNT(port, tc)  (0xA000u + 0x80u * (port) + 8u * (tc))
 #define STF_PAUSE_CNT(port, tc) (0xA040u + 0x80u * (port) + 8u * (tc))
 
-#define STF_STATS_RD_WAIT       3u
+#define STF_STATS_MIN_WAIT      4u
 
 #endif /* STF_REGS_H */

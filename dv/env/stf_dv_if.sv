@@ -145,17 +145,14 @@ interface stf_apb_if (
     assert_errors++;
   end
 
-  // Wait states: none for a write, at most 3 for a read (counter reads)
-  int access_waits;
-  always @(posedge clk) begin
-    if (!rst_n || !(psel && penable) || pready) access_waits <= 0;
-    else access_waits <= access_waits + 1;
-  end
+  // Wait states only in statistics accesses (reads of 0x3000 ... 0x33FF, reads and counter
+  // writes of 0x6000 ... 0xFFFF); their number is not fixed (the driver waits on PREADY)
   a_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable && !pready |-> !pwrite && access_waits < 3)
+    psel && penable && !pready |->
+      paddr >= 16'h6000 || (!pwrite && paddr >= 16'h3000 && paddr < 16'h3400))
   else begin
-    $display("ASSERT %m: PREADY low in an access phase (write, or a fourth wait state)");
+    $display("ASSERT %m: PREADY low in an access phase outside the statistics");
     assert_errors++;
   end
 endinterface

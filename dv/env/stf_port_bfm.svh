@@ -115,7 +115,7 @@ endclass
 
 class stf_apb_driver;
   virtual stf_apb_if vif;
-  int timeout = 64;
+  int timeout = 4096;  // access cycles; a statistics access waits for its counter's slot
 
   function new(virtual stf_apb_if vif);
     this.vif = vif;

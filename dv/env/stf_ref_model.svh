@@ -352,6 +352,7 @@ class stf_ref_model;
     addr = addr & 'hFFFC;
     kind = reg_info(addr, mask, rst);
     if (kind == 5) stat_wm_write(addr);
+    if (kind == 2) stat_cnt_write(addr, data);
     if (kind != 1) return;
     old = reg_value(addr);
     for (int b = 0; b < 4; b++) bytes[b*8+:8] = strb[b] ? 8'hFF : 8'h00;
@@ -1211,6 +1212,33 @@ class stf_ref_model;
     end
   endfunction
 
+  // Counter write: a high word is held; a low word sets the counter to {held, data} and the
+  // hold returns to 0. The error counters at 0x94xx are not followed (int counts here).
+  bit [31:0] stat_hold;
+  function void stat_cnt_write(int addr, bit [31:0] data);
+    longint v;
+    bit high = addr[2];
+    int lo = addr & ~4;
+    if (high) begin
+      if (stat_cnt_writable(lo)) stat_hold = data;
+      return;
+    end
+    if (!stat_cnt_writable(lo)) return;
+    v = {stat_hold, data};
+    stat_hold = 0;
+    if (lo >= 'h6000 && lo < 'h9000) q_cnt[(lo - 'h6000) / 'h40][(lo % 'h40) / 8] = v;
+    else if (lo >= 'h9000 && lo < 'h9400) p_cnt[(lo - 'h9000) / 'h40][(lo % 'h40) / 8] = v;
+    else if (lo >= 'hA000 && (lo % 'h80) < 'h40) xoff_cnt[(lo - 'hA000) / 'h80][(lo % 'h40) / 8] = v;
+    else if (lo >= 'hA000) pause_cnt[(lo - 'hA000) / 'h80][(lo % 'h40) / 8] = v;
+  endfunction
+
+  function bit stat_cnt_writable(int lo);
+    if (lo >= 'h6000 && lo < 'h6000 + 'h40 * NUM_QUEUES) return (lo % 'h40) / 8 != 7;
+    if (lo >= 'h9000 && lo < 'h9000 + 'h40 * NUM_PORTS) return (lo % 'h40) / 8 < 6;
+    if (lo >= 'h9400 && lo < 'h9500) return stat_reg_info(lo) == 2;
+    return lo >= 'hA000 && lo < 'hA000 + 'h80 * NUM_PORTS;
+  endfunction
+
   // Statistics window: 2 RO, 5 watermark (RW, a write clears), 0 unmapped
   function int stat_reg_info(int addr);
     if (addr >= 'h6000 && addr < 'h6000 + 'h40 * NUM_QUEUES) return 2;
@@ -1263,6 +1291,7 @@ class stf_ref_model;
   endfunction
 
   function void stat_reset();
+    stat_hold = 0;
     foreach (q_cnt[qq, k]) q_cnt[qq][k] = 0;
     foreach (p_cnt[i, k]) p_cnt[i][k] = 0;
     foreach (xoff_cnt[i, g]) begin

@@ -98,15 +98,17 @@ class stf_tests_stats extends stf_test_base;
     env.final_checks();
   endtask
 
-  // RX_BYTES[0] and DROP_BYTES[0] cross 2^32 under traffic; nothing can be preloaded, so
-  // both pipes send 9,216-byte frames back to back (128 B a cycle each) that are dropped
-  // at SOP with BAD_SIDEBAND and all name src 0: pipe 0 with an empty bitmap, pipe 1 as
-  // a src of the other pipe. 2^32 / 256 B = 16.8 M cycles. Every 64-bit read (low, then
-  // high) lies between the model's count 18 cycles before its setup phase and 8 after,
-  // so a read torn at the carry (off by 2^32) fails. +ATOMIC_TARGET=<bytes> ends earlier
-  // (debug only: a run that does not cross 2^32 fails).
+  // RX_BYTES[0] and DROP_BYTES[0] cross 2^32 under traffic: both are preloaded 2,000,000
+  // bytes below the carry (counter write, high word then low), then both pipes send
+  // 9,216-byte frames back to back (128 B a cycle each) that are dropped at SOP with
+  // BAD_SIDEBAND and all name src 0: pipe 0 with an empty bitmap, pipe 1 as a src of the
+  // other pipe; about 8,000 cycles to the carry. Every 64-bit read (low, then high) lies
+  // between the model's count 18 cycles before its setup phase and 8 after, so a read
+  // torn at the carry (off by 2^32) fails. +ATOMIC_TARGET=<bytes> ends earlier (debug
+  // only: a run that does not cross 2^32 fails).
   task counter_read_atomic();
     localparam longint CARRY = 64'h1_0000_0000;
+    localparam longint PRELOAD = CARRY - 64'd2_000_000;
     stf_frame tmpl[NUM_PIPES];
     longint last_val[2] = '{0, 0};
     int reads = 0, carries_seen = 0;
@@ -114,8 +116,17 @@ class stf_tests_stats extends stf_test_base;
     target_bytes = CARRY + 64'd2_000_000;
     if ($value$plusargs("ATOMIC_TARGET=%s", arg)) target_bytes = arg.atoi();
     foreach (rx_hist[i]) rx_hist[i] = 0;
-    env.max_cycles = 40_000_000;
+    env.max_cycles = 2_000_000;
     env.model.keep_dropped = 0;
+    foreach (last_val[k]) begin
+      int addr = (k == 0) ? 'h9008 : 'h9028;
+      env.csr_write(addr + 4, PRELOAD[63:32]);
+      env.csr_write(addr, PRELOAD[31:0]);
+      read64(addr, last_val[k]);
+      if (last_val[k] != PRELOAD)
+        stf_status::error($sformatf("counter 0x%04h preloaded 0x%016h, reads 0x%016h", addr,
+                                    PRELOAD, last_val[k]));
+    end
     for (int p = 0; p < NUM_PIPES; p++) begin
       tmpl[p] = env.new_frame(p * PORTS_PER_PIPE, 0, '0, MAX_FRAME_BYTES,
                               (p == 0) ? FK_NO_DEST : FK_GOOD);

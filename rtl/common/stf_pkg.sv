@@ -377,7 +377,6 @@ package stf_pkg;
   // Statistics event records (interface specification, "Statistics")
   // ---------------------------------------------------------------------------
   localparam int STAT_W = 64;  // every statistics counter
-  localparam int PFC_FIELDS = 2 * NUM_TC;  // PFC counters per port: XOFF rises, pause rises
 
   // 64-bit flop counters by index in the DROP64 window (0x9400 + 8 x index): DROP[r] at r
   localparam int STAT_C_CPY_WRED = 14;

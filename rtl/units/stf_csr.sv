@@ -1,6 +1,6 @@
 // Registers: APB4 slave, configuration to every unit, status and interrupts; statistics
 // in stf_csr_stats. Register map: interface specification, "Register map". Decode and read
-// data are registered in the setup phase; counter reads wait for stf_csr_stats.
+// data are registered in the setup phase; counter reads and writes wait for stf_csr_stats.
 
 module stf_csr
   import stf_pkg::*;
@@ -124,7 +124,7 @@ module stf_csr
   localparam int INJ_MEM_W = 3;
   localparam int CAL_W = $clog2(CAL_SLOTS);
   localparam int LL_TC_MAX = QM_LL_SLOTS;  // lossless TCs stf_qm can account per port
-  localparam int STATS_RD_WAIT = 3;  // wait states of a statistics read
+  localparam int STATS_MIN_WAIT = 4;  // wait states of a statistics read, at least
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -176,6 +176,7 @@ module stf_csr
 
   // Statistics and refused writes
   logic                                                          stats_hit;
+  logic                                                          stats_wait;
   logic                                                          stats_rd_done;
   logic      [                31:0]                              stats_rdata;
   logic                                                          stats_clear_done;
@@ -399,8 +400,8 @@ module stf_csr
       wsel_r <= W_NONE;
       addr_r <= '0;
     end else begin
-      // High in the first access cycle, or when a statistics read has its data
-      pready_r <= (setup && !(stats_hit && !i_pwrite)) || stats_rd_done;
+      // High in the first access cycle, or when a statistics access is done
+      pready_r <= (setup && !stats_wait) || stats_rd_done;
       pslverr_r <= setup && ((!dec_hit && !unit_hit && !dec_rsv && !stats_hit) ||
                              (unit_hit && i_pwrite && unit_err) || dec_refuse);
       if (setup) begin
@@ -586,6 +587,7 @@ module stf_csr
       .o_clear_done(stats_clear_done),
       .i_req       (o_ureq),
       .o_hit       (stats_hit),
+      .o_wait      (stats_wait),
       .o_rd_done   (stats_rd_done),
       .o_rd_data   (stats_rdata),
       .i_ing_evt   (i_ing_evt),
@@ -637,22 +639,19 @@ module stf_csr
   ));
   a_apb_setup_to_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> i_psel && i_penable);
-  // Wait states only for statistics reads: PREADY within STATS_RD_WAIT + 1 access cycles
-  int access_waits;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !(i_psel && i_penable) || o_pready) access_waits <= 0;
-    else access_waits <= access_waits + 1;
-  end
-  a_pready_in_access :
+  // Wait states only for statistics accesses, STATS_MIN_WAIT or more; reads always wait
+  a_wait_only_stats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && !o_pready |-> access_waits < STATS_RD_WAIT);
-  a_wait_only_stats_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup && !o_pready && !(stats_hit && !i_pwrite) |=> o_pready);
-  // A statistics read: PREADY low in exactly the first STATS_RD_WAIT access cycles
+    setup && !stats_wait |=> o_pready);
   a_stats_read_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup && stats_hit && !i_pwrite |=> !o_pready [* STATS_RD_WAIT] ##1 o_pready);
+    setup && stats_hit && !i_pwrite |-> stats_wait);
+  a_stats_min_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && stats_wait |=> !o_pready [* STATS_MIN_WAIT]);
+  a_stats_done_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stats_rd_done |=> o_pready);
   a_refused_write_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup && dec_refuse |=> ##1 $stable(lossless_tc_r) && $stable(tc_qmap_r));

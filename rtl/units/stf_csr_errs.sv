@@ -1,9 +1,12 @@
-// Error and drop counters of the statistics, 64-bit flops (fewer than a RAM lane would
-// need), and the first-error logs. Inputs are the registered events of stf_csr_stats.
+// Error and drop counters of the statistics: their increments a cycle (counted in the
+// swept lane, stf_csr_sweep), and the first-error logs. Inputs are the registered events
+// of stf_csr_stats.
 
 module stf_csr_errs
   import stf_pkg::*;
-(
+#(
+    localparam int FC_INC_W = $clog2(NUM_QUEUES + 1)  // queue cuts: any number a cycle
+) (
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
     input  stat_fate_t  [    NUM_PIPES-1:0]                i_fate,
@@ -16,20 +19,18 @@ module stf_csr_errs
     input  fcm_evt_t                                       i_fcm_evt,
     input  ecc_evt_t    [ NUM_ECC_MEMS-1:0]                i_ecc_evt,
     input  logic        [   NUM_QUEUES-1:0]                i_q_cut,
-    output logic        [STAT_ERR_CTRS-1:0][   STAT_W-1:0] o_ctr,
+    output logic        [STAT_ERR_CTRS-1:0][ FC_INC_W-1:0] o_inc,
     output logic        [ NUM_ECC_MEMS-1:0]                o_ecc_addr_valid,
     output logic        [ NUM_ECC_MEMS-1:0][   NODE_W-1:0] o_ecc_addr,
     output logic                                           o_err_cell_valid,
     output cell_ptr_t                                      o_err_cell
 );
 
-  localparam int FC_INC_W = $clog2(NUM_QUEUES + 1);  // queue cuts: any number a cycle
   localparam int CUT_GROUP = 16;  // q_cut popcount: groups, then their sum
   localparam int CUT_GROUPS = (NUM_QUEUES + CUT_GROUP - 1) / CUT_GROUP;
   localparam int CUT_GRP_W = $clog2(CUT_GROUP + 1);
 
   logic      [STAT_ERR_CTRS-1:0][ FC_INC_W-1:0] fc_inc_r;
-  logic      [STAT_ERR_CTRS-1:0][   STAT_W-1:0] fc_r;
   logic      [   CUT_GROUPS-1:0][CUT_GRP_W-1:0] cut_grp_r;
   logic      [ NUM_ECC_MEMS-1:0]                ecc_addr_valid_r;
   logic      [ NUM_ECC_MEMS-1:0][   NODE_W-1:0] ecc_addr_r;
@@ -91,13 +92,11 @@ module stf_csr_errs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fc_r <= '0;
       ecc_addr_valid_r <= '0;
       ecc_addr_r <= '0;
       err_cell_valid_r <= 1'b0;
       err_cell_r <= '0;
     end else begin
-      for (int c = 0; c < STAT_ERR_CTRS; c++) fc_r[c] <= fc_r[c] + STAT_W'(fc_inc_r[c]);
       for (int m = 0; m < NUM_ECC_MEMS; m++) begin
         if (!ecc_addr_valid_r[m] && (i_ecc_evt[m].corr != '0 || i_ecc_evt[m].uncorr != '0)) begin
           ecc_addr_valid_r[m] <= 1'b1;
@@ -111,7 +110,7 @@ module stf_csr_errs
     end
   end
 
-  assign o_ctr = fc_r;
+  assign o_inc = fc_inc_r;
   assign o_ecc_addr_valid = ecc_addr_valid_r;
   assign o_ecc_addr = ecc_addr_r;
   assign o_err_cell_valid = err_cell_valid_r;

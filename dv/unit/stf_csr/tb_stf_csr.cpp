@@ -1,6 +1,6 @@
 // Header check of stf_csr: every register of sw/stf_regs.h read, written and swept over
-// APB against the header's offsets, masks and reset values; counters, logs, interrupts and
-// refused writes. Event inputs are packed by hand from the stf_pkg records (MSB first).
+// APB against the header's offsets, masks and reset values; counters and their writes, logs,
+// interrupts and refused writes. Event inputs are packed by hand from the stf_pkg records (MSB first).
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -43,7 +43,8 @@ constexpr int FCM_PTR = CNT_W + 2;
 constexpr int FCM_DBL_ALLOC = FCM_PTR + CELL_W;
 constexpr int FCM_DBL_FREE = FCM_DBL_ALLOC + BANK_W + 1;
 constexpr int ECC_W = 8 + NODE_W;      // {corr[4], uncorr[4], addr}
-constexpr int MAX_WAITS = STF_STATS_RD_WAIT;
+constexpr int MIN_WAITS = STF_STATS_MIN_WAIT;
+constexpr int MAX_WAITS = 64;  // no events here: a statistics access takes its first slot
 constexpr int CFG_INJ_MASK = 0;        // cfg_t ends {inj_arm, inj_mem[3], inj_mask[8]}
 constexpr int CFG_INJ_MEM = 8;
 constexpr int CFG_INJ_ARM = 11;
@@ -121,6 +122,8 @@ struct Apb {
   bool err;
 };
 
+bool ctr_low(uint32_t addr);
+
 Apb apb(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xF) {
   dut->i_psel = 1;
   dut->i_penable = 0;
@@ -133,14 +136,19 @@ Apb apb(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xF) {
   tick();
   dut->i_penable = 1;
   dut->eval();
-  // Counter reads have wait states; writes and other reads none
+  // Statistics reads and counter writes have wait states; other accesses none
   int waits = 0;
   while (!dut->o_pready && waits <= MAX_WAITS) {
     tick();
     waits++;
   }
   if (!dut->o_pready) fail("PREADY low after the wait states", addr, 1, 0);
-  if (waits > 0 && write) fail("wait state on a write", addr, 0, waits);
+  bool stats = (addr & 0xFFFCu) >= 0x6000u || ((addr & 0xFFFCu) >= 0x3000u && (addr & 0xFFFCu) < 0x3400u);
+  if (write && waits > 0 && !ctr_low(addr & 0xFFFCu)) fail("wait state on a write", addr, 0, waits);
+  if (!write && stats && !dut->o_pslverr && waits < MIN_WAITS) {
+    fail("statistics read wait states", addr, MIN_WAITS, waits);
+  }
+  if (write && ctr_low(addr & 0xFFFCu) && waits < MIN_WAITS) fail("counter write wait states", addr, MIN_WAITS, waits);
   last_waits = waits;
   Apb r{dut->o_prdata, dut->o_pslverr != 0};
   tick();
@@ -153,7 +161,7 @@ Apb apb(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xF) {
 uint32_t rd(uint32_t addr) { return apb(false, addr).data; }
 void wr(uint32_t addr, uint32_t data, uint32_t strb = 0xF) { apb(true, addr, data, strb); }
 
-enum Kind { RO, RW, W1C };
+enum Kind { RO, RW, W1C, CTR, CTRH };  // CTR: writable 64-bit counter, CTRH its high word
 struct Reg {
   std::string name;
   uint32_t addr;
@@ -238,23 +246,25 @@ void build_table() {
   // Statistics window: every 64-bit word pair, and the PG and watermark registers
   for (int q = 0; q < STF_NUM_QUEUES; q++) {
     for (uint32_t k = 0; k < STF_Q_CNT_FIELDS; k++) {
-      add("Q_CNT[" + std::to_string(q) + "][" + std::to_string(k) + "]", STF_Q_CNT(q, k), 0, 0, RO);
-      add("Q_CNT_HI", STF_Q_CNT(q, k) + 4, 0, 0, RO);
+      Kind kind = (k == 7) ? RO : CTR;
+      add("Q_CNT[" + std::to_string(q) + "][" + std::to_string(k) + "]", STF_Q_CNT(q, k), 0, 0, kind);
+      add("Q_CNT_HI", STF_Q_CNT(q, k) + 4, 0, 0, (kind == CTR) ? CTRH : RO);
     }
     add(idx("QDEPTH_WM", q), STF_QDEPTH_WM(q), 0, 0, RO);  // a write restarts it
   }
   for (int i = 0; i < STF_NUM_PORTS; i++) {
     for (uint32_t k = 0; k < STF_P_CNT_FIELDS; k++) {
-      add("P_CNT[" + std::to_string(i) + "][" + std::to_string(k) + "]", STF_P_CNT(i, k), 0, 0, RO);
-      add("P_CNT_HI", STF_P_CNT(i, k) + 4, 0, 0, RO);
+      Kind kind = (k >= 6) ? RO : CTR;
+      add("P_CNT[" + std::to_string(i) + "][" + std::to_string(k) + "]", STF_P_CNT(i, k), 0, 0, kind);
+      add("P_CNT_HI", STF_P_CNT(i, k) + 4, 0, 0, (kind == CTR) ? CTRH : RO);
     }
     for (int g = 0; g < STF_NUM_TC; g++) {
       add("PG_CELLS", STF_PG_CELLS(i, g), 0, 0, RO);
       add("PG_HR_WM", STF_PG_HR_WM(i, g), 0, 0, RO);
-      add("XOFF_CNT", STF_XOFF_CNT(i, g), 0, 0, RO);
-      add("XOFF_CNT_HI", STF_XOFF_CNT(i, g) + 4, 0, 0, RO);
-      add("PAUSE_CNT", STF_PAUSE_CNT(i, g), 0, 0, RO);
-      add("PAUSE_CNT_HI", STF_PAUSE_CNT(i, g) + 4, 0, 0, RO);
+      add("XOFF_CNT", STF_XOFF_CNT(i, g), 0, 0, CTR);
+      add("XOFF_CNT_HI", STF_XOFF_CNT(i, g) + 4, 0, 0, CTRH);
+      add("PAUSE_CNT", STF_PAUSE_CNT(i, g), 0, 0, CTR);
+      add("PAUSE_CNT_HI", STF_PAUSE_CNT(i, g) + 4, 0, 0, CTRH);
     }
   }
   std::vector<uint32_t> c64;
@@ -269,9 +279,16 @@ void build_table() {
     c64.push_back(a);
   }
   for (uint32_t a : c64) {
-    add("CTR64", a, 0, 0, RO);
-    add("CTR64_HI", a + 4, 0, 0, RO);
+    add("CTR64", a, 0, 0, CTR);
+    add("CTR64_HI", a + 4, 0, 0, CTRH);
   }
+}
+
+bool ctr_low(uint32_t addr) {
+  for (const auto& r : regs) {
+    if (r.addr == addr) return r.kind == CTR;
+  }
+  return false;
 }
 
 Reg* find(uint32_t addr) {
@@ -302,8 +319,26 @@ void expect(const char* name, uint32_t addr, uint32_t exp) {
   if (r) r->cur = got;
 }
 
+// A counter write: the high word held, then the low word sets both; a low write alone
+// clears the high word (the hold returns to 0 once taken)
+void test_ctr_write(Reg& r) {
+  uint32_t hi = (uint32_t)rng(), lo = (uint32_t)rng();
+  Apb w = apb(true, r.addr + 4, hi);
+  if (w.err) fail(r.name + " PSLVERR on high write", r.addr + 4, 0, 1);
+  w = apb(true, r.addr, lo);
+  if (w.err) fail(r.name + " PSLVERR on low write", r.addr, 0, 1);
+  expect((r.name + " low after write").c_str(), r.addr, lo);
+  expect((r.name + " high after write").c_str(), r.addr + 4, hi);
+  wr(r.addr, ~lo);
+  expect((r.name + " low after low write").c_str(), r.addr, ~lo);
+  expect((r.name + " high after low write").c_str(), r.addr + 4, 0);
+  wr(r.addr, 0);
+  r.cur = 0;
+}
+
 void test_rw() {
   for (auto& r : regs) {
+    if (r.kind == CTR) test_ctr_write(r);
     if (r.kind == RO) {  // writes are ignored, without PSLVERR
       Apb w = apb(true, r.addr, 0xFFFFFFFFu);
       if (w.err) fail(r.name + " PSLVERR on write", r.addr, 0, 1);

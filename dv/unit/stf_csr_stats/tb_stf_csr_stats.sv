@@ -1,13 +1,16 @@
 // Unit test of stf_csr_stats: every lane loaded every cycle (hot rows for same-row
-// hazards), counters read over the register port against an independent count.
+// hazards), counters read and written over the register port against an independent count.
 
 module tb_stf_csr_stats;
   import stf_pkg::*;
 
   // Unit contract (microarchitecture, "Statistics"): an event on an input in cycle c is in
-  // a counter read whose setup phase is at c + EVT_LAG or later, and not before
+  // a counter read whose setup phase is at c + EVT_LAG or later; a read is the count at
+  // one cycle between its setup and its data (all lanes of the counter at once)
   localparam int EVT_LAG = 3;
-  localparam int PFC_LAG = 48;  // swept counters: bound of the interface specification
+  localparam int MAX_WAIT = 200;  // cycles to a read's data: a queue lane's skid drains
+  localparam int KEEP = 512;  // cycles of event history kept
+  localparam int PFC_LAG = 16;  // swept counters: bound of the interface specification
   localparam int RANDOM_CYCLES = 6000;
   localparam int WRAP_CYCLES = 150000;  // 2 x 16,383 bytes a cycle on one port: past 2^32
   localparam int HOT_PORT = 3;
@@ -20,6 +23,7 @@ module tb_stf_csr_stats;
 
   csr_req_t                                        req;
   logic                                            hit;
+  logic                                            wait_st;
   logic                                            rd_done;
   logic        [                31:0]              rd_data;
   logic                                            clear_done;
@@ -44,6 +48,7 @@ module tb_stf_csr_stats;
       .o_clear_done(clear_done),
       .i_req       (req),
       .o_hit       (hit),
+      .o_wait      (wait_st),
       .o_rd_done   (rd_done),
       .o_rd_data   (rd_data),
       .i_ing_evt   (ing_evt),
@@ -146,6 +151,8 @@ module tb_stf_csr_stats;
   // Stimulus: one cycle of events, driven after the edge
   // ---------------------------------------------------------------------------
   bit wrap_phase;
+  bit gap_phase;  // wrap traffic with an idle fate cycle in eight: queue lanes can be read
+  bit copy_flood;  // a copy on both copy lanes every cycle, no egress events
   bit traffic_on;
   logic [NUM_PORTS-1:0][NUM_TC-1:0] xoff_prev;
   logic [NUM_PORTS-1:0][NUM_TC-1:0] pause_prev;
@@ -162,7 +169,7 @@ module tb_stf_csr_stats;
     if (!traffic_on) return;
     for (int p = 0; p < NUM_PIPES; p++) begin
       // Frame fate
-      if (wrap_phase || $urandom % 8 != 0) begin
+      if (wrap_phase ? !(gap_phase && cycle % 8 == 0) : ($urandom % 8 != 0)) begin
         stat_fate_t f;
         f = '0;
         f.valid = 1'b1;
@@ -191,7 +198,7 @@ module tb_stf_csr_stats;
         end
       end
       // Transmit or drain, never both
-      if ($urandom % 4 != 0) begin
+      if (!copy_flood && $urandom % 4 != 0) begin
         int q = pipe_queue(p);
         int len = rand_len(1'b0);
         if ($urandom % 4 != 0) begin
@@ -219,7 +226,7 @@ module tb_stf_csr_stats;
     end
     // Copies
     for (int l = 0; l < 2; l++) begin
-      if ($urandom % 5 != 0) begin
+      if (copy_flood || $urandom % 5 != 0) begin
         int q = NUM_UC_QUEUES + hot(NUM_MC_QUEUES, 3);
         int len = rand_len(1'b0);
         bit ok = ($urandom % 3 != 0);
@@ -295,7 +302,9 @@ module tb_stf_csr_stats;
     req = '0;
   endtask
 
-  // One read: setup, then access cycles until the data; returns the setup cycle
+  // One read: setup, then access cycles until the data; returns the setup cycle and the
+  // cycle of the data
+  longint last_done_at;
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data, output bit mapped,
                           output longint setup_at);
     int waits;
@@ -305,6 +314,7 @@ module tb_stf_csr_stats;
     req.addr = addr;
     #0.1;
     mapped = hit;
+    if (mapped && !wait_st) fail($sformatf("read of 0x%04x without wait states", addr));
     setup_at = cycle;
     @(negedge clk);
     req = '0;
@@ -313,17 +323,23 @@ module tb_stf_csr_stats;
     if (mapped) begin
       forever begin
         if (rd_done) break;
-        if (++waits > 3) begin
-          fail($sformatf("read of 0x%04x: no data after 3 wait states", addr));
+        if (++waits > MAX_WAIT) begin
+          fail($sformatf("read of 0x%04x: no data after %0d cycles", addr, MAX_WAIT));
           break;
         end
         @(negedge clk);
       end
+      if (waits < 3) fail($sformatf("read of 0x%04x: data after %0d cycles", addr, waits));
       data = rd_data;
     end
+    last_done_at = cycle;
   endtask
 
+  // A write: setup, then (counter low words) access cycles until the slot is taken; the
+  // write strobe in the last access cycle, as stf_csr gives it
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] wdata);
+    bit waits_for_slot;
+    int waits;
     @(negedge clk);
     req = '0;
     req.setup = 1'b1;
@@ -331,8 +347,16 @@ module tb_stf_csr_stats;
     req.addr = addr;
     req.wdata = wdata;
     req.strb = 4'hF;
+    #0.1;
+    waits_for_slot = wait_st;
     @(negedge clk);
     req.setup = 1'b0;
+    waits = 0;
+    if (waits_for_slot) begin
+      while (!rd_done && waits++ < MAX_WAIT) @(negedge clk);
+      if (!rd_done) fail($sformatf("write of 0x%04x: no end after %0d cycles", addr, MAX_WAIT));
+      @(negedge clk);
+    end
     req.wr = 1'b1;
     @(negedge clk);
     req = '0;
@@ -349,13 +373,19 @@ module tb_stf_csr_stats;
     value = {hi, lo};
   endtask
 
+  // 64-bit write: high word held, then the low word sets both
+  task automatic write64(input logic [15:0] addr, input u64_t value);
+    reg_write(addr + 16'd4, value[63:32]);
+    reg_write(addr, value[31:0]);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Cycle count: a cycle ends at a rising edge; inputs set at the falling edge before it
   // (or just after the edge before it) belong to it
   // ---------------------------------------------------------------------------
   always @(negedge clk) begin
     if (rst_n) cycle++;
-    while (pend.size() > 0 && pend[0].at < cycle - 64) void'(pend.pop_front());
+    while (pend.size() > 0 && pend[0].at < cycle - KEEP) void'(pend.pop_front());
   end
 
   // Events change once a cycle, just after the edge
@@ -376,16 +406,22 @@ module tb_stf_csr_stats;
                                     16'(32'h6000 + 32'h40 * idx + 8 * k);
       read64(addr, got, at);
       reads_checked++;
-      begin
-        u64_t want = 0;
-        if (is_port && k <= 5) want = p_vis_at(idx, k, at);
-        if (!is_port && k <= 6) want = q_vis_at(idx, k, at);
-        if (got != want) begin
-          fail($sformatf("%s[%0d][%0d] read 0x%016x, count 0x%016x (setup at %0d)",
-                         is_port ? "P_CNT" : "Q_CNT", idx, k, got, want, at));
-        end
-      end
+      if (!(is_port ? k > 5 : k > 6)) check_snapshot(is_port, idx, k, got, at);
+      else if (got != 0) fail($sformatf("unused counter 0x%04x reads 0x%016x", addr, got));
     end
+  endtask
+
+  // A live read equals the count visible at one cycle from its setup to its data (the low
+  // word's read: the high word comes from its latch)
+  task automatic check_snapshot(bit is_port, int idx, int k, u64_t got, longint at);
+    bit hit_one = 1'b0;
+    u64_t lo_v = is_port ? p_vis_at(idx, k, at) : q_vis_at(idx, k, at);
+    for (longint x = at; x <= last_done_at && !hit_one; x++) begin
+      if (got == (is_port ? p_vis_at(idx, k, x) : q_vis_at(idx, k, x))) hit_one = 1'b1;
+    end
+    if (!hit_one)
+      fail($sformatf("%s[%0d][%0d] read 0x%016x: no cycle from %0d to %0d has that count (0x%016x at setup)",
+                     is_port ? "P_CNT" : "Q_CNT", idx, k, got, at, last_done_at, lo_v));
   endtask
 
   // The visible count at a past setup cycle: visible now less the events aged since
@@ -470,11 +506,14 @@ module tb_stf_csr_stats;
       longint at;
       int i = urange(0, NUM_PORTS - 1);
       int g = urange(0, NUM_TC - 1);
-      u64_t now_cnt = xoff_cnt[i][g];
+      u64_t cnt_before = xoff_cnt[i][g];
+      u64_t cnt_after;
       read64(16'(32'hA000 + 32'h80 * i + 8 * g), got, at);
-      // rises of one bit in PFC_LAG cycles are at most PFC_LAG / 2 + 1
-      if (got > now_cnt || got + u64_t'(PFC_LAG / 2 + 1) < now_cnt)
-        fail($sformatf("XOFF_CNT[%0d][%0d] %0d while the count is %0d", i, g, got, now_cnt));
+      cnt_after = xoff_cnt[i][g];
+      // no rise after the read; rises of one bit in PFC_LAG cycles are at most PFC_LAG / 2 + 1
+      if (got > cnt_after || got + u64_t'(PFC_LAG / 2 + 1) < cnt_before)
+        fail($sformatf("XOFF_CNT[%0d][%0d] %0d while the count is %0d .. %0d", i, g, got, cnt_before,
+                       cnt_after));
     end
   endtask
 
@@ -526,6 +565,104 @@ module tb_stf_csr_stats;
     if (m) fail("Q_CNT past the last queue mapped");
   endtask
 
+  // Counter writes while the events stand still: a preload of every kind of counter (high
+  // word held, then the low word), a low-word write alone (high word 0), checked by reads
+  task automatic check_writes();
+    u64_t v;
+    int q_uc = hot(NUM_UC_QUEUES, 5);
+    int q_mc = NUM_UC_QUEUES + hot(NUM_MC_QUEUES, 3);
+    int i = hot(NUM_PORTS, HOT_PORT);
+    int g = urange(0, NUM_TC - 1);
+    for (int k = 0; k < 7; k++) begin
+      v = {$urandom, $urandom};
+      write64(16'(32'h6000 + 32'h40 * q_uc + 8 * k), v);
+      q_cnt[q_uc][k] = v;
+      v = {$urandom, $urandom};
+      write64(16'(32'h6000 + 32'h40 * q_mc + 8 * k), v);
+      q_cnt[q_mc][k] = v;
+    end
+    for (int k = 0; k < 6; k++) begin
+      v = {$urandom, $urandom};
+      write64(16'(32'h9000 + 32'h40 * i + 8 * k), v);
+      p_cnt[i][k] = v;
+    end
+    v = {$urandom, $urandom};
+    write64(16'(32'h9400 + 8 * 3), v);
+    drop_cnt[3] = v;
+    v = {$urandom, $urandom};
+    write64(16'h94F8, v);
+    misc_cnt["Q_CUT"] = v;
+    v = {$urandom, $urandom};
+    write64(16'(32'hA000 + 32'h80 * i + 8 * g), v);
+    xoff_cnt[i][g] = v;
+    v = {$urandom, $urandom};
+    write64(16'(32'hA040 + 32'h80 * i + 8 * g), v);
+    pause_cnt[i][g] = v;
+    // A low word alone: the high word becomes 0
+    reg_write(16'(32'h6000 + 32'h40 * q_uc + 8 * 3), 32'h1234_5678);
+    q_cnt[q_uc][3] = 64'h1234_5678;
+    reg_write(16'(32'h9000 + 32'h40 * i + 8 * 4), 32'd0);
+    p_cnt[i][4] = 0;
+    // RO aliases ignore writes
+    reg_write(16'(32'h3000 + 32'h10 * i), 32'hFFFF_FFFF);
+    reg_write(16'(32'h3200 + 4 * 3), 32'hFFFF_FFFF);
+    check_all("writes");
+  endtask
+
+  // A preload just below 2^32, then the carry under traffic: every read one snapshot
+  task automatic check_preload_carry();
+    u64_t got;
+    longint at;
+    bit crossed = 1'b0;
+    bit crossed_q = 1'b0;
+    write64(16'(32'h9000 + 32'h40 * HOT_PORT + 8 * 1), 64'hFFFF_FFFF - 64'd3_000_000);
+    p_cnt[HOT_PORT][1] = 64'hFFFF_FFFF - 64'd3_000_000;
+    write64(16'(32'h6000 + 32'h40 * 7 + 8 * 1), 64'h1_FFFF_FFFF - 64'd2_000_000);
+    q_cnt[7][1] = 64'h1_FFFF_FFFF - 64'd2_000_000;
+    traffic_on = 1'b1;
+    wrap_phase = 1'b1;
+    gap_phase = 1'b1;
+    for (int n = 0; n < 60; n++) begin
+      read64(16'(32'h9000 + 32'h40 * HOT_PORT + 8 * 1), got, at);
+      reads_checked++;
+      check_snapshot(1'b1, HOT_PORT, 1, got, at);
+      if (got[63:32] != 0) crossed = 1'b1;
+      // queue 7's byte counter (two fate lanes) crosses 2^33
+      read64(16'(32'h6000 + 32'h40 * 7 + 8 * 1), got, at);
+      reads_checked++;
+      check_snapshot(1'b0, 7, 1, got, at);
+      if (got[63:32] == 2) crossed_q = 1'b1;
+    end
+    if (!crossed) fail("preloaded RX_BYTES never passed 2^32");
+    if (!crossed_q) fail("preloaded Q_ENQ_BYTES never passed 2^33");
+    wrap_phase = 1'b0;
+    gap_phase = 1'b0;
+    quiesce();
+    check_all("preload carry");
+  endtask
+
+  // Saturated replication: both copy lanes busy every cycle; multicast queue counters read
+  // back to back, each with no more than the fewest wait states
+  task automatic check_copy_flood();
+    u64_t got;
+    longint at;
+    traffic_on = 1'b1;
+    copy_flood = 1'b1;
+    for (int n = 0; n < 200; n++) begin
+      int q = NUM_UC_QUEUES + hot(NUM_MC_QUEUES, 3);
+      int k = urange(0, 6);
+      read64(16'(32'h6000 + 32'h40 * q + 8 * k), got, at);
+      reads_checked++;
+      check_snapshot(1'b0, q, k, got, at);
+      if (last_done_at - at > 2 * 4 + 2)
+        fail($sformatf("Q_CNT[%0d][%0d] read in a copy flood took %0d cycles", q, k,
+                       last_done_at - at));
+    end
+    copy_flood = 1'b0;
+    quiesce();
+    check_all("copy flood");
+  endtask
+
   initial begin
     u64_t got;
     longint at;
@@ -535,6 +672,8 @@ module tb_stf_csr_stats;
     reads_checked = 0;
     traffic_on = 1'b0;
     wrap_phase = 1'b0;
+    gap_phase = 1'b0;
+    copy_flood = 1'b0;
     idle_req();
     pfc_xoff = '0;
     pfc_pause = '0;
@@ -568,9 +707,7 @@ module tb_stf_csr_stats;
       repeat (960) @(negedge clk);
       read64(16'(32'h9000 + 32'h40 * HOT_PORT + 8 * 1), got, at);
       reads_checked++;
-      if (got != p_vis_at(HOT_PORT, 1, at))
-        fail($sformatf("RX_BYTES[%0d] 0x%016x, count 0x%016x", HOT_PORT, got,
-                       p_vis_at(HOT_PORT, 1, at)));
+      check_snapshot(1'b1, HOT_PORT, 1, got, at);
       if (got[63:32] != 0) crossed = 1'b1;
     end
     if (!crossed) fail("RX_BYTES never passed 2^32");
@@ -580,6 +717,9 @@ module tb_stf_csr_stats;
     check_all("wrap");
 
     check_watermarks();
+    check_writes();
+    check_preload_carry();
+    check_copy_flood();
 
     // Reset with counts in the RAMs: every counter reads 0 after the clear
     rst_n = 1'b0;
