@@ -105,7 +105,10 @@ Targets missed or not yet measured
     endpoints (the 1,024 above and 44 macro read enables); after it +671 ps worst slack
     (``i_pwrite`` to ``o_ureq``, a port-to-port path), no failing endpoint, 226,790
     standard cells (232,060 before). The whole design is not re-run, so the figures of
-    this entry stand for it.
+    this entry stand for it. The statistics were reworked again since (no mirror RAMs,
+    swept port, error, multicast and PFC counters): +706.8 ps worst slack (port to
+    ``o_ureq``; the worst internal path +726 ps, a lane's clear flag to the multicast
+    accumulators), no failing endpoint.
   - ``stf_adm`` ``shared_rel_r`` (the shared-pool release sum of the eight release
     ports): −540 ps. Reworked since that run (masked operands in one multi-operand sum,
     microarchitecture "stf_adm timing"; the per-queue sums of ``stf_adm_q``, LEAKED and
@@ -305,9 +308,15 @@ Weaknesses
   one-entry skid). A pipe that takes a frame fate every cycle (one-beat frames above line
   rate) or drains a port's queues back to back holds such an access (``PREADY`` low) for as
   long; the test bench's APB driver gives up after 4,096 access cycles.
-* The statistics read path and the 64-bit field adds of the counter lanes are timed in
-  the reduced build only (``make synth-unit UNIT=stf_csr BUILD=reduced``: no failing
-  endpoint); the default build's ``stf_csr`` is mapped but not timed.
+* ``stf_csr`` size, budget 75 k cells (reduced) and 100 k (default): missed in the reduced
+  build, 105,290 standard cells and 26 ``fakeregfile_128x64`` macros (``make synth-unit
+  UNIT=stf_csr BUILD=reduced``; 226,790 cells and 88 macros before the rework). Largest
+  parts: the fate and egress lanes 22 k, the multicast lane 16 k, the swept port and error
+  lane 17 k, the PFC lane 11 k, the rest of ``stf_csr_stats`` (watermarks, decode, access
+  path) 23 k, the configuration registers 14 k.
+* The statistics access path and the 64-bit field adds of the counter lanes are timed in
+  the reduced build (``make synth-unit UNIT=stf_csr BUILD=reduced``: no failing
+  endpoint); the default build's ``stf_csr`` is not measured since the rework.
 * Drained multicast copies count in their queue's ``Q_DROP`` counters but not in
   ``DROP[13]`` or ``DROP_FRAMES`` (as before); ``len`` of a giant saturates at 16,383.
 * ``ecc_inject`` prints ``AUDIT_ERR`` after its link-word cut and does not check it;

@@ -453,7 +453,9 @@ S1      read data, or the word written in the cycle before for the same row (the
 Swept lanes (CQ ``stf_csr_cq``, SW ``stf_csr_sweep``, PFC ``stf_csr_pfc``): each cycle
 the slot's row (an operation's, else the sweep pointer's, round-robin) takes its
 accumulators into the same two-stage read-modify-write, and they restart at this cycle's
-increments. Accumulators per row: CQ copies of both lanes; SW a port's received (both
+increments. Accumulators per row: CQ copies of both lanes (each copy lane a
+read-modify-write of its queue's accumulators, two copies of one queue in a cycle through
+one lane); SW a port's received (both
 fates), transmitted (its pipe), dropped (both fates and both drains) frames and bytes,
 and the error increments of ``stf_csr_errs``; PFC rises of ``o_pfc_xoff`` and of
 ``i_pfc_pause`` (registered once). Widths hold what one row can take in the longest gap

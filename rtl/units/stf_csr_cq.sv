@@ -35,77 +35,79 @@ module stf_csr_cq
   localparam int FR_W = $clog2(LANES * GAP + 1);
   localparam int BY_W = $clog2(LANES * ((1 << LEN_W) - 1) * GAP + 1);
 
-  typedef logic [FIELDS-1:0][BY_W-1:0] acc_row_t;
+  typedef logic [FIELDS-1:0][BY_W-1:0] slot_inc_t;
 
-  logic                                  cq_done;
-  logic     [    ROWS-1:0][    FR_W-1:0] enq_f_r;
-  logic     [    ROWS-1:0][    BY_W-1:0] enq_b_r;
-  logic     [    ROWS-1:0][    FR_W-1:0] ecn_f_r;
-  logic     [    ROWS-1:0][    FR_W-1:0] drop_f_r;
-  logic     [    ROWS-1:0][    BY_W-1:0] drop_b_r;
-  acc_row_t [    ROWS-1:0]               acc_rows;
-  logic     [    ROWS-1:0]               row_take;
-  logic     [   LANES-1:0][CQ_ROW_W-1:0] copy_row;
-  logic     [CQ_ROW_W-1:0]               sweep_row_r;
-  logic     [CQ_ROW_W-1:0]               slot_row;
-  acc_row_t                              slot_inc;
-  logic                                  sweep_valid;
+  typedef struct packed {
+    logic [FR_W-1:0] enq_f;
+    logic [BY_W-1:0] enq_b;
+    logic [FR_W-1:0] ecn_f;
+    logic [FR_W-1:0] drop_f;
+    logic [BY_W-1:0] drop_b;
+  } acc_t;
+
+  logic                                   cq_done;
+  acc_t      [    ROWS-1:0]               acc_r;
+  logic      [    ROWS-1:0]               row_take;
+  logic      [   LANES-1:0][CQ_ROW_W-1:0] copy_row;
+  logic      [   LANES-1:0]               lane_wr;  // the lane writes its row's accumulators
+  acc_t      [   LANES-1:0]               lane_acc;  // its row's accumulators plus its copies
+  logic      [CQ_ROW_W-1:0]               sweep_row_r;
+  logic      [CQ_ROW_W-1:0]               slot_row;
+  acc_t                                   slot_acc;
+  slot_inc_t                              slot_inc;
+  logic                                   sweep_valid;
+  logic                                   same_row;
 
   // The slot: an operation's row, else the sweep's; its accumulators go to the RAM
   assign sweep_valid = cq_done && !i_op_valid;
   assign slot_row = i_op_valid ? i_op_row : sweep_row_r;
+  assign slot_acc = acc_r[slot_row];
 
   always_comb begin
-    for (int l = 0; l < LANES; l++)
-    copy_row[l] = CQ_ROW_W'(i_copy[l].queue - queue_t'(NUM_UC_QUEUES));
-    for (int r = 0; r < ROWS; r++) begin
-      acc_rows[r] = '0;
-      acc_rows[r][F_ENQ_FRAMES] = BY_W'(enq_f_r[r]);
-      acc_rows[r][F_ENQ_BYTES] = enq_b_r[r];
-      acc_rows[r][F_ECN_FRAMES] = BY_W'(ecn_f_r[r]);
-      acc_rows[r][F_DROP_FRAMES] = BY_W'(drop_f_r[r]);
-      acc_rows[r][F_DROP_BYTES] = drop_b_r[r];
-      row_take[r] = cq_done && slot_row == CQ_ROW_W'(r);
+    slot_inc = '0;
+    slot_inc[F_ENQ_FRAMES] = BY_W'(slot_acc.enq_f);
+    slot_inc[F_ENQ_BYTES] = slot_acc.enq_b;
+    slot_inc[F_ECN_FRAMES] = BY_W'(slot_acc.ecn_f);
+    slot_inc[F_DROP_FRAMES] = BY_W'(slot_acc.drop_f);
+    slot_inc[F_DROP_BYTES] = slot_acc.drop_b;
+    for (int r = 0; r < ROWS; r++) row_take[r] = cq_done && slot_row == CQ_ROW_W'(r);
+  end
+
+  // Each copy lane adds into its queue's accumulators (one read-modify-write of the row a
+  // lane); two copies of one queue in a cycle both go through lane 1. A row the slot takes
+  // restarts at this cycle's copies.
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      copy_row[l] = CQ_ROW_W'(i_copy[l].queue - queue_t'(NUM_UC_QUEUES));
+    end
+    same_row   = i_copy[0].valid && i_copy[1].valid && copy_row[0] == copy_row[1];
+    lane_wr[0] = i_copy[0].valid && !same_row;
+    lane_wr[1] = i_copy[1].valid;
+    for (int l = 0; l < LANES; l++) begin
+      lane_acc[l] = row_take[copy_row[l]] ? '0 : acc_r[copy_row[l]];
+      for (int m = 0; m < LANES; m++) begin
+        if (m == l || (l == 1 && m == 0 && same_row)) begin
+          if (i_copy[m].ok) begin
+            lane_acc[l].enq_f = lane_acc[l].enq_f + 1'b1;
+            lane_acc[l].enq_b = lane_acc[l].enq_b + BY_W'(i_copy[m].len);
+          end else begin
+            lane_acc[l].drop_f = lane_acc[l].drop_f + 1'b1;
+            lane_acc[l].drop_b = lane_acc[l].drop_b + BY_W'(i_copy[m].len);
+          end
+          lane_acc[l].ecn_f = lane_acc[l].ecn_f + FR_W'(i_copy[m].ecn);
+        end
+      end
     end
   end
 
-  assign slot_inc = acc_rows[slot_row];
-
-  // Accumulators: this cycle's copies, onto the count unless its row takes it. A lane's copy
-  // is enqueued or dropped, so each byte accumulator adds at most two lengths.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enq_f_r  <= '0;
-      enq_b_r  <= '0;
-      ecn_f_r  <= '0;
-      drop_f_r <= '0;
-      drop_b_r <= '0;
+      acc_r <= '0;
     end else begin
       for (int r = 0; r < ROWS; r++) begin
-        logic [1:0] enq_n, ecn_n, drop_n;
-        logic [LEN_W:0] enq_len, drop_len;
-        enq_n = '0;
-        ecn_n = '0;
-        drop_n = '0;
-        enq_len = '0;
-        drop_len = '0;
-        for (int l = 0; l < LANES; l++) begin
-          if (i_copy[l].valid && copy_row[l] == CQ_ROW_W'(r)) begin
-            if (i_copy[l].ok) begin
-              enq_n   = enq_n + 1'b1;
-              enq_len = enq_len + (LEN_W + 1)'(i_copy[l].len);
-            end else begin
-              drop_n   = drop_n + 1'b1;
-              drop_len = drop_len + (LEN_W + 1)'(i_copy[l].len);
-            end
-            ecn_n = ecn_n + 2'(i_copy[l].ecn);
-          end
-        end
-        enq_f_r[r]  <= (row_take[r] ? '0 : enq_f_r[r]) + FR_W'(enq_n);
-        ecn_f_r[r]  <= (row_take[r] ? '0 : ecn_f_r[r]) + FR_W'(ecn_n);
-        drop_f_r[r] <= (row_take[r] ? '0 : drop_f_r[r]) + FR_W'(drop_n);
-        enq_b_r[r]  <= (row_take[r] ? '0 : enq_b_r[r]) + BY_W'(enq_len);
-        drop_b_r[r] <= (row_take[r] ? '0 : drop_b_r[r]) + BY_W'(drop_len);
+        if (lane_wr[1] && copy_row[1] == CQ_ROW_W'(r)) acc_r[r] <= lane_acc[1];
+        else if (lane_wr[0] && copy_row[0] == CQ_ROW_W'(r)) acc_r[r] <= lane_acc[0];
+        else if (row_take[r]) acc_r[r] <= '0;
       end
     end
   end
@@ -154,8 +156,8 @@ module stf_csr_cq
   for (genvar r = 0; r < ROWS; r++) begin : g_acc_check
     a_acc_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &enq_f_r[r] == 1'b0 && &ecn_f_r[r] == 1'b0 && &drop_f_r[r] == 1'b0 &&
-      &enq_b_r[r] == 1'b0 && &drop_b_r[r] == 1'b0);
+      &acc_r[r].enq_f == 1'b0 && &acc_r[r].ecn_f == 1'b0 && &acc_r[r].drop_f == 1'b0 &&
+      &acc_r[r].enq_b == 1'b0 && &acc_r[r].drop_b == 1'b0);
   end
   a_op_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

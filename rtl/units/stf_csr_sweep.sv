@@ -34,134 +34,149 @@ module stf_csr_sweep
   localparam int K_TX_BYTES = 3;
   localparam int K_DROP_FRAMES = 4;
   localparam int K_DROP_BYTES = 5;
-  localparam int SRC_LANES = 2 * NUM_PIPES;  // fates and drains: adds a cycle into one port
   // Operations come at least OP_SPACING cycles apart (one access in flight), so a row waits
   // at most GAP cycles between slots; accumulators hold what can come in that time
   localparam int OP_SPACING = 5;
   localparam int GAP = ROWS + ROWS / (OP_SPACING - 1) + 2;
-  localparam int FR_W = $clog2(SRC_LANES * GAP + 1);
-  localparam int BY_W = $clog2(SRC_LANES * ((1 << LEN_W) - 1) * GAP + 1);
-  localparam int LSUM_W = $clog2(SRC_LANES * ((1 << LEN_W) - 1) + 1);  // lengths of a cycle
+  localparam int FR_W = $clog2(NUM_PIPES * GAP + 1);  // two lanes a kind of accumulator
+  localparam int BY_W = $clog2(NUM_PIPES * ((1 << LEN_W) - 1) * GAP + 1);
   localparam int ER_W = ERR_INC_W + $clog2(GAP);
-  localparam int ACC_W = (BY_W > ER_W) ? BY_W : ER_W;
+  localparam int ACC_W = (BY_W + 1 > ER_W) ? BY_W + 1 : ER_W;  // drops: fates + drains
 
   typedef logic [ACC_W-1:0] acc_t;
 
-  logic                               sw_done;
-  logic [    NUM_PORTS-1:0][FR_W-1:0] rx_f_r;
-  logic [    NUM_PORTS-1:0][BY_W-1:0] rx_b_r;
-  logic [    NUM_PORTS-1:0][FR_W-1:0] tx_f_r;
-  logic [    NUM_PORTS-1:0][BY_W-1:0] tx_b_r;
-  logic [    NUM_PORTS-1:0][FR_W-1:0] dr_f_r;
-  logic [    NUM_PORTS-1:0][BY_W-1:0] dr_b_r;
-  logic [STAT_ERR_CTRS-1:0][ER_W-1:0] err_r;
-  acc_t [         ROWS-1:0]           acc_rows;
-  logic [         ROWS-1:0]           row_take;
-  logic [     SW_ROW_W-1:0]           sweep_row_r;
-  logic [     SW_ROW_W-1:0]           slot_row;
-  acc_t                               slot_inc;
-  logic                               sweep_valid;
+  // Per port: received and dropped by the fate lanes, drained by the drain lanes, sent by
+  // the transmit lane of the port's pipe; DROP_* = fate drops + drains, added at the slot
+  typedef struct packed {
+    logic [FR_W-1:0] rx_f;
+    logic [BY_W-1:0] rx_b;
+    logic [FR_W-1:0] fd_f;
+    logic [BY_W-1:0] fd_b;
+  } fate_acc_t;
+
+  typedef struct packed {
+    logic [FR_W-1:0] f;
+    logic [BY_W-1:0] b;
+  } pair_acc_t;
+
+  logic                                         sw_done;
+  fate_acc_t [    NUM_PORTS-1:0]                fate_r;
+  pair_acc_t [    NUM_PORTS-1:0]                dd_r;
+  pair_acc_t [    NUM_PORTS-1:0]                tx_r;
+  fate_acc_t [    NUM_PORTS-1:0]                fate_kept;  // less the fields the slot takes
+  pair_acc_t [    NUM_PORTS-1:0]                dd_kept;
+  pair_acc_t [    NUM_PORTS-1:0]                tx_kept;
+  fate_acc_t [    NUM_PIPES-1:0]                fate_new;  // a lane's port, its events added
+  pair_acc_t [    NUM_PIPES-1:0]                dd_new;
+  pair_acc_t [    NUM_PIPES-1:0]                tx_new;
+  logic      [    NUM_PIPES-1:0]                fate_wr;
+  logic      [    NUM_PIPES-1:0]                dd_wr;
+  logic      [    NUM_PIPES-1:0]                dd_valid;
+  logic                                         fate_same;
+  logic                                         dd_same;
+  logic      [STAT_ERR_CTRS-1:0][     ER_W-1:0] err_r;
+  logic      [      P_KINDS-1:0][NUM_PORTS-1:0] take;
+  logic      [STAT_ERR_CTRS-1:0]                err_take;
+  logic      [     SW_ROW_W-1:0]                sweep_row_r;
+  logic      [     SW_ROW_W-1:0]                slot_row;
+  port_t                                        slot_port;
+  logic      [     SW_ROW_W-1:0]                slot_k;
+  acc_t                                         slot_inc;
+  logic                                         sweep_valid;
 
   // The slot: an operation's row, else the sweep's; its accumulator goes to the RAM
   assign sweep_valid = sw_done && !i_op_valid;
   assign slot_row = i_op_valid ? i_op_row : sweep_row_r;
+  assign slot_port = port_t'(slot_row);  // NUM_PORTS is a power of two
+  assign slot_k = slot_row >> PORT_W;
 
   always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      acc_rows[K_RX_FRAMES*NUM_PORTS+i]   = ACC_W'(rx_f_r[i]);
-      acc_rows[K_RX_BYTES*NUM_PORTS+i]    = ACC_W'(rx_b_r[i]);
-      acc_rows[K_TX_FRAMES*NUM_PORTS+i]   = ACC_W'(tx_f_r[i]);
-      acc_rows[K_TX_BYTES*NUM_PORTS+i]    = ACC_W'(tx_b_r[i]);
-      acc_rows[K_DROP_FRAMES*NUM_PORTS+i] = ACC_W'(dr_f_r[i]);
-      acc_rows[K_DROP_BYTES*NUM_PORTS+i]  = ACC_W'(dr_b_r[i]);
+    for (int k = 0; k < P_KINDS; k++) begin
+      for (int i = 0; i < NUM_PORTS; i++)
+      take[k][i] = sw_done && slot_row == SW_ROW_W'(k * NUM_PORTS + i);
     end
-    for (int c = 0; c < STAT_ERR_CTRS; c++) acc_rows[ERR_BASE+c] = ACC_W'(err_r[c]);
-    for (int r = 0; r < ROWS; r++) row_take[r] = sw_done && slot_row == SW_ROW_W'(r);
+    for (int c = 0; c < STAT_ERR_CTRS; c++)
+    err_take[c] = sw_done && slot_row == SW_ROW_W'(ERR_BASE + c);
+    if (int'(slot_row) >= ERR_BASE) slot_inc = ACC_W'(err_r[5'(slot_row-SW_ROW_W'(ERR_BASE))]);
+    else begin
+      unique case (int'(slot_k))
+        K_RX_FRAMES: slot_inc = ACC_W'(fate_r[slot_port].rx_f);
+        K_RX_BYTES: slot_inc = ACC_W'(fate_r[slot_port].rx_b);
+        K_TX_FRAMES: slot_inc = ACC_W'(tx_r[slot_port].f);
+        K_TX_BYTES: slot_inc = ACC_W'(tx_r[slot_port].b);
+        K_DROP_FRAMES: slot_inc = ACC_W'(fate_r[slot_port].fd_f) + ACC_W'(dd_r[slot_port].f);
+        default: slot_inc = ACC_W'(fate_r[slot_port].fd_b) + ACC_W'(dd_r[slot_port].b);
+      endcase
+    end
   end
 
-  assign slot_inc = acc_rows[slot_row];
-
-  // Increments of a port: each source lane's frame or length where the lane names the port
-  // (a transmit by the pipe of its egress port)
-  typedef logic [SRC_LANES-1:0][LEN_W-1:0] lens_t;
-  logic  [NUM_PORTS-1:0][$clog2(SRC_LANES+1)-1:0] rx_f_inc;
-  logic  [NUM_PORTS-1:0][$clog2(SRC_LANES+1)-1:0] tx_f_inc;
-  logic  [NUM_PORTS-1:0][$clog2(SRC_LANES+1)-1:0] dr_f_inc;
-  lens_t [NUM_PORTS-1:0]                          rx_b_inc;
-  lens_t [NUM_PORTS-1:0]                          tx_b_inc;
-  lens_t [NUM_PORTS-1:0]                          dr_b_inc;
-
+  // Each lane adds into its port's accumulators (one read-modify-write a lane); events of
+  // both fate lanes, or both drain lanes, for one port in a cycle go through lane 1
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      rx_f_inc[i] = '0;
-      tx_f_inc[i] = '0;
-      dr_f_inc[i] = '0;
-      rx_b_inc[i] = '0;
-      tx_b_inc[i] = '0;
-      dr_b_inc[i] = '0;
-      for (int p = 0; p < NUM_PIPES; p++) begin
-        if (i_fate[p].valid && i_fate[p].src == port_t'(i)) begin
-          rx_f_inc[i] = rx_f_inc[i] + 1'b1;
-          rx_b_inc[i][p] = i_fate[p].len;
-          if (i_fate[p].drop) begin
-            dr_f_inc[i] = dr_f_inc[i] + 1'b1;
-            dr_b_inc[i][p] = i_fate[p].len;
+      fate_kept[i] = fate_r[i];
+      if (take[K_RX_FRAMES][i]) fate_kept[i].rx_f = '0;
+      if (take[K_RX_BYTES][i]) fate_kept[i].rx_b = '0;
+      if (take[K_DROP_FRAMES][i]) fate_kept[i].fd_f = '0;
+      if (take[K_DROP_BYTES][i]) fate_kept[i].fd_b = '0;
+      dd_kept[i] = dd_r[i];
+      if (take[K_DROP_FRAMES][i]) dd_kept[i].f = '0;
+      if (take[K_DROP_BYTES][i]) dd_kept[i].b = '0;
+      tx_kept[i] = tx_r[i];
+      if (take[K_TX_FRAMES][i]) tx_kept[i].f = '0;
+      if (take[K_TX_BYTES][i]) tx_kept[i].b = '0;
+    end
+    for (int p = 0; p < NUM_PIPES; p++) dd_valid[p] = i_drain[p].valid && !i_drain[p].mc;
+    fate_same = i_fate[0].valid && i_fate[1].valid && i_fate[0].src == i_fate[1].src;
+    dd_same = dd_valid[0] && dd_valid[1] && i_drain[0].src == i_drain[1].src;
+    fate_wr[0] = i_fate[0].valid && !fate_same;
+    fate_wr[1] = i_fate[1].valid;
+    dd_wr[0] = dd_valid[0] && !dd_same;
+    dd_wr[1] = dd_valid[1];
+    for (int l = 0; l < NUM_PIPES; l++) begin
+      fate_new[l] = fate_kept[i_fate[l].src];
+      dd_new[l]   = dd_kept[i_drain[l].src];
+      tx_new[l]   = tx_kept[i_tx[l].port];
+      for (int m = 0; m < NUM_PIPES; m++) begin
+        if (m == l || (l == 1 && m == 0 && fate_same)) begin
+          fate_new[l].rx_f = fate_new[l].rx_f + 1'b1;
+          fate_new[l].rx_b = fate_new[l].rx_b + BY_W'(i_fate[m].len);
+          if (i_fate[m].drop) begin
+            fate_new[l].fd_f = fate_new[l].fd_f + 1'b1;
+            fate_new[l].fd_b = fate_new[l].fd_b + BY_W'(i_fate[m].len);
           end
         end
-        if (i_drain[p].valid && !i_drain[p].mc && i_drain[p].src == port_t'(i)) begin
-          dr_f_inc[i] = dr_f_inc[i] + 1'b1;
-          dr_b_inc[i][NUM_PIPES+p] = i_drain[p].len;
-        end
-        if (port_pipe(
-                port_t'(i)
-            ) == PIPE_W'(p) && i_tx[p].valid && i_tx[p].port == port_t'(i)) begin
-          tx_f_inc[i] = tx_f_inc[i] + 1'b1;
-          tx_b_inc[i][p] = i_tx[p].len;
+        if (m == l || (l == 1 && m == 0 && dd_same)) begin
+          dd_new[l].f = dd_new[l].f + 1'b1;
+          dd_new[l].b = dd_new[l].b + BY_W'(i_drain[m].len);
         end
       end
+      tx_new[l].f = tx_new[l].f + 1'b1;
+      tx_new[l].b = tx_new[l].b + BY_W'(i_tx[l].len);
     end
   end
 
-  // The lengths of a cycle: carry-save levels and one narrow add; then one add into the
-  // accumulator
-  function automatic logic [LSUM_W-1:0] len_sum(input lens_t lens);
-    logic [LSUM_W-1:0] s, c, d;
-    s = LSUM_W'(lens[0]);
-    c = LSUM_W'(lens[1]);
-    for (int l = 2; l < SRC_LANES; l++) begin
-      d = LSUM_W'(lens[l]);
-      {s, c} = {s ^ c ^ d, ((s & c) | (s & d) | (c & d)) << 1};
-    end
-    return s + c;
-  endfunction
-
-  // Accumulators: the increments of this cycle, onto the count unless its row takes it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rx_f_r <= '0;
-      rx_b_r <= '0;
-      tx_f_r <= '0;
-      tx_b_r <= '0;
-      dr_f_r <= '0;
-      dr_b_r <= '0;
+      fate_r <= '0;
+      dd_r   <= '0;
+      tx_r   <= '0;
       err_r  <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        rx_f_r[i] <= (row_take[K_RX_FRAMES*NUM_PORTS+i] ? '0 : rx_f_r[i]) + FR_W'(rx_f_inc[i]);
-        tx_f_r[i] <= (row_take[K_TX_FRAMES*NUM_PORTS+i] ? '0 : tx_f_r[i]) + FR_W'(tx_f_inc[i]);
-        dr_f_r[i] <= (row_take[K_DROP_FRAMES*NUM_PORTS+i] ? '0 : dr_f_r[i]) + FR_W'(dr_f_inc[i]);
-        rx_b_r[i] <= (row_take[K_RX_BYTES*NUM_PORTS+i] ? '0 : rx_b_r[i]) + BY_W'(len_sum(
-            rx_b_inc[i]
-        ));
-        tx_b_r[i] <= (row_take[K_TX_BYTES*NUM_PORTS+i] ? '0 : tx_b_r[i]) + BY_W'(len_sum(
-            tx_b_inc[i]
-        ));
-        dr_b_r[i] <= (row_take[K_DROP_BYTES*NUM_PORTS+i] ? '0 : dr_b_r[i]) + BY_W'(len_sum(
-            dr_b_inc[i]
-        ));
+        if (fate_wr[1] && i_fate[1].src == port_t'(i)) fate_r[i] <= fate_new[1];
+        else if (fate_wr[0] && i_fate[0].src == port_t'(i)) fate_r[i] <= fate_new[0];
+        else fate_r[i] <= fate_kept[i];
+        if (dd_wr[1] && i_drain[1].src == port_t'(i)) dd_r[i] <= dd_new[1];
+        else if (dd_wr[0] && i_drain[0].src == port_t'(i)) dd_r[i] <= dd_new[0];
+        else dd_r[i] <= dd_kept[i];
+        // A transmit is counted by the pipe of its egress port
+        if (i_tx[port_pipe(port_t'(i))].valid && i_tx[port_pipe(port_t'(i))].port == port_t'(i))
+          tx_r[i] <= tx_new[port_pipe(port_t'(i))];
+        else tx_r[i] <= tx_kept[i];
       end
       for (int c = 0; c < STAT_ERR_CTRS; c++) begin
-        err_r[c] <= (row_take[ERR_BASE+c] ? '0 : err_r[c]) + ER_W'(i_err_inc[c]);
+        err_r[c] <= (err_take[c] ? '0 : err_r[c]) + ER_W'(i_err_inc[c]);
       end
     end
   end
@@ -210,10 +225,12 @@ module stf_csr_sweep
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_acc_check
     a_frames_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &rx_f_r[i] == 1'b0 && &tx_f_r[i] == 1'b0 && &dr_f_r[i] == 1'b0);
+      &fate_r[i].rx_f == 1'b0 && &fate_r[i].fd_f == 1'b0 && &dd_r[i].f == 1'b0 &&
+      &tx_r[i].f == 1'b0);
     a_bytes_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &rx_b_r[i] == 1'b0 && &tx_b_r[i] == 1'b0 && &dr_b_r[i] == 1'b0);
+      &fate_r[i].rx_b == 1'b0 && &fate_r[i].fd_b == 1'b0 && &dd_r[i].b == 1'b0 &&
+      &tx_r[i].b == 1'b0);
   end
   for (genvar c = 0; c < STAT_ERR_CTRS; c++) begin : g_err_check
     a_err_bound :
