@@ -308,15 +308,16 @@ Weaknesses
   one-entry skid). A pipe that takes a frame fate every cycle (one-beat frames above line
   rate) or drains a port's queues back to back holds such an access (``PREADY`` low) for as
   long; the test bench's APB driver gives up after 4,096 access cycles.
-* ``stf_csr`` size, budget 75 k cells (reduced) and 100 k (default): missed in the reduced
-  build, 105,290 standard cells and 26 ``fakeregfile_128x64`` macros (``make synth-unit
-  UNIT=stf_csr BUILD=reduced``; 226,790 cells and 88 macros before the rework). Largest
-  parts: the fate and egress lanes 22 k, the multicast lane 16 k, the swept port and error
+* ``stf_csr`` size, budget 75 k cells (reduced) and 100 k (default): missed in both.
+  ``make synth-unit UNIT=stf_csr BUILD=reduced``: 105,290 standard cells and 26
+  ``fakeregfile_128x64`` macros (226,790 cells and 88 macros before the rework); largest
+  parts the fate and egress lanes 22 k, the multicast lane 16 k, the swept port and error
   lane 17 k, the PFC lane 11 k, the rest of ``stf_csr_stats`` (watermarks, decode, access
-  path) 23 k, the configuration registers 14 k.
-* The statistics access path and the 64-bit field adds of the counter lanes are timed in
-  the reduced build (``make synth-unit UNIT=stf_csr BUILD=reduced``: no failing
-  endpoint); the default build's ``stf_csr`` is not measured since the rework.
+  path) 23 k, the configuration registers 14 k. ``make synth-unit UNIT=stf_csr
+  BUILD=default``: 201,563 cells, 26 macros; the configuration registers 45 k, the rest
+  of ``stf_csr_stats`` 56 k, the swept port and error lane 29 k, the multicast lane 26 k,
+  the PFC lane 22 k, the fate and egress lanes 23 k. Worst slack +706.8 ps (reduced),
+  +726.3 ps (default), no failing endpoint in either.
 * Drained multicast copies count in their queue's ``Q_DROP`` counters but not in
   ``DROP[13]`` or ``DROP_FRAMES`` (as before); ``len`` of a giant saturates at 16,383.
 * ``ecc_inject`` prints ``AUDIT_ERR`` after its link-word cut and does not check it;
