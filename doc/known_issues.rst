@@ -44,12 +44,9 @@ Verification limits
   wait. The one-bank
   case is not reached at the top level, where the node bank of an enqueue is not chosen
   by the ports.
-* ``counter_read_atomic`` needs 16.8 M cycles: no counter can take more than 256 bytes a
-  cycle (one 128-byte beat per pipe) and the specification offers no preload, so the
-  2^32 carry of a low word is reached only by a long run. It is in
-  ``dv/tests/long.list``, not in ``make test``; a short probe of its traffic ran at about
-  2,500 cycles/s, so the full run takes about 2 h. It has not been run to the carry:
-  until it has, the 64-bit read rule across a carry is unchecked.
+* The reference model does not follow writes to the error counters at 0x9400 … 0x94F8
+  (it keeps them in 32-bit counts); no top-level test writes them, ``tb_stf_csr_stats``
+  and ``tb_stf_csr`` do.
 * Statistics checks not made: ``ECC_CORR64`` (its count depends on reads of the flipped
   word), watermarks of multicast queues (replication time is not visible), the
   SOP-decision side of the pool-write lag, and a ``LOSSLESS_TC`` refusal with HR_USED
@@ -105,7 +102,10 @@ Targets missed or not yet measured
     endpoints (the 1,024 above and 44 macro read enables); after it +671 ps worst slack
     (``i_pwrite`` to ``o_ureq``, a port-to-port path), no failing endpoint, 226,790
     standard cells (232,060 before). The whole design is not re-run, so the figures of
-    this entry stand for it.
+    this entry stand for it. The statistics were reworked again since (no mirror RAMs,
+    swept port, error, multicast and PFC counters): +706.8 ps worst slack (port to
+    ``o_ureq``; the worst internal path +726 ps, a lane's clear flag to the multicast
+    accumulators), no failing endpoint.
   - ``stf_adm`` ``shared_rel_r`` (the shared-pool release sum of the eight release
     ports): −540 ps. Reworked since that run (masked operands in one multi-operand sum,
     microarchitecture "stf_adm timing"; the per-queue sums of ``stf_adm_q``, LEAKED and
@@ -340,12 +340,21 @@ Weaknesses
 * The holders' audit counts a mismatch once it has stood 8 cycles with one value (leak
   reports reach LEAKED a few cycles after the holders drop the cells); a mismatch that
   lasts less is not reported. The sweep audit counts once per run of mismatching passes.
-* Counter RAMs are kept twice (a mirror per lane for register reads): 344 Kbit in the
-  default build. The PFC transition RAM (16 rows of 1,024 bits) maps onto 128-row macros
-  with most rows unused; a narrower sweep (one port and TC group a cycle) would fit better.
-* The statistics read path and the 64-bit field adds of the counter lanes are timed in
-  the reduced build only (``make synth-unit UNIT=stf_csr BUILD=reduced``: no failing
-  endpoint); the default build's ``stf_csr`` is mapped but not timed.
+* A ``Q_CNT`` read or write waits for a cycle without an event on the queue's fate and
+  egress lanes after a previous ``Q_CNT`` access (the event that met it is held in a
+  one-entry skid). A pipe that takes a frame fate every cycle (one-beat frames above line
+  rate) or drains a port's queues back to back holds such an access (``PREADY`` low) for as
+  long; the test bench's APB driver gives up after 4,096 access cycles.
+* ``stf_csr`` size, budget 75 k cells (reduced) and 100 k (default): missed in both.
+  ``make synth-unit UNIT=stf_csr BUILD=reduced``: 105,290 standard cells and 26
+  ``fakeregfile_128x64`` macros (226,790 cells and 88 macros before the rework); largest
+  parts the fate and egress lanes 22 k, the multicast lane 16 k, the swept port and error
+  lane 17 k, the PFC lane 11 k, the rest of ``stf_csr_stats`` (watermarks, decode, access
+  path) 23 k, the configuration registers 14 k. ``make synth-unit UNIT=stf_csr
+  BUILD=default``: 201,563 cells, 26 macros; the configuration registers 45 k, the rest
+  of ``stf_csr_stats`` 56 k, the swept port and error lane 29 k, the multicast lane 26 k,
+  the PFC lane 22 k, the fate and egress lanes 23 k. Worst slack +706.8 ps (reduced),
+  +726.3 ps (default), no failing endpoint in either.
 * Drained multicast copies count in their queue's ``Q_DROP`` counters but not in
   ``DROP[13]`` or ``DROP_FRAMES`` (as before); ``len`` of a giant saturates at 16,383.
 * ``ecc_inject`` prints ``AUDIT_ERR`` after its link-word cut and does not check it;
