@@ -57,7 +57,8 @@ module stf_mcr_rc
   // same-packet lanes write the same value. Lane 0 reads no count: its packet is the one
   // in replication, held in rep_cnt_r (zero before the job's first pair).
   // ---------------------------------------------------------------------------
-  logic         [MC_RC_W-1:0] count_r     [ENTRIES];
+  // Packed, so synthesis keeps the counts as flops with per-lane update units (not a RAM)
+  logic [ENTRIES-1:0][MC_RC_W-1:0] count_r;
   logic         [   NSRC-1:0] m_valid_r;
   pkt_t         [   NSRC-1:0] m_pkt_r;
   mc_rc_delta_t [   NSRC-1:0] m_delta_r;
