@@ -44,7 +44,7 @@ def task_depth(sby, task):
 # (name, harness, testbench, top, unit, plusargs, sources beyond rtl/stf_formal.f)
 SIM_RUNS = [
     ("fcm", "formal/fcm/stf_fcm_fv.sv", "formal/fcm/tb_stf_fcm_fv.sv", "tb_stf_fcm_fv", "stf_fcm",
-     ["+CYCLES=200000"], []),
+     ["+CYCLES=200000"], ["rtl/common/stf_ram_tp.sv"]),
     ("rc", "formal/rc/stf_mcr_rc_fv.sv", "formal/rc/tb_stf_mcr_rc_fv.sv", "tb_stf_mcr_rc_fv",
      "stf_mcr_rc", ["+CYCLES=20000"], ["rtl/units/stf_mcr_map.sv"]),
 ]

@@ -30,8 +30,8 @@ timeout 900
 cover: smtbmc bitwuzla
 
 [script]
-~owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f stf_fcm_fv.sv --top stf_fcm_fv
-owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f stf_fcm_fv.sv -G FREE_UNIT_CELLS=1 --top stf_fcm_fv
+~owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f rtl/common/stf_ram_tp.sv stf_fcm_fv.sv --top stf_fcm_fv
+owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f rtl/common/stf_ram_tp.sv stf_fcm_fv.sv -G FREE_UNIT_CELLS=1 --top stf_fcm_fv
 prep -top stf_fcm_fv
 no_handout_held: delete t:$check n:p_* %i n:p_fl_no_handout_held %d
 handout_single: delete t:$check n:p_* %i n:p_fl_handout_single %d
@@ -45,6 +45,7 @@ owned_free: delete t:$check n:p_* %i n:p_fl_refusal_exact %d
 rtl/stf_formal.f ../../rtl/stf_formal.f
 rtl/common/stf_pkg.sv ../../rtl/common/stf_pkg.sv
 rtl/common/stf_ram_sp.sv ../../rtl/common/stf_ram_sp.sv
+rtl/common/stf_ram_tp.sv ../../rtl/common/stf_ram_tp.sv
 rtl/common/stf_secded_enc.sv ../../rtl/common/stf_secded_enc.sv
 rtl/common/stf_secded_dec.sv ../../rtl/common/stf_secded_dec.sv
 rtl/units/stf_fcm_bank.sv ../../rtl/units/stf_fcm_bank.sv

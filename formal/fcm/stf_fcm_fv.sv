@@ -51,10 +51,6 @@ module stf_fcm_fv
   assign cfg = '0;  // no error injection
   assign held_zero = '0;
 
-  // Two bitmap slices at this size (64 cells), so the sweep runs as in the full build;
-  // defparam sizes the child without an RTL change
-  defparam u_fcm.u_own.SLICE_W = NUM_CELLS / 2;
-
   stf_fcm u_fcm (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -89,17 +85,12 @@ module stf_fcm_fv
 
   // ---------------------------------------------------------------------------
   // Neighbours. stf_ing pops only a valid head while holding. A free is presented only
-  // with ready: ready is registered and a refused free changes nothing in the unit, so
-  // a source that waits adds no behaviour. No source frees a cell the unit itself holds
-  // as allocated: one in a pre-allocation FIFO, or a bank's candidate, which may enter
-  // a FIFO in the cycle of the free (the bitmap marks both as allocated).
+  // with ready (ready depends on registered state and on the lower slots' frees, so the
+  // slots are driven in order); a refused free changes nothing in the unit, so a source
+  // that waits adds no behaviour. Unless FREE_UNIT_CELLS, no source frees a cell the unit
+  // itself holds: one in a pre-allocation FIFO, a bank's claimed candidate, or a claim
+  // in M (the bitmap marks them allocated; the unit refuses such a free at S1).
   // ---------------------------------------------------------------------------
-  logic [NUM_BANKS-1:0] cand_valid;
-  logic [NUM_BANKS-1:0][ROW_W-1:0] cand_row;
-
-  assign cand_valid = u_fcm.cand_valid;
-  assign cand_row = u_fcm.cand_row;
-
   function automatic logic unit_owned(input cell_ptr_t ptr);
     logic hit;
     hit = 1'b0;
@@ -107,7 +98,14 @@ module stf_fcm_fv
       if (pa_head_valid[q] && (pa_head[q] == ptr)) hit = 1'b1;
       if (pa_next_valid[q] && (pa_next[q] == ptr)) hit = 1'b1;
     end
-    if (cand_valid[ptr.bank] && (cand_row[ptr.bank] == ptr.row)) hit = 1'b1;
+    for (int e = 0; e < 4; e++) begin
+      if (u_fcm.held_cand_valid[ptr.bank][e] && (u_fcm.held_cand_row[ptr.bank][e] == ptr.row)) begin
+        hit = 1'b1;
+      end
+    end
+    if (u_fcm.held_claim_valid[ptr.bank] && (u_fcm.held_claim_row[ptr.bank] == ptr.row)) begin
+      hit = 1'b1;
+    end
     return hit && !FREE_UNIT_CELLS;
   endfunction
 
@@ -134,6 +132,7 @@ module stf_fcm_fv
   logic [SLOT_CNT_W-1:0] n_ok;
   logic [SLOT_CNT_W-1:0] n_pop;
   logic any_refused;
+  logic [SLOT_CNT_W-1:0] n_refused;
   cell_ptr_t first_refused;
 
   always_comb begin
@@ -146,6 +145,7 @@ module stf_fcm_fv
     held_nxt = held_r;
     n_ok = '0;
     any_refused = 1'b0;
+    n_refused = '0;
     first_refused = '0;
     for (int k = 0; k < SLOTS; k++) begin
       ok[k] = hs[k] && held_nxt[hs_ptr[k]];  // an earlier slot's free of it clears it
@@ -154,6 +154,7 @@ module stf_fcm_fv
       n_ok = n_ok + SLOT_CNT_W'(ok[k]);
       if (refused[k] && !any_refused) first_refused = hs_ptr[k];
       any_refused = any_refused || refused[k];
+      n_refused = n_refused + SLOT_CNT_W'(refused[k]);
     end
     n_pop = '0;
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -181,15 +182,18 @@ module stf_fcm_fv
     end
   end
 
-  // Frees in flight: taken in the last two cycles, not yet in the free count
+  // Frees in flight: taken in the last three cycles, not yet in the free count
   logic [SLOT_CNT_W-1:0] n_ok_r;
   logic [SLOT_CNT_W:0] flight_a;
   logic [SLOT_CNT_W:0] flight_b_r;
-  // Refusal record expected two cycles after the handshake
-  logic refused_1_r;
-  logic refused_2_r;
+  logic [SLOT_CNT_W:0] flight_c_r;
+  // Refusal record expected three cycles after the handshake
+  logic [SLOT_CNT_W-1:0] refused_1_r;  // refusals of a handshake cycle, delayed
+  logic [SLOT_CNT_W-1:0] refused_2_r;
+  logic [SLOT_CNT_W-1:0] refused_3_r;
   cell_ptr_t refused_ptr_1_r;
   cell_ptr_t refused_ptr_2_r;
+  cell_ptr_t refused_ptr_3_r;
 
   assign flight_a = (SLOT_CNT_W + 1)'(n_ok_r) + (SLOT_CNT_W + 1)'(n_ret);
 
@@ -208,10 +212,13 @@ module stf_fcm_fv
       prev_pop_r <= '0;
       n_ok_r <= '0;
       flight_b_r <= '0;
-      refused_1_r <= 1'b0;
-      refused_2_r <= 1'b0;
+      flight_c_r <= '0;
+      refused_1_r <= '0;
+      refused_2_r <= '0;
+      refused_3_r <= '0;
       refused_ptr_1_r <= '0;
       refused_ptr_2_r <= '0;
+      refused_ptr_3_r <= '0;
     end else begin
       held_r <= held_nxt;
       held_cnt_r <= held_cnt_r + cnt_t'(n_pop) - cnt_t'(n_ok);
@@ -220,10 +227,13 @@ module stf_fcm_fv
       prev_pop_r <= pop;
       n_ok_r <= n_ok;
       flight_b_r <= flight_a;
-      refused_1_r <= any_refused;
+      flight_c_r <= flight_b_r;
+      refused_1_r <= n_refused;
       refused_2_r <= refused_1_r;
+      refused_3_r <= refused_2_r;
       refused_ptr_1_r <= first_refused;
       refused_ptr_2_r <= refused_ptr_1_r;
+      refused_ptr_3_r <= refused_ptr_2_r;
     end
   end
 
@@ -252,16 +262,17 @@ module stf_fcm_fv
   // ... nor sits in two pre-allocation entries at once
   p_fl_handout_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pa_sym_hits <= 1);
-  // Refusal record: a free of a held cell is taken once, any other free is refused,
-  // and the first refused pointer is logged
+  // Refusal record: a free of a held cell is taken once, any other free is refused and
+  // counted (two in one cycle count two), and the first refused pointer is logged
   p_fl_refusal_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (evt.dbl_free == refused_2_r) && (!refused_2_r || (evt.ptr == refused_ptr_2_r)));
+    (3'(evt.dbl_free) == 3'(refused_3_r)) &&
+        ((refused_3_r == '0) || (evt.ptr == refused_ptr_3_r)));
   // Free count plus cells held outside the free list is the total
   p_fl_cells_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !init_done || (int'(evt.free_cells) + int'(held_cnt_r) + int'(n_pa) + int'(flight_a) +
-        int'(flight_b_r) == NUM_CELLS));
+        int'(flight_b_r) + int'(flight_c_r) == NUM_CELLS));
   // The unit's own double-allocation guard and audit never fire on legal traffic
   p_fl_no_dbl_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !evt.dbl_alloc);

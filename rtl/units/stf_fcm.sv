@@ -43,12 +43,14 @@ module stf_fcm
 
   // Timing at the ports (cycle c):
   //   i_pa_pop[p] in c          -> o_pa_head = old next, o_pa_next = new cell in c+1
-  //   free handshake in c       -> ownership checked in c+1 (S1), o_evt.dbl_free in c+2,
-  //                                pushed to its cache in c+2 (S2), o_evt.free_cells in c+3
+  //   free handshake in c       -> unit's own cells checked and bitmap read in c+1 (S1),
+  //                                bit checked and cleared in c+2 (M), o_evt.dbl_free in
+  //                                c+3, pushed to its cache in c+3 (S2), free_cells in c+4
   //   i_held_* in c             -> counts after the handshakes of c-1; compared with the
   //                                allocated count every cycle
   // Free slots: slot p is i_rd_free[p]; slot NUM_PIPES+p is i_ing_free[p], else the
-  // pipe's returned pre-allocated cell, else i_mcr_free[p].
+  // pipe's returned pre-allocated cell, else i_mcr_free[p]. A bank's bitmap takes one
+  // operation a cycle, so a slot is not ready while a lower slot frees into its bank.
 
   localparam int FREE_PORTS = 2 * NUM_PIPES;
   localparam int CACHE_DEPTH = 16;
@@ -66,8 +68,12 @@ module stf_fcm
   localparam int AUDIT_SETTLE = 8;
   localparam int AUDIT_AGE_W = $clog2(AUDIT_SETTLE + 1);
   localparam int ECC_CNT_W = 4;
-  localparam int OWN_W = $clog2(2 * NUM_PIPES + FREE_PORTS + 1);
   localparam int ALLOC_W = $clog2(NUM_PIPES + 1);
+  localparam int CAND_DEPTH = 4;  // claimed candidates a bank holds
+  localparam int SLOT_W = $clog2(FREE_PORTS);
+  localparam int BANK_CNT_W = ROW_W + 1;
+  // Cells held here and counted allocated: pre-allocated, candidates, frees in S1 and M
+  localparam int OWN_W = $clog2(2 * NUM_PIPES + CAND_DEPTH * NUM_BANKS + 2 * FREE_PORTS + 1);
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -79,18 +85,33 @@ module stf_fcm
   logic build_cache;
   logic build_last;
 
-  // Free path: S1 = accepted, S2 = checked, pushed into the caches
+  // Free path: S1 = accepted, bitmap read; M = bit checked; S2 = pushed into the caches
   logic room_r;
   logic room_nxt;
   logic [NUM_PIPES-1:0] ret_pri_r;
   logic [NUM_PIPES-1:0] ret;
+  logic [NUM_PIPES-1:0] ret_wait;
+  logic [NUM_PIPES-1:0] ret_cand;  // a return would take the slot, banks aside
+  logic [FREE_PORTS-1:0] pres;  // slot presents a free
+  cell_ptr_t [FREE_PORTS-1:0] pres_ptr;
+  logic [FREE_PORTS-1:0] slot_ok;
+  logic [FREE_PORTS-1:0] slot_ret;  // the slot presents a return
+  logic [SLOT_W-1:0] slot_rot_r;  // first slot of the rotating order
+  logic [NUM_PIPES-1:0] ret_wait_r;  // a return lost its bank to a lower slot
+  logic [NUM_PIPES-1:0] rd_ready;
+  logic [NUM_PIPES-1:0] ing_ready;
+  logic [NUM_PIPES-1:0] mcr_ready;
   logic [FREE_PORTS-1:0] s1_valid_nxt;
   cell_ptr_t [FREE_PORTS-1:0] s1_ptr_nxt;
   logic [FREE_PORTS-1:0] s1_valid_r;
   cell_ptr_t [FREE_PORTS-1:0] s1_ptr_r;
-  logic [FREE_PORTS-1:0] s1_owned;
-  logic [FREE_PORTS-1:0] s1_ok;
-  logic [FREE_PORTS-1:0] s1_dbl;
+  logic [FREE_PORTS-1:0] s1_held;  // a cell this unit holds: refused without a lookup
+  logic [FREE_PORTS-1:0] s1_chk;
+  logic [FREE_PORTS-1:0] m_valid_r;
+  logic [FREE_PORTS-1:0] m_held_r;
+  cell_ptr_t [FREE_PORTS-1:0] m_ptr_r;
+  logic [FREE_PORTS-1:0] m_ok;
+  logic [FREE_PORTS-1:0] m_dbl;
   logic [FREE_PORTS-1:0] s2_valid_r;
   cell_ptr_t [FREE_PORTS-1:0] s2_ptr_r;
 
@@ -119,15 +140,35 @@ module stf_fcm
   logic [NUM_BANKS-1:0] take;
 
   // Banks
-  logic [NUM_BANKS-1:0][FREE_PORTS-1:0] bank_push_valid;
-  logic [NUM_BANKS-1:0][FREE_PORTS-1:0][ROW_W-1:0] bank_push_row;
+  logic [NUM_BANKS-1:0] bank_push_valid;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] bank_push_row;
   logic [NUM_BANKS-1:0][PEND_W-1:0] bank_s1_hits;
+  logic [NUM_BANKS-1:0][PEND_W-1:0] bank_m_hits;
   logic [NUM_BANKS-1:0][PEND_W-1:0] bank_s1_hits_nxt;
   logic [NUM_BANKS-1:0] cand_valid;
   logic [NUM_BANKS-1:0][ROW_W-1:0] cand_row;
-  logic [NUM_BANKS-1:0][ROW_W-1:0] head_row;
-  logic [NUM_BANKS-1:0] head_owned;
   logic [NUM_BANKS-1:0] bank_dbl_alloc;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] bank_dbl_row;
+  logic [NUM_BANKS-1:0] claim;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] claim_row;
+  logic [NUM_BANKS-1:0] claim_grant;
+  logic [NUM_BANKS-1:0] claim_want;
+  logic [NUM_BANKS-1:0] claim_wait_r;  // a claim lost its slot to a free: frees wait a cycle
+  logic [NUM_BANKS-1:0] claim_low;
+  logic [NUM_BANKS-1:0] claim_low_r;  // few candidates: frees wait
+  logic [NUM_BANKS-1:0][CAND_DEPTH-1:0] held_cand_valid;
+  logic [NUM_BANKS-1:0][CAND_DEPTH-1:0][ROW_W-1:0] held_cand_row;
+  logic [NUM_BANKS-1:0] held_claim_valid;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] held_claim_row;
+  logic [NUM_BANKS-1:0] held_claim_ok;
+  // Ownership bitmap, one per bank
+  logic [NUM_BANKS-1:0] own_ready;
+  logic [NUM_BANKS-1:0] own_clr;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] own_clr_row;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] own_row;
+  logic [NUM_BANKS-1:0] own_owned;
+  logic [NUM_BANKS-1:0][BANK_CNT_W-1:0] own_cnt_bank;
+  logic [NUM_BANKS-1:0] own_audit_err;
   logic [NUM_BANKS-1:0] bank_ram_wr;
   logic [NUM_BANKS-1:0] bank_inj_en;
   logic [NUM_BANKS-1:0][CACHE_CNT_W:0] bank_level_nxt;
@@ -140,13 +181,13 @@ module stf_fcm
   cnt_t free_total_r;
   cnt_t alloc_cnt;
   logic sweep_err;
-  logic [ADD_W-1:0] n_free_ok;
   logic [ADD_W-1:0] n_free_s2;
   logic [ALLOC_W-1:0] n_alloc;
   logic [ECC_CNT_W-1:0] n_corr;
   logic [ECC_CNT_W-1:0] n_uncorr;
   logic [ECC_CNT_W-1:0] n_dbl_alloc;
   logic [OWN_W-1:0] own_cnt;
+  logic [ADD_W-1:0] n_m_ok;
   logic [HELD_W-1:0] snap_ext_a_r;
   logic [HELD_W-1:0] snap_ext_b_r;
   logic [HELD_W-1:0] snap_alloc_r;
@@ -156,8 +197,6 @@ module stf_fcm
   logic snap_valid_r;
   logic sum_valid_r;
   logic held_err_r;
-  logic sweep_pass;
-  logic sweep_bad_r;  // the last sweep pass mismatched: counted once
   logic [HELD_W-1:0] snap_leak_r;
   cnt_t uncorr_lost_r;  // cells this unit discarded and reported to LEAKED
   logic [HELD_W-1:0] held_diff;
@@ -165,7 +204,6 @@ module stf_fcm
   logic [AUDIT_AGE_W-1:0] mis_age_r;
   logic mis_counted_r;  // that mismatch has been counted
   logic held_mis;
-  logic sweep_new;
 
   // Injection and events
   logic inj_pend_r;
@@ -196,69 +234,138 @@ module stf_fcm
   end
 
   // ---------------------------------------------------------------------------
-  // Free ports. Ready is one flop: every cache can take FREE_PORTS more cells on
-  // top of everything in flight, whatever banks the next frees hit.
+  // Free ports. room_r is one flop: every cache can take FREE_PORTS more cells on top
+  // of everything in flight. A bank's bitmap takes one operation a cycle, so of the slots
+  // that present frees of one bank only the first in a rotating order is ready; and a
+  // bank's frees wait while its claims have the bitmap (few candidates, or a claim lost
+  // its slot last cycle), so a bank keeps a candidate while it is allocated every cycle.
+  // A source holds its free.
   // ---------------------------------------------------------------------------
-  assign o_rd_free_ready  = {NUM_PIPES{room_r}};
-  assign o_ing_free_ready = {NUM_PIPES{room_r}};
+  assign o_rd_free_ready  = rd_ready;
+  assign o_ing_free_ready = ing_ready;
+  assign o_mcr_free_ready = mcr_ready;
 
+  // What each slot presents, before any ready: ing, else a pending return, else mcr
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
-      o_mcr_free_ready[p] = room_r && !i_ing_free_valid[p] && !ret_pri_r[p];
-      // A returned cell takes the slot only when ret_pri_r has held stf_mcr off
-      ret[p] = room_r && ret_pri_r[p] && !i_pa_hold[p] && !i_ing_free_valid[p] &&
-          !i_pa_pop[p] && pa_head_valid_r[p];
-      s1_valid_nxt[p] = i_rd_free_valid[p] && room_r;
-      s1_ptr_nxt[p] = i_rd_free[p];
+      ret_cand[p] = ret_pri_r[p] && !i_pa_hold[p] && !i_ing_free_valid[p] && !i_pa_pop[p] &&
+          pa_head_valid_r[p];
+      pres[p] = i_rd_free_valid[p];
+      pres_ptr[p] = i_rd_free[p];
+      slot_ret[p] = 1'b0;
+      slot_ret[NUM_PIPES+p] = ret_pri_r[p] && !i_ing_free_valid[p];
       if (i_ing_free_valid[p]) begin
-        s1_valid_nxt[NUM_PIPES+p] = room_r;
-        s1_ptr_nxt[NUM_PIPES+p]   = i_ing_free[p];
-      end else if (ret[p]) begin
-        s1_valid_nxt[NUM_PIPES+p] = 1'b1;
-        s1_ptr_nxt[NUM_PIPES+p]   = pa_head_r[p];
+        pres[NUM_PIPES+p] = 1'b1;
+        pres_ptr[NUM_PIPES+p] = i_ing_free[p];
+      end else if (ret_pri_r[p]) begin
+        pres[NUM_PIPES+p] = ret_cand[p];
+        pres_ptr[NUM_PIPES+p] = pa_head_r[p];
       end else begin
-        s1_valid_nxt[NUM_PIPES+p] = i_mcr_free_valid[p] && o_mcr_free_ready[p];
-        s1_ptr_nxt[NUM_PIPES+p]   = i_mcr_free[p];
+        pres[NUM_PIPES+p] = i_mcr_free_valid[p];
+        pres_ptr[NUM_PIPES+p] = i_mcr_free[p];
       end
     end
   end
 
-  // S1: ownership check; a clear bit, a repeat of an earlier slot, or a cell this unit
-  // held in a pre-allocation FIFO at the handshake (its bit is set, but no source owned
-  // it: still in the FIFO, or popped in that cycle) is a double free. A returned
-  // pre-allocated cell has left its FIFO by S1.
+  always_comb begin
+    logic [NUM_BANKS-1:0] kept;  // banks kept for their claims or a waiting return
+    kept = claim_wait_r | claim_low_r;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (ret_wait_r[p]) kept[pa_head_r[p].bank] = 1'b1;
+    end
+    for (int k = 0; k < FREE_PORTS; k++) begin
+      logic first;
+      first = 1'b1;
+      for (int j = 0; j < FREE_PORTS; j++) begin
+        // A return goes first (hold low: the pipe's cells go back), then the slot nearer
+        // the start of the rotation
+        if (j != k && pres[j] && (pres_ptr[j].bank == pres_ptr[k].bank) &&
+            ((slot_ret[j] && !slot_ret[k]) || ((slot_ret[j] == slot_ret[k]) &&
+            (SLOT_W'(j - int'(slot_rot_r)) < SLOT_W'(k - int'(slot_rot_r)))))) begin
+          first = 1'b0;
+        end
+      end
+      // A return also goes ahead of the bank's claims
+      slot_ok[k] = room_r && first && (!kept[pres_ptr[k].bank] || slot_ret[k]);
+      s1_valid_nxt[k] = pres[k] && slot_ok[k];
+      s1_ptr_nxt[k] = pres_ptr[k];
+    end
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      rd_ready[p] = slot_ok[p];
+      ing_ready[p] = slot_ok[NUM_PIPES+p];
+      mcr_ready[p] = slot_ok[NUM_PIPES+p] && !i_ing_free_valid[p] && !ret_pri_r[p];
+      ret[p] = ret_cand[p] && slot_ok[NUM_PIPES+p];
+      ret_wait[p] = ret_cand[p] && room_r && !slot_ok[NUM_PIPES+p];
+    end
+  end
+
+  // S1: a cell this unit holds at the handshake is a double free: in a pre-allocation
+  // FIFO or popped in that cycle (a returned cell has left its FIFO by S1), a bank's
+  // candidate, or its claim in M that finds the bit clear. Any other free reads its
+  // bank's bitmap; a claim of that bank waits, so M sees the bit as it was at the
+  // handshake.
   always_comb begin
     for (int k = 0; k < FREE_PORTS; k++) begin
-      logic dup;
-      dup = 1'b0;
-      for (int j = 0; j < k; j++) begin
-        if (s1_valid_r[j] && (s1_ptr_r[j] == s1_ptr_r[k])) dup = 1'b1;
-      end
+      logic hit;
+      hit = 1'b0;
       for (int p = 0; p < NUM_PIPES; p++) begin
-        if (pa_head_valid_r[p] && (pa_head_r[p] == s1_ptr_r[k])) dup = 1'b1;
-        if (pa_next_valid_r[p] && (pa_next_r[p] == s1_ptr_r[k])) dup = 1'b1;
-        if (popped_valid_r[p] && (popped_r[p] == s1_ptr_r[k])) dup = 1'b1;
+        if (pa_head_valid_r[p] && (pa_head_r[p] == s1_ptr_r[k])) hit = 1'b1;
+        if (pa_next_valid_r[p] && (pa_next_r[p] == s1_ptr_r[k])) hit = 1'b1;
+        if (popped_valid_r[p] && (popped_r[p] == s1_ptr_r[k])) hit = 1'b1;
       end
-      s1_ok[k]  = s1_valid_r[k] && s1_owned[k] && !dup;
-      s1_dbl[k] = s1_valid_r[k] && !s1_ok[k];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (int'(s1_ptr_r[k].bank) == b) begin
+          for (int e = 0; e < CAND_DEPTH; e++) begin
+            if (held_cand_valid[b][e] && (held_cand_row[b][e] == s1_ptr_r[k].row)) hit = 1'b1;
+          end
+          if (held_claim_ok[b] && (held_claim_row[b] == s1_ptr_r[k].row)) hit = 1'b1;
+        end
+      end
+      s1_held[k] = s1_valid_r[k] && hit;
+      s1_chk[k]  = s1_valid_r[k] && !hit;
     end
   end
 
-  // Per-bank views of the free path
+  // M: the bit of a checked free must be set
+  always_comb begin
+    for (int k = 0; k < FREE_PORTS; k++) begin
+      m_ok[k]  = m_valid_r[k] && !m_held_r[k] && own_owned[m_ptr_r[k].bank];
+      m_dbl[k] = m_valid_r[k] && !m_ok[k];
+    end
+  end
+
+  // Per-bank views of the free path: at most one free a bank in each stage
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_s1_hits[b] = '0;
+      bank_m_hits[b] = '0;
       bank_s1_hits_nxt[b] = '0;
+      bank_push_valid[b] = 1'b0;
+      bank_push_row[b] = '0;
+      own_clr[b] = 1'b0;
+      own_clr_row[b] = '0;
       for (int k = 0; k < FREE_PORTS; k++) begin
-        bank_push_valid[b][k] = s2_valid_r[k] && (int'(s2_ptr_r[k].bank) == b);
-        bank_push_row[b][k]   = s2_ptr_r[k].row;
+        if (s2_valid_r[k] && (int'(s2_ptr_r[k].bank) == b)) begin
+          bank_push_valid[b] = 1'b1;
+          bank_push_row[b]   = bank_push_row[b] | s2_ptr_r[k].row;
+        end
+        if (s1_chk[k] && (int'(s1_ptr_r[k].bank) == b)) begin
+          own_clr[b] = 1'b1;
+          own_clr_row[b] = own_clr_row[b] | s1_ptr_r[k].row;
+        end
         if (s1_valid_r[k] && (int'(s1_ptr_r[k].bank) == b)) begin
           bank_s1_hits[b] = bank_s1_hits[b] + PEND_W'(1);
+        end
+        if (m_valid_r[k] && (int'(m_ptr_r[k].bank) == b)) begin
+          bank_m_hits[b] = bank_m_hits[b] + PEND_W'(1);
         end
         if (s1_valid_nxt[k] && (int'(s1_ptr_nxt[k].bank) == b)) begin
           bank_s1_hits_nxt[b] = bank_s1_hits_nxt[b] + PEND_W'(1);
         end
       end
+      // Frees first; a claim takes the bank's bitmap slot when no free does
+      claim_grant[b] = own_ready[b] && !own_clr[b];
+      own_row[b] = own_clr[b] ? own_clr_row[b] : claim_row[b];
     end
   end
 
@@ -267,7 +374,8 @@ module stf_fcm
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic [CACHE_CNT_W:0] level;
       level = (int'(bank_level_nxt[b]) > FILL_TH) ? bank_level_nxt[b] : (CACHE_CNT_W + 1)'(FILL_TH);
-      if (int'(level) + int'(bank_s1_hits[b]) + int'(bank_s1_hits_nxt[b]) > ROOM_TH) begin
+      if (int'(level) + int'(bank_s1_hits[b]) + int'(bank_m_hits[b]) + int'(bank_s1_hits_nxt[b]) >
+          ROOM_TH) begin
         room_nxt = 1'b0;
       end
     end
@@ -276,16 +384,30 @@ module stf_fcm
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       room_r <= 1'b0;
+      claim_wait_r <= '0;
+      claim_low_r <= '0;
+      slot_rot_r <= '0;
+      ret_wait_r <= '0;
       s1_valid_r <= '0;
       s1_ptr_r <= '0;
+      m_valid_r <= '0;
+      m_held_r <= '0;
+      m_ptr_r <= '0;
       s2_valid_r <= '0;
       s2_ptr_r <= '0;
     end else begin
       room_r <= room_nxt;
+      claim_wait_r <= claim_want & own_clr;
+      claim_low_r <= claim_low;
+      if (s1_valid_nxt != '0) slot_rot_r <= slot_rot_r + 1'b1;  // turns move on a free taken
+      ret_wait_r <= ret_wait;
       s1_valid_r <= s1_valid_nxt;
       s1_ptr_r <= s1_ptr_nxt;
-      s2_valid_r <= s1_ok;
-      s2_ptr_r <= s1_ptr_r;
+      m_valid_r <= s1_valid_r;
+      m_held_r <= s1_held;
+      m_ptr_r <= s1_ptr_r;
+      s2_valid_r <= m_ok;
+      s2_ptr_r <= m_ptr_r;
     end
   end
 
@@ -432,60 +554,71 @@ module stf_fcm
         .CACHE_DEPTH(CACHE_DEPTH),
         .SPILL_TH   (SPILL_TH),
         .FILL_TH    (FILL_TH),
-        .PUSH_PORTS (FREE_PORTS)
+        .PUSH_PORTS (1),
+        .CAND_DEPTH (CAND_DEPTH)
     ) u_bank (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_build_ram  (build_ram),
-        .i_build_cache(build_cache),
-        .i_build_row  (build_row_r),
-        .i_push_valid (bank_push_valid[b]),
-        .i_push_row   (bank_push_row[b]),
-        .o_cand_valid (cand_valid[b]),
-        .o_cand_row   (cand_row[b]),
-        .i_take       (take[b]),
-        .o_head_row   (head_row[b]),
-        .i_head_owned (head_owned[b]),
-        .o_dbl_alloc  (bank_dbl_alloc[b]),
-        .o_ram_wr     (bank_ram_wr[b]),
-        .i_inj_en     (bank_inj_en[b]),
-        .i_inj_mask   (inj_mask_r),
-        .o_level_nxt  (bank_level_nxt[b]),
-        .o_free_cnt   (bank_free_cnt[b]),
-        .o_corr       (bank_corr[b]),
-        .o_uncorr     (bank_uncorr[b]),
-        .o_err_addr   (bank_err_addr[b])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_build_ram       (build_ram),
+        .i_build_cache     (build_cache),
+        .i_build_row       (build_row_r),
+        .i_push_valid      (bank_push_valid[b]),
+        .i_push_row        (bank_push_row[b]),
+        .o_cand_valid      (cand_valid[b]),
+        .o_cand_row        (cand_row[b]),
+        .i_take            (take[b]),
+        .i_claim_grant     (claim_grant[b]),
+        .o_claim_want      (claim_want[b]),
+        .o_claim_low       (claim_low[b]),
+        .o_claim           (claim[b]),
+        .o_claim_row       (claim_row[b]),
+        .i_claim_owned     (own_owned[b]),
+        .o_dbl_alloc       (bank_dbl_alloc[b]),
+        .o_dbl_row         (bank_dbl_row[b]),
+        .o_held_cand_valid (held_cand_valid[b]),
+        .o_held_cand_row   (held_cand_row[b]),
+        .o_held_claim_valid(held_claim_valid[b]),
+        .o_held_claim_row  (held_claim_row[b]),
+        .o_ram_wr          (bank_ram_wr[b]),
+        .i_inj_en          (bank_inj_en[b]),
+        .i_inj_mask        (inj_mask_r),
+        .o_level_nxt       (bank_level_nxt[b]),
+        .o_free_cnt        (bank_free_cnt[b]),
+        .o_corr            (bank_corr[b]),
+        .o_uncorr          (bank_uncorr[b]),
+        .o_err_addr        (bank_err_addr[b])
     );
+
+    stf_fcm_own u_own (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_build    (build_ram || build_cache),
+        .o_ready    (own_ready[b]),
+        .i_clr_valid(own_clr[b]),
+        .i_set_valid(claim[b]),
+        .i_row      (own_row[b]),
+        .o_owned    (own_owned[b]),
+        .o_cnt      (own_cnt_bank[b]),
+        .o_audit_err(own_audit_err[b])
+    );
+
+    // The claim in M holds its row only if it finds the bit clear
+    assign held_claim_ok[b] = held_claim_valid[b] && !own_owned[b];
   end
 
-  stf_fcm_own #(
-      .CLR_PORTS(FREE_PORTS),
-      .SET_PORTS(NUM_PIPES)
-  ) u_own (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_chk_ptr   (s1_ptr_r),
-      .o_chk_owned (s1_owned),
-      .i_head_row  (head_row),
-      .o_head_owned(head_owned),
-      .i_clr_valid (s1_ok),
-      .i_clr_ptr   (s1_ptr_r),
-      .i_set_valid (alloc),
-      .i_set_ptr   (alloc_ptr),
-      .o_alloc_cnt (alloc_cnt),
-      .o_audit_err (sweep_err),
-      .o_audit_pass(sweep_pass)
-  );
+  always_comb begin
+    alloc_cnt = '0;
+    for (int b = 0; b < NUM_BANKS; b++) alloc_cnt = alloc_cnt + cnt_t'(own_cnt_bank[b]);
+  end
+  assign sweep_err = |own_audit_err;
 
   // ---------------------------------------------------------------------------
   // Counts
   // ---------------------------------------------------------------------------
   // Freed cells count as free from S2, off the ownership lookup's path
   always_comb begin
-    n_free_ok = '0;
     n_free_s2 = '0;
     for (int k = 0; k < FREE_PORTS; k++) begin
-      n_free_ok = n_free_ok + ADD_W'(s1_ok[k]);
       n_free_s2 = n_free_s2 + ADD_W'(s2_valid_r[k]);
     end
     n_alloc = '0;
@@ -498,10 +631,20 @@ module stf_fcm
       n_uncorr = n_uncorr + ECC_CNT_W'(bank_uncorr[b]);
       n_dbl_alloc = n_dbl_alloc + ECC_CNT_W'(bank_dbl_alloc[b]);
     end
-    // Cells this unit holds: pre-allocated, and accepted frees not yet cleared
-    own_cnt = OWN_W'(n_free_ok);
+    // Cells this unit holds and the bitmap counts: pre-allocated, candidates, and frees
+    // not yet cleared: those in M, and those in S1 that M finds set (n_m_ok, added to the
+    // sum one cycle later)
+    own_cnt = '0;
+    n_m_ok = '0;
+    for (int k = 0; k < FREE_PORTS; k++) begin
+      own_cnt = own_cnt + OWN_W'(m_ok[k]);
+      n_m_ok  = n_m_ok + ADD_W'(m_ok[k]);
+    end
     for (int p = 0; p < NUM_PIPES; p++) begin
       own_cnt = own_cnt + OWN_W'(pa_head_valid_r[p]) + OWN_W'(pa_next_valid_r[p]);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      own_cnt = own_cnt + OWN_W'($countones(held_cand_valid[b]));
     end
   end
 
@@ -536,7 +679,7 @@ module stf_fcm
       // Cells discarded here are in LEAKED but not allocated (modulo arithmetic)
       snap_leak_r <= HELD_W'(i_leaked) - HELD_W'(uncorr_lost_r);
       snap_valid_r <= init_done_r;
-      held_sum_r <= snap_ext_a_r + snap_ext_b_r + snap_own_r + snap_leak_r;
+      held_sum_r <= snap_ext_a_r + snap_ext_b_r + snap_own_r + snap_leak_r + HELD_W'(n_m_ok);
       held_alloc_r <= snap_alloc_r;
       sum_valid_r <= snap_valid_r;
       uncorr_lost_r <= uncorr_lost_r + cnt_t'(n_uncorr);
@@ -545,7 +688,6 @@ module stf_fcm
 
   assign held_diff = held_alloc_r - held_sum_r;
   assign held_mis  = sum_valid_r && (held_diff != '0);
-  assign sweep_new = sweep_err && !sweep_bad_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -553,7 +695,6 @@ module stf_fcm
       mis_age_r <= '0;
       mis_counted_r <= 1'b0;
       held_err_r <= 1'b0;
-      sweep_bad_r <= 1'b0;
     end else begin
       held_err_r <= 1'b0;
       if (!held_mis) begin
@@ -569,7 +710,6 @@ module stf_fcm
         held_err_r <= 1'b1;
         mis_counted_r <= 1'b1;
       end
-      if (sweep_pass) sweep_bad_r <= sweep_err;
     end
   end
 
@@ -599,20 +739,20 @@ module stf_fcm
       ecc_evt_r <= '0;
     end else begin
       logic found;
-      evt_dbl_free_r  <= 3'($countones(s1_dbl));
+      evt_dbl_free_r  <= 3'($countones(m_dbl));
       evt_dbl_alloc_r <= (BANK_W + 1)'($countones(bank_dbl_alloc));
       evt_inj_done_r  <= inj_apply;
       // One pointer a cycle: the first refused free, else the lowest bank's refusal
       found = 1'b0;
       for (int k = 0; k < FREE_PORTS; k++) begin
-        if (s1_dbl[k] && !found) begin
-          evt_ptr_r <= s1_ptr_r[k];
+        if (m_dbl[k] && !found) begin
+          evt_ptr_r <= m_ptr_r[k];
           found = 1'b1;
         end
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (bank_dbl_alloc[b] && !found) begin
-          evt_ptr_r <= '{row: head_row[b], bank: BANK_W'(b)};
+          evt_ptr_r <= '{row: bank_dbl_row[b], bank: BANK_W'(b)};
           found = 1'b1;
         end
       end
@@ -633,7 +773,7 @@ module stf_fcm
     o_evt.dbl_free = evt_dbl_free_r;
     o_evt.dbl_alloc = evt_dbl_alloc_r;
     o_evt.ptr = evt_ptr_r;
-    o_evt.audit_err = sweep_new || held_err_r;
+    o_evt.audit_err = sweep_err || held_err_r;
     o_evt.inj_done = evt_inj_done_r;
     o_evt.free_cells = free_total_r;
   end
@@ -704,15 +844,30 @@ module stf_fcm
   a_no_free_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !init_done_r |-> !room_r && (s1_valid_r == '0) && (pa_head_valid_r == '0));
-  // Free plus allocated is the total, less the dropped pointers and the frees in S2
+  // Free plus allocated is the total, less the dropped pointers and the frees in S2;
+  // the candidates are claimed (allocated) and still counted free
   a_cells_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     init_done_r |-> int'(free_total_r) + int'(alloc_cnt) + int'(lost_r) + int'(n_free_s2) ==
-        NUM_CELLS);
+        NUM_CELLS + cand_total());
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_chk
+    // One bitmap operation a bank a cycle
+    a_one_free_a_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(bank_s1_hits_nxt[b]) <= 1);
+    a_claim_after_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(claim[b] && own_clr[b]));
+  end
   a_free_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_total_r) == sum_free_cnt());
   a_inj_one_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(bank_inj_en) <= 1);
+
+  function automatic int cand_total();
+    int sum;
+    sum = 0;
+    for (int b = 0; b < NUM_BANKS; b++) sum += $countones(held_cand_valid[b]);
+    return sum;
+  endfunction
 
   function automatic int sum_free_cnt();
     int sum;

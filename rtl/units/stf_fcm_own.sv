@@ -1,199 +1,208 @@
-// Ownership bitmap of stf_fcm (one flop per cell), its lookups, the allocated count, and
-// the background popcount sweep that checks the count against the bitmap.
+// Ownership bitmap of one stf_fcm bank: a bit a row in a two-port RAM of 32-bit words,
+// one read-modify-write a cycle (free or claim), and the popcount sweep in idle cycles.
 
 module stf_fcm_own
   import stf_pkg::*;
 #(
-    parameter int CLR_PORTS = 4,
-    parameter int SET_PORTS = 2,
-    parameter int SLICE_W   = 64  // bitmap bits counted per cycle
+    parameter  int WORD_W  = (ROWS_PER_BANK < 32) ? ROWS_PER_BANK : 32,
+    localparam int BANK_CNT_W = ROW_W + 1
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    // Free check: is each cell owned
-    input  cell_ptr_t [CLR_PORTS-1:0]            i_chk_ptr,
-    output logic      [CLR_PORTS-1:0]            o_chk_owned,
-    // Candidate check: is each bank's cache head owned
-    input  logic      [NUM_BANKS-1:0][ROW_W-1:0] i_head_row,
-    output logic      [NUM_BANKS-1:0]            o_head_owned,
-    // Updates
-    input  logic      [CLR_PORTS-1:0]            i_clr_valid,
-    input  cell_ptr_t [CLR_PORTS-1:0]            i_clr_ptr,
-    input  logic      [SET_PORTS-1:0]            i_set_valid,
-    input  cell_ptr_t [SET_PORTS-1:0]            i_set_ptr,
-    // Allocated cells and the sweep result
-    output cnt_t                                 o_alloc_cnt,
-    output logic                                 o_audit_err,
-    output logic                                 o_audit_pass   // a sweep pass compared
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_build,      // free-list build: words cleared meanwhile
+    output logic                  o_ready,      // every word cleared
+    // Operation issued this cycle (I), at most one
+    input  logic                  i_clr_valid,  // free: clear the bit
+    input  logic                  i_set_valid,  // claim: set the bit
+    input  logic [     ROW_W-1:0] i_row,
+    // Next cycle (M): the bit as the operation found it
+    output logic                  o_owned,
+    // Set bits, and a new sweep mismatch
+    output logic [BANK_CNT_W-1:0] o_cnt,
+    output logic                  o_audit_err
 );
 
-  localparam int NUM_SLICES = NUM_CELLS / SLICE_W;
-  localparam int SLICE_IDX_W = $clog2(NUM_SLICES);
-  localparam int POP_W = $clog2(SLICE_W + 1);
-  localparam int SLICE_BIT_W = $clog2(SLICE_W);
-  localparam int DELTA_W = 4;  // -CLR_PORTS .. +SET_PORTS
+  localparam int WORDS = ROWS_PER_BANK / WORD_W;
+  localparam int WADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+  localparam int BIT_W = $clog2(WORD_W);
+  localparam int POP_W = $clog2(WORD_W + 1);
+  localparam int CORR_W = BANK_CNT_W + 1;
 
-  // Bitmap in slices: slice = cell pointer high bits, bit = low bits
-  logic [SLICE_W-1:0] bitmap_r[NUM_SLICES];
-  logic [SLICE_W-1:0] bitmap_nxt[NUM_SLICES];
-  cnt_t alloc_cnt_r;
-  cnt_t alloc_cnt_nxt;
+  typedef logic [WADDR_W-1:0] waddr_t;
+  typedef logic [WORD_W-1:0] word_t;
 
-  // Sweep pipeline: slice sampled, slice counted, count accumulated
-  logic [SLICE_IDX_W-1:0] scan_r;
-  logic [SLICE_W-1:0] slice_r;
-  logic slice_first_r;
-  logic slice_last_r;
-  logic [POP_W-1:0] pop_r;
-  logic pop_first_r;
-  logic pop_last_r;
-  logic pop_valid_r;
-  logic slice_valid_r;
-  cnt_t acc_r;
-  logic signed [SCNT_W-1:0] corr_r;  // updates behind the scan since the sweep began
-  logic signed [SCNT_W-1:0] corr_hold_r;  // corrections of the last finished sweep
-  cnt_t alloc_hold_r;  // allocated count at the end of that sweep
+  // Build clear
+  logic [WADDR_W:0] clr_ptr_r;
+  logic build_wr;
+  // I stage
+  logic op_valid;
+  logic sweep_rd;
+  logic rd_en;
+  waddr_t rd_addr;
+  waddr_t op_addr;
+  waddr_t scan_r;
+  // M stage
+  logic m_set_r;
+  logic m_clr_r;
+  logic m_sweep_r;
+  waddr_t m_addr_r;
+  logic [BIT_W-1:0] m_bit_r;
+  word_t rdata;
+  word_t m_word;
+  word_t m_mask;
+  logic m_owned;
+  logic m_change;
+  // W stage and the write before it: the two writes a read issued one or two cycles ago
+  // has not seen
+  logic w_valid_r;
+  waddr_t w_addr_r;
+  word_t w_data_r;
+  logic w2_valid_r;
+  waddr_t w2_addr_r;
+  word_t w2_data_r;
+  logic ram_we;
+  waddr_t ram_waddr;
+  word_t ram_wdata;
+  // Counts and sweep
+  logic [BANK_CNT_W-1:0] cnt_r;
+  logic [WADDR_W:0] swept_r;  // words of this pass counted
+  logic [BANK_CNT_W-1:0] acc_r;
+  logic signed [CORR_W-1:0] corr_r;  // changes at M on words already counted
+  logic bad_r;  // the last pass mismatched: counted once
   logic audit_err_r;
-  logic audit_pass_r;
-
-  logic signed [DELTA_W-1:0] delta;
-  logic signed [SCNT_W-1:0] corr_sum;
-  logic [POP_W-1:0] slice_pop;
-  cnt_t sweep_total;
+  logic [POP_W-1:0] word_pop;
+  logic sweep_last;
   logic sweep_mismatch;
+  logic signed [CORR_W-1:0] sweep_total;
+
+  function automatic waddr_t word_of(input logic [ROW_W-1:0] row);
+    return waddr_t'(row >> BIT_W);
+  endfunction
 
   // ---------------------------------------------------------------------------
-  // Lookups
+  // I: one read a cycle, an operation first, else the next sweep word
   // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int k = 0; k < CLR_PORTS; k++) begin
-      o_chk_owned[k] = bitmap_r[i_chk_ptr[k][CELL_W-1-:SLICE_IDX_W]][i_chk_ptr[k][SLICE_BIT_W-1:0]];
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      cell_ptr_t ptr;
-      ptr = '{row: i_head_row[b], bank: BANK_W'(b)};
-      o_head_owned[b] = bitmap_r[ptr[CELL_W-1-:SLICE_IDX_W]][ptr[SLICE_BIT_W-1:0]];
-    end
-  end
+  assign o_ready  = (int'(clr_ptr_r) == WORDS);
+  assign build_wr = i_build && !o_ready;
+  assign op_valid = i_clr_valid || i_set_valid;
+  assign sweep_rd = o_ready && !op_valid;
+  assign op_addr  = word_of(i_row);
+  assign rd_addr  = op_valid ? op_addr : scan_r;
+  assign rd_en    = op_valid || sweep_rd;
+
+  stf_ram_tp #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_re   (rd_en),
+      .i_raddr(rd_addr),
+      .o_rdata(rdata),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
+  );
 
   // ---------------------------------------------------------------------------
-  // Updates: a cleared and a set cell are never the same (a set cell is a checked
-  // candidate, whose bit is clear)
+  // M: the word with the newest write forwarded, bit checked, word updated
   // ---------------------------------------------------------------------------
   always_comb begin
-    bitmap_nxt = bitmap_r;
-    alloc_cnt_nxt = alloc_cnt_r;
-    for (int k = 0; k < CLR_PORTS; k++) begin
-      if (i_clr_valid[k]) begin
-        bitmap_nxt[i_clr_ptr[k][CELL_W-1-:SLICE_IDX_W]][i_clr_ptr[k][SLICE_BIT_W-1:0]] = 1'b0;
-        alloc_cnt_nxt = alloc_cnt_nxt - cnt_t'(1);
-      end
-    end
-    for (int p = 0; p < SET_PORTS; p++) begin
-      if (i_set_valid[p]) begin
-        bitmap_nxt[i_set_ptr[p][CELL_W-1-:SLICE_IDX_W]][i_set_ptr[p][SLICE_BIT_W-1:0]] = 1'b1;
-        alloc_cnt_nxt = alloc_cnt_nxt + cnt_t'(1);
-      end
-    end
+    if (w_valid_r && (w_addr_r == m_addr_r)) m_word = w_data_r;
+    else if (w2_valid_r && (w2_addr_r == m_addr_r)) m_word = w2_data_r;
+    else m_word = rdata;
   end
+
+  assign m_mask   = word_t'(1) << m_bit_r;
+  assign m_owned  = (m_word & m_mask) != '0;
+  assign m_change = (m_set_r && !m_owned) || (m_clr_r && m_owned);
+
+  // Build clears take the write port before any operation exists
+  assign ram_we    = build_wr || w_valid_r;
+  assign ram_waddr = build_wr ? waddr_t'(clr_ptr_r) : w_addr_r;
+  assign ram_wdata = build_wr ? '0 : w_data_r;
+
+  always_comb begin
+    word_pop = '0;
+    for (int i = 0; i < WORD_W; i++) word_pop = word_pop + POP_W'(m_word[i]);
+  end
+
+  // Sweep pass: the last word's count, plus the changes on words counted before it
+  assign sweep_last = m_sweep_r && (int'(m_addr_r) == WORDS - 1);
+  assign sweep_total = $signed(
+      {1'b0, ((m_addr_r == '0) ? '0 : acc_r) + BANK_CNT_W'(word_pop)}
+  ) + ((m_addr_r == '0) ? '0 : corr_r);
+  assign sweep_mismatch = sweep_last && (sweep_total != $signed({1'b0, cnt_r}));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < NUM_SLICES; s++) bitmap_r[s] <= '0;
-      alloc_cnt_r <= '0;
-    end else begin
-      bitmap_r <= bitmap_nxt;
-      alloc_cnt_r <= alloc_cnt_nxt;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Sweep. The slice of scan_r is sampled before this cycle's updates, so updates at or
-  // behind the scan are added as corrections.
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    delta = '0;
-    for (int k = 0; k < CLR_PORTS; k++) begin
-      if (i_clr_valid[k] && (i_clr_ptr[k][CELL_W-1-:SLICE_IDX_W] <= scan_r)) begin
-        delta = delta - DELTA_W'(1);
-      end
-    end
-    for (int p = 0; p < SET_PORTS; p++) begin
-      if (i_set_valid[p] && (i_set_ptr[p][CELL_W-1-:SLICE_IDX_W] <= scan_r)) begin
-        delta = delta + DELTA_W'(1);
-      end
-    end
-  end
-
-  assign corr_sum = ((scan_r == '0) ? '0 : corr_r) + SCNT_W'(delta);
-
-  always_comb begin
-    slice_pop = '0;
-    for (int i = 0; i < SLICE_W; i++) slice_pop = slice_pop + POP_W'(slice_r[i]);
-  end
-
-  assign sweep_total = acc_r + cnt_t'(pop_r);
-  assign sweep_mismatch = pop_valid_r && pop_last_r && ($signed(
-      {1'b0, sweep_total}
-  ) + corr_hold_r != $signed(
-      {1'b0, alloc_hold_r}
-  ));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+      clr_ptr_r <= '0;
       scan_r <= '0;
-      slice_r <= '0;
-      slice_valid_r <= 1'b0;
-      slice_first_r <= 1'b0;
-      slice_last_r <= 1'b0;
-      pop_r <= '0;
-      pop_valid_r <= 1'b0;
-      pop_first_r <= 1'b0;
-      pop_last_r <= 1'b0;
+      m_set_r <= 1'b0;
+      m_clr_r <= 1'b0;
+      m_sweep_r <= 1'b0;
+      m_addr_r <= '0;
+      m_bit_r <= '0;
+      w_valid_r <= 1'b0;
+      w_addr_r <= '0;
+      w_data_r <= '0;
+      w2_valid_r <= 1'b0;
+      w2_addr_r <= '0;
+      w2_data_r <= '0;
+      cnt_r <= '0;
+      swept_r <= '0;
       acc_r <= '0;
       corr_r <= '0;
-      corr_hold_r <= '0;
-      alloc_hold_r <= '0;
+      bad_r <= 1'b0;
       audit_err_r <= 1'b0;
-      audit_pass_r <= 1'b0;
     end else begin
-      scan_r <= scan_r + SLICE_IDX_W'(1);
-      slice_r <= bitmap_r[scan_r];
-      slice_valid_r <= 1'b1;
-      slice_first_r <= (scan_r == '0);
-      slice_last_r <= (scan_r == '1);
-      pop_r <= slice_pop;
-      pop_valid_r <= slice_valid_r;
-      pop_first_r <= slice_first_r;
-      pop_last_r <= slice_last_r;
-      if (pop_valid_r) acc_r <= (pop_first_r ? '0 : acc_r) + cnt_t'(pop_r);
-      corr_r <= corr_sum;
-      if (scan_r == '1) begin
-        corr_hold_r  <= corr_sum;
-        alloc_hold_r <= alloc_cnt_nxt;
+      if (build_wr) clr_ptr_r <= clr_ptr_r + 1'b1;
+      m_set_r <= i_set_valid;
+      m_clr_r <= i_clr_valid;
+      m_sweep_r <= sweep_rd;
+      m_addr_r <= rd_addr;
+      m_bit_r <= i_row[BIT_W-1:0];
+      if (sweep_rd) scan_r <= (int'(scan_r) == WORDS - 1) ? '0 : scan_r + 1'b1;
+      w_valid_r <= m_change;
+      w_addr_r <= m_addr_r;
+      w_data_r <= m_set_r ? (m_word | m_mask) : (m_word & ~m_mask);
+      w2_valid_r <= w_valid_r;
+      w2_addr_r <= w_addr_r;
+      w2_data_r <= w_data_r;
+      if (m_change) cnt_r <= m_set_r ? cnt_r + 1'b1 : cnt_r - 1'b1;
+      // Sweep: the words are counted in order, each as it stands at its M
+      if (m_sweep_r) begin
+        if (sweep_last) begin
+          swept_r <= '0;
+        end else begin
+          swept_r <= (WADDR_W + 1)'(m_addr_r) + 1'b1;
+          acc_r <= ((m_addr_r == '0) ? '0 : acc_r) + BANK_CNT_W'(word_pop);
+          corr_r <= (m_addr_r == '0) ? '0 : corr_r;
+        end
+      end else if (m_change && ((WADDR_W + 1)'(m_addr_r) < swept_r)) begin
+        corr_r <= m_set_r ? corr_r + 1'b1 : corr_r - 1'b1;
       end
-      audit_err_r  <= sweep_mismatch;
-      audit_pass_r <= pop_valid_r && pop_last_r;
+      audit_err_r <= sweep_mismatch && !bad_r;
+      if (sweep_last) bad_r <= sweep_mismatch;
     end
   end
 
-  assign o_alloc_cnt  = alloc_cnt_r;
-  assign o_audit_err  = audit_err_r;
-  assign o_audit_pass = audit_pass_r;
+  assign o_owned = m_owned;
+  assign o_cnt = cnt_r;
+  assign o_audit_err = audit_err_r;
 
 `ifndef SYNTHESIS
-  for (genvar p = 0; p < SET_PORTS; p++) begin : g_set_chk
-    a_no_alloc_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_set_valid[p] |-> !bitmap_r[i_set_ptr[p][CELL_W-1-:SLICE_IDX_W]][i_set_ptr[p][SLICE_BIT_W-1:0]]);
-  end
-  for (genvar k = 0; k < CLR_PORTS; k++) begin : g_clr_chk
-    a_no_free_unowned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clr_valid[k] |-> bitmap_r[i_clr_ptr[k][CELL_W-1-:SLICE_IDX_W]][i_clr_ptr[k][SLICE_BIT_W-1:0]]);
-  end
-  a_sweep_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slice_first_r |-> !slice_last_r);
+  a_one_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clr_valid && i_set_valid));
+  a_no_op_before_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_valid |-> o_ready);
+  a_no_write_in_build_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(build_wr && w_valid_r));
+  // A sweep pass starts at word 0, one word after the other
+  a_sweep_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    m_sweep_r |-> (WADDR_W + 1)'(m_addr_r) == swept_r);
+  a_cnt_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(cnt_r) <= ROWS_PER_BANK);
 `endif
 
 endmodule

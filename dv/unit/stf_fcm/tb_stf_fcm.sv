@@ -16,6 +16,8 @@ module tb_stf_fcm;
   localparam int SWEEP = NUM_CELLS / 64;
   localparam int TIMEOUT = 600000;
   localparam int AUDIT_HOLD = 200;  // cycles a holder count is kept off
+  localparam int STORM_CYCLES = 2000;
+  localparam int STORM_USE_PCT = 90;
   localparam logic [SECDED_MAX-1:0] MASK_CORR = 8'h01;
   localparam logic [SECDED_MAX-1:0] MASK_UNCORR = 8'h03;
   // Code word of data bit 3 alone (Hamming positions 1, 2, 4, 7, overall parity 0): the
@@ -121,9 +123,11 @@ module tb_stf_fcm;
   int n_notfree;
   int held_total;
   int lost;
-  int frees_prev;  // legit frees and returns of cycle t-1 and t-2: not yet counted free
+  int frees_prev;  // legit frees and returns of cycles t-1 to t-3: not yet counted free
   int frees_prev2;
+  int frees_prev3;
   int returned_prev;
+  int returned_prev2;
   int cycle;
   bit model_on;
 
@@ -155,6 +159,10 @@ module tb_stf_fcm;
   bit audit_allow;
   bit dup_allow;
   bit ecc_allow;
+  int storm_bank;  // >= 0: every free port presents a cell of this bank
+  int n_storm_frees;
+  int n_storm_allocs;
+  int src_taken[FREE_SRC];  // frees taken from each source
 
   // Expected and seen events
   int exp_dbl_free_cycle[$];
@@ -220,7 +228,9 @@ module tb_stf_fcm;
     lost = 0;
     frees_prev = 0;
     frees_prev2 = 0;
+    frees_prev3 = 0;
     returned_prev = 0;
+    returned_prev2 = 0;
     for (int p = 0; p < NUM_PIPES; p++) prev_cells[p].delete();
     prev_pop = '0;
     prev_hold = '0;
@@ -239,6 +249,7 @@ module tb_stf_fcm;
     cstate[cell_idx] = C_PA;
     n_notfree++;
     bank_free[bank_of(cell_idx)]--;
+    if (bank_of(cell_idx) == storm_bank) n_storm_allocs++;
     if (settled[cell_idx]) begin
       settled[cell_idx] = 1'b0;
       settled_cnt[bank_of(cell_idx)]--;
@@ -425,7 +436,9 @@ module tb_stf_fcm;
         if (!(src_valid[s] && src_ready(s))) continue;
         cell_idx = src_cell[s];
         src_valid[s] = 1'b0;
+        src_taken[s]++;
         if (cstate[cell_idx] == C_OUT) begin
+          if (bank_of(cell_idx) == storm_bank) n_storm_frees++;
           to_free(cell_idx);
           held_total--;
           frees_now++;
@@ -433,13 +446,14 @@ module tb_stf_fcm;
           last_free_cell  = cell_idx;
           last_free_cycle = cycle;
         end else if (cstate[cell_idx] == C_FREE) begin
-          exp_dbl_free_cycle.push_back(cycle + 2);
+          exp_dbl_free_cycle.push_back(cycle + 3);
           exp_dbl_free_cell.push_back(cell_idx);
         end else begin
           fail("testbench freed a cell it does not hold");
         end
       end
     end
+    frees_prev3 = frees_prev2;
     frees_prev2 = frees_prev;
     frees_prev  = frees_now;
   endfunction
@@ -465,9 +479,10 @@ module tb_stf_fcm;
       returned = step_pa();
       dbl_alloc_prev = (evt.dbl_alloc != '0);
       step_events();
-      // Free plus in use equals the total; frees of the last two cycles are in flight
-      expect_free = NUM_CELLS - n_notfree - frees_prev - frees_prev2 - returned -
-          returned_prev - lost;
+      // Free plus in use equals the total; frees of the last three cycles are in flight
+      expect_free = NUM_CELLS - n_notfree - frees_prev - frees_prev2 - frees_prev3 - returned -
+          returned_prev - returned_prev2 - lost;
+      returned_prev2 = returned_prev;
       returned_prev = returned;
       if (int'(evt.free_cells) != expect_free) begin
         fail($sformatf("free_cells %0d, model %0d", evt.free_cells, expect_free));
@@ -541,7 +556,19 @@ module tb_stf_fcm;
     for (int s = 0; s < FREE_SRC; s++) begin
       bit idle_pipe;
       idle_pipe = (s >= SRC_ING && s < SRC_MCR) && !hold_knob[s-SRC_ING];
-      if (!src_valid[s] && frees_on && !idle_pipe && pool_n > 0 && $urandom_range(99) < prob) begin
+      if (storm_bank >= 0) begin
+        // The four free ports: stf_rd and stf_ing of both pipes (stf_mcr waits for stf_ing)
+        if (!src_valid[s] && !idle_pipe && s < SRC_MCR) begin
+          int cell_idx;
+          cell_idx = pool_cell_in_bank(storm_bank);
+          if (cell_idx >= 0) begin
+            pool_remove(cell_idx);
+            cstate[cell_idx] = C_OUT;
+            present(s, cell_idx);
+          end
+        end
+      end else if (!src_valid[s] && frees_on && !idle_pipe && pool_n > 0 &&
+                   $urandom_range(99) < prob) begin
         int cell_idx;
         cell_idx = pool[$urandom_range(pool_n-1)];
         pool_remove(cell_idx);
@@ -700,6 +727,55 @@ module tb_stf_fcm;
     return banks;
   endfunction
 
+  // A held cell of one bank, from a random start in the pool; -1 if none
+  function automatic int pool_cell_in_bank(int b);
+    int start;
+    if (pool_n == 0) return -1;
+    start = $urandom_range(pool_n - 1);
+    for (int i = 0; i < pool_n; i++) begin
+      if (bank_of(pool[(start+i)%pool_n]) == b) return pool[(start+i)%pool_n];
+    end
+    return -1;
+  endfunction
+
+  // Worst case of one bank's bitmap: all four free ports present cells of one bank every
+  // cycle while both pipes allocate at full rate. The bank's bitmap takes one operation
+  // a cycle, shared by its frees and its claims (one per cell it allocates); the slot
+  // must be used in at least STORM_USE_PCT of the cycles. The longest wait of a free on
+  // the four ports is reported: claims go first while the bank is allocated every cycle
+  // (stf_mcr waits for stf_ing by design).
+  task automatic bank_storm(int b, int n);
+    int frees_before;
+    int allocs_before;
+    int waited[FREE_SRC];
+    int taken[FREE_SRC];
+    int wait_max;
+    int used;
+    frees_before = n_storm_frees;
+    allocs_before = n_storm_allocs;
+    storm_bank = b;
+    for (int s = 0; s < FREE_SRC; s++) begin
+      waited[s] = 0;
+      taken[s]  = src_taken[s];
+    end
+    wait_max = 0;
+    for (int i = 0; i < n; i++) begin
+      cycles(1);
+      for (int s = 0; s < FREE_SRC; s++) begin
+        waited[s] = (src_valid[s] && src_taken[s] == taken[s]) ? waited[s] + 1 : 0;
+        taken[s]  = src_taken[s];
+        if (s < SRC_MCR && waited[s] > wait_max) wait_max = waited[s];
+      end
+    end
+    storm_bank = -1;
+    used = (n_storm_frees - frees_before) + (n_storm_allocs - allocs_before);
+    $display("tb_stf_fcm: bank %0d storm: %0d frees, %0d allocations in %0d cycles, longest wait %0d",
+             b, n_storm_frees - frees_before, n_storm_allocs - allocs_before, n, wait_max);
+    if (100 * used < STORM_USE_PCT * n) begin
+      fail($sformatf("bank %0d bitmap used in %0d of %0d cycles", b, used, n));
+    end
+  endtask
+
   function automatic int pool_cell_avoiding(logic [NUM_BANKS-1:0] banks);
     for (int i = 0; i < pool_n; i++) if (!banks[bank_of(pool[i])]) return pool[i];
     return -1;
@@ -811,6 +887,10 @@ module tb_stf_fcm;
     audit_allow = 1'b0;
     dup_allow = 1'b0;
     ecc_allow = 1'b0;
+    storm_bank = -1;
+    for (int s = 0; s < FREE_SRC; s++) src_taken[s] = 0;
+    n_storm_frees = 0;
+    n_storm_allocs = 0;
     n_allocs = 0;
     n_frees = 0;
     n_returns = 0;
@@ -868,6 +948,13 @@ module tb_stf_fcm;
     if (n_audit_seen != audit_before + 2) begin
       fail($sformatf("two mismatch values counted %0d times", n_audit_seen - audit_before));
     end
+    traffic(2 * SWEEP, 1'b1);
+
+    // One bank's bitmap at its worst case, then every bank's list in use again
+    pool_target = NUM_CELLS / 2;
+    traffic(NUM_CELLS / 2, 1'b0);
+    bank_storm($urandom_range(NUM_BANKS - 1), STORM_CYCLES);
+    pool_target = 64;
     traffic(2 * SWEEP, 1'b1);
 
     // The last free cell wanted by both pipes at frame start
