@@ -431,3 +431,41 @@ is the directed test of the design.
        memories").
      - ``qm_one_bank`` (seeds 1, 2; peak 22 on seed 2, 20 on seed 1); assertion
        ``a_no_overflow`` in ``stf_qm_wq``.
+   * - 47
+     - Reset with stale or random bitmap words (RAM is not reset): if the sweep or a
+       claim took a bank's bitmap slot before the word was cleared, the sweep would count
+       garbage (audit error), a claim on a stale 1 would be refused and its cell lost,
+       and a claim on a stale 0 would be undone by the later clear.
+     - serious
+     - Words cleared one a cycle from the first cycle of the build; claims and the sweep
+       wait until the bank's clear is done; no free before ``o_init_done``. Assertion
+       ``a_no_op_before_clear`` in ``stf_fcm_own``.
+     - ``unit stf_fcm`` (reset under traffic, then a clean build and traffic); the
+       ``make formal`` Verilator run (random RAM at start, reset under traffic every
+       2,500 cycles, ``p_fl_audit_quiet``, ``p_fl_no_dbl_alloc``).
+   * - 48
+     - Frees before claims on a bank's bitmap slot: with two banks free of queued reads,
+       each allocated every cycle, one free into such a bank takes its claim's slot, its
+       candidates run out and a pipe takes a bank with queued reads (``unit stf_fcm``
+       seed 1, cycle 107).
+     - minor
+     - Four candidates a bank; frees to a bank are held off while its candidates fall to
+       3 of 4 or a claim lost its slot in the last cycle; a pending return first.
+     - ``unit stf_fcm`` seeds 1 and 2 (one bank free of queued reads for 8 to 32 cycles,
+       steering checked every allocation); one-bank storm (bitmap used in 97 % of
+       cycles, longest wait of a free 137 cycles).
+   * - 49
+     - Holders' audit after the bitmap moved to M: a free in S1 was counted as held by
+       the unit before M knew its bit; a double free in each of 9 cycles made a standing
+       mismatch of 1 and counted an audit error on legal counts (``make formal``
+       Verilator run, ``p_fl_audit_quiet``).
+     - minor
+     - The frees of S1 that M finds set are added to the holders' sum one cycle later.
+     - ``make formal`` Verilator run (200,000 cycles, ``p_fl_audit_quiet``).
+   * - 50
+     - Hold low with frees into the pre-allocated head's bank on the lower slots every
+       cycle: the return waits behind them and the pipe keeps its cells past 5 cycles
+       (``unit stf_fcm`` seed 2, cycle 18,915).
+     - minor
+     - A return goes first among the frees of its bank and ahead of the bank's claims.
+     - ``unit stf_fcm`` (hold-low returns, 40 rounds).

@@ -850,7 +850,10 @@ pause received     ``i_pfc_pause[i][g]`` rises       ``PAUSE_CNT[i][g]`` +1
   The other counters of the register map (``DROP[r]``, ``ECC_*``, ``DBL_*``, ``AUDIT_ERR``,
   ``SUP_*``, ``CPY_DROP``, ``CREDIT_OVF``, ``Q_CUT``) are 64 bits with the same lag.
 * ``DBL_FREE``, ``DBL_ALLOC``: every refused free or allocation counts, two in one cycle
-  count two. ``AUDIT_ERR``: once per new mismatch (Error containment).
+  count two. stf_fcm refuses a free three cycles after its handshake (the ownership
+  bitmap is a RAM read the cycle after), which the lag above covers; ``ERR_CELL`` takes
+  the first refused cell of that cycle. ``AUDIT_ERR``: once per new mismatch (Error
+  containment).
 
 Reading
 ~~~~~~~

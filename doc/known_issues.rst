@@ -178,9 +178,20 @@ Targets missed or not yet measured
   ``stf_mcr``; not yet reworked.
 * Timing is before placement only: no wire load, no clock tree, no hold check, no fast
   corner; ``make pnr`` is not built.
+* ``stf_fcm`` area: ``make synth-unit UNIT=stf_fcm BUILD=reduced`` gives 44,992 cells
+  (budget 30,000; 97,349 before the bitmap left its multi-ported flops): each bank's
+  bitmap RAM is 1,024 bits (2,048 in the default build), under the wrappers' 4,096-bit
+  macro threshold, so it stays flops (7,570 cells a bank). It goes onto a fakeregfile
+  macro once the wrappers let a caller lower that threshold.
 
 Weaknesses
 ----------
+
+* ``stf_fcm`` rate: each bank's ownership bitmap does one read-modify-write a cycle,
+  shared by the bank's frees and its claims (one per allocated cell). A bank takes one
+  free a cycle, and its frees wait while it is allocated every cycle (longest wait 137
+  cycles in the unit test's one-bank storm). Two allocations and four frees a cycle fit
+  only when they hit six banks; the reduced build (4 banks) takes 4 operations a cycle.
 
 * ``cnt_a`` of a lossless frame (its HEADROOM cells) is carried in the frame's info and
   release records but read by no unit: stf_adm and stf_qm use ``cnt_a`` of lossy frames

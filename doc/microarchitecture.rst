@@ -297,9 +297,40 @@ Free-cell manager (stf_fcm)
   the head is the old next and the next is a new allocation (valid unless no allowed bank
   has a free cell). The banks held by the two pipes' entries are disjoint at all times.
 * Free ports: 0/1 from stf_rd, 2/3 from stf_ing with stf_mcr taking port 2/3 in a cycle
-  stf_ing does not use it. ``o_*_free_ready`` is combinational from registered state;
-  a refused free is held by its source.
+  stf_ing does not use it. ``o_*_free_ready`` is combinational from registered state and
+  from the banks of the frees presented on the other ports; a refused free is held by its
+  source.
 * ``o_init_done`` rises when every bank's free list is built.
+* Ownership bitmap: one ``stf_ram_tp`` per bank, a bit a row in 32-bit words
+  (NC / NB / 32 words: 64 default, 32 reduced), one read-modify-write a cycle:
+
+  =====  ==================================================================================
+  stage  (free handshake in c)
+  =====  ==================================================================================
+  c      handshake; at most one free a bank is ready
+  c + 1  S1: a cell the unit holds (pre-allocation FIFO, popped in c, a bank's candidate or
+         its claim in M) is refused; any other free reads its word
+  c + 2  M: word merged with the two writes it has not seen (W, W2), bit checked: clear is
+         a double free, set is cleared (write in c + 3)
+  c + 3  ``o_evt.dbl_free`` / ``ptr``; the accepted cell pushed into its cache
+  c + 4  ``o_evt.free_cells`` counts it
+  =====  ==================================================================================
+
+  A claim moves the cache head to a bank's candidates (4) through the same slot: a set
+  bit is a double allocation (dropped, counted, logged), a clear one is set. The lost
+  cell is counted at the claim's M, its event the cycle after.
+* Rate: each bank's bitmap does one operation a cycle, so a bank takes one free a cycle
+  (the first presenting slot of a rotation, a pending return first) and one claim per
+  cell it gives. Two allocations and four frees a cycle fit when they hit six banks (NB
+  = 8 by default; the reduced build's 4 banks take 4 operations a cycle). Frees of a bank
+  wait while its candidates are low (3 or fewer of 4 next cycle) or a claim lost its slot
+  in the last cycle, so a bank allocated every cycle keeps a candidate and its frees wait
+  (up to 137 cycles in the unit test's one-bank storm, ``unit stf_fcm``). A return of a
+  pre-allocated cell goes ahead of the bank's claims.
+* Audit: each bank sweeps its words in idle bitmap cycles; the popcount, with the changes
+  made at M on words already counted, is compared with the bank's count of set bits; a
+  mismatch is counted once. Words are cleared one a cycle after reset, inside the build;
+  claims and the sweep start after the clear.
 
 Multicast (stf_mcr)
 -------------------
@@ -512,6 +543,7 @@ array                                    rows × bits  inst  macro              
 =======================================  ===========  ====  ==================  ==========
 ``stf_buf`` data bank                    2048 × 1024  8     fakeram7_256x256    8 × 4 each
 ``stf_fcm_bank`` free list               2048 × 16    8     fakeram7_2048x39    1 each
+``stf_fcm_own`` ownership bitmap         64 × 32      8     flops (2,048 bits)  0
 ``stf_lnk`` link                         2048 × 20    8     fakeram7_2048x39    1 each
 ``stf_lnk`` NEXT                         2560 × 21    8     fakeram7_2048x39    2 × 1 each
 ``stf_lnk`` INFO                         2560 × 62    8     fakeram7_2048x39    2 × 2 each

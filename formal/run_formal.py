@@ -20,7 +20,7 @@ RC_SBY = "formal/rc/rc_prove.sby"
 # (name, sby file, task, kind, properties, expected: "pass" or the failing property);
 # a bounded task's depth is read from its .sby file
 SBY_RUNS = [
-    ("fl_cover", FCM_BMC, "cover", "cover, depth 24", ["c_fl_traffic"], "pass"),
+    ("fl_cover", FCM_BMC, "cover", "cover", ["c_fl_traffic", "c_fl_reuse"], "pass"),
     ("fl_no_handout_held", FCM_BMC, "no_handout_held", "bmc", ["p_fl_no_handout_held"], "pass"),
     ("fl_handout_single", FCM_BMC, "handout_single", "bmc", ["p_fl_handout_single"], "pass"),
     ("fl_refusal_exact", FCM_BMC, "refusal_exact", "bmc", ["p_fl_refusal_exact"], "pass"),
@@ -41,12 +41,12 @@ def task_depth(sby, task):
                 return "bounded, depth " + depth
     return "bounded, depth unknown"
 
-# (name, harness, testbench, top, unit, plusargs, sources beyond rtl/stf_formal.f)
+# (name, harness, testbench, top, unit, plusargs, file list and sources beyond it)
 SIM_RUNS = [
     ("fcm", "formal/fcm/stf_fcm_fv.sv", "formal/fcm/tb_stf_fcm_fv.sv", "tb_stf_fcm_fv", "stf_fcm",
-     ["+CYCLES=200000"], ["rtl/common/stf_ram_tp.sv"]),
+     ["+CYCLES=200000"], ["-f", "rtl/stf_formal_fcm.f"]),
     ("rc", "formal/rc/stf_mcr_rc_fv.sv", "formal/rc/tb_stf_mcr_rc_fv.sv", "tb_stf_mcr_rc_fv",
-     "stf_mcr_rc", ["+CYCLES=20000"], ["rtl/units/stf_mcr_map.sv"]),
+     "stf_mcr_rc", ["+CYCLES=20000"], ["-f", "rtl/stf_formal.f", "rtl/units/stf_mcr_map.sv"]),
 ]
 
 
@@ -80,7 +80,7 @@ def sby_job(build, name, sby, task):
 
 def sim_job(build, name, harness, tb, top, plusargs, extra):
     mdir = os.path.join(build, "sim_" + name)
-    cmd = (["verilator"] + VERILATOR_FLAGS + ["-f", "rtl/stf_formal.f"] + extra +
+    cmd = (["verilator"] + VERILATOR_FLAGS + extra +
            [harness, tb, "--top-module", top, "-Mdir", mdir, "-o", "Vtb"])
     rc, build_secs = run(cmd, mdir + ".build.log")
     if rc != 0:
@@ -116,8 +116,8 @@ def main():
     sim_of = {"stf_fcm": sim_res["fcm"], "stf_mcr_rc": sim_res["rc"]}
     print("%-46s %-11s %-22s %-30s %s" % ("property", "unit", "kind", "formal", "Verilator"))
     for name, sby, task, kind, props, expect in SBY_RUNS:
-        if kind == "bmc":
-            kind = task_depth(sby, task)
+        if kind in ("bmc", "cover"):
+            kind = ("cover, " if kind == "cover" else "") + task_depth(sby, task)
         unit = "stf_fcm" if sby == FCM_BMC else "stf_mcr_rc"
         harness = SIM_RUNS[0][1] if unit == "stf_fcm" else SIM_RUNS[1][1]
         if props is None:

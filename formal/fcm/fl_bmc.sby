@@ -1,6 +1,7 @@
-# Free list of stf_fcm at 64 cells, 4 banks: bounded from reset, one task a property.
-# Init takes 17 cycles, so depth 24 leaves 7 cycles of traffic. owned_free lets the
-# sources free the unit's own cells and is expected to fail; cover reaches the cases.
+# Free list of stf_fcm at 32 cells, 4 banks of 8 rows: bounded from reset, one task a
+# property. Init takes 9 cycles, so depth 26 leaves 17 cycles of traffic, enough for a
+# freed cell to be pre-allocated again (c_fl_reuse). owned_free lets the sources free
+# the unit's own cells, which the unit refuses; cover reaches the cases.
 [tasks]
 no_handout_held
 handout_single
@@ -14,24 +15,25 @@ cover
 [options]
 ~cover: mode bmc
 cover: mode cover
-cover: depth 24
+cover: depth 40
 vcd_sim on
-no_handout_held: depth 24
-handout_single: depth 24
-audit_quiet: depth 24
-refusal_exact: depth 23
-cells_conserved: depth 23
+no_handout_held: depth 26
+handout_single: depth 26
+audit_quiet: depth 26
+refusal_exact: depth 26
+cells_conserved: depth 26
 no_dbl_alloc: depth 26
-owned_free: depth 22
-timeout 900
+owned_free: depth 26
+~cover: timeout 900
+cover: timeout 2400
 
 [engines]
 ~cover: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-~owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f rtl/common/stf_ram_tp.sv stf_fcm_fv.sv --top stf_fcm_fv
-owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal.f rtl/common/stf_ram_tp.sv stf_fcm_fv.sv -G FREE_UNIT_CELLS=1 --top stf_fcm_fv
+~owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_fcm.f stf_fcm_fv.sv --top stf_fcm_fv
+owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_fcm.f stf_fcm_fv.sv -G FREE_UNIT_CELLS=1 --top stf_fcm_fv
 prep -top stf_fcm_fv
 no_handout_held: delete t:$check n:p_* %i n:p_fl_no_handout_held %d
 handout_single: delete t:$check n:p_* %i n:p_fl_handout_single %d
@@ -42,7 +44,7 @@ audit_quiet: delete t:$check n:p_* %i n:p_fl_audit_quiet %d
 owned_free: delete t:$check n:p_* %i n:p_fl_refusal_exact %d
 
 [files]
-rtl/stf_formal.f ../../rtl/stf_formal.f
+rtl/stf_formal_fcm.f ../../rtl/stf_formal_fcm.f
 rtl/common/stf_pkg.sv ../../rtl/common/stf_pkg.sv
 rtl/common/stf_ram_sp.sv ../../rtl/common/stf_ram_sp.sv
 rtl/common/stf_ram_tp.sv ../../rtl/common/stf_ram_tp.sv
@@ -51,5 +53,4 @@ rtl/common/stf_secded_dec.sv ../../rtl/common/stf_secded_dec.sv
 rtl/units/stf_fcm_bank.sv ../../rtl/units/stf_fcm_bank.sv
 rtl/units/stf_fcm_own.sv ../../rtl/units/stf_fcm_own.sv
 rtl/units/stf_fcm.sv ../../rtl/units/stf_fcm.sv
-rtl/units/stf_mcr_rc.sv ../../rtl/units/stf_mcr_rc.sv
 stf_fcm_fv.sv

@@ -40,6 +40,9 @@ module stf_fcm_fv
   logic [NUM_PIPES-1:0] ing_ready;
   logic [NUM_PIPES-1:0] mcr_valid;
   logic [NUM_PIPES-1:0] mcr_ready;
+  cell_ptr_t [NUM_PIPES-1:0] rd_ptr;
+  cell_ptr_t [NUM_PIPES-1:0] ing_ptr;
+  cell_ptr_t [NUM_PIPES-1:0] mcr_ptr;
   cnt_t [NUM_PIPES-1:0] held_zero;
   cnt_t held_cnt_r;
   fcm_evt_t evt;
@@ -63,13 +66,13 @@ module stf_fcm_fv
       .i_pa_pop        (pop),
       .i_pa_hold       (i_hold),
       .i_rd_free_valid (rd_valid),
-      .i_rd_free       (i_rd_ptr),
+      .i_rd_free       (rd_ptr),
       .o_rd_free_ready (rd_ready),
       .i_ing_free_valid(ing_valid),
-      .i_ing_free      (i_ing_ptr),
+      .i_ing_free      (ing_ptr),
       .o_ing_free_ready(ing_ready),
       .i_mcr_free_valid(mcr_valid),
-      .i_mcr_free      (i_mcr_ptr),
+      .i_mcr_free      (mcr_ptr),
       .o_mcr_free_ready(mcr_ready),
       .i_rq_busy       (i_rq_busy),
       .i_held_ing      (held_zero),
@@ -84,12 +87,11 @@ module stf_fcm_fv
   );
 
   // ---------------------------------------------------------------------------
-  // Neighbours. stf_ing pops only a valid head while holding. A free is presented only
-  // with ready (ready depends on registered state and on the lower slots' frees, so the
-  // slots are driven in order); a refused free changes nothing in the unit, so a source
-  // that waits adds no behaviour. Unless FREE_UNIT_CELLS, no source frees a cell the unit
-  // itself holds: one in a pre-allocation FIFO, a bank's claimed candidate, or a claim
-  // in M (the bitmap marks them allocated; the unit refuses such a free at S1).
+  // Neighbours. stf_ing pops only a valid head while holding. A source holds a free the
+  // unit is not ready for (ready depends on the other slots' frees). Unless
+  // FREE_UNIT_CELLS, no source starts a free of a cell the unit itself holds: one in a
+  // pre-allocation FIFO, a bank's claimed candidate, or a claim in M (the bitmap marks
+  // them allocated; the unit refuses such a free at S1).
   // ---------------------------------------------------------------------------
   function automatic logic unit_owned(input cell_ptr_t ptr);
     logic hit;
@@ -109,12 +111,41 @@ module stf_fcm_fv
     return hit && !FREE_UNIT_CELLS;
   endfunction
 
+  // A source holds a free the unit did not take; a new one starts from a free input
+  logic [NUM_PIPES-1:0] rd_hold_r;
+  logic [NUM_PIPES-1:0] ing_hold_r;
+  logic [NUM_PIPES-1:0] mcr_hold_r;
+  cell_ptr_t [NUM_PIPES-1:0] rd_hold_ptr_r;
+  cell_ptr_t [NUM_PIPES-1:0] ing_hold_ptr_r;
+  cell_ptr_t [NUM_PIPES-1:0] mcr_hold_ptr_r;
+
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
       pop[p]       = i_pop_req[p] && pa_head_valid[p] && i_hold[p];
-      rd_valid[p]  = i_rd_req[p] && rd_ready[p] && !unit_owned(i_rd_ptr[p]);
-      ing_valid[p] = i_ing_req[p] && ing_ready[p] && !unit_owned(i_ing_ptr[p]);
-      mcr_valid[p] = i_mcr_req[p] && mcr_ready[p] && !unit_owned(i_mcr_ptr[p]);
+      rd_valid[p]  = rd_hold_r[p] || (i_rd_req[p] && !unit_owned(i_rd_ptr[p]));
+      rd_ptr[p]    = rd_hold_r[p] ? rd_hold_ptr_r[p] : i_rd_ptr[p];
+      ing_valid[p] = ing_hold_r[p] || (i_ing_req[p] && !unit_owned(i_ing_ptr[p]));
+      ing_ptr[p]   = ing_hold_r[p] ? ing_hold_ptr_r[p] : i_ing_ptr[p];
+      mcr_valid[p] = mcr_hold_r[p] || (i_mcr_req[p] && !unit_owned(i_mcr_ptr[p]));
+      mcr_ptr[p]   = mcr_hold_r[p] ? mcr_hold_ptr_r[p] : i_mcr_ptr[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_hold_r <= '0;
+      ing_hold_r <= '0;
+      mcr_hold_r <= '0;
+      rd_hold_ptr_r <= '0;
+      ing_hold_ptr_r <= '0;
+      mcr_hold_ptr_r <= '0;
+    end else begin
+      rd_hold_r <= rd_valid & ~rd_ready;
+      ing_hold_r <= ing_valid & ~ing_ready;
+      mcr_hold_r <= mcr_valid & ~mcr_ready;
+      rd_hold_ptr_r <= rd_ptr;
+      ing_hold_ptr_r <= ing_ptr;
+      mcr_hold_ptr_r <= mcr_ptr;
     end
   end
 
@@ -137,10 +168,10 @@ module stf_fcm_fv
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
-      hs[p] = rd_valid[p];
-      hs_ptr[p] = i_rd_ptr[p];
-      hs[NUM_PIPES+p] = ing_valid[p] || mcr_valid[p];
-      hs_ptr[NUM_PIPES+p] = ing_valid[p] ? i_ing_ptr[p] : i_mcr_ptr[p];
+      hs[p] = rd_valid[p] && rd_ready[p];
+      hs_ptr[p] = rd_ptr[p];
+      hs[NUM_PIPES+p] = (ing_valid[p] && ing_ready[p]) || (mcr_valid[p] && mcr_ready[p]);
+      hs_ptr[NUM_PIPES+p] = ing_valid[p] ? ing_ptr[p] : mcr_ptr[p];
     end
     held_nxt = held_r;
     n_ok = '0;
@@ -284,6 +315,7 @@ module stf_fcm_fv
   logic sym_freed;
   logic seen_refused_r;
   logic seen_ret_r;
+  logic sym_was_freed_r;  // the symbolic cell has been freed since reset
   always_comb begin
     sym_freed = 1'b0;
     for (int k = 0; k < SLOTS; k++) sym_freed = sym_freed || (ok[k] && (hs_ptr[k] == sym_r));
@@ -292,7 +324,9 @@ module stf_fcm_fv
     if (!i_rst_n) begin
       seen_refused_r <= 1'b0;
       seen_ret_r <= 1'b0;
+      sym_was_freed_r <= 1'b0;
     end else begin
+      sym_was_freed_r <= sym_was_freed_r || sym_freed;
       seen_refused_r <= seen_refused_r || any_refused;
       seen_ret_r <= seen_ret_r || (n_ret != '0);
     end
@@ -300,6 +334,9 @@ module stf_fcm_fv
   c_fl_traffic :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     sym_freed && seen_refused_r && seen_ret_r);
+  // The symbolic cell freed and pre-allocated again: the window reaches reuse
+  c_fl_reuse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sym_was_freed_r && (sym_in_pa != '0));
 
 `ifdef FORMAL
   // Reset in the first cycle; free afterwards (reset under traffic)
