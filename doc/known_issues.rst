@@ -21,12 +21,14 @@ Features not yet built
 Verification limits
 -------------------
 
-* ``make formal``: the free-list properties of ``stf_fcm`` are bounded only (depths 22 to
-  26 from reset; initialization takes 17 cycles, so 5 to 9 cycles of traffic), too short
-  for a freed cell to come round its list again: reuse is checked by the Verilator run of
-  the same properties. The ``stf_mcr_rc`` proofs (k-induction) send updates to the first
-  8 packet entries only, as ``MC_PKTS`` is not a build parameter. ECC, injection and leak
-  paths are outside the formal harnesses.
+* ``make formal``: the free-list properties of ``stf_fcm`` are bounded only (depth 18
+  from reset on a 32-cell build whose initialization takes 9 cycles: 9 cycles of
+  traffic), too short for a freed cell to be allocated again; depth 26 did not finish in
+  15 minutes a task. No k-induction invariants are written: reuse is checked by the
+  Verilator run of the same properties only.
+  The ``stf_mcr_rc`` proofs (k-induction) send updates to the first 8 packet entries
+  only, as ``MC_PKTS`` is not a build parameter. ECC, injection and leak paths are
+  outside the formal harnesses.
 * ``make coverage`` counts a branch of combinational logic as hit when it is evaluated
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.

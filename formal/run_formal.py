@@ -20,7 +20,7 @@ RC_SBY = "formal/rc/rc_prove.sby"
 # (name, sby file, task, kind, properties, expected: "pass" or the failing property);
 # a bounded task's depth is read from its .sby file
 SBY_RUNS = [
-    ("fl_cover", FCM_BMC, "cover", "cover", ["c_fl_traffic", "c_fl_reuse"], "pass"),
+    ("fl_cover", FCM_BMC, "cover", "cover", ["c_fl_traffic"], "pass"),
     ("fl_no_handout_held", FCM_BMC, "no_handout_held", "bmc", ["p_fl_no_handout_held"], "pass"),
     ("fl_handout_single", FCM_BMC, "handout_single", "bmc", ["p_fl_handout_single"], "pass"),
     ("fl_refusal_exact", FCM_BMC, "refusal_exact", "bmc", ["p_fl_refusal_exact"], "pass"),

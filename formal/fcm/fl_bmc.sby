@@ -1,7 +1,7 @@
 # Free list of stf_fcm at 32 cells, 4 banks of 8 rows: bounded from reset, one task a
-# property. Init takes 9 cycles, so depth 26 leaves 17 cycles of traffic, enough for a
-# freed cell to be pre-allocated again (c_fl_reuse). owned_free lets the sources free
-# the unit's own cells, which the unit refuses; cover reaches the cases.
+# property. Init takes 9 cycles, so depth 18 leaves 9 cycles of traffic (a freed cell
+# is not yet allocated again). owned_free lets the sources free the unit's own cells,
+# which the unit refuses; cover reaches the cases.
 [tasks]
 no_handout_held
 handout_single
@@ -15,17 +15,16 @@ cover
 [options]
 ~cover: mode bmc
 cover: mode cover
-cover: depth 40
+cover: depth 18
 vcd_sim on
-no_handout_held: depth 26
-handout_single: depth 26
-audit_quiet: depth 26
-refusal_exact: depth 26
-cells_conserved: depth 26
-no_dbl_alloc: depth 26
-owned_free: depth 26
-~cover: timeout 900
-cover: timeout 2400
+no_handout_held: depth 18
+handout_single: depth 18
+audit_quiet: depth 18
+refusal_exact: depth 18
+cells_conserved: depth 18
+no_dbl_alloc: depth 18
+owned_free: depth 18
+timeout 1800
 
 [engines]
 ~cover: abc bmc3

@@ -315,7 +315,6 @@ module stf_fcm_fv
   logic sym_freed;
   logic seen_refused_r;
   logic seen_ret_r;
-  logic sym_was_freed_r;  // the symbolic cell has been freed since reset
   always_comb begin
     sym_freed = 1'b0;
     for (int k = 0; k < SLOTS; k++) sym_freed = sym_freed || (ok[k] && (hs_ptr[k] == sym_r));
@@ -324,9 +323,7 @@ module stf_fcm_fv
     if (!i_rst_n) begin
       seen_refused_r <= 1'b0;
       seen_ret_r <= 1'b0;
-      sym_was_freed_r <= 1'b0;
     end else begin
-      sym_was_freed_r <= sym_was_freed_r || sym_freed;
       seen_refused_r <= seen_refused_r || any_refused;
       seen_ret_r <= seen_ret_r || (n_ret != '0);
     end
@@ -334,9 +331,7 @@ module stf_fcm_fv
   c_fl_traffic :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     sym_freed && seen_refused_r && seen_ret_r);
-  // The symbolic cell freed and pre-allocated again: the window reaches reuse
-  c_fl_reuse :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) sym_was_freed_r && (sym_in_pa != '0));
+
 
 `ifdef FORMAL
   // Reset in the first cycle; free afterwards (reset under traffic)
