@@ -180,11 +180,13 @@ Targets missed or not yet measured
   ``stf_mcr``; not yet reworked.
 * Timing is before placement only: no wire load, no clock tree, no hold check, no fast
   corner; ``make pnr`` is not built.
-* ``stf_fcm`` area: ``make synth-unit UNIT=stf_fcm BUILD=reduced`` gives 44,992 cells
-  (budget 30,000; 97,349 before the bitmap left its multi-ported flops): each bank's
-  bitmap RAM is 1,024 bits (2,048 in the default build), under the wrappers' 4,096-bit
-  macro threshold, so it stays flops (7,570 cells a bank). It goes onto a fakeregfile
-  macro once the wrappers let a caller lower that threshold.
+* ``stf_fcm`` area: ``make synth-unit UNIT=stf_fcm BUILD=reduced`` gives 44,866 cells
+  (budget 30,000; 97,349 before the bitmap left its multi-ported flops), worst slack
+  +142.8 ps; ``BUILD=default`` 135,341 cells (budget 70,000), +165.0 ps, 18 min 23 s.
+  Each bank's bitmap RAM is 1,024 bits (2,048 in the default build), under the
+  wrappers' 4,096-bit macro threshold, so it stays flops (7,570 cells a bank reduced,
+  13,150 default). It goes onto a fakeregfile macro once the wrappers let a caller
+  lower that threshold.
 
 Weaknesses
 ----------
