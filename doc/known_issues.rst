@@ -21,10 +21,12 @@ Features not yet built
 Verification limits
 -------------------
 
-* ``make formal``: the free-list properties of ``stf_fcm`` are bounded only (depth 18
-  from reset on a 32-cell build whose initialization takes 9 cycles: 9 cycles of
-  traffic), too short for a freed cell to be allocated again; depth 26 did not finish in
-  15 minutes a task. No k-induction invariants are written: reuse is checked by the
+* ``make formal``: the free-list properties of ``stf_fcm`` are bounded only (depth 18,
+  16 for three of them, from reset on a 32-cell build whose initialization takes 9
+  cycles: 7 to 9 cycles of traffic), too short for a freed cell to be allocated again;
+  depth 26 did not finish in 15 minutes a task. The ``stf_mcr_rc`` tasks fail to
+  elaborate on this tree (``stf_ram_macro`` missing from their file list under
+  ``SYNTHESIS``). No k-induction invariants are written: reuse is checked by the
   Verilator run of the same properties only.
   The ``stf_mcr_rc`` proofs (k-induction) send updates to the first 8 packet entries
   only, as ``MC_PKTS`` is not a build parameter. ECC, injection and leak paths are

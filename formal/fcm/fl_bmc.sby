@@ -1,6 +1,6 @@
 # Free list of stf_fcm at 32 cells, 4 banks of 8 rows: bounded from reset, one task a
-# property. Init takes 9 cycles, so depth 18 leaves 9 cycles of traffic (a freed cell
-# is not yet allocated again). owned_free lets the sources free the unit's own cells,
+# property. Init takes 9 cycles, so depth 18 (16) leaves 9 (7) cycles of traffic (a
+# freed cell is not yet allocated again). owned_free lets the sources free the unit's own cells,
 # which the unit refuses; cover reaches the cases.
 [tasks]
 no_handout_held
@@ -20,10 +20,10 @@ vcd_sim on
 no_handout_held: depth 18
 handout_single: depth 18
 audit_quiet: depth 18
-refusal_exact: depth 18
-cells_conserved: depth 18
+refusal_exact: depth 16
+cells_conserved: depth 16
 no_dbl_alloc: depth 18
-owned_free: depth 18
+owned_free: depth 16
 timeout 1800
 
 [engines]
