@@ -24,6 +24,16 @@ Verification limits
   the same properties. The ``stf_mcr_rc`` proofs (k-induction) build it with 16 packet
   entries (all in use), not 1,024; the Verilator run of the same harness uses 1,024. ECC,
   injection and leak paths are outside the formal harnesses.
+* ``make formal``: the free-list properties of ``stf_fcm`` are bounded only (depth 18,
+  16 for three of them, from reset on a 32-cell build whose initialization takes 9
+  cycles: 7 to 9 cycles of traffic), too short for a freed cell to be allocated again;
+  depth 26 did not finish in 15 minutes a task. The ``stf_mcr_rc`` tasks fail to
+  elaborate on this tree (``stf_ram_macro`` missing from their file list under
+  ``SYNTHESIS``). No k-induction invariants are written: reuse is checked by the
+  Verilator run of the same properties only.
+  The ``stf_mcr_rc`` proofs (k-induction) send updates to the first 8 packet entries
+  only, as ``MC_PKTS`` is not a build parameter. ECC, injection and leak paths are
+  outside the formal harnesses.
 * ``make coverage`` counts a branch of combinational logic as hit when it is evaluated
   between clock edges; its cover point for the last free cell wanted by both pipes is
   read as both pipes' SOP tests in one cycle with SHFREE ≤ 1.
@@ -210,9 +220,22 @@ Targets missed or not yet measured
   T of every bucket stays in flops with a refill lane and two charge lanes (NB:1 reads
   and a per-bucket write select); a token table is the next step. The default build
   (40 k) is not measured.
+* ``stf_fcm`` area: ``make synth-unit UNIT=stf_fcm BUILD=reduced`` gives 44,866 cells
+  (budget 30,000; 97,349 before the bitmap left its multi-ported flops), worst slack
+  +142.8 ps; ``BUILD=default`` 135,341 cells (budget 70,000), +165.0 ps, 18 min 23 s.
+  Each bank's bitmap RAM is 1,024 bits (2,048 in the default build), under the
+  wrappers' 4,096-bit macro threshold, so it stays flops (7,570 cells a bank reduced,
+  13,150 default). It goes onto a fakeregfile macro once the wrappers let a caller
+  lower that threshold.
 
 Weaknesses
 ----------
+
+* ``stf_fcm`` rate: each bank's ownership bitmap does one read-modify-write a cycle,
+  shared by the bank's frees and its claims (one per allocated cell). A bank takes one
+  free a cycle, and its frees wait while it is allocated every cycle (longest wait 137
+  cycles in the unit test's one-bank storm). Two allocations and four frees a cycle fit
+  only when they hit six banks; the reduced build (4 banks) takes 4 operations a cycle.
 
 * ``cnt_a`` of a lossless frame (its HEADROOM cells) is carried in the frame's info and
   release records but read by no unit: stf_adm and stf_qm use ``cnt_a`` of lossy frames

@@ -40,6 +40,9 @@ module stf_fcm_fv
   logic [NUM_PIPES-1:0] ing_ready;
   logic [NUM_PIPES-1:0] mcr_valid;
   logic [NUM_PIPES-1:0] mcr_ready;
+  cell_ptr_t [NUM_PIPES-1:0] rd_ptr;
+  cell_ptr_t [NUM_PIPES-1:0] ing_ptr;
+  cell_ptr_t [NUM_PIPES-1:0] mcr_ptr;
   cnt_t [NUM_PIPES-1:0] held_zero;
   cnt_t held_cnt_r;
   fcm_evt_t evt;
@@ -50,10 +53,6 @@ module stf_fcm_fv
 
   assign cfg = '0;  // no error injection
   assign held_zero = '0;
-
-  // Two bitmap slices at this size (64 cells), so the sweep runs as in the full build;
-  // defparam sizes the child without an RTL change
-  defparam u_fcm.u_own.SLICE_W = NUM_CELLS / 2;
 
   stf_fcm u_fcm (
       .i_clk           (i_clk),
@@ -67,13 +66,13 @@ module stf_fcm_fv
       .i_pa_pop        (pop),
       .i_pa_hold       (i_hold),
       .i_rd_free_valid (rd_valid),
-      .i_rd_free       (i_rd_ptr),
+      .i_rd_free       (rd_ptr),
       .o_rd_free_ready (rd_ready),
       .i_ing_free_valid(ing_valid),
-      .i_ing_free      (i_ing_ptr),
+      .i_ing_free      (ing_ptr),
       .o_ing_free_ready(ing_ready),
       .i_mcr_free_valid(mcr_valid),
-      .i_mcr_free      (i_mcr_ptr),
+      .i_mcr_free      (mcr_ptr),
       .o_mcr_free_ready(mcr_ready),
       .i_rq_busy       (i_rq_busy),
       .i_held_ing      (held_zero),
@@ -88,18 +87,12 @@ module stf_fcm_fv
   );
 
   // ---------------------------------------------------------------------------
-  // Neighbours. stf_ing pops only a valid head while holding. A free is presented only
-  // with ready: ready is registered and a refused free changes nothing in the unit, so
-  // a source that waits adds no behaviour. No source frees a cell the unit itself holds
-  // as allocated: one in a pre-allocation FIFO, or a bank's candidate, which may enter
-  // a FIFO in the cycle of the free (the bitmap marks both as allocated).
+  // Neighbours. stf_ing pops only a valid head while holding. A source holds a free the
+  // unit is not ready for (ready depends on the other slots' frees). Unless
+  // FREE_UNIT_CELLS, no source starts a free of a cell the unit itself holds: one in a
+  // pre-allocation FIFO, a bank's claimed candidate, or a claim in M (the bitmap marks
+  // them allocated; the unit refuses such a free at S1).
   // ---------------------------------------------------------------------------
-  logic [NUM_BANKS-1:0] cand_valid;
-  logic [NUM_BANKS-1:0][ROW_W-1:0] cand_row;
-
-  assign cand_valid = u_fcm.cand_valid;
-  assign cand_row = u_fcm.cand_row;
-
   function automatic logic unit_owned(input cell_ptr_t ptr);
     logic hit;
     hit = 1'b0;
@@ -107,16 +100,52 @@ module stf_fcm_fv
       if (pa_head_valid[q] && (pa_head[q] == ptr)) hit = 1'b1;
       if (pa_next_valid[q] && (pa_next[q] == ptr)) hit = 1'b1;
     end
-    if (cand_valid[ptr.bank] && (cand_row[ptr.bank] == ptr.row)) hit = 1'b1;
+    for (int e = 0; e < 4; e++) begin
+      if (u_fcm.held_cand_valid[ptr.bank][e] && (u_fcm.held_cand_row[ptr.bank][e] == ptr.row)) begin
+        hit = 1'b1;
+      end
+    end
+    if (u_fcm.held_claim_valid[ptr.bank] && (u_fcm.held_claim_row[ptr.bank] == ptr.row)) begin
+      hit = 1'b1;
+    end
     return hit && !FREE_UNIT_CELLS;
   endfunction
+
+  // A source holds a free the unit did not take; a new one starts from a free input
+  logic [NUM_PIPES-1:0] rd_hold_r;
+  logic [NUM_PIPES-1:0] ing_hold_r;
+  logic [NUM_PIPES-1:0] mcr_hold_r;
+  cell_ptr_t [NUM_PIPES-1:0] rd_hold_ptr_r;
+  cell_ptr_t [NUM_PIPES-1:0] ing_hold_ptr_r;
+  cell_ptr_t [NUM_PIPES-1:0] mcr_hold_ptr_r;
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
       pop[p]       = i_pop_req[p] && pa_head_valid[p] && i_hold[p];
-      rd_valid[p]  = i_rd_req[p] && rd_ready[p] && !unit_owned(i_rd_ptr[p]);
-      ing_valid[p] = i_ing_req[p] && ing_ready[p] && !unit_owned(i_ing_ptr[p]);
-      mcr_valid[p] = i_mcr_req[p] && mcr_ready[p] && !unit_owned(i_mcr_ptr[p]);
+      rd_valid[p]  = rd_hold_r[p] || (i_rd_req[p] && !unit_owned(i_rd_ptr[p]));
+      rd_ptr[p]    = rd_hold_r[p] ? rd_hold_ptr_r[p] : i_rd_ptr[p];
+      ing_valid[p] = ing_hold_r[p] || (i_ing_req[p] && !unit_owned(i_ing_ptr[p]));
+      ing_ptr[p]   = ing_hold_r[p] ? ing_hold_ptr_r[p] : i_ing_ptr[p];
+      mcr_valid[p] = mcr_hold_r[p] || (i_mcr_req[p] && !unit_owned(i_mcr_ptr[p]));
+      mcr_ptr[p]   = mcr_hold_r[p] ? mcr_hold_ptr_r[p] : i_mcr_ptr[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_hold_r <= '0;
+      ing_hold_r <= '0;
+      mcr_hold_r <= '0;
+      rd_hold_ptr_r <= '0;
+      ing_hold_ptr_r <= '0;
+      mcr_hold_ptr_r <= '0;
+    end else begin
+      rd_hold_r <= rd_valid & ~rd_ready;
+      ing_hold_r <= ing_valid & ~ing_ready;
+      mcr_hold_r <= mcr_valid & ~mcr_ready;
+      rd_hold_ptr_r <= rd_ptr;
+      ing_hold_ptr_r <= ing_ptr;
+      mcr_hold_ptr_r <= mcr_ptr;
     end
   end
 
@@ -134,18 +163,20 @@ module stf_fcm_fv
   logic [SLOT_CNT_W-1:0] n_ok;
   logic [SLOT_CNT_W-1:0] n_pop;
   logic any_refused;
+  logic [SLOT_CNT_W-1:0] n_refused;
   cell_ptr_t first_refused;
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
-      hs[p] = rd_valid[p];
-      hs_ptr[p] = i_rd_ptr[p];
-      hs[NUM_PIPES+p] = ing_valid[p] || mcr_valid[p];
-      hs_ptr[NUM_PIPES+p] = ing_valid[p] ? i_ing_ptr[p] : i_mcr_ptr[p];
+      hs[p] = rd_valid[p] && rd_ready[p];
+      hs_ptr[p] = rd_ptr[p];
+      hs[NUM_PIPES+p] = (ing_valid[p] && ing_ready[p]) || (mcr_valid[p] && mcr_ready[p]);
+      hs_ptr[NUM_PIPES+p] = ing_valid[p] ? ing_ptr[p] : mcr_ptr[p];
     end
     held_nxt = held_r;
     n_ok = '0;
     any_refused = 1'b0;
+    n_refused = '0;
     first_refused = '0;
     for (int k = 0; k < SLOTS; k++) begin
       ok[k] = hs[k] && held_nxt[hs_ptr[k]];  // an earlier slot's free of it clears it
@@ -154,6 +185,7 @@ module stf_fcm_fv
       n_ok = n_ok + SLOT_CNT_W'(ok[k]);
       if (refused[k] && !any_refused) first_refused = hs_ptr[k];
       any_refused = any_refused || refused[k];
+      n_refused = n_refused + SLOT_CNT_W'(refused[k]);
     end
     n_pop = '0;
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -181,15 +213,18 @@ module stf_fcm_fv
     end
   end
 
-  // Frees in flight: taken in the last two cycles, not yet in the free count
+  // Frees in flight: taken in the last three cycles, not yet in the free count
   logic [SLOT_CNT_W-1:0] n_ok_r;
   logic [SLOT_CNT_W:0] flight_a;
   logic [SLOT_CNT_W:0] flight_b_r;
-  // Refusal record expected two cycles after the handshake
-  logic refused_1_r;
-  logic refused_2_r;
+  logic [SLOT_CNT_W:0] flight_c_r;
+  // Refusal record expected three cycles after the handshake
+  logic [SLOT_CNT_W-1:0] refused_1_r;  // refusals of a handshake cycle, delayed
+  logic [SLOT_CNT_W-1:0] refused_2_r;
+  logic [SLOT_CNT_W-1:0] refused_3_r;
   cell_ptr_t refused_ptr_1_r;
   cell_ptr_t refused_ptr_2_r;
+  cell_ptr_t refused_ptr_3_r;
 
   assign flight_a = (SLOT_CNT_W + 1)'(n_ok_r) + (SLOT_CNT_W + 1)'(n_ret);
 
@@ -208,10 +243,13 @@ module stf_fcm_fv
       prev_pop_r <= '0;
       n_ok_r <= '0;
       flight_b_r <= '0;
-      refused_1_r <= 1'b0;
-      refused_2_r <= 1'b0;
+      flight_c_r <= '0;
+      refused_1_r <= '0;
+      refused_2_r <= '0;
+      refused_3_r <= '0;
       refused_ptr_1_r <= '0;
       refused_ptr_2_r <= '0;
+      refused_ptr_3_r <= '0;
     end else begin
       held_r <= held_nxt;
       held_cnt_r <= held_cnt_r + cnt_t'(n_pop) - cnt_t'(n_ok);
@@ -220,10 +258,13 @@ module stf_fcm_fv
       prev_pop_r <= pop;
       n_ok_r <= n_ok;
       flight_b_r <= flight_a;
-      refused_1_r <= any_refused;
+      flight_c_r <= flight_b_r;
+      refused_1_r <= n_refused;
       refused_2_r <= refused_1_r;
+      refused_3_r <= refused_2_r;
       refused_ptr_1_r <= first_refused;
       refused_ptr_2_r <= refused_ptr_1_r;
+      refused_ptr_3_r <= refused_ptr_2_r;
     end
   end
 
@@ -252,16 +293,17 @@ module stf_fcm_fv
   // ... nor sits in two pre-allocation entries at once
   p_fl_handout_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pa_sym_hits <= 1);
-  // Refusal record: a free of a held cell is taken once, any other free is refused,
-  // and the first refused pointer is logged
+  // Refusal record: a free of a held cell is taken once, any other free is refused and
+  // counted (two in one cycle count two), and the first refused pointer is logged
   p_fl_refusal_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (evt.dbl_free == refused_2_r) && (!refused_2_r || (evt.ptr == refused_ptr_2_r)));
+    (3'(evt.dbl_free) == 3'(refused_3_r)) &&
+        ((refused_3_r == '0) || (evt.ptr == refused_ptr_3_r)));
   // Free count plus cells held outside the free list is the total
   p_fl_cells_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !init_done || (int'(evt.free_cells) + int'(held_cnt_r) + int'(n_pa) + int'(flight_a) +
-        int'(flight_b_r) == NUM_CELLS));
+        int'(flight_b_r) + int'(flight_c_r) == NUM_CELLS));
   // The unit's own double-allocation guard and audit never fire on legal traffic
   p_fl_no_dbl_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !evt.dbl_alloc);
@@ -289,6 +331,7 @@ module stf_fcm_fv
   c_fl_traffic :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     sym_freed && seen_refused_r && seen_ret_r);
+
 
 `ifdef FORMAL
   // Reset in the first cycle; free afterwards (reset under traffic)
