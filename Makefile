@@ -9,7 +9,7 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
                -CFLAGS $(COPT) --build-jobs $(VJOBS)
 B           := build
 
-.PHONY: all lint test elab mutants clean sim coverage formal synth synth-timing synth-unit
+.PHONY: all lint test elab mutants clean sim soak coverage formal synth synth-timing synth-unit
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -88,6 +88,18 @@ coverage: $(COV_BINS)
 	    --exclusions dv/coverage/exclusions --cover-src dv/tb/stf_cover.sv \
 	    --builds $(BUILDS); report=$$?; \
 	  test $$tests -eq 0 && test $$report -eq 0
+
+# Fresh soak seeds: make soak N=20 [BUILD=reduced] [SOAK_BASE=n] [SOAK_COV=1]; every build unless
+# BUILD is given, seeds from a date-based base unless SOAK_BASE is; SOAK_COV=1 on the coverage
+# binaries
+N          ?= 10
+SOAK_BASE  ?=
+SOAK_COV   ?=
+SOAK_BLDS   = $(if $(filter command line environment,$(origin BUILD)),$(BUILD),$(BUILDS))
+SOAK_DIR    = $(if $(SOAK_COV),$(COV),$(B))
+soak: $(foreach b,$(SOAK_BLDS),$(SOAK_DIR)/dv/$(b)/Vtb_top)
+	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(SOAK_DIR) --jobs $(JOBS) \
+	  --timeout 1800 --soak $(N) --soak-builds "$(SOAK_BLDS)" $(if $(SOAK_BASE),--soak-base $(SOAK_BASE))
 
 # One top-level test on the default build: make sim TEST=unicast_all SEED=1
 TEST ?= unicast_all

@@ -128,6 +128,9 @@ Egress AXI4-Stream
   possibly after w (read loop and reorder buffer: about 25 cycles with ``tready`` high,
   later under back-pressure). The next frame being sent, if any, is cut (``err`` on its
   last sent beat, ``DRAIN_DISABLED``); the others drain whole.
+* Setting the bit again before the drain ends: a frame the drain has taken drains to its
+  end; the port's other frames are sent normally, in queue order (as at a storm exit).
+  Software that needs the port empty waits for ``QDEPTH`` 0 of its queues first.
 * ``tvalid`` does not wait for ``tready``; payload and sideband are held while ``tvalid``
   and not ``tready``.
 

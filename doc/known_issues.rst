@@ -195,13 +195,11 @@ Weaknesses
   the tests. In that run ``incast_line_rate`` (650,000 cycles; 520 s on a quieter
   machine) passed ``make test``'s 900 s wall-clock limit and failed; the limit is now
   1,800 s, not re-run since.
-* A frame whose cells were all read when its port's disable takes effect is sent whole
-  (interface specification, Egress); the model drains it at the ``PORT_EN`` write. The
-  soak (default, seed 80) once failed on it and passes in this tree; the model does not
-  follow the rule yet. Reduced soak seeds 100 and 105 (60,000 cycles, not listed) fail
-  with an unexpected frame at egress after a port disable, a unicast frame (100) and a
-  multicast copy (105) that the model drained at the write: read as this case, not
-  traced in the block.
+* Port drain: the time the block's drain releases a frame is not stated (only "about 6
+  cycles a cell"); the model learns it from ``QDEPTH`` reads, so it is modelled up to one
+  round of reads late, and ``o_pfc_xoff`` of a PG with held cells is checked between two
+  bounds, not exactly; a lossless frame whose SOP decision falls in such a window (its
+  bucket open) leaves its PG unchecked until its release (PG-cycles printed per test).
 * PFC watchdog: the timers are kept for every unicast queue (128 × 16 bits plus a TC
   each), not only for lossless ones; the drain context drains one frame at a time per
   pipe, one read in flight, so a stormed queue drains at about one cell per 7 cycles
@@ -247,10 +245,9 @@ Weaknesses
   replication ends is released as the specification's figure says. ``NO_CELL`` is
   predicted as
   never (SKID covers every frame in progress while RECLAIM is within RECLAIM_ALLOW) and
-  checked as 0. It drains a disabled port's
-  frames at the ``PORT_EN`` write, not at the block's drain reads, so admission that
-  depends on SHFREE during a drain is not predicted (the interface specification says
-  so).
+  checked as 0. A disabled port's frames keep their charges until ``QDEPTH`` shows the
+  block's drain released them, so admission during a drain is predicted up to that lag;
+  lossy SOP decisions the lag could turn are counted (``DRAIN`` line), not resolved.
 * ``stf_mcr``: a copy that completes while its packet's replication is still stalled
   (copy nodes or node-map write buffers at their mark for about 20 cycles) releases the
   packet 2 cycles after replication ends, not 5 cycles after the copy: not predicted.
@@ -333,4 +330,4 @@ Weaknesses
 * ``soak`` keeps multicast queues and ``ALPHA_MC`` at alpha ≥ 2, ECN off on multicast
   queues, disables a port only after every frame to it has been taken at ingress (and
   sends it nothing while disabled), and never resets the block: the model is exact only
-  away from the multicast thresholds and does not follow a drain in progress.
+  away from the multicast thresholds.

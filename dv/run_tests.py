@@ -17,6 +17,11 @@ ap.add_argument("--jobs", type=int, default=os.cpu_count())
 ap.add_argument("--timeout", type=int, default=900)
 ap.add_argument("--only", default="", help="regex on '<build> <test>'")
 ap.add_argument("--coverage-dir", default="", help="write each run's coverage data here")
+ap.add_argument("--soak", type=int, default=0,
+                help="run this many fresh soak seeds per build instead of the list")
+ap.add_argument("--soak-builds", default="default reduced mixed_a mixed_b")
+ap.add_argument("--soak-base", type=int, default=None,
+                help="first fresh seed (default: from the date)")
 args = ap.parse_args()
 
 tests = []
@@ -33,13 +38,41 @@ with open(args.list) as f:
             continue
         tests.append((build, test, int(seed), expect, fields[4:]))
 
+if args.soak:
+    # Fresh seeds: the listed soak seeds are skipped; each build takes the plusargs of its
+    # first listed soak line (shorter cycles on the small builds)
+    listed = {t[2] for t in tests if t[1] == "soak"}
+    extra = {}
+    for t in tests:
+        if t[1] == "soak":
+            extra.setdefault(t[0], t[4])
+    base = args.soak_base if args.soak_base is not None else \
+        int(time.strftime("%y%m%d")) % 10000 * 100 + 1000
+    seeds = []
+    s = base
+    while len(seeds) < args.soak:
+        if s not in listed:
+            seeds.append(s)
+        s += 1
+    print(f"soak: seeds {seeds[0]} ... {seeds[-1]} (base {base}) on {args.soak_builds}", flush=True)
+    # seed by seed across the builds, so that a run cut short has covered every build
+    tests = [(b, "soak", seed, "pass", extra.get(b, [])) for seed in seeds
+             for b in args.soak_builds.split()]
+
+# a test run twice with other plusargs gets its own log and coverage file
+runs = {}
+for i, t in enumerate(tests):
+    n = runs.get(t[:3], 0)
+    runs[t[:3]] = n + 1
+    tests[i] = t + (f"_{n}" if n else "",)
+
 logdir = os.path.join(args.build_dir, "logs")
 os.makedirs(logdir, exist_ok=True)
 bad_line = re.compile(r"%Error|Assertion failed|TEST FAIL|%Fatal")
 
 
 def run(t):
-    build, test, seed, expect, extra = t
+    build, test, seed, expect, extra, tag = t
     if build == "unit":
         # <unit> runs the testbench's default test, <unit>:<test> a named one
         unit, _, utest = test.partition(":")
@@ -54,8 +87,8 @@ def run(t):
         name = test
     cmd += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + extra
     if args.coverage_dir:
-        cmd.append(f"+verilator+coverage+file+{args.coverage_dir}/{build}_{test.replace(':', '_')}_{seed}.dat")
-    log = os.path.join(logdir, f"{build}_{test.replace(':', '_')}_{seed}.log")
+        cmd.append(f"+verilator+coverage+file+{args.coverage_dir}/{build}_{test.replace(':', '_')}_{seed}{tag}.dat")
+    log = os.path.join(logdir, f"{build}_{test.replace(':', '_')}_{seed}{tag}.log")
     start = time.time()
     try:
         with open(log, "w") as lf:
@@ -74,7 +107,7 @@ def run(t):
 
 passed = failed = known_fail = known_pass = 0
 with cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
-    for (build, test, seed, expect, _), ok, why, secs, log in ex.map(run, tests):
+    for (build, test, seed, expect, _, _), ok, why, secs, log in ex.map(run, tests):
         if ok and expect == "pass":
             passed += 1
             state = "PASS"

@@ -22,6 +22,7 @@ class stf_env;
   stf_env_checks checks;  // work conservation, lag, DWRR shares, free cells (stf_env_checks.svh)
   bit apb_busy;  // a transfer in progress (tests and the free-cell check share the APB)
   longint apb_last;  // cycle the last transfer ended
+  int apb_want;  // test accesses waiting for the APB (the drain poll gives way)
 
   longint max_cycles = 400000;  // hang watchdog
   int unsigned next_id = 1;
@@ -36,6 +37,9 @@ class stf_env;
   int pause_worst;
   int pause_starts;  // frames that started while their TC was paused
   bit check_xoff = 1;
+  logic [NUM_PORTS-1:0][NUM_TC-1:0] xoff_pin_prev;
+  bit xoff_model_prev[NUM_PORTS][NUM_TC];
+  longint xoff_open_until[NUM_PORTS][NUM_TC];  // XOFF rises counted from the pin until then
   int expect_credit_ovf;
   // memory-error tests: cells leaked by a cut frame, uncorrectable errors per memory, and
   // audit mismatches not predicted
@@ -93,6 +97,11 @@ class stf_env;
     checks.reset();
     foreach (credit_view[i]) credit_view[i] = model.credit_init[i];
     pause_seen = '0;
+    xoff_pin_prev = '0;
+    foreach (xoff_model_prev[i, g]) begin
+      xoff_model_prev[i][g] = 0;
+      xoff_open_until[i][g] = -1;
+    end
   endfunction
 
   // ------------------------------------------------------------------ the cycle loop
@@ -220,11 +229,37 @@ class stf_env;
     pause_seen = pause_in;
   endfunction
 
-  // o_pfc_xoff follows the model's XOFF within 4 cycles of the charge (one of slack)
+  // o_pfc_xoff follows the model's XOFF within 4 cycles of the charge (one of slack). While
+  // a port drain holds charges of a PG, between the model's relay (held charges in) and
+  // the lower one (held charges out); not at all while a frame's bucket is open (counted).
+  // XOFF rises in such a window (and 8 cycles after) are the pin's: XOFF_CNT counts them.
   function void check_xoff_state(longint edge_cycle);
     for (int i = 0; i < NUM_PORTS; i++)
+    for (int g = 0; g < NUM_TC; g++) begin
+      bit pin_rise = port_vif.pfc_xoff[i][g] === 1'b1 && xoff_pin_prev[i][g] !== 1'b1;
+      bit model_rise = model.xoff[i][g] && !xoff_model_prev[i][g];
+      if (model.drain_check[i][g] != model.DC_EXACT) xoff_open_until[i][g] = edge_cycle + 8;
+      if (edge_cycle <= xoff_open_until[i][g]) model.xoff_cnt[i][g] += int'(pin_rise) - int'(model_rise);
+      xoff_pin_prev[i][g] = port_vif.pfc_xoff[i][g];
+      xoff_model_prev[i][g] = model.xoff[i][g];
+    end
+    for (int i = 0; i < NUM_PORTS; i++)
     for (int g = 0; g < NUM_TC; g++)
-    if (edge_cycle - model.xoff_changed[i][g] > 5 && port_vif.pfc_xoff[i][g] !== model.xoff[i][g])
+    if (model.drain_check[i][g] == model.DC_ANY) begin
+      model.drain_any_cycles++;
+    end else if (model.drain_check[i][g] == model.DC_BOUNDS) begin
+      longint since = model.xoff_changed[i][g];
+      if (model.xoff_lo_changed[i][g] > since) since = model.xoff_lo_changed[i][g];
+      if (model.xoff_hi2_changed[i][g] > since) since = model.xoff_hi2_changed[i][g];
+      model.drain_bound_cycles++;
+      if (edge_cycle - since > 5 && port_vif.pfc_xoff[i][g] !== model.xoff[i][g] &&
+          port_vif.pfc_xoff[i][g] !== model.xoff_lo[i][g] &&
+          port_vif.pfc_xoff[i][g] !== model.xoff_hi2[i][g])
+        stf_status::error($sformatf(
+                          "o_pfc_xoff[%0d][%0d] = %0d during a port drain, model XOFF %0d with the held charges, %0d without, since cycle %0d",
+                          i, g, port_vif.pfc_xoff[i][g], model.xoff[i][g], model.xoff_lo[i][g], since));
+    end else if (edge_cycle - model.xoff_changed[i][g] > 5 &&
+                 port_vif.pfc_xoff[i][g] !== model.xoff[i][g])
       stf_status::error($sformatf(
                         "o_pfc_xoff[%0d][%0d] = %0d, model XOFF %0d since cycle %0d",
                         i,
@@ -242,7 +277,35 @@ class stf_env;
       run();
       run_sample();
       checks.free_poll();
+      drain_poll();
     join_none
+  endtask
+
+  // A port drain holds charges in the model: QDEPTH of each held queue, read every few
+  // cycles, tells the model which frames the block's drain has released (drain_observe)
+  task drain_poll();
+    forever begin
+      wait_cycles(4);
+      if (in_reset || reset_left > 0 || loopback || stf_status::dev_run || sys.init_done !== 1'b1)
+        continue;
+      for (int qq = 0; qq < NUM_QUEUES; qq++) begin
+        bit [31:0] d;
+        bit err, ok;
+        int u_before;
+        if (!model.drain_poll_due(qq)) continue;
+        while (apb_busy || apb_want > 0) @(negedge sys.clk);  // the test's accesses first
+        if (!model.drain_poll_due(qq)) continue;
+        u_before = model.u[qq];
+        apb_busy = 1;
+        apb.transfer(0, 16'('h2000 + 4 * qq), 0, 0, d, err, ok);
+        apb_busy = 0;
+        apb_last = sys.cycle;
+        if (in_reset || reset_left > 0) break;
+        if (!ok || err) stf_status::error($sformatf("drain poll: QDEPTH[%0d] read failed", qq));
+        model.drain_observe(qq, int'(d[15:0]), u_before);
+        @(negedge sys.clk);  // the APB free for the test between reads
+      end
+    end
   endtask
 
   task wait_cycles(int n);
@@ -270,7 +333,9 @@ class stf_env;
       model.reg_write(addr, data, strb);
       return;
     end
+    apb_want++;
     while (apb_busy) @(negedge sys.clk);
+    apb_want--;
     apb_busy = 1;
     refuse = model.write_would_refuse(addr, data, strb);
     apb.transfer(1, 16'(addr), data, strb, rdata, err, ok);
@@ -302,7 +367,9 @@ class stf_env;
       err  = 0;
       return;
     end
+    apb_want++;
     while (apb_busy) @(negedge sys.clk);
+    apb_want--;
     apb_busy = 1;
     apb.transfer(0, 16'(addr), 0, 0, data, err, ok);
     apb_busy = 0;
@@ -397,6 +464,7 @@ class stf_env;
     bit err;
     string m = model.idle_error();
     checks.report_env();
+    $display("%s", model.drain_report());
     if (m != "") stf_status::soft_error({"model not idle after drain: ", m});
     // multicast reclaim lags the last copy: wait for the free count to settle
     for (int c = 0; c < 100; c++) begin

@@ -104,6 +104,7 @@ class stf_env_checks;
       stf_frame h;
       if (env.model.q[qq].size() == 0) continue;
       h = env.model.q[qq][0].frame;
+      if (env.model.drain_reenabled.exists(env.model.key(port, h.id))) continue;  // may be drained
       if (cycle >= h.eop_cycle + SCHED_VISIBLE && !env.pause.level[port][h.sb.tc]) return 1;
     end
     return 0;
@@ -180,6 +181,8 @@ class stf_env_checks;
       for (int k = 0; k < QUEUES_PER_PORT_ALL; k++) begin
         int qq = queue_of(port, k);
         if (env.model.q[qq].size() == 0 || env.model.sp[qq]) continue;
+        if (env.model.drain_reenabled.exists(env.model.key(port, env.model.q[qq][0].frame.id)))
+          continue;  // may have been drained
         if (env.pause.level[port][env.model.q[qq][0].frame.sb.tc]) continue;
         s[k] = 1'b1;
       end

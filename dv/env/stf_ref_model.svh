@@ -138,6 +138,42 @@ class stf_ref_model;
   int wd_drain_seq;
   stf_exp wd_drained_key[longint];  // frames drained at a storm entry (a cut may take them)
 
+  // --- port drain (interface specification, Egress and Lags) ---
+  // A disabled port's frames wait in dq, per queue in queue order, their charges held until
+  // the block's drain releases them. The ports do not show the drain: the environment reads
+  // QDEPTH of each queue held (drain_observe), and as the drain takes a queue's frames in
+  // order, the frames released are the queue's first ones whose cells QDEPTH no longer
+  // holds. A frame read for sending before the write may still leave whole (drain_whole).
+  // Frames still held when the port is enabled again go back to their queue, flagged in
+  // drain_reenabled: each is sent or was drained, told apart by egress order and QDEPTH.
+  // XOFF while charges are held lies between two relays: the model's (every held charge
+  // still in) and xoff_lo (every held charge out); drain_check says how a PG is checked.
+  localparam int DRAIN_SETTLE = 300;  // cycles after the write before QDEPTH is read
+  localparam byte DC_EXACT = 0, DC_BOUNDS = 1, DC_ANY = 2;
+  stf_exp dq[NUM_QUEUES][$];
+  int dq_frames;
+  longint dq_from[NUM_PORTS];  // first QDEPTH read of the port's drain
+  longint dq_write[NUM_PORTS];  // cycle of the port's last disable
+  int whole_cells[NUM_PORTS];  // cells of frames sent whole since the port's disable
+  bit whole_any[NUM_PORTS];  // a frame sent whole since the port's disable
+  bit drain_reenabled[longint];
+  bit xoff_lo[NUM_PORTS][NUM_TC];
+  longint xoff_lo_changed[NUM_PORTS][NUM_TC];
+  // upper relay with the open buckets' cells in LOSSLESS (their PGs are not checked)
+  bit xoff_hi2[NUM_PORTS][NUM_TC];
+  longint xoff_hi2_changed[NUM_PORTS][NUM_TC];
+  byte drain_check[NUM_PORTS][NUM_TC];
+  bit drain_active;  // held charges, re-enabled frames or relays apart
+  // lossless frames whose bucket the held charges leave open (XOFF differs between the
+  // relays at their SOP decision): PG by frame id, until their release
+  int drain_ambig_pg[int unsigned];
+  int drain_ambig_cells[int unsigned];
+  // figures for the report
+  longint drain_bound_cycles, drain_any_cycles;  // PG-cycles checked between bounds / not at all
+  int drain_polls, drain_unresolved, drain_released, drain_whole_frames, drain_resent;
+  int drain_ambig_buckets, drain_sop_close;
+  longint drain_worst;  // most cycles from a disable write to a release seen
+
   function new();
     string arg;
     mc_rep_start = MC_REP_START;
@@ -363,39 +399,303 @@ class stf_ref_model;
     regs[addr] = ((old & ~bytes) | (data & bytes)) & mask;
     apply_regs();
     if (addr >= 'h0400 && addr < 'h0410) wd_reg_written(addr);
-    if (addr == 'h0018) drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
+    if (addr == 'h0018) begin
+      drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
+      drain_reenable(~old[NUM_PORTS-1:0] & port_en);
+    end
   endfunction
 
-  // Frames queued to a port that is disabled are drained, not sent, and released; a
-  // unicast frame counts as DRAIN_DISABLED, a multicast copy is not a frame drop
+  // Frames queued to a port that is disabled are drained, not sent; a unicast frame counts
+  // as DRAIN_DISABLED, a multicast copy is not a frame drop. Counted at the write (undone
+  // for a frame that is sent after all), released when the block's drain releases it.
   function void drain_disabled(bit [NUM_PORTS-1:0] ports);
     for (int p = 0; p < NUM_PORTS; p++) begin
       int qs[$];
       if (!ports[p]) continue;
+      if (dq_frames == 0 && !drain_active) begin
+        xoff_lo  = xoff;
+        xoff_hi2 = xoff;
+      end
+      dq_from[p] = adm_cycle + DRAIN_SETTLE;
+      dq_write[p] = adm_cycle;
+      whole_cells[p] = 0;
+      whole_any[p] = 0;
       for (int k = 0; k < QUEUES_PER_PORT; k++) qs.push_back(p * QUEUES_PER_PORT + k);
       for (int k = 0; k < MC_QUEUES_PER_PORT; k++)
       qs.push_back(NUM_UC_QUEUES + p * MC_QUEUES_PER_PORT + k);
       foreach (qs[k]) begin
         int qq = qs[k];
         while (q[qq].size() > 0) begin
-          stf_exp   e = q[qq].pop_front();
-          stf_event ev = new();
-          by_key.delete(key(e.port, e.frame.id));
-          drained_key[key(e.port, e.frame.id)] = e;
+          stf_exp e = q[qq].pop_front();
+          longint kk = key(e.port, e.frame.id);
+          by_key.delete(kk);
+          drained_key[kk] = e;
           queued_frames--;
-          if (e.copy) begin
-            copies_drained++;
-          end else begin
-            drop_cnt[DR_DRAIN_DISABLED]++;
-            drop_frames[e.frame.sb.src]++;
-            frames_drained++;
+          dq[qq].push_back(e);
+          dq_frames++;
+          drain_active = 1;
+          // held since an earlier disable: counted as drained then
+          if (drain_reenabled.exists(kk)) begin
+            drain_reenabled.delete(kk);
+            continue;
           end
-          ev.exp_entry = e;
-          ev.at = adm_cycle;
-          rel_q.push_back(ev);
-          stat_drain(e);
+          drain_count(e, 1);
         end
       end
+    end
+  endfunction
+
+  function void drain_count(stf_exp e, int n);
+    int len = stat_len(e.frame);
+    if (e.copy) begin
+      copies_drained += n;
+    end else begin
+      drop_cnt[DR_DRAIN_DISABLED] += n;
+      drop_frames[e.frame.sb.src] += n;
+      frames_drained += n;
+      p_cnt[e.frame.sb.src][PK_DROP_FRAMES] += n;
+      p_cnt[e.frame.sb.src][PK_DROP_BYTES] += n * len;
+    end
+    stat_q(e.queue, QK_DROP_FRAMES, n);
+    stat_q(e.queue, QK_DROP_BYTES, n * len);
+  endfunction
+
+  // Cells a held frame keeps in U[q]
+  function int drain_cells(stf_exp e);
+    return e.copy ? e.frame.cells_stored() : e.frame.charged;
+  endfunction
+
+  // The block's drain released e: its charge leaves in the next adm cycle
+  function void drain_release(stf_exp e);
+    stf_event ev = new();
+    longint kk = key(e.port, e.frame.id);
+    drained_key.delete(kk);
+    ev.exp_entry = e;
+    ev.at = adm_cycle;
+    insert_event(rel_q, ev);
+    drain_released++;
+    if (adm_cycle - dq_write[e.port] > drain_worst) drain_worst = adm_cycle - dq_write[e.port];
+    if (tracing()) $display("MT %0d drain release id %0d port %0d queue %0d", adm_cycle, e.frame.id, e.port, e.queue);
+  endfunction
+
+  // Port enabled again: frames still held go back to the head of their queue; each was
+  // drained or is sent normally (a frame the drain had taken drains to its end)
+  function void drain_reenable(bit [NUM_PORTS-1:0] ports);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!ports[p]) continue;
+      for (int qq = 0; qq < NUM_QUEUES; qq++) begin
+        if (dq[qq].size() == 0 || dq[qq][0].port != p) continue;
+        for (int i = dq[qq].size() - 1; i >= 0; i--) begin
+          stf_exp e = dq[qq][i];
+          longint kk = key(e.port, e.frame.id);
+          q[qq].push_front(e);
+          by_key[kk] = e;
+          drained_key.delete(kk);
+          drain_reenabled[kk] = 1;
+          queued_frames++;
+          dq_frames--;
+        end
+        dq[qq].delete();
+      end
+    end
+  endfunction
+
+  // The frames QDEPTH may still count: the held ones of a disabled port, or the re-enabled
+  // ones at the head of the queue
+  function void drain_held(int qq, output stf_exp held[$]);
+    held.delete();
+    if (dq[qq].size() > 0) begin
+      held = dq[qq];
+      return;
+    end
+    foreach (q[qq][i]) begin
+      if (!drain_reenabled.exists(key(q[qq][i].port, q[qq][i].frame.id))) break;
+      held.push_back(q[qq][i]);
+    end
+  endfunction
+
+  // A queue whose QDEPTH the environment should read now
+  function bit drain_poll_due(int qq);
+    stf_exp held[$];
+    int sum = 0;
+    if (dq[qq].size() > 0) return adm_cycle >= dq_from[dq[qq][0].port];
+    if (q[qq].size() == 0 || !drain_reenabled.exists(key(q[qq][0].port, q[qq][0].frame.id)))
+      return 0;
+    drain_held(qq, held);
+    foreach (held[i]) sum += drain_cells(held[i]);
+    return sum == u[qq];
+  endfunction
+
+  // QDEPTH[qq] read as depth: the first k held frames whose release leaves the model's
+  // U[qq] at depth are released (none when no k matches: counted, read again). A queue of
+  // a port enabled again is read only while it holds nothing else (egress order resolves
+  // the rest); u_before: U[qq] when the read began, which must not have moved.
+  function void drain_observe(int qq, int depth, int u_before);
+    stf_exp held[$];
+    int rem = u[qq];
+    int k = 0;
+    int sum = 0;
+    drain_held(qq, held);
+    foreach (held[i]) sum += drain_cells(held[i]);
+    if (u[qq] != u_before || (dq[qq].size() == 0 && sum != u[qq])) return;
+    drain_polls++;
+    while (k < held.size() && rem > depth) rem -= drain_cells(held[k++]);
+    if (rem != depth) begin
+      drain_unresolved++;
+      if (tracing()) $display("MT %0d drain poll queue %0d QDEPTH %0d, model U %0d: no match", adm_cycle, qq, depth, u[qq]);
+      return;
+    end
+    for (int i = 0; i < k; i++) begin
+      stf_exp e = held[i];
+      longint kk = key(e.port, e.frame.id);
+      if (dq[qq].size() > 0) begin
+        void'(dq[qq].pop_front());
+        dq_frames--;
+      end else begin
+        void'(q[qq].pop_front());
+        by_key.delete(kk);
+        drain_reenabled.delete(kk);
+        queued_frames--;
+      end
+      drain_release(e);
+    end
+  endfunction
+
+  // A held frame left whole at egress: the whole-frame rule (read for sending before the
+  // write: first held frame of its queue, at most the port's credits in cells since the
+  // disable). Returns it, put back for egress, or null with the reason.
+  function stf_exp drain_whole(int port, int unsigned id, longint first_taken, output string why);
+    stf_exp e = drained_key[key(port, id)];
+    why = "";
+    if (dq[e.queue].size() == 0 || dq[e.queue][0] != e) begin
+      int idx[$];
+      idx = dq[e.queue].find_first_index(x) with (x == e);
+      if (idx.size() == 0) why = "released by the drain already (QDEPTH)";
+      else why = $sformatf("frame id %0d is ahead of it in queue %0d", dq[e.queue][0].frame.id, e.queue);
+      return null;
+    end
+    // the frame in progress at the write (first beat before it) may be sent whole; the
+    // ones after it were read ahead, within the port's credits
+    if (first_taken <= dq_write[port]) begin
+      if (whole_any[port]) begin
+        why = $sformatf("first beat at %0d, before the write at %0d, after another whole frame",
+                        first_taken, dq_write[port]);
+        return null;
+      end
+    end else if (whole_cells[port] + e.frame.nbeats() > credit_init[port]) begin
+      why = $sformatf("%0d cells sent whole since the disable, %0d more, credits %0d", whole_cells[port],
+                      e.frame.nbeats(), credit_init[port]);
+      return null;
+    end else begin
+      whole_cells[port] += e.frame.nbeats();
+    end
+    whole_any[port] = 1;
+    void'(dq[e.queue].pop_front());
+    dq_frames--;
+    drained_key.delete(key(port, id));
+    drain_count(e, -1);
+    by_key[key(port, id)] = e;
+    q[e.queue].push_front(e);
+    queued_frames++;
+    drain_whole_frames++;
+    return e;
+  endfunction
+
+  // Egress of e: re-enabled frames ahead of it in its queue were drained; e itself, if
+  // re-enabled, is sent after all
+  function void drain_egress(stf_exp e);
+    longint kk = key(e.port, e.frame.id);
+    int qq = e.queue;
+    if (!drain_active) return;
+    while (q[qq].size() > 0 && q[qq][0] != e &&
+           drain_reenabled.exists(key(q[qq][0].port, q[qq][0].frame.id))) begin
+      stf_exp d = q[qq].pop_front();
+      longint dk = key(d.port, d.frame.id);
+      by_key.delete(dk);
+      drain_reenabled.delete(dk);
+      queued_frames--;
+      drain_release(d);
+    end
+    if (drain_reenabled.exists(kk)) begin
+      drain_reenabled.delete(kk);
+      drain_count(e, -1);
+      drain_resent++;
+    end
+  endfunction
+
+  // A lossy SOP decision a held drain could turn: its DT margin within alpha times the
+  // SHARED cells held (diagnostics: counted, not resolved)
+  function bit drain_sop_open(int qq, int sh, int margin);
+    int held_sh = 0;
+    for (int k = 0; k < NUM_UC_QUEUES; k++)
+    foreach (dq[k][i])
+    if (!dq[k][i].copy && !dq[k][i].frame.lossless)
+      held_sh += dq[k][i].frame.charged - dq[k][i].frame.cnt_a;
+    return held_sh > 0 && margin > 0 - (scaled(alpha[qq], sh + held_sh) - scaled(alpha[qq], sh)) && margin <= 0;
+  endfunction
+
+  function string drain_report();
+    return $sformatf(
+        "DRAIN %0d QDEPTH reads (%0d matching no release), %0d frames released by the port drain (latest %0d cycles after the write), %0d sent whole after the write, %0d sent after a re-enable; o_pfc_xoff between bounds %0d PG-cycles, unchecked %0d PG-cycles (%0d lossless frames whose bucket the drain left open); %0d lossy SOP decisions a held drain could turn",
+        drain_polls, drain_unresolved, drain_released, drain_worst, drain_whole_frames, drain_resent,
+        drain_bound_cycles, drain_any_cycles, drain_ambig_buckets, drain_sop_close);
+  endfunction
+
+  // Once a cycle while a drain holds charges: the lower relay and how each PG is checked
+  function void drain_bounds();
+    int ph[NUM_PORTS][NUM_TC];
+    int ll_all = 0, ll_amb = 0;
+    bit floor_lo, floor_hi, floor_amb;
+    bit apart = 0;
+    drain_check = '{default: DC_EXACT};
+    ph = '{default: 0};
+    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) begin
+      stf_exp held[$];
+      drain_held(qq, held);
+      foreach (held[i]) begin
+        stf_frame f = held[i].frame;
+        if (!f.lossless) continue;
+        ph[f.sb.src][f.sb.tc] += f.charged;
+        ll_all += f.charged;
+      end
+    end
+    foreach (drain_ambig_cells[id]) ll_amb += drain_ambig_cells[id];
+    floor_lo = (ll_pool - (ll_used - ll_all)) < ll_floor;
+    floor_hi = (ll_pool - ll_used) < ll_floor;
+    floor_amb = (ll_pool - (ll_used + ll_amb)) < ll_floor;
+    for (int i = 0; i < NUM_PORTS; i++)
+    for (int g = 0; g < NUM_TC; g++) begin
+      bit nxt = xoff_lo[i][g];
+      int hr_lo = (hr[i][g] > ph[i][g]) ? hr[i][g] - ph[i][g] : 0;
+      if (!lossless_tc[g]) nxt = 0;
+      else if (pcnt[i][g] - hr[i][g] - ph[i][g] >= xoff_th[g] || floor_lo) nxt = 1;
+      else if (hr_lo == 0 && pcnt[i][g] - ph[i][g] <= xon_th[g]) nxt = 0;
+      if (nxt != xoff_lo[i][g]) begin
+        xoff_lo[i][g] = nxt;
+        xoff_lo_changed[i][g] = adm_cycle;
+      end
+      nxt = xoff_hi2[i][g];
+      if (!lossless_tc[g]) nxt = 0;
+      else if (pcnt[i][g] - hr[i][g] >= xoff_th[g] || floor_amb) nxt = 1;
+      else if (hr[i][g] == 0 && pcnt[i][g] <= xon_th[g] && !floor_amb) nxt = 0;
+      if (nxt != xoff_hi2[i][g]) begin
+        xoff_hi2[i][g] = nxt;
+        xoff_hi2_changed[i][g] = adm_cycle;
+      end
+      if (!lossless_tc[g]) continue;
+      if (ph[i][g] > 0 || xoff_lo[i][g] != xoff[i][g] || xoff_hi2[i][g] != xoff[i][g] ||
+          floor_lo != floor_hi || floor_amb != floor_hi)
+        drain_check[i][g] = DC_BOUNDS;
+      if (drain_check[i][g] != DC_EXACT) apart = 1;
+    end
+    foreach (drain_ambig_pg[id]) begin
+      drain_check[drain_ambig_pg[id] / NUM_TC][drain_ambig_pg[id] % NUM_TC] = DC_ANY;
+      apart = 1;
+    end
+    drain_active = apart || dq_frames > 0 || drain_reenabled.size() > 0;
+    if (!drain_active) begin
+      xoff_lo  = xoff;
+      xoff_hi2 = xoff;
     end
   endfunction
 
@@ -479,6 +779,10 @@ class stf_ref_model;
     int tc = f.sb.tc;
     int n = f.charged;
     dirty = 1;
+    if (drain_ambig_pg.exists(f.id)) begin
+      drain_ambig_pg.delete(f.id);
+      drain_ambig_cells.delete(f.id);
+    end
     if (tracing())
       $display("MT %0d release id %0d mc %0d queue %0d cells %0d (MIN %0d)", adm_cycle, f.id, f.mc,
                f.queue, n, f.cnt_a);
@@ -602,6 +906,12 @@ class stf_ref_model;
         return;
       end
       f.hr_bucket = xoff[src][tc];  // the frame's bucket for all its cells
+      // a held drain leaves XOFF open: the block may have taken the other bucket
+      if (drain_active && xoff_lo[src][tc] != xoff[src][tc]) begin
+        drain_ambig_pg[f.id] = src * NUM_TC + tc;
+        drain_ambig_cells[f.id] = f.nbeats();
+        drain_ambig_buckets++;
+      end
     end else if (!f.mc) begin
       int margin = scaled(alpha[f.queue], sh) - (u[f.queue] - umin[f.queue]);
       bit over_dt = margin <= 0;
@@ -614,6 +924,8 @@ class stf_ref_model;
       if (umin[f.queue] >= qmin[f.queue] && adm_cycle - last_pkt_at <= 8 &&
           margin > -last_pkt_cells && margin <= last_pkt_cells)
         release_close_calls++;
+      if (drain_active && umin[f.queue] >= qmin[f.queue] && drain_sop_open(f.queue, sh, margin))
+        drain_sop_close++;
       if (umin[f.queue] >= qmin[f.queue] && over_dt) begin
         count_drop(f, DR_DT_LIMIT);
         return;
@@ -1025,6 +1337,7 @@ class stf_ref_model;
     if (stat_pending.size() > 0) stat_resolve();
     if (dirty || cfg_dirty) update_xoff();
     cfg_dirty = 0;
+    if (drain_active) drain_bounds();
     while (sop_q.size() > 0 && sop_q[0].at <= a - 1) sop_decide(sop_q.pop_front().frame);
     while (eop_q.size() > 0 && eop_q[0].at <= a - 1) begin
       stf_frame ef = eop_q.pop_front().frame;
@@ -1042,7 +1355,7 @@ class stf_ref_model;
 
   function bit events_pending();
     return sop_q.size() + beat_q.size() + eop_q.size() + rel_q.size() + rb_q.size() +
-        pkt_q.size() + cut_watch.size() + mc_jobs.size() + cpy_q.size() > 0;
+        pkt_q.size() + cut_watch.size() + mc_jobs.size() + cpy_q.size() + dq_frames > 0;
   endfunction
 
   // Everything admitted has left and every tally is back to zero
@@ -1446,6 +1759,29 @@ class stf_ref_model;
     end
     by_key.delete();
     drained_key.delete();
+    foreach (dq[qq]) dq[qq].delete();
+    dq_frames = 0;
+    drain_reenabled.delete();
+    drain_ambig_pg.delete();
+    drain_ambig_cells.delete();
+    drain_active = 0;
+    drain_check = '{default: DC_EXACT};
+    foreach (whole_cells[p]) begin
+      whole_cells[p] = 0;
+      whole_any[p] = 0;
+      dq_from[p] = 0;
+      dq_write[p] = 0;
+    end
+    drain_bound_cycles = 0;
+    drain_any_cycles = 0;
+    drain_polls = 0;
+    drain_unresolved = 0;
+    drain_released = 0;
+    drain_whole_frames = 0;
+    drain_resent = 0;
+    drain_ambig_buckets = 0;
+    drain_sop_close = 0;
+    drain_worst = 0;
     dropped.delete();
     cut_watch.delete();
     queued_frames = 0;
@@ -1465,6 +1801,10 @@ class stf_ref_model;
       xoff[i][g] = 0;
       peak_hr[i][g] = 0;
       xoff_changed[i][g] = 0;
+      xoff_lo[i][g] = 0;
+      xoff_lo_changed[i][g] = 0;
+      xoff_hi2[i][g] = 0;
+      xoff_hi2_changed[i][g] = 0;
     end
     sop_q.delete();
     beat_q.delete();

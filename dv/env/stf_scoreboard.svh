@@ -110,6 +110,21 @@ class stf_scoreboard;
       check_disable_cut(ef, model.drained_key[model.key(ef.port, id)]);
       return;
     end
+    // whole after its port's disable: read for sending before the write, ahead of the cut
+    if (e == null && model.drained_key.exists(model.key(ef.port, id))) begin
+      string why;
+      foreach (disable_cut_port[i])
+      if (disable_cut_port[i] == ef.port)
+        stf_status::error($sformatf("port %0d: frame id %0d whole after the frame the disable cut",
+                                    ef.port, id));
+      e = model.drain_whole(ef.port, id, ef.first_taken, why);
+      if (e == null) begin
+        stf_status::error($sformatf(
+                          "port %0d: frame id %0d whole after the port's disable, not by the whole-frame rule: %s",
+                          ef.port, id, why));
+        return;
+      end
+    end
     if (e == null) begin
       string fate = "";
       if (model.copy_seen.exists(model.key(ef.port, id))) fate = {"; ", model.copy_seen[model.key(ef.port, id)]};
@@ -139,6 +154,7 @@ class stf_scoreboard;
       return;
     end
     f = e.frame;
+    model.drain_egress(e);
     if (!model.at_head(e)) begin
       stf_frame h = model.q[e.queue][0].frame;
       stf_status::error($sformatf(
