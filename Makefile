@@ -98,8 +98,10 @@ SOAK_COV   ?=
 SOAK_BLDS   = $(if $(filter command line environment,$(origin BUILD)),$(BUILD),$(BUILDS))
 SOAK_DIR    = $(if $(SOAK_COV),$(COV),$(B))
 soak: $(foreach b,$(SOAK_BLDS),$(SOAK_DIR)/dv/$(b)/Vtb_top)
+	$(if $(SOAK_COV),mkdir -p $(COV)/soak_dat)
 	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(SOAK_DIR) --jobs $(JOBS) \
-	  --timeout 1800 --soak $(N) --soak-builds "$(SOAK_BLDS)" $(if $(SOAK_BASE),--soak-base $(SOAK_BASE))
+	  --timeout 1800 --soak $(N) --soak-builds "$(SOAK_BLDS)" $(if $(SOAK_BASE),--soak-base $(SOAK_BASE)) \
+	  $(if $(SOAK_COV),--coverage-dir $(COV)/soak_dat)
 
 # One top-level test on the default build: make sim TEST=unicast_all SEED=1
 TEST ?= unicast_all

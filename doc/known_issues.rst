@@ -13,6 +13,24 @@ Failing tests
   990 cells while store and forward keeps about 144 cells a port accounted. Whether this
   build must carry it at reset pools is an open question to the specification.
 
+* ``soak`` on mixed_a, seed 123007 (60,000 cycles): on the coverage binaries the multicast
+  reclaim backlog peaks at 135 cells, past RECLAIM_ALLOW (128), where SHFREE is not
+  predicted, so the run fails its RECLAIM check; on the normal binaries the same seed
+  peaks at 92 and passes (listed ``known``, reported as passing by ``make test``).
+
+* ``soak`` on mixed_a, seed 123014 (60,000 cycles, normal binaries): the reclaim backlog
+  peaks at 144 cells, past RECLAIM_ALLOW (128): SHFREE not predicted, the run fails.
+* ``soak`` on mixed_a, seed 123019 (60,000 cycles, coverage binaries): RECLAIM peak 163,
+  past RECLAIM_ALLOW, as seed 123007.
+* ``soak`` on mixed_a, seed 123015 (60,000 cycles, coverage binaries only): a lossy
+  frame with SOP at cycle 63,608 that the model drops ``DT_LIMIT`` (SHFREE 886) is
+  admitted; it falls after the last re-enable of the run, where frames still held by a
+  drain keep their charges in the model until a later frame of their queue leaves, so
+  read as that lag (not traced).
+* ``soak`` on reduced, seed 123016 (60,000 cycles): ``o_pfc_xoff[0][1]`` stays low while
+  the model sets XOFF at about cycle 40,700, with no port drain holding cells (the last
+  drain release was at 31,815); not traced, side not known.
+
 Features not yet built
 ----------------------
 
@@ -327,6 +345,10 @@ Weaknesses
   reset values) so that ten XOFF/XON cycles per PG fit in about 650,000 cycles; at the
   default build's 128 / 64 the sustained incast is not run. The headroom a PG takes after
   XOFF (peer delay, frame in progress) does not depend on the threshold.
+* Fresh soak seeds at this release (``make soak`` and the same runs by ``dv/run_tests.py
+  --soak``, seeds from 123000): normal binaries default 13, reduced, mixed_a and mixed_b 20
+  each; coverage binaries default 11, the others 20 each; default short of 20 for time.
+  Failing seeds are listed above (Failing tests).
 * ``soak`` keeps multicast queues and ``ALPHA_MC`` at alpha ≥ 2, ECN off on multicast
   queues, disables a port only after every frame to it has been taken at ingress (and
   sends it nothing while disabled), and never resets the block: the model is exact only
