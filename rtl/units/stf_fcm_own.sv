@@ -90,9 +90,14 @@ module stf_fcm_own
   assign rd_addr  = op_valid ? op_addr : scan_r;
   assign rd_en    = op_valid || sweep_rd;
 
+  // A bank's bitmap of 32 words or more goes on a register-file macro: cheaper than its
+  // flops with their read and write muxes, though under the wrappers' flop line
+  localparam int OWN_FLOP_MAX_BITS = (WORDS >= 32) ? 0 : 4096;
+
   stf_ram_tp #(
       .DEPTH(WORDS),
-      .WIDTH(WORD_W)
+      .WIDTH(WORD_W),
+      .FLOP_MAX_BITS(OWN_FLOP_MAX_BITS)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (rd_en),
