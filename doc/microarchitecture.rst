@@ -351,7 +351,8 @@ Free-cell manager (stf_fcm)
   source.
 * ``o_init_done`` rises when every bank's free list is built.
 * Ownership bitmap: one ``stf_ram_tp`` per bank, a bit a row in 32-bit words
-  (NC / NB / 32 words: 64 default, 32 reduced), one read-modify-write a cycle:
+  (NC / NB / 32 words: 64 default, 32 reduced; on a register-file macro from 32 words,
+  though under the wrappers' flop line), one read-modify-write a cycle:
 
   =====  ==================================================================================
   stage  (free handshake in c)
@@ -631,7 +632,7 @@ array                                 rows × bits  inst  macro (default)     de
 ====================================  ===========  ====  ==================  ========  ========
 ``stf_buf`` data bank                 2048 × 1024  8     fakeram7_2048x39    1 × 27    4 × 4 ¹
 ``stf_fcm_bank`` free list            2048 × 16    8     fakeram7_2048x39    1         1
-``stf_fcm_own`` ownership bitmap ⁵     64 × 32      8     flops (2,048 bits)  0         0
+``stf_fcm_own`` ownership bitmap ⁵     64 × 32      8     fakeregfile_64x64   1         1
 ``stf_lnk`` link                      2048 × 20    8     fakeram7_2048x39    1         1
 ``stf_lnk`` NEXT                      2560 × 21    8     fakeram7_2048x39    2 × 1     1
 ``stf_lnk`` INFO                      2560 × 62    8     fakeram7_2048x39    2 × 2     1 × 2
@@ -647,7 +648,7 @@ array                                 rows × bits  inst  macro (default)     de
 ``stf_csr_ctr`` pipe queues ×2        80 × 256     2     fakeregfile_128x64  1 × 4     1 × 4 ³
 ``stf_csr_ctr`` copy queues ×2        32 × 320     2     fakeregfile_64x64   1 × 5     1 × 5
 ``stf_csr_ctr`` PFC counters ×2       16 × 1024    1     fakeregfile_64x64   1 × 16    1 × 16
-total                                                                        433       240
+total                                                                        441       244
 ====================================  ===========  ====  ==================  ========  ========
 
 Depth × width tiles each; ×2: main and mirror copy. Reduced build (4,096 cells): ¹ banks
@@ -657,7 +658,9 @@ and link 1024 rows, NEXT 640 × 19 and INFO 640 × 59 on fakeram7_2048x39; node 
 fakeregfile_64x64; ring 128 × 12. ⁴ The 1R1W release table of the refcount rework, by
 the tiling rule (8 fakeregfile_128x64 tiles for 1024 × 14), not counted by an elaboration;
 the totals add it in place of the four 512 × 14 one-port tables counted before it.
-⁵ Reduced: 32 × 32 in 4 banks; under the 4,096-bit flop line.
+⁵ Reduced: 32 × 32 in 4 banks on fakeregfile_32x46; under the 4,096-bit flop line, put on
+a macro by ``stf_fcm_own`` (``FLOP_MAX_BITS`` 0 from 32 words): 1.7 k cells a bank
+(reduced) against 7.6 k in flops.
 
 Macros per unit and their LEF outline area, before the fewest-tiles rule (least
 placement cost, ``fakeram7_*`` and ``fakeregfile_128x64`` only) and after, same
