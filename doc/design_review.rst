@@ -556,3 +556,14 @@ is the directed test of the design.
      - minor
      - A return goes first among the frees of its bank and ahead of the bank's claims.
      - ``unit stf_fcm`` (hold-low returns, 40 rounds).
+   * - 58
+     - mixed_a (16 ports, 4,096 cells), 9,216-byte lossy permutation at line rate from the
+       reset configuration: SHFREE from reset is 990 cells, while 16 queues that each
+       hold one frame arriving and one leaving need about 15 × 136 + 64 = 2,104 at
+       alpha 1; frames drop ``DT_LIMIT``.
+     - serious
+     - ``HR_POOL`` at reset also leaves the shared pool two maximum frames a port
+       (``room`` = NC − LL_POOL − MIN_RSV − SKID − NPORT × 2 × 72): mixed_a HR_POOL 324,
+       SHFREE 2,304; the other builds unchanged (interface specification, "Reset
+       defaults").
+     - ``unicast_9216`` and ``env_model`` on mixed_a.
