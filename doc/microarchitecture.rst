@@ -526,8 +526,9 @@ EQ × 2     egress, pipe p (a queue's   the pipe's queues (80)   4 × 64       +
            events come from its pipe)                                        q), or CQ +
 CQ         swept: both copy lanes      multicast queues (32)    5 × 64       EQ; P, error,
 SW         swept: port counters        6 × NPORT + 32 (128)     64           PFC: one lane
-           (row k × NPORT + i), error
-           counters (row 6 × NPORT + c)
+           (row k × NPORT + i),
+           error counters
+           (row 6 × NPORT + c)
 PFC        swept: rises per port, TC   NPORT × 8 (128)          2 × 64
 =========  ==========================  =======================  ===========  =============
 
