@@ -521,11 +521,11 @@ twice: a register access takes a slot of the lanes it needs.
 =========  ==========================  =======================  ===========  =============
 RAM        lane                        rows (default)           word         read sums
 =========  ==========================  =======================  ===========  =============
-FQ × 2     fate, pipe p                unicast queues (128)     5 × 64       Q: FQ0 + FQ1
-EQ × 2     egress, pipe p (a queue's   the pipe's queues (80)   4 × 64       + EQ(pipe of
-           events come from its pipe)                                        q), or CQ +
-CQ         swept: both copy lanes      multicast queues (32)    5 × 64       EQ; P, error,
-SW         swept: port counters        6 × NPORT + 32 (128)     64           PFC: one lane
+FQ × 2     fate, pipe p                unicast queues (128)     5 × 64       Q: FQ0 + FQ1 +
+EQ × 2     egress, pipe p (a queue's   the pipe's queues (80)   4 × 64       EQ(pipe of q),
+           events come from its pipe)                                        or CQ + EQ;
+CQ         swept: both copy lanes      multicast queues (32)    5 × 64       P, error, PFC:
+SW         swept: port counters        6 × NPORT + 32 (128)     64           one lane
            (row k × NPORT + i),
            error counters
            (row 6 × NPORT + c)
@@ -570,7 +570,7 @@ cycle   what happens
 ======  ==============================================================================
 s       address decoded; rows, access kind, write value ({held high word, ``PWDATA``}) and
         a register's or log's value registered (nothing from ``PADDR`` reaches a RAM pin)
-t ≥ s+1 the operation takes the slot of every lane of the counter in one cycle, once all
+t > s   the operation takes the slot of every lane of the counter in one cycle, once all
         are ready (a swept lane always is; an event lane when its skid is empty): a read
         adds 0 (event lanes) or the row's accumulators (swept lanes); a write forces the
         field to the value (FQ/CQ lane of pipe 0, or EQ for ``Q_TX_*``) or to 0 (the
