@@ -534,15 +534,17 @@ module stf_sch
     o_wd_grant |-> !o_grant_valid && i_wd_can_issue && bank_room[i_wd_bank]);
   a_wd_grant_no_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wd_grant |-> (credit_take == '0));
-  // An enabled port dequeues only a queue whose buckets conformed at its choice
+  // An enabled port dequeues only a queue whose buckets conformed at its choice (storm
+  // picker dequeues are drains: no shapers)
   logic [PORTS_PER_PIPE-1:0][QA-1:0] shp_conform_d1;
   always_ff @(posedge i_clk) shp_conform_d1 <= shp_conform;
   a_deq_conform :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_deq_valid && port_en[deq_idx] |-> shp_conform_d1[deq_idx][choice_k_r[deq_idx]]);
+    deq_any && port_en[deq_idx] |-> shp_conform_d1[deq_idx][choice_k_r[deq_idx]]);
+  // Storm picker dequeues are not DWRR, and deq_idx and the choice do not describe them
   a_deficit_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_deq_valid && choice_dwrr_r[deq_idx] |->
+    deq_any && choice_dwrr_r[deq_idx] |->
       deficit_t'(choice_len_r[deq_idx]) <= def_tab[deq_idx][choice_k_r[deq_idx]]);
   // The charge lane reads the deficit at the pointer: a DWRR dequeue is of that queue
   a_deq_at_ptr :
