@@ -376,7 +376,9 @@ Free-cell manager (stf_fcm)
   wait while its candidates are low (3 or fewer of 4 next cycle) or a claim lost its slot
   in the last cycle, so a bank allocated every cycle keeps a candidate and its frees wait
   (up to 137 cycles in the unit test's one-bank storm, ``unit stf_fcm``). A return of a
-  pre-allocated cell goes ahead of the bank's claims.
+  pre-allocated cell goes ahead of the bank's claims. Steering counts such a bank 4 free
+  cells lower (banks without queued reads still first), so a pipe moves off it and its
+  candidates refill.
 * Audit: each bank sweeps its words in idle bitmap cycles; the popcount, with the changes
   made at M on words already counted, is compared with the bank's count of set bits; a
   mismatch is counted once. Words are cleared one a cycle after reset, inside the build;

@@ -71,6 +71,8 @@ module stf_fcm
   localparam int ALLOC_W = $clog2(NUM_PIPES + 1);
   localparam int CAND_DEPTH = 4;  // claimed candidates a bank holds
   localparam int SLOT_W = $clog2(FREE_PORTS);
+  localparam int KEPT_LAG = 4;  // steering: free cells a bank whose frees wait gives up
+  localparam int RANK_W = CNT_W + 1;
   localparam int BANK_CNT_W = ROW_W + 1;
   // Cells held here and counted allocated: pre-allocated, candidates, frees in S1 and M
   localparam int OWN_W = $clog2(2 * NUM_PIPES + CAND_DEPTH * NUM_BANKS + 2 * FREE_PORTS + 1);
@@ -156,6 +158,8 @@ module stf_fcm
   logic [NUM_BANKS-1:0] claim_wait_r;  // a claim lost its slot to a free: frees wait a cycle
   logic [NUM_BANKS-1:0] claim_low;
   logic [NUM_BANKS-1:0] claim_low_r;  // few candidates: frees wait
+  logic [NUM_BANKS-1:0] kept_nxt;  // frees of the bank wait next cycle
+  logic [NUM_BANKS-1:0][RANK_W-1:0] rank_cnt;
   logic [NUM_BANKS-1:0][CAND_DEPTH-1:0] held_cand_valid;
   logic [NUM_BANKS-1:0][CAND_DEPTH-1:0][ROW_W-1:0] held_cand_row;
   logic [NUM_BANKS-1:0] held_claim_valid;
@@ -422,13 +426,20 @@ module stf_fcm
     end
   end
 
-  // Rank for the next cycle: banks without queued reads first, then most free cells
+  // Rank for the next cycle: banks without queued reads first, then most free cells, with
+  // a bank whose frees wait counted KEPT_LAG cells lower (a bank allocated every cycle cannot
+  // refill its candidates, so its frees would wait as long as it stays first)
+  assign kept_nxt = claim_low | (claim_want & own_clr);
+
   always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rank_cnt[b] = RANK_W'(bank_free_cnt[b]) + (kept_nxt[b] ? '0 : RANK_W'(KEPT_LAG));
+    end
     for (int i = 0; i < NUM_BANKS; i++) begin
       for (int j = 0; j < NUM_BANKS; j++) begin
         if (i_rq_busy[i] != i_rq_busy[j]) better_nxt[i][j] = !i_rq_busy[i];
-        else if (bank_free_cnt[i] != bank_free_cnt[j]) begin
-          better_nxt[i][j] = bank_free_cnt[i] > bank_free_cnt[j];
+        else if (rank_cnt[i] != rank_cnt[j]) begin
+          better_nxt[i][j] = rank_cnt[i] > rank_cnt[j];
         end else better_nxt[i][j] = (i < j);
       end
     end
@@ -635,7 +646,7 @@ module stf_fcm
     // not yet cleared: those in M, and those in S1 that M finds set (n_m_ok, added to the
     // sum one cycle later)
     own_cnt = '0;
-    n_m_ok = '0;
+    n_m_ok  = '0;
     for (int k = 0; k < FREE_PORTS; k++) begin
       own_cnt = own_cnt + OWN_W'(m_ok[k]);
       n_m_ok  = n_m_ok + ADD_W'(m_ok[k]);
