@@ -25,6 +25,9 @@ Targets missed or not yet measured
 * 425 MHz margin: ``make synth BUILD=reduced`` meets the clock before placement only just
   (+20.8 ps after ``repair_design``, −94.4 ps as synthesized), short of the +150 ps aimed
   at for wires and the clock tree; worst paths ``stf_adm`` charge answer to ``stf_lnk``.
+  ``stf_fcm`` after its later steering change: +30.0 ps alone (``make synth-unit
+  UNIT=stf_fcm BUILD=reduced``, ``i_ing_free_valid`` to ``better_r``); the whole design
+  was not synthesized again after it.
 * 425 MHz, default build: not synthesized as a whole; ``stf_adm`` (not reworked) has not
   finished ``make synth`` within a session (over 40 min in ABC at 6.7 GB before), and the
   run after the reworks was stopped for time.
@@ -34,7 +37,7 @@ Targets missed or not yet measured
   ``stf_qm`` 231,997 (60 k), ``stf_adm`` 168,139 (80 k, not reworked), ``stf_mcr`` 115,884
   (50 k), ``stf_csr`` 105,290 (75 k), ``stf_buf`` 75,359 (55 k, not reworked), ``stf_ing``
   29,007 a pipe (25 k), ``stf_sch`` 29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met:
-  ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,347 (30 k). Whole reduced build 903,805
+  ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k). Whole reduced build 903,805
   (``make synth BUILD=reduced``) against 530,000.
 * Area, default build: measured for ``stf_mcr`` 133,971 (70 k), ``stf_csr`` 201,563
   (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); the other
