@@ -22,6 +22,10 @@ Failing tests
 Targets missed or not yet measured
 ----------------------------------
 
+* Throughput at 129 B (``unicast_129``, default): one port 24.98 Gb/s while backlogged (11
+  starved cycles, worst work gap 26), the other 15 at 25.00: ``stf_fcm`` frees that wait
+  for a bank's bitmap hold the reader's free FIFO, so reads pause (20 cycles of gap and
+  25.00 Gb/s on every port before the bitmap moved into RAM).
 * 425 MHz margin: ``make synth BUILD=reduced`` meets the clock before placement only just
   (+20.8 ps after ``repair_design``, −94.4 ps as synthesized), short of the +150 ps aimed
   at for wires and the clock tree; worst paths ``stf_adm`` charge answer to ``stf_lnk``.

@@ -24,12 +24,12 @@ clock, 425 MHz, ASAP7.
 
 | path | what |
 |---|---|
-| `rtl/` | `stf_top.sv`, `units/` (one folder of units), `common/` (package, RAM wrapper, SECDED, FIFO, arbiter), file lists `stf_<build>.f` |
-| `dv/` | top-level environment and tests (`tb/`, `env/`, `tests/`), unit testbenches (`unit/`), mutants (`mutants/`: draw, table, runner, eqy proofs) |
-| `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst` (unit contracts), `design_review.rst`, `known_issues.rst` |
+| `rtl/` | `stf_top.sv`, `units/` (the units), `common/` (package, RAM wrappers, SECDED, FIFO, arbiter), file lists `stf_<build>.f` |
+| `dv/` | top-level environment and tests (`tb/`, `env/`, `tests/`), unit testbenches (`unit/`), mutants (`mutants/`), coverage report (`coverage/`) |
+| `doc/` | `interface.rst` (ports and registers: the specification), `microarchitecture.rst` (unit contracts), `layout.rst`, `design_review.rst`, `known_issues.rst` |
 | `sw/stf_regs.h` | register header for software |
-| `syn/` | elaboration check (Yosys with slang); OpenROAD flow config, SDC, slow-corner timing and synthesis report (`make synth`); black-box stubs of the ASAP7 macros |
-| `formal/` | SymbiYosys harnesses of the free list and refcounts, run by `make formal` |
+| `syn/` | elaboration check; OpenROAD flow config, SDC, synthesis, timing and layout scripts and reports; black-box stubs of the ASAP7 macros |
+| `formal/` | SymbiYosys harnesses of the free list and the refcounts |
 | `lint/` | Verilator waivers, each with its reason |
 
 ## Builds
@@ -44,117 +44,124 @@ clock, 425 MHz, ASAP7.
 ## Set-up
 
 ```
-make sim TEST=unicast_all SEED=1     # the main simulation: default build, one test
-make lint test elab mutants          # the checks CI runs on every landing (.ci/run adds -j)
-make formal coverage                 # release checks, run before a release
+make sim TEST=unicast_all SEED=1     # one top-level test on the default build
+make lint test elab mutants formal   # the checks CI runs on every landing (.ci/run adds -j)
+make coverage                        # line, branch and cover-point coverage of the suite
+make soak N=20 [BUILD=reduced]       # fresh random seeds of the soak, printed
+make synth [BUILD=reduced]           # synthesis and slow-corner timing of the whole design
+make synth-unit UNIT=stf_qm BUILD=reduced [PIPE=0]   # one unit alone
+make pnr [BUILD=reduced] [BLOCK=stf_cng]             # layout, block by block (doc/layout.rst)
 ```
 
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, eqy and SymbiYosys with bitwuzla, Python 3, GNU make.
-`.ci/run` (`make -j8 lint test elab mutants`) on a clean clone took 32 min 42 s on this 8-core machine with a synthesis run (2 jobs) beside it (147 tests on four builds and the unit testbenches, 30 mutants); in that run `incast_line_rate` passed the 900 s wall-clock limit of a test and failed, so the limit of `make test` is now 1,800 s (known issues). Not re-run after that change.
-
-`make pnr` is to run the OpenROAD flow on ASAP7 at 4,096 cells (the reduced build); it is
-not in the Makefile yet (see the known issues).
-
-## Synthesis
-
-`make synth [BUILD=reduced] [SYN_JOBS=3]` synthesizes bottom-up with the synthesis step
-of the OpenROAD flow (OpenROAD-flow-scripts, `$FLOW_HOME`, Yosys with slang, ABC area
-script, `syn/config.mk`) on ASAP7: each unit alone (`stf_ing`, `stf_sch`, `stf_rd` once
-per pipe), then `stf_top` with the units as black boxes, then one netlist of the whole
-design (`syn/synth_units.py`). OpenROAD's timer (OpenSTA) times that netlist at the slow
-corner (`syn/sta.tcl`, `syn/constraints.sdc`: 2,353 ps, 30 % of the period for input and
-output delays) as synthesized and again after `repair_design` (buffering and sizing for
-slew, capacitance and fanout, no placement). `syn/synth_report.py` prints run time and
-peak memory per unit, standard cells and area per unit, macros by type, worst and total
-negative slack and the 20 worst paths; a missing or unparsed report fails it.
-`make synth-timing` re-times an existing netlist; `SYN_ONLY="stf_adm"` reruns the units
-named and reuses the other netlists. `make synth-unit UNIT=stf_csr [BUILD=reduced]
-[PIPE=n]` runs one unit alone through the same step and times it with `syn/sta.tcl`
-(`build/synth/<build>/unit/<unit>/report.txt`). RAMs over 4,096 bits are on fakeram macros
-(tilings in `doc/microarchitecture.rst`).
-
-Reduced build (4,096 cells, the `make pnr` build), `make synth BUILD=reduced` on the RTL
-before the `stf_csr` and `stf_adm` reworks below: 1,749,872 standard cells, 211,963 µm² of standard cells, 242 macros
-(255,375 µm²); the largest units `stf_qm` 470,581 cells (its 16 node write queues
-290,000), `stf_adm` 278,344, `stf_csr` 232,060, `stf_mcr` 224,090. Slow corner:
-**worst negative slack −798 ps** (as synthesized and after `repair_design`), total
-−1,368,889 ps, 6,148 failing endpoints: `stf_csr` statistics read (APB address to the
-mirror read, −798), `stf_adm` shared release sum (−540), `stf_qm` per-queue counters
-and flags (−343 … −116), `stf_csr` mirror RAM read enable (−199), `stf_lnk` (−16); every
-other unit meets 425 MHz. Run time 61 min 33 s for the flow synthesis (2 jobs; `stf_qm`
-44 min, peak 3.0 GB) and 11 min 33 s for the timing.
-`make synth BUILD=reduced` again after the `stf_csr` and `stf_adm` release-sum reworks
-(before the `stf_adm_pg` rework below): worst negative slack −343.7 ps (as synthesized
-and after `repair_design`), total −553,900 ps after repair; the 20 worst paths all run
-from `stf_qm`'s queue-cut picker to its per-queue counters and flags (`o_q_ready`,
-`ll_r`, `min_r`, `cells_r`, −343.7 … −310.9 ps); the flow synthesis took 49 min 54 s
-(2 jobs, the machine shared with a CI run). The failing-endpoint count and the per-unit
-report of that run were not read before this release.
-In detail, the `stf_csr` statistics read is reworked; `make synth-unit UNIT=stf_csr
-BUILD=reduced` times `stf_csr` alone at +671 ps worst slack, no failing endpoint (−798 ps
-on the RTL before it); the whole design is not re-run. Likewise the `stf_adm` release and
-per-PG sums: `make synth-unit UNIT=stf_adm BUILD=reduced` times `stf_adm` alone at
-+379.5 ps, no failing endpoint (known issues).
-
-Default build: `make synth` mapped every unit except `stf_adm` and `stf_qm` (1,787,831
-standard cells in those twelve unit runs; `stf_fcm` 48 min and 4.7 GB, `stf_mcr` 23 min);
-`stf_adm` and `stf_qm` did not finish within this release's time (`stf_adm` over 40 min
-in ABC at 6.7 GB), so the default build has no whole-design netlist, slack or total
-yet (known issues). A whole-design run without the bottom-up split stopped at 21 GB.
-
-Not run: placement, routing, clock tree, hold and the fast corner. The timing is before
-placement: ideal clock, no wire load, and the reset (one unbuffered net) is left out.
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, eqy and SymbiYosys with
+bitwuzla, OpenROAD-flow-scripts with ASAP7 (`$FLOW_HOME`), Python 3, GNU make.
 
 ## Features
 
 | feature | state |
 |---|---|
-| Two ingress pipes: skid FIFO, SOP admission, a cell per beat with its link word, EOP checks (error, runt, giant, malformed sideband and `tkeep`), rollback of cells and tallies | built, tested |
-| Free-cell manager: per-bank free lists behind prefetch caches, 2 allocations and 4 frees a cycle, bank steering, ownership bitmap, audit | built, unit testbench |
+| Two ingress pipes: skid FIFO, SOP admission, a cell per beat with its link word, EOP checks (error, runt, giant, malformed sideband and `tkeep`), rollback of cells and tallies from a RAM ring | built, tested |
+| Free-cell manager: per-bank free lists behind prefetch caches, 2 allocations and 4 frees a cycle, bank steering, ownership bitmap in a RAM per bank (read-modify-write), audit | built, unit testbench, formal (bounded) |
 | Cell buffer: single-port bank RAMs, per-bank read queues, bank schedule | built, tested |
-| SECDED on link, NEXT, INFO and free-list words; counts, first-error logs, error injector | built, tested (single-bit in every memory, double-bit link word) |
-| Buffer accounting: queue MIN (MIN-only frames stop at SHARED), shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools with the bucket fixed per frame, SHFREE with fixed lags from accounted cells (MIN space, pool overruns, leaked cells, reclaim backlog), one drop reason per frame | built, tested (pool limits, headroom with a store-and-forward peer, leaks) |
+| SECDED on link, NEXT, INFO and free-list words; counts, first-error logs, error injector | built, tested |
+| Buffer accounting: queue MIN, shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools, SHFREE from accounted cells with fixed lags, one drop reason per frame; reset pools that carry line-rate traffic in every build | built, tested |
 | PFC: XOFF/XON per port and lossless class, pause mask by the head frame's TC | built, tested |
-| Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes with forwarding | built, unit testbench |
-| Scheduler: strict priority over DWRR per port, port calendar, credits | built, tested |
-| Token-bucket shapers per queue and port: rate, burst, per-frame overhead, refresh wheel; eligibility and dequeue charge in the scheduler | built, unit testbench, top-level tests (`shaper_*` on default and mixed_b) |
-| Cell reader: chain walk, ROB per pipe, egress stream, drain reads for disabled ports; a frame cut by a disable ends on a kept credit | built, tested |
-| Multicast: replication two copies a cycle, suppression, refcounts, whole-packet release at a fixed lag after the last copy, 16-context reclaim walker | built, tested |
-| WRED and ECN: per-queue profiles (min, max, slope, WRED/ECN enable), one LFSR per evaluation point, lossless frames marked only | built, unit testbench; top-level WRED test pending |
-| PFC watchdog: storm timer per unicast queue on a prescaled tick, `WATCHDOG` drops at SOP, a drain context per pipe (no credit, no ROB slot, free cycles only), restore after the pause clears, entry and exit interrupts | built, tested against the model (`watchdog_storm`, `watchdog_restore`, `watchdog_zero_credit`, `watchdog_incast`; a port disable, `ENABLE` cleared, a map change and a queue cut in storm: `watchdog_port_disable`, `watchdog_enable_clear`, `watchdog_map_change`, `watchdog_cut`) and by directed tests (`wd_bringup`, `wd_bringup_rate`) |
-| Registers (APB4), 64-bit statistics in counter RAMs (per queue, per port, PFC transitions), PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested (unit testbenches of stf_csr and its statistics; every per-queue and per-port counter against the model at the end of every top-level test) |
+| Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes in one ring per enqueue source | built, unit testbench |
+| Scheduler: strict priority over DWRR per port (the queue at each port's pointer evaluated), port calendar, credits; token-bucket shapers per queue and port | built, tested |
+| Cell reader: chain walk, ROB per pipe in a two-port RAM, egress stream, drain reads for disabled ports; whole frames and re-enable at a port disable as specified | built, tested |
+| Multicast: replication two copies a cycle, suppression, refcounts with one update unit per lane, whole-packet release, 16-context reclaim walker | built, tested, formal (refcounts proved) |
+| WRED and ECN: eight shared profiles and a profile index per queue, one LFSR per evaluation point, lossless frames marked only | built, tested |
+| PFC watchdog: storm timer per unicast queue, `WATCHDOG` drops, drain without credits, restore after the pause clears | built, tested |
+| Registers (APB4), 64-bit statistics in counter RAMs with software preload and clear, PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
+| Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; no block laid out clean yet |
 
 ## Measured results
 
-Simulation figures, default build unless named. Each names the make target and test that
-measured it (`make test` runs them all; logs in `build/logs/`).
+Simulation, default build unless named; each figure is from the named test of `make test`
+on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready` high.
 
 | target | requirement | measured | by |
 |---|---|---|---|
-| throughput, 64 B, all 16 ports, permutation | line rate, no drop | every port 25.00 Gb/s while backlogged, 0 starved cycles, worst gap 17 cycles (bound 50), no lag, no drop; window 399.97 Gb/s | `make test`: `unicast_64` |
-| throughput, 129 B, permutation | line rate, no drop | every port 25.00 while backlogged, worst gap 20, no drop | `make test`: `unicast_129` |
-| throughput, 9,216 B, permutation | line rate, no drop | every port 25.00 while backlogged, worst gap 16, no drop | `make test`: `unicast_9216` |
-| throughput, uniform 64 … 9,216 B, permutation | line rate, no drop | every port 25.00 while backlogged, worst gap 18, no drop; window figure 24.74 is the sources' (lowest offers 24.70: burst slack lost waiting for the ingress bus) | `make test`: `unicast_all`, `perm_uniform` |
-| throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | every port 25.00 while backlogged except 24.99 on one port at 129 B (6 starved cycles, counted from 33 cycles of work in that run; the count now starts at the 40-cycle latency target, not re-run), worst gap 22 / 22 / 17 / 17 cycles (bound 50), lag never positive; no drop | `make test`: `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
-| throughput, all four builds | reported | every port 25.00 while backlogged in the permutation and mesh runs; mixed_a drops 9,216 B permutation frames DT_LIMIT at reset pools (known issues) | `make test`: `unicast_*`, `mesh_*` |
-| throughput, uniform, reduced build (8 ports) | reported | 199.92 Gb/s, lowest port 24.94 | `make test`: `unicast_all` (reduced) |
-| lossy TC of a port during a PFC watchdog drain of 480 cells on its TC 3 | line rate | 25.00 Gb/s during the drain (2,970 cycles) and after | `make test`: `wd_bringup_rate` |
-| latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 18 … 19 cycles | `make test`: `latency` |
-| pause bound | ≤ 50 counted cycles | worst 2 | `make test`: `pause_tc` |
-| bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts equal the model's, all cells free after the drain | met | `make test`: `bad_input` |
-| lossless incast 15-to-1, headroom ≤ 193 cells per port and class, no lossless drop | ≤ 193, no drop | MAC at 25 Gb/s, both lossless TCs, every source at full rate for at least 10 XOFF/XON cycles per PG (650,000 cycles, XOFF_TH 32): peak 105 cells (port 7, TC 3), HR_USED peak read 1,063 = model, no lossless drop (773 sent, 773 delivered), the lossy TC took 10,297 DT_LIMIT drops; port 25.00 Gb/s, worst gap 11 | `make test`: `incast_line_rate` |
-| lossless incast, 200 cells a source | ≤ 193, no drop | peak 64 cells (port 5, TC 3), HR_USED peak read 213 = model, no lossless drop (incast MAC drains at 3× line rate) | `make test`: `incast_lossless` |
-| headroom, one PG, store-and-forward peer: jumbo at XOFF, 850 cycles of 129 B frames, jumbo finished after the stop | ≤ 193, no drop | peak 156 cells, no drop | `make test`: `hr_two_jumbo` |
-| shaper rate, 100 Mb/s … 25 Gb/s buckets (unit testbench, 300,000-cycle window) | ≤ 0.1 % error above 100 Mb/s | refill credited within 0.0156 % of the rate asked (seeds 1, 2); every window bound of the interface specification held | `make test`: `unit stf_sch_shp` |
-| PFC watchdog storm: a lossless queue paused forever, traffic still arriving | entry as specified; drained; other TCs at line rate | entry cycle (from `o_irq`) equal to the model's; 44 frames drained (`DRAIN_WATCHDOG` as the model) in 2,259 cycles; the port's two lossy TCs 12.78 + 11.69 Gb/s during the drain | `make test`: `watchdog_storm` |
-| PFC watchdog under 15-to-1 incast, egress paused forever | no lossless drop before DETECT, headroom ≤ 193 | no drop before the entry, peak headroom 81 cells (default, seed 76), 60 (mixed_b, seed 77); only `WATCHDOG` drops after (48, 35), 64 and 21 frames drained; counters as the model after the restore; free plus in use checked during the drain (up to 2,370 and 781 cells held by it) | `make test`: `watchdog_incast` |
-| shaped queue rates, 1 / 5 / 12.5 Gb/s | within one frame plus the refresh bound | 0.993 / 5.037 / 12.56 Gb/s | `make test`: `shaper_queue_rate` |
-| shaped port, 10 Gb/s | as above | 10.017 Gb/s; SP queue served, DWRR shares within 98 bytes | `make test`: `shaper_port_rate`, `shaper_sp_dwrr` |
-| statistics at peak event rate: 64 B frames on 16 ports, 10 % bad, two-copy multicast | no counter event lost | every counter equal to the model's | `make test`: `counters_full_rate` |
-| coverage of rtl/, all top-level tests merged | 90 % lines and branches, every cover point hit | 99.7 % lines, 97.5 % branches, 37 of 37 cover points, measured before the WRED, watchdog, shaper and statistics RTL; not re-run since | `make coverage` |
-| mutants: 30 one-line RTL faults drawn across the eleven units, half in control logic | each killed by a test, or proved equivalent, at most two waived | 27 killed (each by its one test), 1 proved equivalent by eqy (`m03`), 2 waived as timing only within the stated bounds (`m12`, `m15`; known issues) | `make mutants` |
-| formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction); free list bounded at depths 22 … 26 (see the known issues); last run before this release's RTL changes, not re-run since | `make formal` |
-| 425 MHz, ASAP7 | no negative slack | not met: reduced build −343.7 ps worst, total −553,900 ps (after the `stf_csr` and `stf_adm` release-sum reworks, before the `stf_adm_pg` one; before placement), worst paths in `stf_qm`'s per-queue counters; −798 ps before those reworks (see Synthesis); default build not timed as a whole (`stf_adm`, `stf_qm` not mapped yet) | `make synth BUILD=reduced`, `make synth` |
+| throughput, permutation of all 16 ports, 64 / 129 / 9,216 B / uniform 64 … 9,216 B | line rate, no drop | 25.00 Gb/s on every port while backlogged, except 24.98 on one port at 129 B (11 starved cycles); worst work gap 24 / 26 / 21 / 19 cycles (proposed bound 50); no drop | `unicast_64`, `unicast_129`, `unicast_9216`, `unicast_all`, `perm_uniform` |
+| throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | 25.00 Gb/s on every port while backlogged; worst gap 21 / 19 / 19 / 16; no drop | `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
+| throughput, other builds | reported | reduced uniform 200.00 Gb/s (8 ports); mixed_a 9,216 B permutation 400.00 Gb/s from the reset configuration | `unicast_*`, `mesh_*` on reduced, mixed_a, mixed_b |
+| latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 17 … 20 cycles | `latency` |
+| pause bound | ≤ 50 counted cycles | worst 2 | `pause_tc` |
+| bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts as the model, all cells free after the drain | met | `bad_input`, `mesh_bad` |
+| lossless incast 15-to-1, MAC at 25 Gb/s, peer stops 850 cycles after XOFF | no lossless drop, headroom ≤ 193 cells per port and class, lossy classes take the drops | 10 or more XOFF/XON cycles per PG (650,000 cycles, XOFF_TH 32): peak 93 cells (port 12, TC 4); 805 lossless frames sent, 805 delivered; the lossy TC took 10,517 `DT_LIMIT` drops; HR_USED peak 1,223 = model | `incast_line_rate` |
+| headroom, store-and-forward peer: a jumbo at XOFF, 850 cycles of 129 B frames, a jumbo finished after the stop | ≤ 193 cells, no drop | peak 156 cells = model, no drop | `hr_two_jumbo` |
+| PFC watchdog storm, a lossless queue paused forever | entry as specified, drained, other TCs served | entry cycle equal to the model's; 41 frames drained in 2,277 cycles; the port's lossy TCs 12.96 + 11.58 Gb/s meanwhile | `watchdog_storm` |
+| PFC watchdog under 15-to-1 incast | no lossless drop before the entry | storm entry and exit at the model's cycles; only `WATCHDOG` drops after the entry; pools as the model after the drain | `watchdog_incast` |
+| lossy TC during a watchdog drain of 480 cells | line rate | 25.00 Gb/s during and after the drain | `wd_bringup_rate` |
+| shaper refill, 100 Mb/s … 25 Gb/s buckets (unit testbench) | ≤ 0.1 % error above 100 Mb/s | within 0.0320 % of the rate asked (seeds 1, 2), every window bound held | `unit stf_sch_shp` |
+| shaped queues 1 / 5 / 12.5 Gb/s; shaped port 10 Gb/s | within a frame plus the refresh bound | 0.907 / 5.028 / 12.566 Gb/s (each within its bound); 9.975 Gb/s; SP/DWRR shares within 184 bytes | `shaper_queue_rate`, `shaper_port_rate`, `shaper_sp_dwrr` |
+| statistics at peak event rate (64 B on 16 ports, 10 % bad, two-copy multicast) | no event lost | every counter equal to the model's | `counters_full_rate` |
+| 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
+| mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
+| formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction, depth 8); free-list properties bounded (depth 18, three at 16) | `make formal` |
+| coverage: 90 % of lines and branches, every cover point | met | not run on this tree | `make coverage` |
+| soak, fresh seeds | clean | normal binaries: default 13 of 13, reduced 19 of 20, mixed_a 19 of 20, mixed_b 20 of 20; failing seeds listed | `make soak` |
+
+`.ci/run` (`make -j8 lint test elab mutants formal`) on a clean clone: @CI_TIME@.
+
+## Synthesis and timing
+
+`make synth [BUILD=reduced]` synthesizes bottom-up with the OpenROAD flow's synthesis step
+(Yosys with slang, `syn/config.mk`, ASAP7): each unit alone, then `stf_top` with the units
+as black boxes, then one netlist; OpenSTA times it at the slow corner (`syn/sta.tcl`,
+`syn/constraints.sdc`: 2,353 ps, 30 % of the period for input and output delays) as
+synthesized and after `repair_design` (no placement). `make synth-unit UNIT=… [PIPE=n]`
+runs one unit alone the same way. RAMs over 4,096 bits (and a few smaller ones) are on
+ASAP7 fakeram and fakeregfile macros (tilings in `doc/microarchitecture.rst`).
+
+Reduced build, `make synth BUILD=reduced` on this tree before the last `stf_fcm` steering change: 22 min 0 s (2 jobs), peak
+3.0 GB (`stf_qm`).
+
+| unit | standard cells | budget | before the area rework |
+|---|---|---|---|
+| `stf_qm` | 231,997 | 60,000 | 470,581 |
+| `stf_adm` | 178,576 | 80,000 | 168,139 |
+| `stf_mcr` | 118,210 | 50,000 | 224,090 |
+| `stf_csr` | 105,384 | 75,000 | 226,790 |
+| `stf_buf` | 75,359 | 55,000 | 75,359 |
+| `stf_ing` (a pipe) | 29,008 | 25,000 | 37,488 |
+| `stf_sch` (a pipe) | 29,408 / 28,563 | 20,000 | 38,981 / 38,285 |
+| `stf_fcm` | 21,347 ¹ | 30,000 | 97,349 |
+| `stf_cng` | 18,109 | 15,000 | 35,014 |
+| `stf_rd` (a pipe) | 13,075 / 13,170 | 20,000 | 83,799 / 83,780 |
+| `stf_lnk` | 12,591 | — | 17,254 |
+| **total** | **903,805** | **530,000** | **1,634,397** |
+
+182 macros (310,845 µm²; 242 before). Slow corner: worst slack −94.4 ps as synthesized,
+**+20.8 ps after `repair_design`, no failing endpoint** (−343.7 ps and 5,070 failing
+endpoints before the rework); the worst paths run from `stf_adm`'s charge answer into
+`stf_lnk`'s link row. Before placement: ideal clock, no wire load, reset left out.
+¹ After the steering change, `make synth-unit UNIT=stf_fcm BUILD=reduced`: 21,868 cells,
+worst slack +30.0 ps alone (an input-port path with the SDC's input delay).
+
+Default build: not synthesized as a whole on this tree (the run was stopped for time;
+`stf_adm` is not reworked). `make synth-unit` in the default build: `stf_mcr` 133,971,
+`stf_csr` 201,563 (budgets 70,000 and 100,000).
+
+## Layout
+
+`make pnr [BUILD=reduced] [BLOCK=…]` lays out the reduced build (4,096 cells) block by block
+with the stock OpenROAD flow from one config (`syn/config.mk`, `STF_BLOCK`) and one SDC, a
+block being one unit as `make synth` synthesizes it; `make pnr-report` prints the table
+(`doc/layout.rst`). No block has a clean result yet:
+
+| block | date | sources | result |
+|---|---|---|---|
+| `stf_cng` | 2026-12-20 | RTL tree 7747058fc574 (before the WRED rework), config 979113987a22 | through global route: 0 overflow, WC setup +27.4 ps, hold +95.1 / +42.6 ps (WC / BC); detailed route out of its 7 GB memory cap at 20 % of the first pass: fails |
+| `stf_lnk` | 2026-12-20 | RTL tree 7747058fc574 (68 macros, before the tiling rework) | macro and pin placement only (`PNR_STAGE=pins`) |
+
+## Release status
+
+Release 1.0 is not declared. Of the release checks, `make lint`, `make test`, `make elab`,
+`make mutants` and `make formal` pass in CI on this tree; still open: `make coverage` (not
+run on this tree), `make synth` of the default build (not run to the end), the area
+budgets, timing margin, `make pnr` (no block routed clean) and the gate-level checks
+(`doc/known_issues.rst`).
 
 ## Known issues
 
