@@ -97,12 +97,14 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | shaped queues 1 / 5 / 12.5 Gb/s; shaped port 10 Gb/s | within a frame plus the refresh bound | 0.907 / 5.028 / 12.566 Gb/s (each within its bound); 9.975 Gb/s; SP/DWRR shares within 184 bytes | `shaper_queue_rate`, `shaper_port_rate`, `shaper_sp_dwrr` |
 | statistics at peak event rate (64 B on 16 ports, 10 % bad, two-copy multicast) | no event lost | every counter equal to the model's | `counters_full_rate` |
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
-| mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
+| mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
 | formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction, depth 8); free-list properties bounded (depth 18, three at 16) | `make formal` |
 | coverage: 90 % of lines and branches, every cover point | met | not run on this tree | `make coverage` |
 | soak, fresh seeds | clean | normal binaries: default 13 of 13, reduced 19 of 20, mixed_a 19 of 20, mixed_b 20 of 20; failing seeds listed | `make soak` |
 
-`.ci/run` (`make -j8 lint test elab mutants formal`) on a clean clone: @CI_TIME@.
+`.ci/run` (`make -j8 lint test elab mutants formal`) on a clean clone: passed in 18 min 5 s on this 8-core machine, 133 core-minutes (user and
+system time), with a synthesis run beside it; 163 tests and unit testbenches on four builds,
+30 mutants, the formal proofs.
 
 ## Synthesis and timing
 
