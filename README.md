@@ -103,7 +103,7 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | soak, fresh seeds | clean | normal binaries: default 13 of 13, reduced 19 of 20, mixed_a 19 of 20, mixed_b 20 of 20; failing seeds listed | `make soak` |
 
 `.ci/run` (`make -j8 lint test elab mutants formal`) on a clean clone: passed in 18 min 5 s on this 8-core machine, 133 core-minutes (user and
-system time), with a synthesis run beside it; 163 tests and unit testbenches on four builds,
+system time), a one-unit synthesis beside it for part of the run; 163 tests and unit testbenches on four builds,
 30 mutants, the formal proofs.
 
 ## Synthesis and timing
