@@ -33,7 +33,7 @@ Targets missed or not yet measured
   UNIT=stf_fcm BUILD=reduced``, ``i_ing_free_valid`` to ``better_r``); the whole design
   was not synthesized again after it.
 * 425 MHz, default build: not synthesized as a whole; ``stf_adm`` (not reworked) has not
-  finished ``make synth`` within a session (over 40 min in ABC at 6.7 GB before), and the
+  finished ``make synth`` in any run so far (over 40 min in ABC at 6.7 GB before), and the
   run after the reworks was stopped for time.
 * Timing is before placement (``make synth``): no wire load, no clock tree, no hold check,
   fast corner not reported for the whole design.
