@@ -567,3 +567,45 @@ is the directed test of the design.
        SHFREE 2,304; the other builds unchanged (interface specification, "Reset
        defaults").
      - ``unicast_9216`` and ``env_model`` on mixed_a.
+   * - 59
+     - stf_csr watermarks updated at the rise events (unicast charge, accepted copy,
+       HEADROOM charge) instead of a compare of every entry every cycle: each event lane
+       needs a mux of the counter and of the watermark over all rows, two 13- to 15-bit
+       muxes a row for two lanes against the one compare they remove.
+     - medium
+     - Kept the compare per entry; the lane form measured 110,981 cells for stf_csr
+       against 105,384 (``make synth-unit UNIT=stf_csr BUILD=reduced``). A RAM per lane
+       needs a second read port (register reads under a charge every cycle); not built.
+     - ``make synth-unit UNIT=stf_csr BUILD=reduced`` (both forms).
+   * - 60
+     - LOSSLESS_TC written in the first access cycle (one wait state for its rule): a
+       permitted write that sets TC 5 lossless with XOFF_TH[5] = 0 sets
+       ``o_pfc_xoff`` from a + 1 (a: the cycle with ``PREADY``), where the Lags said
+       a + 2; SOPs see the new value a cycle earlier against ``PREADY`` too.
+     - medium
+     - Lags and Configuration rules state it: ``LOSSLESS_TC`` sets or clears
+       ``o_pfc_xoff`` from a + 1; frames whose first beat is accepted in the first
+       access cycle f or later use the new value. The model applies the write at the
+       end of f.
+     - ``reg_write_lag`` (LOSSLESS_TC at a + 1, the others at a + 2);
+       ``lossless_tc_window``.
+   * - 61
+     - The refusal window was stated by the SOP request cycle, which is not seen at the
+       ports: a model cannot tell from the ports whether a write in cycle f is refused.
+     - low
+     - Stated by the first beat: refused while a lossless frame's first beat was
+       accepted in f − 6 … f − 1 (skid FIFO empty at its arrival, as for the other lags).
+       The model marks lossless SOPs by its request cycle (first beat + 1).
+     - ``lossless_tc_window`` (every d = f − request in −2 … 7 reached, PSLVERR from the
+       model); ``unit stf_csr`` (a request in each cycle from 3 after to 7 before the
+       decision, both pipes, lossless and lossy TC).
+   * - 62
+     - A lossless frame whose SOP request samples ``LOSSLESS_TC``/``TC_QMAP`` in the 6
+       cycles before its first cell is in ``LL_USED``/``HR_USED`` (request + 4 decision,
+       + 2 counter registers): a write in that window found both 0, was taken, and a
+       TC's next frame went to a third lossless queue of the port.
+     - serious
+     - The rule also refuses while a lossless SOP request is in the write's first access
+       cycle or the 5 before (a shift of one bit a cycle, the requests of the decision
+       cycle seen); the write is done at the end of that cycle.
+     - ``lossless_tc_window`` (default, reduced); ``unit stf_csr``.

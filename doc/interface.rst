@@ -400,8 +400,9 @@ whenever ``tready`` has been high.
   cycle stays in HR.
 * A pool or threshold write whose access phase (``PREADY`` high) is cycle ``a``: ``LL_POOL``
   and ``HR_POOL`` are in SHFREE (the register and SOP decisions) from cycle ``a + 2``;
-  ``XOFF_TH``, ``XON_TH``, ``LL_FLOOR``, ``LL_POOL`` and ``LOSSLESS_TC`` set or clear
-  ``o_pfc_xoff`` from cycle ``a + 2``; ``HR_LIMIT``, ``HR_POOL`` (HEADROOM test) and
+  ``XOFF_TH``, ``XON_TH``, ``LL_FLOOR`` and ``LL_POOL`` set or clear ``o_pfc_xoff`` from
+  cycle ``a + 2``, ``LOSSLESS_TC`` from ``a + 1`` (written in the cycle before ``PREADY``,
+  Configuration rules); ``HR_LIMIT``, ``HR_POOL`` (HEADROOM test) and
   ``ALPHA_MC`` apply to SOP decisions that sample (``t + 2``) in cycle ``a`` or later,
   ``QCFG`` alpha to those that sample in ``a + 1`` or later.
 * A QMIN write: a lowered QMIN applies at once to the MIN bucket and the SOP test; a
@@ -887,8 +888,8 @@ Reading
   without an event on each event lane of the queue (unicast: the frame fates of both
   pipes and the transmits and drains of the queue's pipe; multicast: those transmits and
   drains). At line rate such cycles come every few cycles. Every other read and write has
-  no wait state, except counter writes (Writing). Counter updates never wait for an
-  access.
+  no wait state, except counter writes (Writing) and ``LOSSLESS_TC`` and ``TC_QMAP``
+  writes (one, Configuration rules). Counter updates never wait for an access.
 * The value read is the counter at one cycle between the setup phase and ``PREADY``.
 * Counters clear in the cycles after reset, inside the free-list build; ``o_init_done``
   rises only when both are done, and reads before that return 0.
@@ -960,7 +961,14 @@ Configuration rules
   per port. A write that would leave more than two bits set (after the ``PSTRB`` merge)
   is refused (``PSLVERR``, old value kept).
   A write to ``LOSSLESS_TC`` or ``TC_QMAP`` that changes the queue of a lossless TC, or
-  the lossless set, is refused while ``LL_USED`` or ``HR_USED`` is not 0.
+  the lossless set, is refused while ``LL_USED`` or ``HR_USED`` is not 0, and while a
+  lossless frame is on its way to them: with ``f`` the write's first access cycle, a
+  frame of a lossless TC whose first beat was accepted in cycles ``f − 6`` … ``f − 1``
+  (its first cell is in ``LL_USED``/``HR_USED`` 7 cycles after that beat). This holds
+  when the skid FIFO is empty at the beat's arrival, as the lags do (Lags).
+* ``LOSSLESS_TC`` and ``TC_QMAP`` writes have one wait state: the rule is taken, and the
+  write done, in the first access cycle ``f``; ``PREADY`` and ``PSLVERR`` come in
+  ``f + 1``. Frames whose first beat is accepted in ``f`` or later use the new value.
 * ``MIN_RSV``: ``QMIN[q]`` resets to 0 for a unicast queue that the reset ``TC_QMAP`` feeds
   only from TCs of the reset ``LOSSLESS_TC`` (their cells never use MIN), 8 for the others.
 
@@ -1017,7 +1025,8 @@ registers. Pool, threshold and depth fields are ``log2(NC) + 1`` bits wide in ea
 bits above read 0 and are not stored, as are ``TC_QMAP`` bits above ``log2(QPP)``. Alpha
 values below −6 act as −6. ``DROP[r]`` exists for r = 0 … 13. ``PREADY`` is high in the
 first cycle of the access phase, except for statistics reads and counter writes (4 or more
-wait states, Statistics, Reading): a master waits on ``PREADY``, not a fixed count.
+wait states, Statistics, Reading) and ``LOSSLESS_TC`` and ``TC_QMAP`` writes (one,
+Configuration rules): a master waits on ``PREADY``, not a fixed count.
 ``PSLVERR`` is set for an address outside the map and for a refused write (Statistics,
 configuration rules). The counters at 0x3000 … 0x33FF are the low words of 64-bit
 counters (Statistics). ``W1C``: write 1 to clear.

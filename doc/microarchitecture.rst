@@ -492,8 +492,13 @@ counted in ``stf_csr_stats``.
   registers the access in stf_csr_stats, which takes a slot of the counter's lanes at the
   first cycle they are ready and ends 3 cycles later (``PREADY`` in the 5th access cycle
   at the earliest).
-  A refused write (``LOSSLESS_TC``, ``TC_QMAP``) is decided in the setup phase from the
-  write data and ``LL_USED``/``HR_USED``.
+  ``LOSSLESS_TC`` and ``TC_QMAP`` writes take one wait state: their rule is taken in the
+  first access cycle a from the write data, ``LL_USED``/``HR_USED`` and the SOP requests
+  (``adm_req``) of cycles a − 5 … a whose TC is lossless (a shift of one bit a cycle), and
+  the write is done at the end of a. stf_adm takes both registers in a request's first
+  cycle, and its first cell is in ``LL_USED``/``HR_USED`` from request + 6 (decision at
+  + 4, charge the same cycle, counters registered twice), so no lossless SOP is between
+  the old and the new mapping unseen.
 * ``o_init_done`` = free lists built and counter RAMs cleared (a row a cycle, 128 cycles
   in the default build).
 
@@ -592,6 +597,14 @@ of a port's queues (drains); copy lanes can be busy for as long as replication i
 saturated, which is why the multicast queues are swept. So an event lane's skid that
 fills at an operation drains within a few cycles at line rate; a second ``Q_CNT`` access
 waits for that.
+
+Watermarks: every entry compares its counter with its watermark each cycle and loads the
+counter on a rise or a register write. An update at the rise events instead (a unicast
+charge, an accepted copy, a HEADROOM charge: the only events that raise U and HR) needs
+per event lane a mux of the counter and one of the watermark over all rows, two muxes a
+row for two lanes against one compare; it measured 110,981 cells for stf_csr against
+105,384 (``make synth-unit UNIT=stf_csr BUILD=reduced``), so the compare stays. A RAM per
+lane would need a second read port for register reads under a charge every cycle.
 
 Files: ``stf_csr_stats`` (event lanes, register decode and access path, watermarks),
 ``stf_csr_ctr`` (one lane's RAM and read-modify-write), ``stf_csr_cq``, ``stf_csr_sweep``,

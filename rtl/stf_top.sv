@@ -620,6 +620,8 @@ module stf_top
     .i_pg_hr        (pg_hr),
     .i_pfc_xoff     (o_pfc_xoff),
     .i_pfc_pause    (i_pfc_pause),
+    .i_adm_req_valid(adm_req_valid),
+    .i_adm_req      (adm_req),
     .o_ureq         (csr_ureq),
     .i_ursp         (csr_ursp)
   );

@@ -146,11 +146,13 @@ interface stf_apb_if (
   end
 
   // Wait states only in statistics accesses (reads of 0x3000 ... 0x33FF, reads and counter
-  // writes of 0x6000 ... 0xFFFF); their number is not fixed (the driver waits on PREADY)
+  // writes of 0x6000 ... 0xFFFF; their number is not fixed, the driver waits on PREADY)
+  // and one in LOSSLESS_TC and TC_QMAP writes (Configuration rules)
   a_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && penable && !pready |->
-      paddr >= 16'h6000 || (!pwrite && paddr >= 16'h3000 && paddr < 16'h3400))
+      paddr >= 16'h6000 || (!pwrite && paddr >= 16'h3000 && paddr < 16'h3400) ||
+      (pwrite && (paddr[15:2] == 14'h0007 || paddr[15:2] == 14'h0008) && $past(!penable)))
   else begin
     $display("ASSERT %m: PREADY low in an access phase outside the statistics");
     assert_errors++;

@@ -339,7 +339,8 @@ class stf_env;
 
   task csr_write(int addr, bit [31:0] data, bit [3:0] strb = 4'hF);
     bit [31:0] rdata;
-    bit err, ok, refuse;
+    bit err, ok, refuse, ll_reg;
+    int decided;
     if (stf_status::dev_run) begin
       model.reg_write(addr, data, strb);
       return;
@@ -348,11 +349,25 @@ class stf_env;
     while (apb_busy) @(negedge sys.clk);
     apb_want--;
     apb_busy = 1;
-    refuse = model.write_would_refuse(addr, data, strb);
+    // LOSSLESS_TC and TC_QMAP: the rule is taken in the first access cycle (the setup
+    // phase is the cycle after the next negative edge) and the model decides in that cycle
+    ll_reg = (addr & 'hFFFC) inside {'h001C, 'h0020};
+    if (ll_reg) begin
+      @(negedge sys.clk);
+      decided = model.ll_wr_decided;
+      model.ll_write_at(addr, data, strb, sys.cycle + 3);
+    end else begin
+      refuse = model.write_would_refuse(addr, data, strb);
+    end
     apb.transfer(1, 16'(addr), data, strb, rdata, err, ok);
     apb_busy = 0;
     apb_last = sys.cycle;
     if (!ok) stf_status::fail($sformatf("APB write 0x%04h: no PREADY", addr));
+    if (ll_reg) begin
+      if (model.ll_wr_decided != decided + 1)
+        stf_status::fail($sformatf("write 0x%04h: the model did not take it in its cycle", addr));
+      refuse = model.ll_wr_refused;
+    end
     if (refuse != err && (addr & 'hFFFC) inside {'h001C, 'h0020})
       stf_status::soft_error($sformatf(
                              "write 0x%08h to 0x%04h: PSLVERR %0d, LOSSLESS_TC rule says %0d (model LL_USED %0d HR_USED %0d)",
@@ -364,7 +379,7 @@ class stf_env;
                              model.hr_used
                              ));
     last_write_err = err;
-    model.reg_write(addr, data, strb);
+    if (!ll_reg) model.reg_write(addr, data, strb);
     if (addr == 'h0200 || (addr > 'h0200 && addr < 'h0200 + 4 * NUM_PORTS)) begin
       foreach (credit_view[i])
       if (credit_view[i] > model.credit_init[i]) credit_view[i] = model.credit_init[i];

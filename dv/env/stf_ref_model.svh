@@ -68,6 +68,23 @@ class stf_ref_model;
   bit xoff[NUM_PORTS][NUM_TC];
   longint xoff_changed[NUM_PORTS][NUM_TC];
   int shfree_hist[HIST];
+  // LOSSLESS_TC rule state (write_refused): lossless SOP requests and LL_USED/HR_USED by
+  // cycle, and the LOSSLESS_TC/TC_QMAP writes waiting for their decision cycle
+  localparam int LL_HIST = 8;
+  localparam int LL_REQ_WINDOW = 6;
+  bit ll_req_hist[LL_HIST];  // a lossless SOP request in the cycle
+  bit ll_busy_hist[LL_HIST];  // LL_USED or HR_USED not 0 after the cycle
+  typedef struct {
+    int addr;
+    bit [31:0] data;
+    bit [3:0] strb;
+    longint at;  // the write's first access cycle
+  } ll_wr_t;
+  ll_wr_t ll_wr_q[$];
+  bit ll_wr_refused;  // the answer of the last write decided
+  int ll_wr_decided;
+  longint ll_wr_last_at;  // its cycle
+  longint sop_last_at;  // request cycle of the last SOP
   int mc_packets;  // multicast packets admitted, not yet released
   bit dirty;
   bit cfg_dirty;
@@ -888,6 +905,8 @@ class stf_ref_model;
     f.sop_admit = 0;
     f.reason = DR_NONE;
     f.lossless = lossless_tc[tc];
+    if (f.lossless) ll_req_hist[ll_slot(adm_cycle)] = 1;
+    sop_last_at = adm_cycle;
     f.mc = (nbits >= 2);
     f.queue = -1;
     rx_frames[src]++;
@@ -1299,6 +1318,7 @@ class stf_ref_model;
   function void step(longint a);
     adm_cycle = a;
     dirty = 0;
+    ll_req_hist[ll_slot(a)] = 0;
     wd_step(a);
     // A charge's bucket sees the counters at the start of its cycle (not the cycle's
     // releases), and a release takes HEADROOM as it stood then (not the cycle's charges).
@@ -1354,6 +1374,15 @@ class stf_ref_model;
     replicate();
     shfree_hist[a%HIST] = shfree();
     stat_sample();
+    ll_busy_hist[ll_slot(a)] = (ll_used != 0 || hr_used != 0);
+    while (ll_wr_q.size() > 0 && ll_wr_q[0].at <= a) begin
+      ll_wr_t w = ll_wr_q.pop_front();
+      int refused_before = refused_writes;
+      reg_write(w.addr, w.data, w.strb);
+      ll_wr_refused = refused_writes != refused_before;
+      ll_wr_last_at = w.at;
+      ll_wr_decided++;
+    end
     wd.evaluate(a, q, port_en, wd_pause);
     if (tracing())
       $display("MT %0d end: SHFREE %0d SHARED %0d MC_USED %0d", a, shfree_hist[a%HIST], shared_used,
@@ -1572,7 +1601,27 @@ class stf_ref_model;
   endfunction
 
   // LOSSLESS_TC rule: more than two lossless TCs, or a change of the lossless set or of a
-  // lossless TC's queue while LL_USED or HR_USED is not 0, is refused (PSLVERR)
+  // lossless TC's queue while LL_USED or HR_USED is not 0 or a lossless SOP is on its way,
+  // is refused (PSLVERR). Taken in the write's first access cycle: LL_USED and HR_USED as
+  // they stand then (the counters two cycles before), and the SOP requests of that cycle
+  // and the LL_REQ_WINDOW - 1 before (their first cell is not in LL_USED yet).
+
+  // A LOSSLESS_TC or TC_QMAP write whose first access cycle is at: decided and applied
+  // at the end of that cycle's step
+  function void ll_write_at(int addr, bit [31:0] data, bit [3:0] strb, longint at);
+    ll_wr_q.push_back('{addr: addr, data: data, strb: strb, at: at});
+  endfunction
+
+  function int ll_slot(longint a);
+    return int'(((a % LL_HIST) + LL_HIST) % LL_HIST);
+  endfunction
+
+  function bit ll_window_busy();
+    if (ll_busy_hist[ll_slot(adm_cycle - 2)]) return 1;
+    for (int i = 0; i < LL_REQ_WINDOW; i++) if (ll_req_hist[ll_slot(adm_cycle - i)]) return 1;
+    return 0;
+  endfunction
+
   function bit write_refused(int addr, bit [31:0] merged);
     bit [NUM_TC-1:0] set_new = lossless_tc;
     bit moved = 0;
@@ -1588,7 +1637,7 @@ class stf_ref_model;
       for (int k = 0; k < NUM_TC; k++)
       if (lossless_tc[k] && ((merged >> (3 * k)) & ((1 << QPP_W) - 1)) != tc_qmap[k]) moved = 1;
     end
-    if (moved && (ll_used != 0 || hr_used != 0)) begin
+    if (moved && ll_window_busy()) begin
       refused_writes++;
       return 1;
     end
@@ -1625,6 +1674,9 @@ class stf_ref_model;
     stat_pending.delete();
     stat_pending_ecn.delete();
     refused_writes = 0;
+    ll_req_hist = '{default: 0};
+    ll_busy_hist = '{default: 0};
+    ll_wr_q.delete();
   endfunction
 
   // ===================================================================== shapers

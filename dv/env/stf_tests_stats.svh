@@ -19,6 +19,7 @@ class stf_tests_stats extends stf_test_base;
       "hr_watermark": hr_watermark();
       "audit_known_leak": audit_known_leak();
       "lossless_tc_limit": lossless_tc_limit();
+      "lossless_tc_window": lossless_tc_window();
       "reg_write_lag": reg_write_lag();
       default: found = 0;
     endcase
@@ -398,6 +399,61 @@ class stf_tests_stats extends stf_test_base;
     env.final_checks();
   endtask
 
+  // LOSSLESS_TC rule around one lossless SOP: a write that takes TC 3 out of the set, its
+  // first access cycle d cycles after the SOP request of a TC 3 frame (the write started
+  // from LEAD_MIN to LEAD_MAX cycles after the send, one frame in flight at a time, so the
+  // model's last SOP is this frame's). PSLVERR as the model's rule says;
+  // d in 0 ... 5 is the window before LL_USED holds the frame's first cell, so those must
+  // be refused, and every d in -2 ... 7 must be reached.
+  localparam int LEAD_MIN = -12;
+  localparam int LEAD_MAX = 12;
+
+  task lossless_tc_window();
+    int src = 1, dst = 2;
+    int hits[int];
+    bit [31:0] v;
+    bit err;
+    for (int lead = LEAD_MIN; lead <= LEAD_MAX; lead++) begin
+      stf_frame f = env.new_frame(src, 3, port_map_t'(1) << dst, 512);
+      longint d;
+      int decided = env.model.ll_wr_decided;
+      longint sop_before = env.model.sop_last_at;
+      fork
+        begin
+          if (lead < 0) env.wait_cycles(-lead);
+          env.send(f, src);
+        end
+        begin
+          if (lead > 0) env.wait_cycles(lead);
+          env.csr_write('h001C, 32'h10);
+        end
+      join
+      for (int c = 0; c < 200 && env.model.sop_last_at == sop_before; c++) env.wait_cycles(1);
+      if (env.model.sop_last_at == sop_before || env.model.ll_wr_decided != decided + 1) begin
+        stf_status::fail($sformatf("lead %0d: SOP or write not taken by the model", lead));
+        continue;
+      end
+      d = env.model.ll_wr_last_at - env.model.sop_last_at;
+      $display("lossless_tc_window: lead %0d, write %0d cycles after the SOP request: PSLVERR %0d",
+               lead, d, env.last_write_err);
+      if (d >= -2 && d <= 7) hits[int'(d)]++;
+      if (env.last_write_err != env.model.ll_wr_refused)
+        stf_status::fail($sformatf("d = %0d: PSLVERR %0d, the model's rule says %0d", d,
+                                   env.last_write_err, env.model.ll_wr_refused));
+      if (d >= 0 && d <= 5 && !env.model.ll_wr_refused)
+        stf_status::fail($sformatf("d = %0d: the model takes a change in the SOP window", d));
+      if (d < 0 && env.model.ll_wr_refused)
+        stf_status::fail($sformatf("d = %0d: the model refuses a change before the SOP", d));
+      run_traffic();
+      env.wait_cycles(20);
+      if (!env.last_write_err) expect_write('h001C, 32'h18, 4'hF, 0, 32'h18, "set restored, idle");
+      else env.check_reg('h001C, 32'h18, "refused write kept", 32'hFF);
+    end
+    for (int d = -2; d <= 7; d++)
+    if (!hits.exists(d)) stf_status::fail($sformatf("no write %0d cycles after the SOP request", d));
+    env.final_checks();
+  endtask
+
   task expect_write(int addr, bit [31:0] data, bit [3:0] strb, bit want_err, bit [31:0] want,
                     string what);
     bit [31:0] mask, rst;
@@ -410,8 +466,8 @@ class stf_tests_stats extends stf_test_base;
   endtask
 
   // Write lag (Lags, pool or threshold write with access phase a): o_pfc_xoff follows
-  // XOFF_TH, XON_TH, LL_FLOOR, LL_POOL and LOSSLESS_TC from cycle a + 2, i.e. the value
-  // the block shows before edge a + 2 (stamp a + 2 in the test bench's convention);
+  // XOFF_TH, XON_TH, LL_FLOOR and LL_POOL from cycle a + 2 (LOSSLESS_TC from a + 1), i.e.
+  // the value the block shows before edge a + 2 (stamp a + 2 in the test bench's convention);
   // SHFREE read right after an LL_POOL or HR_POOL write (setup a + 2) has the new pool.
   // The SOP-decision side of the lag is not tested here. PG (1, 3) holds one 10-cell
   // frame: below XON_TH and XOFF_TH of every build.
@@ -453,10 +509,11 @@ class stf_tests_stats extends stf_test_base;
   endtask
 
   // One write, then o_pfc_xoff[port][tc] watched each cycle: its value must change to want
-  // first at stamp a + 2
+  // first at stamp a + 2 (a + 1 for LOSSLESS_TC, written in the cycle before PREADY)
   task lag_write(int addr, bit [31:0] data, int port, int tc, bit want, string what);
     longint a;
     longint first = -1;
+    int spec = (addr == 'h001C) ? 1 : 2;
     bit old_level = env.port_vif.pfc_xoff[port][tc];
     env.csr_write(addr, data);
     a = env.sys.cycle;  // the access phase's edge (the driver returns at the next negedge)
@@ -471,16 +528,17 @@ class stf_tests_stats extends stf_test_base;
       $display("LAG %s: o_pfc_xoff[%0d][%0d] stays %0d", what, port, tc, want);
       return;
     end
-    $display("LAG %s: o_pfc_xoff[%0d][%0d] %0d at stamp %0d, access phase %0d (lag %0d, spec 2)",
-             what, port, tc, want, first, a, first - a);
-    if (first < 0 || first - a != 2)
+    $display("LAG %s: o_pfc_xoff[%0d][%0d] %0d at stamp %0d, access phase %0d (lag %0d, spec %0d)",
+             what, port, tc, want, first, a, first - a, spec);
+    if (first < 0 || first - a != spec)
       stf_status::soft_error($sformatf(
-                             "%s: o_pfc_xoff[%0d][%0d] to %0d at a + %0d, spec a + 2",
+                             "%s: o_pfc_xoff[%0d][%0d] to %0d at a + %0d, spec a + %0d",
                              what,
                              port,
                              tc,
                              want,
-                             first - a
+                             first - a,
+                             spec
                              ));
   endtask
 

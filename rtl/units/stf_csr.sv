@@ -39,6 +39,9 @@ module stf_csr
     input  cnt_t        [      NUM_PG-1:0] i_pg_hr,
     input  logic        [   NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_xoff,
     input  logic        [   NUM_PORTS-1:0][NUM_TC-1:0] i_pfc_pause,
+    // SOP requests, for the LOSSLESS_TC rule
+    input  logic        [   NUM_PIPES-1:0]             i_adm_req_valid,
+    input  adm_req_t    [   NUM_PIPES-1:0]             i_adm_req,
     // Register windows kept by units (stf_cng, stf_sch per pipe)
     output csr_req_t                       o_ureq,
     input  csr_rsp_t    [   CSR_UNITS-1:0] i_ursp
@@ -125,6 +128,7 @@ module stf_csr
   localparam int CAL_W = $clog2(CAL_SLOTS);
   localparam int LL_TC_MAX = QM_LL_SLOTS;  // lossless TCs stf_qm can account per port
   localparam int STATS_MIN_WAIT = 4;  // wait states of a statistics read, at least
+  localparam int LL_VIS_LAG = ADM_WAIT + 2;  // SOP request to the LL_USED/HR_USED with its cell
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -181,9 +185,14 @@ module stf_csr
   logic      [                31:0]                              stats_rdata;
   logic                                                          stats_clear_done;
   stat_irq_t                                                     stats_irq;
-  logic                                                          dec_refuse;
+  logic                                                          dec_ll_reg;
+  logic                                                          ll_pend_r;
+  logic                                                          ll_is_tc_r;
+  logic                                                          ll_refuse;
+  logic                                                          ll_req_now;
+  logic      [        LL_VIS_LAG-2:0]                            ll_req_hist_r;
   logic                                                          ll_busy;
-  logic      [                31:0]                              wr_image;
+  logic      [                31:0]                              ll_image;
   wd_evt_t                                                       wd_evt_r;
 
   logic      [           IRQ_W-1:0]                              irq_set;
@@ -349,21 +358,42 @@ module stf_csr
 
   // Writes the design cannot account are refused (PSLVERR, old value kept): stf_qm tracks
   // LL_TC_MAX lossless queues per port, and a lossless queue must not move while it holds
-  // cells (interface specification, "Statistics", configuration rules).
-  assign ll_busy = (i_adm_status.ll_used != '0) || (i_adm_status.hr_used != '0);
+  // cells or while a lossless SOP is on its way to them (interface specification,
+  // "Statistics", configuration rules). stf_adm takes LOSSLESS_TC and TC_QMAP in the SOP
+  // request cycle, and LL_USED/HR_USED hold the frame's first cell LL_VIS_LAG cycles later,
+  // so the rule is taken in the first access cycle (that cycle's requests seen) and the
+  // write done at its end; PREADY and PSLVERR follow in the next cycle.
+  assign dec_ll_reg = setup && i_pwrite && (dec_wsel == W_LOSSLESS_TC || dec_wsel == W_TC_QMAP);
+
   always_comb begin
-    dec_refuse = 1'b0;
-    wr_image = '0;
-    if (setup && i_pwrite && dec_wsel == W_LOSSLESS_TC) begin
-      wr_image = merge(32'(lossless_tc_r), i_pwdata, i_pstrb);
-      dec_refuse = ($countones(wr_image[NUM_TC-1:0]) > LL_TC_MAX) ||
-          (ll_busy && wr_image[NUM_TC-1:0] != lossless_tc_r);
+    ll_req_now = 1'b0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (i_adm_req_valid[p] && lossless_tc_r[i_adm_req[p].tc]) ll_req_now = 1'b1;
     end
-    if (setup && i_pwrite && dec_wsel == W_TC_QMAP) begin
-      wr_image = merge(tc_qmap_image(tc_qmap_r), i_pwdata, i_pstrb);
+    ll_busy = (i_adm_status.ll_used != '0) || (i_adm_status.hr_used != '0) || ll_req_now ||
+        (ll_req_hist_r != '0);
+    ll_refuse = 1'b0;
+    if (ll_is_tc_r) begin
+      ll_image = merge(32'(lossless_tc_r), i_pwdata, i_pstrb);
+      ll_refuse = ($countones(ll_image[NUM_TC-1:0]) > LL_TC_MAX) ||
+          (ll_busy && ll_image[NUM_TC-1:0] != lossless_tc_r);
+    end else begin
+      ll_image = merge(tc_qmap_image(tc_qmap_r), i_pwdata, i_pstrb);
       for (int k = 0; k < NUM_TC; k++) begin
-        if (ll_busy && lossless_tc_r[k] && wr_image[3*k+:QPP_W] != tc_qmap_r[k]) dec_refuse = 1'b1;
+        if (ll_busy && lossless_tc_r[k] && ll_image[3*k+:QPP_W] != tc_qmap_r[k]) ll_refuse = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ll_pend_r <= 1'b0;
+      ll_is_tc_r <= 1'b0;
+      ll_req_hist_r <= '0;
+    end else begin
+      ll_pend_r <= dec_ll_reg;
+      if (setup) ll_is_tc_r <= (dec_wsel == W_LOSSLESS_TC);
+      ll_req_hist_r <= {ll_req_hist_r[LL_VIS_LAG-3:0], ll_req_now};
     end
   end
 
@@ -401,12 +431,12 @@ module stf_csr
       addr_r <= '0;
     end else begin
       // High in the first access cycle, or when a statistics access is done
-      pready_r <= (setup && !stats_wait) || stats_rd_done;
-      pslverr_r <= setup && ((!dec_hit && !unit_hit && !dec_rsv && !stats_hit) ||
-                             (unit_hit && i_pwrite && unit_err) || dec_refuse);
+      pready_r <= (setup && !stats_wait && !dec_ll_reg) || stats_rd_done || ll_pend_r;
+      pslverr_r <= (setup && ((!dec_hit && !unit_hit && !dec_rsv && !stats_hit) ||
+                              (unit_hit && i_pwrite && unit_err))) || (ll_pend_r && ll_refuse);
       if (setup) begin
         prdata_r <= i_pwrite ? '0 : (dec_rdata | unit_rdata);
-        wsel_r   <= (i_pwrite && !dec_refuse) ? dec_wsel : W_NONE;
+        wsel_r   <= (i_pwrite && !dec_ll_reg) ? dec_wsel : W_NONE;
         addr_r   <= addr;
       end else if (stats_rd_done) begin
         prdata_r <= stats_rdata;
@@ -450,17 +480,15 @@ module stf_csr
       inj_arm_r  <= 1'b0;
     end else begin
       inj_arm_r <= wr_en && (wsel_r == W_INJ_CTRL) && i_pstrb[3] && i_pwdata[31];
+      if (ll_pend_r && !ll_refuse) begin
+        if (ll_is_tc_r) lossless_tc_r <= NUM_TC'(ll_image);
+        else for (int k = 0; k < NUM_TC; k++) tc_qmap_r[k] <= ll_image[3*k+:QPP_W];
+      end
       if (wr_en) begin
         unique case (wsel_r)
           W_CTRL: ig_en_r <= NUM_PIPES'(merge(32'(ig_en_r), i_pwdata, i_pstrb));
           W_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(32'(irq_enable_r), i_pwdata, i_pstrb));
           W_PORT_EN: port_en_r <= NUM_PORTS'(merge(32'(port_en_r), i_pwdata, i_pstrb));
-          W_LOSSLESS_TC: lossless_tc_r <= NUM_TC'(merge(32'(lossless_tc_r), i_pwdata, i_pstrb));
-          W_TC_QMAP: begin
-            logic [31:0] image;
-            image = merge(tc_qmap_image(tc_qmap_r), i_pwdata, i_pstrb);
-            for (int k = 0; k < NUM_TC; k++) tc_qmap_r[k] <= image[3*k+:QPP_W];
-          end
           W_TC_MCQMAP: tc_mcqmap_r <= NUM_TC'(merge(32'(tc_mcqmap_r), i_pwdata, i_pstrb));
           W_ALPHA_MC: alpha_mc_r <= ALPHA_W'(merge(32'(alpha_mc_r), i_pwdata, i_pstrb));
           W_HR_LIMIT: hr_limit_r <= HR_LIMIT_W'(merge(32'(hr_limit_r), i_pwdata, i_pstrb));
@@ -639,10 +667,16 @@ module stf_csr
   ));
   a_apb_setup_to_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> i_psel && i_penable);
-  // Wait states only for statistics accesses, STATS_MIN_WAIT or more; reads always wait
+  // Wait states only for statistics accesses, STATS_MIN_WAIT or more, and one for the
+  // LOSSLESS_TC and TC_QMAP writes; reads always wait
   a_wait_only_stats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup && !stats_wait |=> o_pready);
+    setup && !stats_wait && !dec_ll_reg |=> o_pready);
+  a_ll_one_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec_ll_reg |=> !o_pready ##1 o_pready);
+  a_ll_not_stats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_ll_reg |-> !stats_wait);
   a_stats_read_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup && stats_hit && !i_pwrite |-> stats_wait);
@@ -654,7 +688,11 @@ module stf_csr
     stats_rd_done |=> o_pready);
   a_refused_write_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup && dec_refuse |=> ##1 $stable(lossless_tc_r) && $stable(tc_qmap_r));
+    ll_pend_r && ll_refuse |=> $stable(lossless_tc_r) && $stable(tc_qmap_r));
+  // LOSSLESS_TC and TC_QMAP change only by a write the rule took
+  a_ll_moves_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ($changed(lossless_tc_r) || $changed(tc_qmap_r)) |-> $past(ll_pend_r && !ll_refuse));
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
   a_inj_arm_pulse :

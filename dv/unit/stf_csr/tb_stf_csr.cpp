@@ -45,6 +45,10 @@ constexpr int FCM_DBL_FREE = FCM_DBL_ALLOC + BANK_W + 1;
 constexpr int ECC_W = 8 + NODE_W;      // {corr[4], uncorr[4], addr}
 constexpr int MIN_WAITS = STF_STATS_MIN_WAIT;
 constexpr int MAX_WAITS = 64;  // no events here: a statistics access takes its first slot
+// adm_req_t {src, tc[3], bitmap}
+constexpr int ADM_REQ_W = PORT_W + 3 + STF_NUM_PORTS;
+constexpr int ADM_REQ_TC = STF_NUM_PORTS;
+constexpr int LL_WINDOW = 6;  // LOSSLESS_TC rule: SOP requests in the decision cycle and 5 before
 constexpr int CFG_INJ_MASK = 0;        // cfg_t ends {inj_arm, inj_mem[3], inj_mask[8]}
 constexpr int CFG_INJ_MEM = 8;
 constexpr int CFG_INJ_ARM = 11;
@@ -106,6 +110,8 @@ void clear_events() {
   dut->i_inj_done = 0;
   dut->i_wd_evt = 0;
   clear(dut->i_q_cut);
+  dut->i_adm_req_valid = 0;
+  clear(dut->i_adm_req);
 }
 
 void tick() {
@@ -144,7 +150,10 @@ Apb apb(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xF) {
   }
   if (!dut->o_pready) fail("PREADY low after the wait states", addr, 1, 0);
   bool stats = (addr & 0xFFFCu) >= 0x6000u || ((addr & 0xFFFCu) >= 0x3000u && (addr & 0xFFFCu) < 0x3400u);
-  if (write && waits > 0 && !ctr_low(addr & 0xFFFCu)) fail("wait state on a write", addr, 0, waits);
+  // LOSSLESS_TC and TC_QMAP writes: one wait state (their rule is taken in that cycle)
+  bool ll_reg = (addr & 0xFFFCu) == STF_LOSSLESS_TC || (addr & 0xFFFCu) == STF_TC_QMAP;
+  if (write && ll_reg && waits != 1) fail("LOSSLESS_TC/TC_QMAP write wait states", addr, 1, waits);
+  if (write && !ll_reg && waits > 0 && !ctr_low(addr & 0xFFFCu)) fail("wait state on a write", addr, 0, waits);
   if (!write && stats && !dut->o_pslverr && waits < MIN_WAITS) {
     fail("statistics read wait states", addr, MIN_WAITS, waits);
   }
@@ -370,6 +379,84 @@ void settle() {
   for (int i = 0; i < 6; i++) tick();
 }
 
+// A lossless SOP request (TC lossless) d cycles before the write's first access cycle (d < 0:
+// after it) on pipe p: a change of the lossless set is refused for 0 <= d < LL_WINDOW; a
+// lossy TC's request never refuses it
+void ll_write_with_request(int d, int p, int tc, uint32_t value, bool& err, int& waits) {
+  auto request = [&](int at, int now) {
+    if (at != now) return;
+    dut->i_adm_req_valid = 1u << p;
+    set_bits(dut->i_adm_req, p * ADM_REQ_W + ADM_REQ_TC, 3, tc);
+    dut->eval();
+  };
+  const int decide = 0;  // cycle numbers relative to the first access cycle
+  int now = -LL_WINDOW - 2;
+  for (; now < -1; now++) {
+    request(decide - d, now);
+    tick();
+  }
+  dut->i_psel = 1;  // setup phase, cycle -1
+  dut->i_penable = 0;
+  dut->i_pwrite = 1;
+  dut->i_paddr = STF_LOSSLESS_TC;
+  dut->i_pwdata = value;
+  dut->i_pstrb = 0xF;
+  request(decide - d, now);
+  dut->eval();
+  tick();
+  now++;
+  dut->i_penable = 1;
+  request(decide - d, now);
+  dut->eval();
+  waits = 0;
+  while (!dut->o_pready && waits <= MAX_WAITS) {
+    tick();
+    now++;
+    waits++;
+    request(decide - d, now);
+    dut->eval();
+  }
+  err = dut->o_pslverr != 0;
+  tick();
+  now++;
+  dut->i_psel = 0;
+  dut->i_penable = 0;
+  dut->eval();
+  for (; now < LL_WINDOW + 2; now++) {
+    request(decide - d, now);
+    tick();
+  }
+}
+
+void test_lossless_window() {
+  Reg* ll = find(STF_LOSSLESS_TC);
+  for (int p = 0; p < 2; p++) {
+    for (int d = -3; d <= LL_WINDOW + 1; d++) {
+      for (int lossy = 0; lossy < 2; lossy++) {
+        bool err;
+        int waits;
+        uint32_t before = ll->cur;
+        uint32_t value = before ^ 0x10u;  // TC 4 in or out of the set
+        int tc = lossy ? 0 : 3;  // TC 3 lossless in both sets
+        bool expect_err = !lossy && d >= 0 && d < LL_WINDOW;
+        ll_write_with_request(d, p, tc, value, err, waits);
+        if (waits != 1) fail("LOSSLESS_TC write wait states", STF_LOSSLESS_TC, 1, waits);
+        if (err != expect_err) {
+          fail("LOSSLESS_TC PSLVERR, request d cycles before the decision: d=" + std::to_string(d) +
+                   " pipe " + std::to_string(p) + (lossy ? " lossy" : " lossless"),
+               STF_LOSSLESS_TC, expect_err, err);
+        }
+        if (!err) ll->cur = value & ll->mask;
+        check_reg(*ll, "window");
+        if (ll->cur != 0x18u) {
+          wr(STF_LOSSLESS_TC, 0x18u);
+          ll->cur = 0x18u;
+        }
+      }
+    }
+  }
+}
+
 // LOSSLESS_TC: more than two bits refused; while lossless cells are held, a change of the
 // lossless set or of a lossless TC's queue is refused (PSLVERR, old value kept)
 void test_lossless() {
@@ -411,6 +498,7 @@ void test_lossless() {
   set_bits(dut->i_adm_status, 5 * CNT_W, CNT_W, 0);
   settle();
   check_reg(*qmap, "restored");
+  test_lossless_window();
 }
 
 // Every word address: mapped ones answer without PSLVERR with their value, reserved ones
@@ -621,6 +709,7 @@ void test_status() {
   expect("FREE_CELLS", STF_FREE_CELLS, free_cells);
   for (int q = 0; q < STF_NUM_QUEUES; q++) {
     expect(idx("QDEPTH", q).c_str(), STF_QDEPTH(q), (q * 37u + 5u) & cmask);
+    expect(idx("QDEPTH_WM", q).c_str(), STF_QDEPTH_WM(q), (q * 37u + 5u) & cmask);
   }
   expect("STATUS", STF_STATUS, STF_STATUS_INIT_DONE);
   if (!dut->o_init_done) fail("o_init_done", STF_STATUS, 1, 0);

@@ -531,6 +531,7 @@ module tb_stf_csr_stats;
     longint at;
     int pg = HOT_PORT * NUM_TC + 3;
     int qq = 9;
+    int qm = NUM_UC_QUEUES + 5;  // a copy queue
     for (int g = 0; g < NUM_PG; g++) hr_max[g] = 0;
     for (int q = 0; q < NUM_QUEUES; q++) q_max[q] = 0;
     for (int step = 0; step < 400; step++) begin
@@ -538,8 +539,10 @@ module tb_stf_csr_stats;
       pg_hr[pg] = cnt_t'(urange(0, 300));
       pg_p[pg] = cnt_t'(urange(0, 3000));
       qdepth[qq] = cnt_t'(urange(0, 5000));
+      qdepth[qm] = cnt_t'(urange(0, 5000));
       if (int'(pg_hr[pg]) > hr_max[pg]) hr_max[pg] = pg_hr[pg];
       if (int'(qdepth[qq]) > q_max[qq]) q_max[qq] = qdepth[qq];
+      if (int'(qdepth[qm]) > q_max[qm]) q_max[qm] = qdepth[qm];
     end
     // Inputs held while they are read back
     reg_read(16'(32'h9820 + 32'h40 * HOT_PORT + 4 * 3), got, m, at);
@@ -549,6 +552,8 @@ module tb_stf_csr_stats;
     if (got != {16'(pg_hr[pg]), 16'(pg_p[pg])}) fail($sformatf("PG_CELLS 0x%08x", got));
     reg_read(16'(32'h9C00 + 4 * qq), got, m, at);
     if (got != 32'(q_max[qq])) fail($sformatf("QDEPTH_WM 0x%08x, max %0d", got, q_max[qq]));
+    reg_read(16'(32'h9C00 + 4 * qm), got, m, at);
+    if (got != 32'(q_max[qm])) fail($sformatf("QDEPTH_WM[%0d] 0x%08x, max %0d", qm, got, q_max[qm]));
     // A write restarts each at the current value
     pg_hr[pg] = cnt_t'(5);
     qdepth[qq] = cnt_t'(7);
@@ -725,6 +730,9 @@ module tb_stf_csr_stats;
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
     clear_model();
+    qdepth = '0;  // stf_adm's counters reset with the block
+    pg_hr = '0;
+    pg_p = '0;
     rst_n = 1'b1;
     pfc_xoff = '0;
     pfc_pause = '0;
@@ -732,6 +740,17 @@ module tb_stf_csr_stats;
     pause_prev = '0;
     while (!clear_done) @(negedge clk);
     check_all("after reset");
+    begin
+      logic [31:0] got;
+      bit m;
+      longint at;
+      reg_read(16'(32'h9C00 + 4 * 9), got, m, at);
+      if (got != 0) fail($sformatf("QDEPTH_WM after reset 0x%08x", got));
+      reg_read(16'(32'h9C00 + 4 * (NUM_UC_QUEUES + 5)), got, m, at);
+      if (got != 0) fail($sformatf("QDEPTH_WM of a copy queue after reset 0x%08x", got));
+      reg_read(16'(32'h9820 + 32'h40 * HOT_PORT + 4 * 3), got, m, at);
+      if (got[15:0] != 0) fail($sformatf("PG_HR_WM after reset 0x%08x", got));
+    end
 
     $display("%0d live reads checked", reads_checked);
     if (errors == 0) $display("TEST PASS tb_stf_csr_stats");
