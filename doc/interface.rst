@@ -128,6 +128,11 @@ Egress AXI4-Stream
   possibly after w (read loop and reorder buffer: about 25 cycles with ``tready`` high,
   later under back-pressure). The next frame being sent, if any, is cut (``err`` on its
   last sent beat, ``DRAIN_DISABLED``); the others drain whole.
+* A ``PORT_EN`` write (access phase in cycle w, set or clear) is seen by the SOP decision
+  of a frame whose first beat is accepted at w or later, and by replication from the pair
+  selected at w + 1 (copy tests at w + 2; for the k-th pair of a job, z + 8 + k ≥ w + 1
+  with no stall or job ahead). A copy of an earlier pair to a port just disabled is
+  enqueued and then drained; one to a port just enabled is suppressed (``SUP_DIS``).
 * Setting the bit again before the drain ends: a frame the drain has taken drains to its
   end; the port's other frames are sent normally, in queue order (as at a storm exit).
   Software that needs the port empty waits for ``QDEPTH`` 0 of its queues first.
@@ -233,7 +238,7 @@ port is suppressed (``SUP_SRC``, ``SUP_DIS``); a copy whose queue check fails is
 check is: C[q] < alpha[q] × free copy nodes, C[q] <
 alpha[q] × free packet entries, and U[q] < alpha[q] × SHFREE, with C[q] the copies queued
 in q (a copy holds its node until its last egress beat; a packet holds its entry from
-replication until its release).
+replication until its reclaim walk starts; the cycles each test sees: Lags, copy tests).
 
 Accounting contract
 -------------------
@@ -368,6 +373,25 @@ decision sees:
                     or fewer than 2 packet entries are free and not promised to such jobs
   ================  ==========================================================================
 
+  Copy tests of a pair tested at c (its k-th pair at z + 9 + k with no stall or job
+  ahead); both copies of a pair see the same counts:
+
+  ===================  =========================================================================
+  count                what the tests at c see
+  ===================  =========================================================================
+  free copy nodes      a node taken by each copy that passed the tests of a pair tested at
+  and C[q]             c − 2 or before (not the pair tested at c − 1, not the pair's other copy);
+                       a copy refused by its U[q] or WRED check (pair tested at c') holds its
+                       node and its C[q] until c' + 2, free from c' + 3; a sent copy's node and
+                       C[q] back when its last egress beat was at c − 4 or before
+  free packet          taken at job start s, seen from s + 1 (a job's pairs see their own entry
+  entries              taken); back when the packet's reclaim walk starts: at the earliest,
+                       last copy's last egress beat at c − 10 or before, or, for a packet with
+                       no copy enqueued, its last pair tested at c − 8 or before; later while
+                       released packets wait for the walker (one walk starts a cycle, when 2
+                       of its 16 contexts are idle and no job start writes that table bank)
+  ===================  =========================================================================
+
   Replication stalls, and no pair is selected, while 5 pairs are between selection and their
   copies' hand-off to the queue manager (its write queue holding copies back), while the
   copy-node map's posted writes are at their mark (every build but reduced), or while fewer
@@ -375,7 +399,16 @@ decision sees:
   waits for a free packet entry in the table bank it writes. None of these is
   seen at the ports, so the figures above time replication only when none occurs (as
   ``MC_NOCOPY_LAG`` does).
-* The reclaim walker frees a released packet's cells afterwards (RECLAIM above).
+* The reclaim walker frees a released packet's cells afterwards (RECLAIM above). A
+  packet's release raises RECLAIM by its cells in the cycle its SHARED_USED release
+  reaches SHFREE (SOP decision at t: last copy's last beat at t − 7 or before), so SHFREE
+  gains min(cells, max(0, RECLAIM_ALLOW − RECLAIM)) then, RECLAIM as before the release;
+  the rest comes back one cell per walker free. SHFREE sampled in cycle s takes RECLAIM as
+  it stands in s − 2 (the register's value at t for a SOP decision with first beat at t,
+  at c − 1 for the U[q] check of a pair tested at c); a walker free lowers RECLAIM 2
+  cycles after it reaches the free-cell manager, so SHFREE 4. A walk starts 3 cycles after
+  the release at the earliest; its frees are not seen at the ports. A leak report lowers
+  RECLAIM as LEAKED takes its cells, which SHFREE sees 2 cycles before RECLAIM's drop.
 * A disabled port's drain reads each queued frame's cells along its chain, one read in
   flight per frame (about 6 cycles a cell, like the watchdog drain; no credits), and
   releases a drained frame's whole charge (U, P, HR, LL_USED or SHARED) when its last cell
@@ -961,6 +994,8 @@ Configuration rules
   is refused (``PSLVERR``, old value kept).
   A write to ``LOSSLESS_TC`` or ``TC_QMAP`` that changes the queue of a lossless TC, or
   the lossless set, is refused while ``LL_USED`` or ``HR_USED`` is not 0.
+* ``PORT_EN``: any write, at any time; SOP decisions and replication see it as Egress
+  says (a copy already past its pair's selection keeps its fate).
 * ``MIN_RSV``: ``QMIN[q]`` resets to 0 for a unicast queue that the reset ``TC_QMAP`` feeds
   only from TCs of the reset ``LOSSLESS_TC`` (their cells never use MIN), 8 for the others.
 
