@@ -393,9 +393,8 @@ decision sees:
   ===================  =========================================================================
 
   Replication stalls, and no pair is selected, while 5 pairs are between selection and their
-  copies' hand-off to the queue manager (its write queue holding copies back), while the
-  copy-node map's posted writes are at their mark (every build but reduced), or while fewer
-  copy nodes are free than this pair and the one before it may take; a job start also
+  copies' hand-off to the queue manager (its write queue holding copies back), or while
+  fewer copy nodes are free than this pair and the one before it may take; a job start also
   waits for a free packet entry in the table bank it writes. None of these is
   seen at the ports, so the figures above time replication only when none occurs (as
   ``MC_NOCOPY_LAG`` does).

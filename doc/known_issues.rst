@@ -38,17 +38,15 @@ Targets missed or not yet measured
 * Timing is before placement (``make synth``): no wire load, no clock tree, no hold check,
   fast corner not reported for the whole design.
 * Area, reduced build (``make synth-unit … BUILD=reduced``, budgets of the area plan):
-  ``stf_qm`` 231,997 (60 k), ``stf_adm`` 168,139 (80 k, not reworked), ``stf_mcr`` 115,884
-  (50 k), ``stf_csr`` 105,290 (75 k), ``stf_buf`` 75,359 (55 k, not reworked), ``stf_ing``
+  ``stf_qm`` 231,997 (60 k), ``stf_adm`` 168,139 (80 k, not reworked), ``stf_csr`` 105,290 (75 k), ``stf_buf`` 75,359 (55 k, not reworked), ``stf_ing``
   29,007 a pipe (25 k), ``stf_sch`` 29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met:
-  ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k). Whole reduced build 903,805
+  ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k), ``stf_mcr`` 31,110 (50 k). Whole reduced build 903,805
   (``make synth BUILD=reduced``) against 530,000.
-* Area, default build: measured for ``stf_mcr`` 133,971 (70 k), ``stf_csr`` 201,563
+* Area, default build: measured for ``stf_mcr`` 36,226 (70 k, met), ``stf_csr`` 201,563
   (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); the other
   units not synthesized in the default build since their rework.
 * Remaining area by structure: ``stf_qm`` per-queue counts and ``stf_qm_llsum`` in flops
-  with adders per entry (151 k) and the write rings' node-id compares (73 k); ``stf_mcr``
-  refcounts in flops (50 k) and the copy-node map (38 k); ``stf_csr`` configuration
+  with adders per entry (151 k) and the write rings' node-id compares (73 k); ``stf_csr`` configuration
   registers and access path; ``stf_ing`` skid FIFO (12.5 k); ``stf_sch`` token counters
   in flops (20.8 k); ``stf_cng`` watchdog timer per unicast queue (10.6 k).
 * Layout (``make pnr``): no block is laid out clean yet. ``stf_cng`` reached global route
@@ -73,13 +71,14 @@ Verification limits
   release from ``QDEPTH`` reads, so ``o_pfc_xoff`` of a PG with held cells is checked
   between two bounds, and admission during a drain is predicted up to the poll lag (the
   decisions the lag could turn are counted on each test's ``DRAIN`` line).
-* Multicast: copy-node and packet-entry visibility lags, replication stalls, reset during
-  replication and ``PORT_EN`` writes against copy tests are not stated cycle-exact, so the
-  soak keeps multicast thresholds at alpha ≥ 2, and ``mc_overload`` seeds are chosen away
-  from the edges.
-* Reclaim backlog above ``RECLAIM_ALLOW``: SHFREE is not predicted (the specification's
-  excess rule is not modelled), so jumbo multicast storms on the small builds are not
-  checked.
+* Multicast: the copy-node and packet-entry visibility lags and ``PORT_EN`` writes against
+  copy tests are stated (interface, Lags and Egress) but not modelled yet; replication
+  stalls and reset during replication are not stated cycle-exact; so the soak keeps
+  multicast thresholds at alpha ≥ 2, and ``mc_overload`` seeds are chosen away from the
+  edges.
+* Reclaim backlog above ``RECLAIM_ALLOW``: the excess rule is stated (interface, Lags) but
+  not modelled, so SHFREE is not predicted there and jumbo multicast storms on the small
+  builds are not checked.
 * Watchdog: the model drains a stormed queue at entry; XOFF and SHFREE during the drain
   are checked against bounds, and storm entry is exact only while the queue is not being
   served when its pause rises.

@@ -399,21 +399,36 @@ Multicast (stf_mcr)
   it. Completions read the packet's release from a release table (one 1R1W
   ``stf_ram_tp`` copy per completion lane, both written at job start) in the cycle of
   their refcount read.
-* ``stf_mcr_rc`` counts: ``MC_PKTS`` × ``MC_RC_W`` in flops, one update unit per lane in
-  two stages. Read: each completion lane reads its packet's count (two 1,024:1 reads);
-  lane 0 reads none, since its packet is the one in replication: its count is 0 at the
-  job's first pair (the entry was released at zero) and afterwards in a replication
-  register that every lane's write to that packet refreshes. Merge: the base is the read
-  value, or the merge stage's write of the cycle before when the packet matches (the read
-  missed it: a one-cycle bypass of up to three writes); each lane adds the deltas of every
-  lane on its packet, so same-packet lanes compute one value, and a zero goes to the last
-  of them. Write-back is decoded: each entry takes the value of the lane naming it.
-* ``stf_mcr_map``, copy node to multicast queue: written at S3 by the passing copies (two
-  a cycle), read the cycle after each completion (two a cycle), never the same node in one
-  cycle. Within the 4,096-bit flop line (reduced: 1,024 × 4) it is one plain array with
-  decoded writes and registered reads. Larger (default 4,096 × 5, mixed_a 1,024 × 5,
-  mixed_b 2,048 × 4): one copy per reader, 4 banks by node low bits on single-port RAMs,
-  16-entry posted-write queues with forwarding; replication stalls while a queue holds 8.
+* ``stf_mcr_rc`` counts. The packet in replication: ``rep_cnt_r`` (passes + 1 −
+  completions), which lane 0 and every completion of that packet update; no table is
+  read or written for it. At the merge stage of its last pair the count either is zero
+  (release on the last lane on the packet) or is handed to the tables. An ended packet's
+  count is R − K1 − K2 modulo 2^``MC_RC_W`` (R ≤ 15, so exact): R is written by the hand-off
+  only, K1 and K2 by completion lane 1 and 2 only, so each table is a 1R1W ``stf_ram_tp``
+  with one writer, copied once per reader (R three times: both completion lanes and the
+  hand-off's own row write; K1, K2 twice). Rows hold 16 counts of 4 bits (reduced,
+  mixed_b: 64 × 64) or 8 of 5 (default, mixed_a: 128 × 40), one ``fakeregfile`` each
+  (``FLOP_MAX_BITS`` 0). A writer writes whole rows from its own copy.
+
+  =====================  ==========================================================
+  case                   what happens
+  =====================  ==========================================================
+  completion, ended      read R, K1, K2 rows (read stage); merge: done = K1 + K2 +
+  packet                 this cycle's completions of the packet; zero when done =
+                         R; the lane writes K + 1, or, on the packet's last lane at
+                         zero, −(the other lane's K), so K1 + K2 = 0 again
+  both completions, one  both add both; lane 1 writes K1 + 1, lane 2 writes
+  packet                 −(K1 + 1) and takes the zero
+  read of a row written  the writer's last write (row, data) is kept one cycle and
+  in that cycle          replaces the row read (the read missed it)
+  completion meets the   merged into ``rep_cnt_r`` with the last pair's delta; the
+  last pair              completion's lane takes a zero
+  after reset            the K tables are cleared one row a cycle (64 or 128 cycles,
+                         before the free lists are built); ``o_job_room`` stays low
+  =====================  ==========================================================
+
+* No copy-node map: C[q] of a completion comes from the ``REL_COPY`` stf_rd sends in the
+  same cycle (its queue), registered twice so it applies when the node returns.
 
   ======  ===============================================  ==============================
   cycle   completion, lane 1 + p (c: ``i_done_valid[p]``,   replication end, lane 0 (c: S3
@@ -434,7 +449,7 @@ Multicast (stf_mcr)
   10 + k, ``REL_MC`` at stf_adm 12 + k, counted by the counters from 13 + k. A SOP decision
   samples at t + 2 for a first beat at t, so it sees the release when 13 + k ≤ t + 2:
   ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` (12 for two ports, 19 for sixteen). Stalls (output queue
-  full, copy nodes, posted-write queues) and jobs ahead in the FIFO make it later.
+  full, copy nodes) and jobs ahead in the FIFO make it later.
 * The released packet then goes to the reclaim walker, which only frees cells (free ports
   2/3) and moves no accounting. A walk stopped by an uncorrectable link word reports the
   unread rest on ``o_leak_valid``/``o_leak_cells`` (to LEAKED) the cycle after it is seen.
@@ -640,8 +655,8 @@ array                                 rows × bits  inst  macro (default)     de
 ``stf_lnk`` NEXT                      2560 × 21    8     fakeram7_2048x39    2 × 1     1
 ``stf_lnk`` INFO                      2560 × 62    8     fakeram7_2048x39    2 × 2     1 × 2
 ``stf_mcr`` packet table              512 × 21     2     fakeram7_2048x39    1         1
-``stf_mcr_map`` node map              1024 × 5     8     fakeram7_2048x39    1         flops
 ``stf_mcr_rc`` release table ⁴        1024 × 14    2     fakeregfile_128x64  8         8
+``stf_mcr_rc`` count tables           128 × 40     7     fakeregfile_128x64  1         1 ⁶
 ``stf_mcr_pool`` packet pools         128 × 36     2     fakeram7_128x64     1         1
 ``stf_mcr_pool`` node pool            1024 × 48    1     fakeram7_2048x39    1 × 2     1 ²
 ``stf_mcr_pool`` zero pool            256 × 40     1     fakeram_256x64      1         1
@@ -651,7 +666,7 @@ array                                 rows × bits  inst  macro (default)     de
 ``stf_csr_ctr`` pipe queues ×2        80 × 256     2     fakeregfile_128x64  1 × 4     1 × 4 ³
 ``stf_csr_ctr`` copy queues ×2        32 × 320     2     fakeregfile_64x64   1 × 5     1 × 5
 ``stf_csr_ctr`` PFC counters ×2       16 × 1024    1     fakeregfile_64x64   1 × 16    1 × 16
-total                                                                        441       244
+total                                                                        440       251
 ====================================  ===========  ====  ==================  ========  ========
 
 Depth × width tiles each; ×2: main and mirror copy. Reduced build (4,096 cells): ¹ banks
@@ -661,7 +676,7 @@ and link 1024 rows, NEXT 640 × 19 and INFO 640 × 59 on fakeram7_2048x39; node 
 fakeregfile_64x64; ring 128 × 12. ⁴ The 1R1W release table of the refcount rework, by
 the tiling rule (8 fakeregfile_128x64 tiles for 1024 × 14), not counted by an elaboration;
 the totals add it in place of the four 512 × 14 one-port tables counted before it.
-⁵ Reduced: 32 × 32 in 4 banks on fakeregfile_32x46; under the 4,096-bit flop line, put on
+⁶ Reduced: 64 × 64 on fakeregfile_64x64. ⁵ Reduced: 32 × 32 in 4 banks on fakeregfile_32x46; under the 4,096-bit flop line, put on
 a macro by ``stf_fcm_own`` (``FLOP_MAX_BITS`` 0 from 32 words): 1.7 k cells a bank
 (reduced) against 7.6 k in flops.
 

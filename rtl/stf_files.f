@@ -28,7 +28,6 @@ rtl/units/stf_sch_shp.sv
 rtl/units/stf_sch.sv
 rtl/units/stf_rd_wd.sv
 rtl/units/stf_rd.sv
-rtl/units/stf_mcr_map.sv
 rtl/units/stf_mcr_pool.sv
 rtl/units/stf_mcr_rc.sv
 rtl/units/stf_mcr_walk.sv

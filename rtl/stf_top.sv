@@ -571,6 +571,7 @@ module stf_top
     .i_chk         (chk_rsp),
     .i_done_valid  (cpy_done_valid),
     .i_done        (cpy_done),
+    .i_done_rel    (rel_rd),
     .o_lr_valid    (lr_valid),
     .o_lr          (lr),
     .i_lr_ready    (lr_ready),

@@ -1,6 +1,6 @@
 // Property harness of stf_mcr_rc for SymbiYosys and Verilator: a shadow of one symbolic
 // packet (count, phase, release written at job start), the caller contract, and the checks.
-// The unit is built with 2^SPAN_W packet entries, every one of them in use.
+// The unit is built with 2^SPAN_W packet entries, every one of them in use, 4 to a count row.
 
 module stf_mcr_rc_fv
   import stf_pkg::*;
@@ -33,12 +33,15 @@ module stf_mcr_rc_fv
   localparam int LAG_REP = 2;
   localparam int LAG_CPL = MC_REL_LAG - 1;
   localparam int ENTRIES = 1 << SPAN_W;
+  localparam int EPR = 8;  // counts per row: two rows, several packets a row
+  localparam int SLOT_W = $clog2(EPR);
 
   pkt_t [NSRC-1:0] pkt;
   pkt_t walk_pkt;
   pkt_t tbl_pkt;
   release_t [NSRC-1:0] rel;
   cnt_t rel_next_cells;
+  logic init_done;
 
   // Packet numbers within the unit's entries
   always_comb begin
@@ -48,7 +51,9 @@ module stf_mcr_rc_fv
   end
 
   stf_mcr_rc #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES      (ENTRIES),
+      .EPR          (EPR),
+      .RAM_FLOP_BITS(4096)
   ) u_rc (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -66,13 +71,15 @@ module stf_mcr_rc_fv
       .o_rel_pkt       (o_rel_pkt),
       .o_rel_next_cells(rel_next_cells),
       .i_walk_valid    (i_walk_valid),
-      .i_walk_pkt      (walk_pkt)
+      .i_walk_pkt      (walk_pkt),
+      .o_init_done     (init_done)
   );
 
   // ---------------------------------------------------------------------------
   // Shadow of the symbolic packet. Phases: idle (free entry) -> live (job started, its
   // release written) -> zero (count reached zero, release due) -> out (released, waits
-  // for its walk) -> idle
+  // for its walk) -> idle. Within live: paired (its first pair in), open (its last pair
+  // not yet in: the count in the unit's replication register, else in its tables).
   // ---------------------------------------------------------------------------
   pkt_t sym_r;
   int sym_cnt_r;
@@ -93,7 +100,12 @@ module stf_mcr_rc_fv
   int sym_cnt_prev_r;  // the shadow count one cycle ago: the unit's table lags one cycle
   pkt_t last0_r;  // packet of the last replication update
   logic last0_valid_r;
+  logic open_r;  // a job between its first pair and its last
   logic sym_rep;  // replication update of the symbolic packet
+  logic paired_r, sym_open_r;  // shadow as of the updates before this cycle
+  logic paired_prev_r, sym_open_prev_r, live_prev_r;  // and one cycle older: the unit's state
+  logic sym_cpl;  // completion update of the symbolic packet
+  logic sym_last;  // its last pair
 
   always_comb begin
     sym_cnt_new = sym_cnt_r;
@@ -123,8 +135,48 @@ module stf_mcr_rc_fv
 
   assign sym_tbl  = i_tbl_valid && (tbl_pkt == sym_r);
   assign sym_walk = i_walk_valid && (walk_pkt == sym_r);
-  assign unit_cnt = u_rc.count_r[sym_r[SPAN_W-1:0]];
   assign sym_rep  = i_valid[0] && (pkt[0] == sym_r);
+  assign sym_last = sym_rep && i_cand[0];
+  always_comb begin
+    sym_cpl = 1'b0;
+    for (int s = 1; s < NSRC; s++) sym_cpl |= i_valid[s] && (pkt[s] == sym_r);
+  end
+
+  // The unit's count of the packet: the replication register while its job is open, else
+  // R - K1 - K2 from the tables (copy 1 of each), zero before its first pair
+  logic [SLOT_W-1:0] sym_slot;
+  logic [SPAN_W-SLOT_W-1:0] sym_row;
+  logic [MC_RC_W-1:0] rv[NSRC];  // R, copies 0 .. 2
+  logic [MC_RC_W-1:0] kv[NSRC][NSRC];  // [table 1, 2][copy 1, 2]
+  logic [MC_RC_W-1:0] ksum;
+  logic [MC_RC_W-1:0] tbl_cnt;
+  logic [NSRC-1:0] wb_sym;
+  assign sym_slot = sym_r[SLOT_W-1:0];
+  assign sym_row  = sym_r[SPAN_W-1:SLOT_W];
+`ifdef SYNTHESIS
+  `define RC_MEM(w, r) u_rc.g_cnt[w].g_rd[r].g_copy.u_ram.g_flops.mem_r
+`else
+  `define RC_MEM(w, r) u_rc.g_cnt[w].g_rd[r].g_copy.u_ram.mem_r
+`endif
+  always_comb begin
+    rv[0] = `RC_MEM(0, 0)[sym_row][sym_slot*MC_RC_W+:MC_RC_W];
+    rv[1] = `RC_MEM(0, 1)[sym_row][sym_slot*MC_RC_W+:MC_RC_W];
+    rv[2] = `RC_MEM(0, 2)[sym_row][sym_slot*MC_RC_W+:MC_RC_W];
+    for (int w = 0; w < NSRC; w++) for (int r = 0; r < NSRC; r++) kv[w][r] = '0;
+    kv[1][1] = `RC_MEM(1, 1)[sym_row][sym_slot*MC_RC_W+:MC_RC_W];
+    kv[1][2] = `RC_MEM(1, 2)[sym_row][sym_slot*MC_RC_W+:MC_RC_W];
+    kv[2][1] = `RC_MEM(2, 1)[sym_row][sym_slot*MC_RC_W+:MC_RC_W];
+    kv[2][2] = `RC_MEM(2, 2)[sym_row][sym_slot*MC_RC_W+:MC_RC_W];
+    ksum = kv[1][1] + kv[2][1];
+    tbl_cnt = rv[1] - ksum;
+    for (int w = 0; w < NSRC; w++) begin
+      wb_sym[w] = u_rc.wb_valid_r[w] && (u_rc.wb_row_r[w] == sym_row);
+    end
+    if (!live_prev_r || !paired_prev_r) unit_cnt = '0;
+    else if (sym_open_prev_r) unit_cnt = MC_RC_W'(u_rc.rep_cnt_r);
+    else unit_cnt = tbl_cnt;
+  end
+`undef RC_MEM
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,6 +185,12 @@ module stf_mcr_rc_fv
       sym_cnt_prev_r <= 0;
       last0_valid_r <= 1'b0;
       last0_r <= '0;
+      open_r <= 1'b0;
+      paired_r <= 1'b0;
+      sym_open_r <= 1'b0;
+      paired_prev_r <= 1'b0;
+      sym_open_prev_r <= 1'b0;
+      live_prev_r <= 1'b0;
       {idle_r, live_r, zero_r, out_r} <= 4'b1000;
       for (int s = 0; s < NSRC; s++) due_r[s] <= '0;
     end else begin
@@ -141,7 +199,16 @@ module stf_mcr_rc_fv
       if (i_valid[0]) begin
         last0_valid_r <= 1'b1;
         last0_r <= pkt[0];
+        open_r <= !i_cand[0];
       end
+      if (sym_rep) begin
+        paired_r <= 1'b1;
+        sym_open_r <= !i_cand[0];
+      end
+      if (idle_r && sym_tbl) paired_r <= 1'b0;
+      paired_prev_r <= paired_r;
+      sym_open_prev_r <= sym_open_r;
+      live_prev_r <= live_r;
       if (idle_r && sym_tbl) {idle_r, live_r} <= 2'b01;
       if (live_r && sym_zero) {live_r, zero_r} <= 2'b01;
       if (zero_r && (due != '0)) {zero_r, out_r} <= 2'b01;
@@ -156,12 +223,16 @@ module stf_mcr_rc_fv
   end
 
   // ---------------------------------------------------------------------------
-  // Caller contract (stf_mcr): the count stays in 0 .. 2^MC_RC_W - 1; an update that may
-  // end at zero carries i_cand; the release is written at job start, on a free entry,
-  // never in the cycle a completion reads that entry;
-  // updates come only between job start and zero; replication passes the packet's
-  // release; a job's first pair finds its count at zero and its later pairs follow it
-  // with no other job's pair between; the walker takes a packet only after its release
+  // Caller contract (stf_mcr): nothing before the count tables are cleared; a completion
+  // takes one; the count
+  // stays in 0 .. 2^MC_RC_W - 1; lane 0's i_cand marks a job's last pair, the only lane-0
+  // update that may end at zero; the release is written at job start, on a free entry,
+  // never in the cycle a completion reads that entry; updates come only between job
+  // start and zero, completions only after the job's first pair; replication passes the
+  // packet's release; a job's first pair finds its count at zero and no job open, its
+  // later pairs follow it to its last with no other job's pair between, and the count
+  // stays above zero until that last pair; the walker takes a packet only after its
+  // release
   // ---------------------------------------------------------------------------
   logic tbl_rd_same;
   always_comb begin
@@ -174,6 +245,21 @@ module stf_mcr_rc_fv
     (sym_cnt_new >= 0) && (sym_cnt_new <= RC_MAX));
   m_rc_cand :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_upd_plain || (sym_cnt_new != 0));
+  for (genvar s = 1; s < NSRC; s++) begin : g_cpl_m
+    m_rc_cpl_delta :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_valid[s] || (i_delta[s] == -mc_rc_delta_t'(1)));
+  end
+  m_rc_init :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_done || ((i_valid == '0) && !i_tbl_valid && !i_walk_valid));
+  m_rc_cpl_paired :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_cpl || paired_r);
+  m_rc_ref_held :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    !((sym_open_r || (sym_rep && i_first)) && !sym_last && sym_upd) || (sym_cnt_new >= 1));
+  m_rc_first_closed :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid[0] && i_first) || !open_r);
   m_rc_upd_live :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_upd || live_r);
   m_rc_tbl_idle :
@@ -184,17 +270,18 @@ module stf_mcr_rc_fv
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_valid[0] && (pkt[0] == sym_r)) || (i_rep_rel == sym_rel_r));
   m_rc_first :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) !(sym_rep && i_first) || (sym_cnt_r == 0));
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(sym_rep && i_first) || ((sym_cnt_r == 0) && !paired_r));
   m_rc_pair_follows :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_valid[0] && !i_first) || (last0_valid_r && (last0_r == pkt[0])));
+    !(i_valid[0] && !i_first) || (open_r && (last0_r == pkt[0])));
   m_rc_walk_out :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) !sym_walk || out_r);
 
   // ---------------------------------------------------------------------------
   // Properties: one boolean each, for Yosys and Verilator alike
   // ---------------------------------------------------------------------------
-  // The count is the sum of the applied deltas (in the table a cycle after the update),
+  // The count is the sum of the applied deltas (in the unit a cycle after the update),
   // and zero outside a job
   p_rc_count_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -216,7 +303,8 @@ module stf_mcr_rc_fv
   end
   // A walk of the packet starts only at zero
   p_rc_walk_at_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sym_walk || (unit_cnt == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !sym_walk || ((unit_cnt == '0) && (ksum == '0)));
 
   // Helpers for the induction: the shadow is in one phase at a time, with one zero in
   // flight exactly in the zero phase; the packets held in registers are of the span
@@ -224,7 +312,9 @@ module stf_mcr_rc_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((int'(idle_r) + int'(live_r) + int'(zero_r) + int'(out_r)) == 1) &&
     (n_due == int'(zero_r)) && ((sym_r >> SPAN_W) == '0) &&
-    (!u_rc.rep_valid_r || ((u_rc.rep_pkt_r >> SPAN_W) == '0)));
+    ((u_rc.rep_pkt_r >> SPAN_W) == '0) && (!sym_open_r || (live_r && paired_r)) &&
+    (!(live_r && paired_r) || (sym_cnt_r > 0)) && (live_r || !paired_r || idle_r || (sym_cnt_r == 0)) &&
+    (init_done || (idle_r && (u_rc.m_valid_r == '0))));
   // Inside the unit: the merge stage holds the shadow's last step; a merge-stage update
   // of the packet starts from the current count (read, or bypass of the last write); the
   // last writes and the replication register hold the table's value; the merge stage
@@ -242,24 +332,46 @@ module stf_mcr_rc_fv
   p_rc_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sym_cnt_r == sym_cnt_prev_r + m_sum);
-  for (genvar s = 0; s < NSRC; s++) begin : g_pipe
-    logic wb_sym;
-    assign wb_sym = u_rc.wb_valid_r[s] && (pkt_t'(u_rc.wb_pkt_r[s]) == sym_r);
-    p_rc_base :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !m_sym[s] || ((u_rc.base[s] == mc_rc_delta_t'(unit_cnt)) && (live_r || zero_r)));
+  // Tables: the copies of each table agree on the packet once the clear has passed its
+  // row; R holds the count plus K1 + K2 while the packet is in the tables, K1 + K2 is zero
+  // whenever it is not; each last-write register holds what its table holds
+  logic swept;
+  assign swept = init_done || (u_rc.sweep_row_r > sym_row);
+  p_rc_tables :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!swept || ((kv[1][1] == kv[1][2]) && (kv[2][1] == kv[2][2]))) &&
+    (!(live_prev_r && paired_prev_r && !sym_open_prev_r) ||
+     ((rv[0] == rv[1]) && (rv[2] == rv[1]))) &&
+    (!init_done || (live_prev_r && paired_prev_r && !sym_open_prev_r) || (ksum == '0)) &&
+    (!(u_rc.sweep_busy_r && swept) || ((kv[1][1] == '0) && (kv[2][1] == '0))));
+  for (genvar w = 0; w < NSRC; w++) begin : g_pipe
     p_rc_bypass :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !wb_sym || (u_rc.wb_cnt_r[s] == mc_rc_delta_t'(unit_cnt)));
+      !wb_sym[w] || (u_rc.wb_data_r[w][sym_slot*MC_RC_W+:MC_RC_W] ==
+                     ((w == 0) ? rv[1] : kv[w][1])));
   end
+  // A merge-stage update of the packet on the table path starts from the unit's count
+  for (genvar s = 1; s < NSRC; s++) begin : g_base
+    p_rc_base :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(m_sym[s] && u_rc.tbl_path[s]) ||
+      ((MC_RC_W'(u_rc.val[0][s] - u_rc.val[1][s] - u_rc.val[2][s]) == unit_cnt) &&
+       (u_rc.val[1][s] == kv[1][1]) && (u_rc.val[2][s] == kv[2][1]) && (live_r || zero_r)));
+  end
+  // The replication register: open job, its packet and its count
   p_rc_rep_reg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!(u_rc.rep_valid_r && (pkt_t'(u_rc.rep_pkt_r) == sym_r)) ||
-     (u_rc.rep_cnt_r == unit_cnt)) &&
+    (open_r == (u_rc.m_valid_r[0] ? !u_rc.m_cand_r[0] : u_rc.rep_active_r)) &&
+    (!open_r ||
+     (last0_r == (u_rc.m_valid_r[0] ? pkt_t'(u_rc.m_pkt_r[0]) : pkt_t'(u_rc.rep_pkt_r)))) &&
+    (!(u_rc.rep_active_r && (pkt_t'(u_rc.rep_pkt_r) == sym_r)) ||
+     (sym_open_prev_r && live_prev_r && paired_prev_r)) &&
+    (!(sym_open_prev_r && live_prev_r && paired_prev_r) ||
+     (u_rc.rep_active_r && (pkt_t'(u_rc.rep_pkt_r) == sym_r))) &&
     (!m_sym[0] || (u_rc.m_rep_rel_r == sym_rel_r)) &&
-    (last0_valid_r == (u_rc.rep_valid_r || u_rc.m_valid_r[0])) &&
-    (!last0_valid_r ||
-     (last0_r == (u_rc.m_valid_r[0] ? pkt_t'(u_rc.m_pkt_r[0]) : pkt_t'(u_rc.rep_pkt_r)))));
+    (!(sym_open_prev_r && live_prev_r && paired_prev_r) ||
+     (int'(u_rc.rep_cnt_r) == sym_cnt_prev_r)) &&
+    (!(u_rc.m_valid_r[0] && u_rc.m_first_r) || !u_rc.rep_active_r));
   // Each table copy holds the packet's release from job start to release
   for (genvar c = 0; c < NCPL; c++) begin : g_view
     mc_rel_t view;

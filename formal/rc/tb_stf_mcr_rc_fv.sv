@@ -86,51 +86,64 @@ module tb_stf_mcr_rc_fv;
 
   // One cycle of updates on live packets: each lane accepted only if the count stays in
   // range; every lane on a packet that ends at zero carries cand (the caller contract).
-  // Replication continues the packet of its last update, or starts a live packet that has
-  // had no pair yet (first pair, count zero).
+  // Replication runs one job at a time from its first pair (a live packet at count zero)
+  // to its last (cand), keeping the count above zero until then; completions only on a
+  // packet whose first pair is in.
+  int pairs_left;
   task automatic drive_updates();
     int sum[BUSY];
     int lanes[BUSY];
     int bi[NSRC];
+    logic last;
     valid = '0;
     cand = '0;
-    first = 1'($urandom);
+    first = 1'b0;
+    last = 1'b0;
     rep_rel = mc_rel_t'($urandom);
     foreach (lanes[b]) lanes[b] = 0;
     for (int s = 0; s < NSRC; s++) begin
       int b;
       int d;
       b = $urandom_range(BUSY - 1);
+      d = -1;
       if (s == 0) begin
-        first = 1'b1;
-        if ((rep_b >= 0) && ($urandom_range(3) != 0)) begin
+        if (rep_b >= 0) begin
           b = rep_b;
-          first = 1'b0;
-        end else if (paired[b]) begin
+        end else begin
           b = -1;
           for (int j = 0; j < BUSY; j++) if (!paired[j] && (phase[j] == LIVE)) b = j;
           if (b < 0) b = 0;
+          first = 1'b1;
+          pairs_left = $urandom_range(3, 1);
         end
+        last = (pairs_left == 1);
+        d = int'($urandom_range(2)) + int'(first) - int'(last);
       end
       bi[s] = b;
       pkt[s] = busy[b];
-      d = (s == 0) ? int'($urandom_range(3)) - 1 : -1;
       delta[s] = mc_rc_delta_t'(d);
       if ((phase[b] != LIVE) || ($urandom_range(9) < 4)) continue;
+      if ((s == 0) && first && paired[b]) continue;  // first pair only at count zero
+      // no copy before the first pair
+      if ((s != 0) && (!paired[b] || (valid[0] && first && (bi[0] == b)))) continue;
       if (lanes[b] == 0) sum[b] = count[b];
       if ((sum[b] + d < 0) || (sum[b] + d > RC_MAX)) continue;
+      // the open job keeps its extra reference until its last pair
+      if ((b == rep_b || ((s == 0) && first)) && !((s == 0) && last) && !(valid[0] && bi[0] == b && last)
+          && (sum[b] + d < 1)) continue;
       sum[b] = sum[b] + d;
-      if ((s == 0) && (first == paired[b])) continue;  // first pair only at count zero
       lanes[b]++;
       valid[s] = 1'b1;
-      cand[s] = 1'($urandom_range(1));
+      cand[s] = (s == 0) ? last : 1'($urandom_range(1));
       if (s == 0) begin
         rep_rel = rel[b];
-        rep_b = b;
+        rep_b = last ? -1 : b;
         paired[b] = 1'b1;
+        pairs_left--;
       end
     end
-    for (int s = 0; s < NSRC; s++) begin
+    if (!valid[0]) first = 1'($urandom);
+    for (int s = 1; s < NSRC; s++) begin
       if (valid[s] && (sum[bi[s]] == 0)) cand[s] = 1'b1;
     end
     for (int s = 0; s < NSRC; s++) begin
@@ -140,7 +153,6 @@ module tb_stf_mcr_rc_fv;
         count[b] = sum[b];
         if (sum[b] == 0) begin
           phase[b] = ZERO;
-          if (rep_b == b) rep_b = -1;
           n_zero++;
           if (valid[0] && (bi[0] == b) && (lanes[b] > 1)) n_shared++;
         end
@@ -210,6 +222,11 @@ module tb_stf_mcr_rc_fv;
         tbl_valid = 1'b0;
         walk_valid = 1'b0;
         restart();
+      end else if (!u_fv.init_done) begin
+        rst_n = 1'b1;
+        valid = '0;
+        tbl_valid = 1'b0;
+        walk_valid = 1'b0;
       end else begin
         rst_n = 1'b1;
         // Each step sees the phases of earlier cycles only, as the harness does

@@ -828,9 +828,6 @@ package stf_pkg;
   localparam int MC_FREEP_W = PKT_W + 1;      // free packet entries
   localparam int MC_LIM_W = MC_QCNT_W + 8;    // free count scaled by alpha
   localparam int MC_TBL_BANKS = 2;            // packet table banks, by index low bit
-  localparam int MC_MAP_BANKS = 4;            // copy-node queue map banks, by node low bits
-  localparam int MC_MAP_WB_DEPTH = 16;        // posted writes per map bank
-  localparam int MC_MAP_WB_MARK = 8;          // replication pauses at this fill
   // Copy completion at stf_mcr (with its REL_COPY at stf_adm) to the packet's REL_MC
   localparam int MC_REL_LAG = 5;
 

@@ -22,6 +22,8 @@ module stf_mcr
     // Copy completions from stf_rd
     input  logic      [   NUM_PIPES-1:0] i_done_valid,
     input  cpy_done_t [   NUM_PIPES-1:0] i_done,
+    // stf_rd's release of that cycle: the copy's REL_COPY, whose queue C[q] gives back
+    input  release_t  [   NUM_PIPES-1:0] i_done_rel,
     // Reclaim walker: link-only reads (stf_buf), frees (stf_fcm)
     output logic      [             1:0] o_lr_valid,
     output link_rd_t  [             1:0] o_lr,
@@ -128,7 +130,6 @@ module stf_mcr
   logic sel_last;
   logic advance;
   logic stall;
-  logic map_busy;
   logic [OCNT_W-1:0] credits_r;  // pairs between S0 and retirement
 
   // Packet entries: one free pool per table bank, so a job start can write the bank
@@ -217,9 +218,9 @@ module stf_mcr
     end
   end
 
-  // Room for every pair in flight at the output and for posted map writes; copy
-  // nodes for this pair and the one in S1, so a passing copy always gets one
-  assign stall = (int'(credits_r) >= MC_OUT_DEPTH) || map_busy || !node_avail[3];
+  // Room for every pair in flight at the output; copy nodes for this pair and the one in
+  // S1, so a passing copy always gets one
+  assign stall = (int'(credits_r) >= MC_OUT_DEPTH) || !node_avail[3];
   assign advance = cur_valid_r && !stall;
   assign job_ready = (job_cnt_r != '0) && (!cur_valid_r || (advance && sel_last));
   // The release table takes the packet's entry at job start
@@ -397,17 +398,22 @@ module stf_mcr
   end
 
   // ---------------------------------------------------------------------------
-  // Completions: registered, then the node's queue is looked up
+  // Completions: registered twice; the copy's queue comes with its REL_COPY
   // ---------------------------------------------------------------------------
   logic      [NUM_PIPES-1:0] done_valid_r;
   cpy_done_t [NUM_PIPES-1:0] done_r;
+  mcq_t      [NUM_PIPES-1:0] done_mcq_r;
   logic      [NUM_PIPES-1:0] done2_valid_r;
   mc_node_t  [NUM_PIPES-1:0] done2_node_r;
-  mc_node_t  [NUM_PIPES-1:0] done_node;
   mcq_t      [NUM_PIPES-1:0] done2_mcq;
+  mc_node_t  [NUM_PIPES-1:0] done_node;
+  mcq_t      [NUM_PIPES-1:0] done_mcq;
 
   always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) done_node[p] = done_r[p].node[MCN_W-1:0];
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      done_node[p] = done_r[p].node[MCN_W-1:0];
+      done_mcq[p]  = mcq_t'(i_done_rel[p].queue - queue_t'(NUM_UC_QUEUES));
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -421,27 +427,11 @@ module stf_mcr
   end
 
   always_ff @(posedge i_clk) begin
-    done_r <= i_done;
+    done_r       <= i_done;
+    done_mcq_r   <= done_mcq;
     done2_node_r <= done_node;
+    done2_mcq    <= done_mcq_r;
   end
-
-  stf_mcr_map #(
-      .ENTRIES(MC_NODES),
-      .WIDTH  (MCQ_W),
-      .BANKS  (MC_MAP_BANKS),
-      .WR_N   (2),
-      .RD_N   (NUM_PIPES)
-  ) u_map (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_valid(s3_ok),
-      .i_wr_addr ({s3_r.lane[1].node, s3_r.lane[0].node}),
-      .i_wr_data ({s3_r.lane[1].mcq, s3_r.lane[0].mcq}),
-      .i_rd_valid(done_valid_r),
-      .i_rd_addr (done_node),
-      .o_rd_data (done2_mcq),
-      .o_busy    (map_busy)
-  );
 
   // Copy nodes come back from refused copies and from completions
   always_comb begin
@@ -522,6 +512,7 @@ module stf_mcr
   logic         [     0:0]            zero_avail;
   logic         [     0:0][PKT_W-1:0] zero_head;
   logic         [     0:0]            zero_pop;
+  logic                               rc_init_done;
 
   always_comb begin
     rc_act[0] = s3_valid_r;
@@ -560,7 +551,8 @@ module stf_mcr
       .o_rel_pkt       (zero_id),
       .o_rel_next_cells(rel_next_cells),
       .i_walk_valid    (zero_pop[0]),
-      .i_walk_pkt      (pkt_t'(zero_head[0]))
+      .i_walk_pkt      (pkt_t'(zero_head[0])),
+      .o_init_done     (rc_init_done)
   );
 
   // Released packets wait here for a walker context
@@ -697,7 +689,7 @@ module stf_mcr
     end else begin
       free_pkts_r <= free_pkts_r - MC_FREEP_W'(job_load) + MC_FREEP_W'(start_pend_r);
       pkt_credit_r <= pkt_credit_nxt;
-      room_r <= (int'(job_cnt_nxt) <= MC_JOB_DEPTH - NUM_PIPES) &&
+      room_r <= rc_init_done && (int'(job_cnt_nxt) <= MC_JOB_DEPTH - NUM_PIPES) &&
                 (pkt_credit_nxt >= MC_FREEP_W'(NUM_PIPES));
       held_r <= held_r + held_in - held_dec;
       reclaim_r <= reclaim_r + rel_next_cells - held_dec;
@@ -811,6 +803,23 @@ module stf_mcr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done_valid[p] |-> (i_done[p].node >= node_t'(NUM_CELLS)) &&
                           (i_done[p].node < node_t'(NUM_NODES)));
+    a_done_rel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid[p] |-> (i_done_rel[p].kind == REL_COPY) &&
+                          (int'(i_done_rel[p].queue) >= NUM_UC_QUEUES) &&
+                          (int'(i_done_rel[p].queue) < NUM_QUEUES));
+  end
+  // The completion names the queue its copy was enqueued to (the node's, kept here)
+  mcq_t chk_node_mcq_r[MC_NODES];
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (s3_ok[l]) chk_node_mcq_r[s3_r.lane[l].node] <= s3_r.lane[l].mcq;
+    end
+  end
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_done_q_chk
+    a_done_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid[p] |-> (done_mcq[p] == chk_node_mcq_r[i_done[p].node[MCN_W-1:0]]));
   end
   for (genvar q = 0; q < NUM_MC_QUEUES; q++) begin : g_qcnt_chk
     a_qcnt_range :

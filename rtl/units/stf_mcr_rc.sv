@@ -1,20 +1,23 @@
-// Refcounts and packet releases of stf_mcr: a count per packet entry in flops, updated by
-// one unit per lane (read, then merge and write back); a packet reaching zero releases its
-// whole charge on its lane.
+// Refcounts and packet releases of stf_mcr: the packet in replication counted in registers,
+// ended packets in 1R1W RAMs with one writer each (R - K1 - K2); a packet reaching zero
+// releases its whole charge on its lane.
 
 module stf_mcr_rc
   import stf_pkg::*;
 #(
     parameter int ENTRIES = MC_PKTS,  // packet entries (small in the proof)
+    parameter int EPR = (MC_RC_W <= 4) ? 16 : 8,  // counts per RAM row
+    parameter int RAM_FLOP_BITS = 0,  // count RAMs on macros unless raised (the proof)
     localparam int IDX_W = $clog2(ENTRIES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    // Updates: 0 replication (S3), 1 + p completions of stf_rd p, one cycle after i_done
+    // Updates: 0 replication (S3), 1 + p completions of stf_rd p (delta -1), one cycle
+    // after i_done
     input logic [MC_REL_LANES-1:0] i_valid,
     input pkt_t [MC_REL_LANES-1:0] i_pkt,
     input mc_rc_delta_t [MC_REL_LANES-1:0] i_delta,
-    input logic [MC_REL_LANES-1:0] i_cand,  // may end at zero
+    input logic [MC_REL_LANES-1:0] i_cand,  // lane 0: the job's last pair
     input logic i_first,  // lane 0: job's first pair
     // What the release carries: replication has it; completions look it up by packet
     input mc_rel_t i_rep_rel,
@@ -29,16 +32,25 @@ module stf_mcr_rc
     output cnt_t o_rel_next_cells,
     // A walk starts only on a packet at zero
     input logic i_walk_valid,
-    input pkt_t i_walk_pkt
+    input pkt_t i_walk_pkt,
+    // Count tables cleared after reset: no update before
+    output logic o_init_done
 );
 
   localparam int NSRC = MC_REL_LANES;
   localparam int NCPL = NSRC - 1;  // completion lanes
-  // Completion lanes: read (table and count), merge and zero with table data, PAD, next,
-  // out; MC_REL_LAG counts from i_done
+  // Completion lanes: read (tables), merge and zero with table data, PAD, next, out;
+  // MC_REL_LAG counts from i_done
   localparam int PAD = MC_REL_LAG - 4;
+  localparam int ROWS = ENTRIES / EPR;
+  localparam int ROW_A = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int SLOT_W = $clog2(EPR);
+  localparam int CROW_W = EPR * MC_RC_W;  // bits of a count row
 
   typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [ROW_A-1:0] row_t;
+  typedef logic [CROW_W-1:0] row_data_t;
+  typedef logic [MC_RC_W-1:0] rc_t;
 
   // Release under way: packet and what it releases
   typedef struct packed {
@@ -50,34 +62,57 @@ module stf_mcr_rc
     return idx_t'(pkt);
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Update pipeline. Read stage (cycle u): completion lanes read their count. Merge
-  // stage (u + 1): base from the read, or from the merge stage's write of cycle u (the
-  // read in u misses it); every lane on one packet adds all of that packet's deltas, so
-  // same-packet lanes write the same value. Lane 0 reads no count: its packet is the one
-  // in replication, held in rep_cnt_r (zero before the job's first pair).
-  // ---------------------------------------------------------------------------
-  // Packed, so synthesis keeps the counts as flops with per-lane update units (not a RAM)
-  logic [ENTRIES-1:0][MC_RC_W-1:0] count_r;
-  logic         [   NSRC-1:0] m_valid_r;
-  pkt_t         [   NSRC-1:0] m_pkt_r;
-  mc_rc_delta_t [   NSRC-1:0] m_delta_r;
-  logic         [   NSRC-1:0] m_cand_r;
-  logic                       m_first_r;
-  mc_rel_t                    m_rep_rel_r;
-  logic         [MC_RC_W-1:0] rd_cnt_r    [   NCPL];
-  // Writes of the last merge stage, for the bypass
-  logic         [   NSRC-1:0] wb_valid_r;
-  pkt_t         [   NSRC-1:0] wb_pkt_r;
-  mc_rc_delta_t [   NSRC-1:0] wb_cnt_r;
-  // Count of the packet of the last replication update, kept current by every lane
-  pkt_t                       rep_pkt_r;
-  logic         [MC_RC_W-1:0] rep_cnt_r;
-  logic                       rep_valid_r;
+  function automatic row_t row_of(input pkt_t pkt);
+    return row_t'(to_idx(pkt) >> SLOT_W);
+  endfunction
 
-  mc_rc_delta_t [   NSRC-1:0] base;
-  mc_rc_delta_t [   NSRC-1:0] count_new;
-  logic         [   NSRC-1:0] zero;
+  function automatic logic [SLOT_W-1:0] slot_of(input pkt_t pkt);
+    return SLOT_W'(to_idx(pkt));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Counts. The packet in replication: rep_cnt_r (passes + 1 - completions), lane 0 never
+  // reads a table. An ended packet: R (remaining at the handoff, written by lane 0) minus
+  // K1 and K2 (completions since, each written by its own lane), modulo 2^MC_RC_W; K1 + K2
+  // is zero for a packet not ended. Table w has one writer (lane w) and a copy per reader:
+  // every completion lane reads all three, lane 0 reads R for its own row write.
+  // Read stage (cycle u): rows read. Merge stage (u + 1): a row written at the end of u is
+  // taken from the writer's last-write register (the read missed it).
+  // ---------------------------------------------------------------------------
+  logic         [   NSRC-1:0]               m_valid_r;
+  pkt_t         [   NSRC-1:0]               m_pkt_r;
+  mc_rc_delta_t [   NSRC-1:0]               m_delta_r;
+  logic         [   NSRC-1:0]               m_cand_r;
+  logic                                     m_first_r;
+  mc_rel_t                                  m_rep_rel_r;
+  // Last write of each table
+  logic         [   NSRC-1:0]               wb_valid_r;
+  row_t         [   NSRC-1:0]               wb_row_r;
+  row_data_t    [   NSRC-1:0]               wb_data_r;
+  // Packet in replication
+  pkt_t                                     rep_pkt_r;
+  mc_rc_delta_t                             rep_cnt_r;
+  logic                                     rep_active_r;
+  // Clear of the completion tables after reset
+  logic                                     sweep_busy_r;
+  row_t                                     sweep_row_r;
+
+  row_data_t    [   NSRC-1:0][    NSRC-1:0] rd_row;  // [table][reader]
+  row_data_t    [   NSRC-1:0][    NSRC-1:0] view;
+  rc_t          [   NSRC-1:0][    NSRC-1:0] val;
+  logic         [   NSRC-1:0]               tbl_we;
+  row_t         [   NSRC-1:0]               tbl_wrow;
+  row_data_t    [   NSRC-1:0]               tbl_wdata;
+
+  logic         [   NSRC-1:0]               rep_hit;  // completion merged into rep_cnt_r
+  logic         [   NSRC-1:0]               tbl_path;  // completion on an ended packet
+  mc_rc_delta_t                             rep_new;
+  logic                                     rep_zero;
+  logic                                     handoff;
+  rc_t          [   NSRC-1:0]               own_new;
+  logic         [   NSRC-1:0]               zero;
+  logic         [   NSRC-1:0]               lane_last;  // no higher lane on the same packet
+  rc_t          [   NSRC-1:0]               remain;  // table path: count after this cycle
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,72 +128,136 @@ module stf_mcr_rc
     m_cand_r    <= i_cand;
     m_first_r   <= i_first;
     m_rep_rel_r <= i_rep_rel;
-    for (int c = 0; c < NCPL; c++) begin
-      if (i_valid[1+c]) rd_cnt_r[c] <= count_r[to_idx(i_pkt[1+c])];
+  end
+
+  for (genvar w = 0; w < NSRC; w++) begin : g_cnt
+    for (genvar r = 0; r < NSRC; r++) begin : g_rd
+      if ((r != 0) || (w == 0)) begin : g_copy
+        stf_ram_tp #(
+            .DEPTH        (ROWS),
+            .WIDTH        (CROW_W),
+            .FLOP_MAX_BITS(RAM_FLOP_BITS)
+        ) u_ram (
+            .i_clk  (i_clk),
+            .i_re   (i_valid[r]),
+            .i_raddr(row_of(i_pkt[r])),
+            .o_rdata(rd_row[w][r]),
+            .i_we   (tbl_we[w]),
+            .i_waddr(tbl_wrow[w]),
+            .i_wdata(tbl_wdata[w])
+        );
+      end else begin : g_none
+        assign rd_row[w][r] = '0;
+      end
+    end
+  end
+
+  // Rows as the merge stage sees them, and each lane's count of each table
+  always_comb begin
+    for (int w = 0; w < NSRC; w++) begin
+      for (int r = 0; r < NSRC; r++) begin
+        view[w][r] = rd_row[w][r];
+        if (wb_valid_r[w] && (wb_row_r[w] == row_of(m_pkt_r[r]))) view[w][r] = wb_data_r[w];
+        val[w][r] = view[w][r][slot_of(m_pkt_r[r])*MC_RC_W+:MC_RC_W];
+      end
     end
   end
 
   always_comb begin
-    base[0] = (m_first_r || !rep_valid_r) ? '0 : mc_rc_delta_t'(rep_cnt_r);
-    for (int c = 0; c < NCPL; c++) begin
-      base[1+c] = mc_rc_delta_t'(rd_cnt_r[c]);
-      for (int t = 0; t < NSRC; t++) begin
-        if (wb_valid_r[t] && (wb_pkt_r[t] == m_pkt_r[1+c])) base[1+c] = wb_cnt_r[t];
-      end
-    end
+    int n_rep;
+    // Completions on the packet in replication
+    n_rep = 0;
     for (int s = 0; s < NSRC; s++) begin
-      logic dup;
-      count_new[s] = base[s];
-      dup = 1'b0;
-      for (int t = 0; t < NSRC; t++) begin
-        if (m_valid_r[t] && (m_pkt_r[t] == m_pkt_r[s])) begin
-          count_new[s] = count_new[s] + m_delta_r[t];
-          if (t > s) dup = 1'b1;
-        end
+      rep_hit[s]  = (s != 0) && m_valid_r[s] && rep_active_r && (m_pkt_r[s] == rep_pkt_r);
+      tbl_path[s] = (s != 0) && m_valid_r[s] && !rep_hit[s];
+      n_rep = n_rep + int'(rep_hit[s]);
+      lane_last[s] = 1'b1;
+      for (int t = s + 1; t < NSRC; t++) begin
+        if (m_valid_r[t] && (m_pkt_r[t] == m_pkt_r[s])) lane_last[s] = 1'b0;
       end
-      // The last lane on the packet reports a shared zero, so a completion meeting the
-      // end of replication keeps the completion's lag
-      zero[s] = m_valid_r[s] && m_cand_r[s] && (count_new[s] == '0) && !dup;
+    end
+    rep_new = rep_cnt_r;
+    if (m_valid_r[0]) begin
+      rep_new = (m_first_r ? mc_rc_delta_t'(0) : rep_cnt_r) + m_delta_r[0];
+    end
+    rep_new  = rep_new - mc_rc_delta_t'(n_rep);
+    rep_zero = m_valid_r[0] && m_cand_r[0] && (rep_new == '0);
+    handoff  = m_valid_r[0] && m_cand_r[0] && (rep_new != '0);
+
+    // Ended packets: completions so far, this cycle's on the same packet included
+    for (int s = 0; s < NSRC; s++) begin
+      rc_t done;
+      rc_t others;
+      done   = '0;
+      others = '0;
+      for (int t = 1; t < NSRC; t++) begin
+        rc_t k_new;
+        k_new = val[t][s] + rc_t'(tbl_path[t] && (m_pkt_r[t] == m_pkt_r[s]));
+        done  = done + k_new;
+        if (t != s) others = others + k_new;
+      end
+      remain[s] = val[0][s] - done;
+      // The zero lane leaves K1 + K2 at zero for the entry's next packet
+      own_new[s] = (remain[s] == '0) && lane_last[s] ? -others : val[s][s] + 1'b1;
+    end
+
+    // The last lane on the packet reports a shared zero, so a completion meeting the end
+    // of replication keeps the completion's lag
+    for (int s = 0; s < NSRC; s++) begin
+      zero[s] = lane_last[s] && ((s == 0) ? rep_zero :
+                                 (tbl_path[s] && (remain[s] == '0)) || (rep_hit[s] && rep_zero));
     end
   end
 
-  // Decoded write-back: one value per lane, same-packet lanes agree
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < ENTRIES; i++) count_r[i] <= '0;
-    end else begin
-      for (int s = 0; s < NSRC; s++) begin
-        if (m_valid_r[s]) count_r[to_idx(m_pkt_r[s])] <= MC_RC_W'(count_new[s]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_valid_r  <= '0;
-      rep_valid_r <= 1'b0;
-      rep_pkt_r   <= '0;
-      rep_cnt_r   <= '0;
-    end else begin
-      wb_valid_r <= m_valid_r;
-      if (m_valid_r[0]) begin
-        rep_valid_r <= 1'b1;
-        rep_pkt_r   <= m_pkt_r[0];
-        rep_cnt_r   <= MC_RC_W'(count_new[0]);
+  // Writes: R at the handoff of a packet not at zero; K of each table-path completion;
+  // the sweep clears K1 and K2 after reset
+  always_comb begin
+    for (int w = 0; w < NSRC; w++) begin
+      tbl_wrow[w]  = row_of(m_pkt_r[w]);
+      tbl_wdata[w] = view[w][w];
+      if (w == 0) begin
+        tbl_we[w] = handoff;
+        tbl_wdata[w][slot_of(m_pkt_r[w])*MC_RC_W+:MC_RC_W] = rc_t'(rep_new);
       end else begin
-        for (int c = 0; c < NCPL; c++) begin
-          if (m_valid_r[1+c] && (m_pkt_r[1+c] == rep_pkt_r)) begin
-            rep_cnt_r <= MC_RC_W'(count_new[1+c]);
-          end
+        tbl_we[w] = tbl_path[w];
+        tbl_wdata[w][slot_of(m_pkt_r[w])*MC_RC_W+:MC_RC_W] = own_new[w];
+        if (sweep_busy_r) begin
+          tbl_we[w]    = 1'b1;
+          tbl_wrow[w]  = sweep_row_r;
+          tbl_wdata[w] = '0;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    wb_pkt_r <= m_pkt_r;
-    wb_cnt_r <= count_new;
+    if (!i_rst_n) begin
+      wb_valid_r   <= '0;
+      rep_active_r <= 1'b0;
+      rep_pkt_r    <= '0;
+      rep_cnt_r    <= '0;
+      sweep_busy_r <= 1'b1;
+      sweep_row_r  <= '0;
+    end else begin
+      wb_valid_r <= tbl_we;
+      if (m_valid_r[0]) begin
+        rep_active_r <= !m_cand_r[0];
+        rep_pkt_r    <= m_pkt_r[0];
+      end
+      if (m_valid_r[0] || (rep_hit != '0)) rep_cnt_r <= rep_new;
+      if (sweep_busy_r) begin
+        sweep_row_r <= sweep_row_r + 1'b1;
+        if (int'(sweep_row_r) == ROWS - 1) sweep_busy_r <= 1'b0;
+      end
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    wb_row_r  <= tbl_wrow;
+    wb_data_r <= tbl_wdata;
+  end
+
+  assign o_init_done = !sweep_busy_r;
 
   // ---------------------------------------------------------------------------
   // Release table: one 1R1W copy per completion lane, written at job start, read in the
@@ -273,34 +372,82 @@ module stf_mcr_rc
     else $fatal(1, "stf_mcr_rc: MC_REL_LAG is shorter than the completion lane");
     assert ((1 << IDX_W) == ENTRIES)
     else $fatal(1, "stf_mcr_rc: ENTRIES must be a power of two");
+    assert ((ROWS * EPR == ENTRIES) && ((1 << SLOT_W) == EPR))
+    else $fatal(1, "stf_mcr_rc: EPR must be a power of two dividing ENTRIES");
+  end
+
+  // Shadow count per packet: the sum of every update applied, checked against the value
+  // the unit computes for each lane in the merge stage
+  int shadow_r[ENTRIES];
+  int shadow_new[NSRC];
+  always_comb begin
+    for (int s = 0; s < NSRC; s++) begin
+      shadow_new[s] = shadow_r[to_idx(m_pkt_r[s])];
+      for (int t = 0; t < NSRC; t++) begin
+        if (m_valid_r[t] && (m_pkt_r[t] == m_pkt_r[s])) shadow_new[s] += int'(m_delta_r[t]);
+      end
+    end
+  end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < ENTRIES; i++) shadow_r[i] <= 0;
+    end else begin
+      for (int s = 0; s < NSRC; s++) begin
+        if (m_valid_r[s]) shadow_r[to_idx(m_pkt_r[s])] <= shadow_new[s];
+      end
+    end
   end
 
   for (genvar s = 0; s < NSRC; s++) begin : g_chk
     a_pkt_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid[s] |-> (int'(i_pkt[s]) < ENTRIES));
-    a_rc_not_negative :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) m_valid_r[s] |-> (count_new[s] >= 0));
-    a_rc_no_overflow :
+    a_rc_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      m_valid_r[s] |-> (count_new[s] < mc_rc_delta_t'(1 << MC_RC_W)));
+      m_valid_r[s] |-> (shadow_new[s] >= 0) && (shadow_new[s] < (1 << MC_RC_W)));
+    if (s == 0) begin : g_rep
+      a_rc_value :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        m_valid_r[s] |-> (int'(rep_new) == shadow_new[s]));
+    end else begin : g_cpl
+      a_rc_value :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        m_valid_r[s] |-> (rep_hit[s] ? (int'(rep_new) == shadow_new[s]) :
+                          (remain[s] == rc_t'(shadow_new[s]))));
+    end
+    a_rc_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      m_valid_r[s] && lane_last[s] && m_cand_r[s] |-> zero[s] == (shadow_new[s] == 0));
     a_rel_cells :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rel_valid[s] |-> (o_rel[s].ncells != '0) &&
                          (o_rel[s].ncells <= cnt_t'(MAX_FRAME_CELLS)));
   end
-  // The replication register holds the table's count of its packet
+  // A completion takes one reference
+  for (genvar s = 1; s < NSRC; s++) begin : g_cpl_chk
+    a_cpl_delta :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid[s] |-> (i_delta[s] == -mc_rc_delta_t'(1)));
+  end
+  // No completion before a job's first pair is in (its copies are enqueued at that pair)
+  for (genvar s = 1; s < NSRC; s++) begin : g_first_chk
+    a_no_cpl_at_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      m_valid_r[0] && m_first_r |-> !(m_valid_r[s] && (m_pkt_r[s] == m_pkt_r[0])));
+  end
+  // No update while the tables are cleared
+  a_no_update_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sweep_busy_r |-> (i_valid == '0) && (m_valid_r == '0));
+  // The replication register holds its packet's count; a job's first pair finds its
+  // count at zero and replication idle, later pairs follow it
   a_rep_cnt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rep_valid_r |-> (rep_cnt_r == count_r[to_idx(
-      rep_pkt_r
-  )]));
-  // A job's first pair finds its entry at zero, and later pairs are the same packet's
+    rep_active_r |-> (int'(rep_cnt_r) == shadow_r[to_idx(rep_pkt_r)]));
   a_rep_base :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    m_valid_r[0] |-> (m_first_r ? (count_r[to_idx(
-      m_pkt_r[0]
-  )] == '0) : (rep_valid_r && (rep_pkt_r == m_pkt_r[0]))));
+    m_valid_r[0] |-> (m_first_r ? (!rep_active_r && (shadow_r[to_idx(m_pkt_r[0])] == 0)) :
+                      (rep_active_r && (rep_pkt_r == m_pkt_r[0]))));
   logic walk_touched;
   always_comb begin
     walk_touched = 1'b0;
@@ -310,9 +457,9 @@ module stf_mcr_rc
     end
   end
   a_walk_at_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_valid |-> (count_r[to_idx(
-      i_walk_pkt
-  )] == '0) && !walk_touched);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_valid |-> (shadow_r[to_idx(i_walk_pkt)] == 0) && !walk_touched &&
+                     !(rep_active_r && (rep_pkt_r == i_walk_pkt)));
   // A lane's release follows its update by a fixed number of cycles
   a_rep_lag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zero[0] |-> ##1 o_rel_valid[0]);

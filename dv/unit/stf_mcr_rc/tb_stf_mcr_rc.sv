@@ -1,6 +1,7 @@
 // Unit test of stf_mcr_rc against a count model written from the microarchitecture's
 // stf_mcr contract: releases on the last lane on the packet, 2 cycles after a replication
-// update and MC_REL_LAG - 1 after a completion update. Directed worst cases, then random.
+// update and MC_REL_LAG - 1 after a completion update. Directed worst cases, then random,
+// then a reset in mid replication and the directed cases again.
 
 module tb_stf_mcr_rc;
   import stf_pkg::*;
@@ -31,6 +32,7 @@ module tb_stf_mcr_rc;
   cnt_t                               rel_next_cells;
   logic                               walk_valid;
   pkt_t                               walk_pkt;
+  logic                               init_done;
 
   stf_mcr_rc u_dut (
       .i_clk           (clk),
@@ -49,7 +51,8 @@ module tb_stf_mcr_rc;
       .o_rel_pkt       (rel_pkt),
       .o_rel_next_cells(rel_next_cells),
       .i_walk_valid    (walk_valid),
-      .i_walk_pkt      (walk_pkt)
+      .i_walk_pkt      (walk_pkt),
+      .o_init_done     (init_done)
   );
 
   // Model
@@ -63,7 +66,7 @@ module tb_stf_mcr_rc;
   phase_e m_phase[MC_PKTS];
   logic m_paired[MC_PKTS];
   mc_rel_t m_rel[MC_PKTS];
-  int last_rep;  // packet of the last replication update, -1 for none
+  int last_rep;  // packet in replication (its last pair not yet sent), -1 for none
   int exp_pkt[int][NSRC];  // cycle -> lane -> packet released, -1 for none
   int cycle;
   int fails;
@@ -71,6 +74,7 @@ module tb_stf_mcr_rc;
   int n_shared3;  // replication and both completions zero one packet together
   int n_shared_cpl;
   int n_back;  // same packet updated in two cycles in a row
+  int n_row;  // two packets of one count row crossed on the completion lanes
 
   function automatic void expect_rel(int at, int lane, int p);
     if (!exp_pkt.exists(at)) begin
@@ -87,26 +91,32 @@ module tb_stf_mcr_rc;
     return exp_pkt.exists(at) ? exp_pkt[at][lane] : -1;
   endfunction
 
-  // Apply this cycle's updates to the model; returns 0 when the caller contract would break
-  function automatic bit legal(logic [NSRC-1:0] v, pkt_t [NSRC-1:0] p, int d[NSRC], logic f);
+  // Returns 0 when this cycle's updates would break the caller contract: counts in range;
+  // a job's pairs from its first (count zero) to its last with no other job's between;
+  // the packet in replication keeps its extra reference until its last pair
+  function automatic bit legal(logic [NSRC-1:0] v, pkt_t [NSRC-1:0] p, int d[NSRC], logic f,
+                               logic l);
     int sum[int];
     for (int s = 0; s < NSRC; s++) begin
       if (!v[s]) continue;
       if (m_phase[p[s]] != LIVE) return 0;
+      if ((s != 0) && !m_paired[p[s]]) return 0;  // no copy before the first pair
       if (!sum.exists(p[s])) sum[p[s]] = m_cnt[p[s]];
       sum[p[s]] += d[s];
     end
     foreach (sum[k]) if ((sum[k] < 0) || (sum[k] > RC_MAX)) return 0;
     if (v[0]) begin
-      if (f && (m_paired[p[0]] || (m_cnt[p[0]] != 0))) return 0;
+      if (f && (m_paired[p[0]] || (m_cnt[p[0]] != 0) || (last_rep >= 0))) return 0;
       if (!f && (last_rep != int'(p[0]))) return 0;
     end
+    if ((last_rep >= 0) && !(v[0] && l) && sum.exists(last_rep) && (sum[last_rep] < 1)) return 0;
+    if (v[0] && f && !l && sum.exists(p[0]) && (sum[p[0]] < 1)) return 0;
     return 1;
   endfunction
 
   // Drive one cycle of updates (legal by construction) and record the model's releases
-  task automatic step(logic [NSRC-1:0] v, pkt_t [NSRC-1:0] p, int d[NSRC], logic f, logic tv = 1'b0,
-                      pkt_t tp = '0, logic wv = 1'b0, pkt_t wp = '0);
+  task automatic step(logic [NSRC-1:0] v, pkt_t [NSRC-1:0] p, int d[NSRC], logic f, logic l,
+                      logic tv = 1'b0, pkt_t tp = '0, logic wv = 1'b0, pkt_t wp = '0);
     int sum[int];
     int last[int];
     int touched[int];
@@ -128,7 +138,12 @@ module tb_stf_mcr_rc;
       last[p[s]] = s;
       touched[p[s]] = touched.exists(p[s]) ? touched[p[s]] + 1 : 1;
     end
-    for (int s = 0; s < NSRC; s++) cand[s] = v[s] && (sum[p[s]] == 0 || $urandom_range(1));
+    if (!legal(v, p, d, f, l)) begin
+      $error("tb_stf_mcr_rc: cycle %0d stimulus breaks the caller contract", cycle);
+      fails++;
+    end
+    cand = v;
+    cand[0] = v[0] && l;
     foreach (sum[k]) begin
       m_cnt[k] = sum[k];
       if (sum[k] == 0) begin
@@ -141,7 +156,7 @@ module tb_stf_mcr_rc;
       end
     end
     if (v[0]) begin
-      last_rep = (m_phase[p[0]] == LIVE) ? int'(p[0]) : -1;
+      last_rep = l ? -1 : int'(p[0]);
       m_paired[p[0]] = 1'b1;
     end
     if (tv) begin
@@ -198,82 +213,116 @@ module tb_stf_mcr_rc;
   // A job start, then nothing else this cycle
   task automatic job(pkt_t p);
     int d[NSRC] = '{default: 0};
-    step('0, '0, d, 1'b0, 1'b1, p);
+    step('0, '0, d, 1'b0, 1'b0, 1'b1, p);
   endtask
 
   task automatic idle(int n);
     int d[NSRC] = '{default: 0};
-    repeat (n) step('0, '0, d, 1'b0);
+    repeat (n) step('0, '0, d, 1'b0, 1'b0);
   endtask
 
   task automatic walk(pkt_t p);
     int d[NSRC] = '{default: 0};
-    step('0, '0, d, 1'b0, 1'b0, '0, 1'b1, p);
+    step('0, '0, d, 1'b0, 1'b0, 1'b0, '0, 1'b1, p);
   endtask
 
   // Directed: one packet hit by replication's end and both completions in one cycle,
-  // after both completions hit it the cycle before (read misses the last write), then the
-  // next packet in the next cycles, both completions ending a third packet together, a
-  // packet with no copy, and an entry reused at once after its walk
+  // after both completions hit it the cycle before, then the next packet in the next
+  // cycles, both completions ending a third packet right after its hand-off to the tables
+  // (the read misses the write), a packet with no copy, an entry reused at once after its
+  // walk, and two packets of one count row crossed on the completion lanes
   task automatic directed(int base);
-    pkt_t a, b, c, z;
+    pkt_t a, b, c, z, e;
     pkt_t [NSRC-1:0] p;
     int d[NSRC];
     a = pkt_t'(base);
     b = pkt_t'(base + 1);
     c = pkt_t'(base + 2);
     z = pkt_t'(base + 3);
+    e = pkt_t'(base + 4);
     job(a);
     job(b);
     job(c);
     job(z);
+    job(e);
     // a: first pair +1 +2 copies, second pair +2 copies: 5
     p = {a, a, a};
     d = '{3, 0, 0};
-    step(lanes(1, 0, 0), p, d, 1'b1);
+    step(lanes(1, 0, 0), p, d, 1'b1, 1'b0);
     d = '{2, 0, 0};
-    step(lanes(1, 0, 0), p, d, 1'b0);
+    step(lanes(1, 0, 0), p, d, 1'b0, 1'b0);
     // both completions, then the last pair (-1) with both completions: zero on lane 2
     d = '{0, -1, -1};
-    step(lanes(0, 1, 1), p, d, 1'b0);
+    step(lanes(0, 1, 1), p, d, 1'b0, 1'b0);
     n_back++;
     d = '{-1, -1, -1};
-    step(lanes(1, 1, 1), p, d, 1'b0);
-    // b right behind: first pair +1 +2 copies, c's completions (c never replicated here:
-    // its count comes from its own first pair below)
+    step(lanes(1, 1, 1), p, d, 1'b0, 1'b1);
+    // b right behind: first pair +1 +2 copies, then its last pair with both completions
     p = {b, b, b};
     d = '{3, 0, 0};
-    step(lanes(1, 0, 0), p, d, 1'b1);
+    step(lanes(1, 0, 0), p, d, 1'b1, 1'b0);
     d = '{-1, -1, -1};
-    step(lanes(1, 1, 1), p, d, 1'b0);
-    // c: first pair +1 +2, last pair -1 the next cycle: 2 left; both completions zero it
+    step(lanes(1, 1, 1), p, d, 1'b0, 1'b1);
+    // c: first pair +1 +2, last pair -1 the next cycle: 2 left, handed to the tables; both
+    // completions zero it in the next cycle
     p = {c, c, c};
     d = '{3, 0, 0};
-    step(lanes(1, 0, 0), p, d, 1'b1);
+    step(lanes(1, 0, 0), p, d, 1'b1, 1'b0);
     d = '{-1, 0, 0};
-    step(lanes(1, 0, 0), p, d, 1'b0);
+    step(lanes(1, 0, 0), p, d, 1'b0, 1'b1);
     d = '{0, -1, -1};
-    step(lanes(0, 1, 1), p, d, 1'b0);
+    step(lanes(0, 1, 1), p, d, 1'b0, 1'b0);
     // z: one pair, first and last, no copy
     p = {z, z, z};
     d = '{0, 0, 0};
-    step(lanes(1, 0, 0), p, d, 1'b1);
+    step(lanes(1, 0, 0), p, d, 1'b1, 1'b1);
+    // e and a packet of its row (both in the tables): completions crossed on the lanes in
+    // three cycles in a row, each read missing the other lane's last write
+    begin
+      pkt_t f;
+      f = pkt_t'(base + 5);
+      job(f);
+      // each: +1 +2 copies, last pair +1 copy -1: 3 left, handed to the tables
+      p = {e, e, e};
+      d = '{3, 0, 0};
+      step(lanes(1, 0, 0), p, d, 1'b1, 1'b0);
+      d = '{0, 0, 0};
+      step(lanes(1, 0, 0), p, d, 1'b0, 1'b1);
+      p = {f, f, f};
+      d = '{3, 0, 0};
+      step(lanes(1, 0, 0), p, d, 1'b1, 1'b0);
+      d = '{0, 0, 0};
+      step(lanes(1, 0, 0), p, d, 1'b0, 1'b1);
+      d = '{0, -1, -1};
+      p = {f, e, a};
+      step(lanes(0, 1, 1), p, d, 1'b0, 1'b0);
+      p = {e, f, a};
+      step(lanes(0, 1, 1), p, d, 1'b0, 1'b0);
+      p = {f, e, a};
+      step(lanes(0, 1, 1), p, d, 1'b0, 1'b0);
+      n_row++;
+      idle(MC_REL_LAG + 1);
+      walk(e);
+      walk(f);
+    end
     idle(MC_REL_LAG + 1);
-    // a again at once: walk, job start, first pair, completions in the same cycles
+    // a again at once: walk, job start, first pair, last pair with a completion
     walk(a);
     job(a);
     p = {a, a, a};
     d = '{2, 0, 0};
-    step(lanes(1, 0, 0), p, d, 1'b1);
+    step(lanes(1, 0, 0), p, d, 1'b1, 1'b0);
     d = '{-1, -1, 0};
-    step(lanes(1, 1, 0), p, d, 1'b0);
+    step(lanes(1, 1, 0), p, d, 1'b0, 1'b1);
     idle(MC_REL_LAG + 1);
     walk(b);
     walk(c);
     walk(z);
   endtask
 
-  // Random legal traffic on a few packets
+  // Random legal traffic on a few packets: jobs of 1 to 4 pairs, completions on any live
+  // packet with a copy left
+  int pairs_left;
   task automatic random_phase(int n);
     pkt_t hot[HOT];
     for (int h = 0; h < HOT; h++) hot[h] = pkt_t'(100 + 7 * h);
@@ -282,34 +331,67 @@ module tb_stf_mcr_rc;
       pkt_t [NSRC-1:0] p;
       int d[NSRC];
       logic f;
+      logic l;
       logic tv;
       logic wv;
       pkt_t tp;
       pkt_t wp;
       v = '0;
       f = 1'b0;
+      l = 1'b0;
       for (int s = 0; s < NSRC; s++) begin
         p[s] = hot[$urandom_range(HOT-1)];
-        d[s] = (s == 0) ? $urandom_range(3) - 1 : -1;
+        d[s] = -1;
       end
-      if ((last_rep >= 0) && $urandom_range(3) != 0) p[0] = pkt_t'(last_rep);
-      else f = 1'b1;
+      if (last_rep >= 0) begin
+        p[0] = pkt_t'(last_rep);
+        l = (pairs_left == 1);
+      end else begin
+        f = 1'b1;
+        pairs_left = $urandom_range(4, 1);
+        l = (pairs_left == 1);
+      end
+      d[0] = $urandom_range(2) + int'(f) - int'(l);
       for (int s = 0; s < NSRC; s++) begin
         logic [NSRC-1:0] t;
         t = v;
         t[s] = $urandom_range(1);
-        if (t[s] && legal(t, p, d, f)) v = t;
+        if (t[s] && legal(t, p, d, f, l)) v = t;
       end
+      if (v[0]) pairs_left--;
       tp = hot[$urandom_range(HOT-1)];
       wp = hot[$urandom_range(HOT-1)];
       tv = (m_phase[tp] == IDLE) && ($urandom_range(3) == 0);
       for (int s = 1; s < NSRC; s++) if (v[s] && (p[s] == tp)) tv = 1'b0;
       wv = (m_phase[wp] == OUT) && ($urandom_range(2) == 0) && !(tv && (wp == tp));
-      for (int l = 0; l < NSRC; l++) begin
-        for (int k = 0; k <= LAG_CPL; k++) if (exp_at(cycle + k, l) == int'(wp)) wv = 1'b0;
+      for (int l2 = 0; l2 < NSRC; l2++) begin
+        for (int k = 0; k <= LAG_CPL; k++) if (exp_at(cycle + k, l2) == int'(wp)) wv = 1'b0;
       end
-      step(v, p, d, f, tv, tp, wv, wp);
+      step(v, p, d, f, v[0] && l, tv, tp, wv, wp);
     end
+  endtask
+
+  // Reset, the model cleared, the count tables cleared by the unit before updates
+  task automatic restart();
+    rst_n = 1'b0;
+    valid = '0;
+    tbl_valid = 1'b0;
+    walk_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    exp_pkt.delete();
+    last_rep = -1;
+    for (int i = 0; i < MC_PKTS; i++) begin
+      m_cnt[i] = 0;
+      m_phase[i] = IDLE;
+      m_paired[i] = 1'b0;
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (init_done) begin
+      $error("tb_stf_mcr_rc: count tables ready right after reset");
+      fails++;
+    end
+    while (!init_done) @(negedge clk);
   endtask
 
   initial begin
@@ -329,22 +411,21 @@ module tb_stf_mcr_rc;
     walk_pkt = '0;
     cycle = 0;
     fails = 0;
-    last_rep = -1;
-    for (int i = 0; i < MC_PKTS; i++) begin
-      m_cnt[i] = 0;
-      m_phase[i] = IDLE;
-      m_paired[i] = 1'b0;
-    end
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    restart();
     directed(8);
-    directed(MC_PKTS - 4);
+    directed(MC_PKTS - 8);
     random_phase(RANDOM_CYCLES);
+    // Reset in mid replication (a job with pairs left), then the same cases again
+    while (last_rep < 0) random_phase(1);
+    restart();
+    directed(8);
+    random_phase(RANDOM_CYCLES / 4);
     idle(MC_REL_LAG + 2);
     $display(
         "tb_stf_mcr_rc: %0d releases checked, %0d three-lane zeros, %0d two-completion zeros, %0d back-to-back cases",
         n_rel, n_shared3, n_shared_cpl, n_back);
-    if ((n_shared3 < 3) || (n_shared_cpl < 2) || (n_rel < 100)) begin
+    if ((n_shared3 < 3) || (n_shared_cpl < 2) || (n_rel < 100) || (n_row < 3)) begin
       $error("tb_stf_mcr_rc: stimulus missed a case");
       fails++;
     end
