@@ -42,7 +42,7 @@ Targets missed or not yet measured
   29,007 a pipe (25 k), ``stf_sch`` 29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met:
   ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k), ``stf_mcr`` 31,110 (50 k). Whole reduced build 903,805
   (``make synth BUILD=reduced``) against 530,000.
-* Area, default build: measured for ``stf_mcr`` 36,226 (70 k, met), ``stf_csr`` 201,563
+* Area, default build (``make synth-unit … BUILD=default``): ``stf_mcr`` 36,226 (70 k, met), ``stf_csr`` 201,563
   (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); the other
   units not synthesized in the default build since their rework.
 * Remaining area by structure: ``stf_qm`` per-queue counts and ``stf_qm_llsum`` in flops
