@@ -109,14 +109,48 @@ function automatic logic [KEEP_W-1:0] keep_of(int n);
   return k;
 endfunction
 
+// Generator of its own for a bus model that draws every cycle: its values depend on +SEED
+// and the stream id only, not on the order in which processes draw from $urandom
+class stf_rng;
+  bit [63:0] state;
+
+  function new(int stream);
+    int seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    state = 64'h9E37_79B9_7F4A_7C15 ^ {32'(seed), 32'(stream + 1)};
+    void'(next());
+  endfunction
+
+  // xorshift64*
+  function bit [31:0] next();
+    state ^= state >> 12;
+    state ^= state << 25;
+    state ^= state >> 27;
+    return 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  function int range(int lo, int hi);
+    return lo + int'(next() % 32'(hi - lo + 1));
+  endfunction
+endclass
+
+// The tests' stream, from +SEED alone: on $urandom, the coverage bench drew other frames
+// than the plain bench from the same seed
+stf_rng stim_rng;
+
+function automatic bit [31:0] stim_next();
+  if (stim_rng == null) stim_rng = new(-1);
+  return stim_rng.next();
+endfunction
+
 function automatic logic [DATA_W-1:0] random_beat();
   logic [DATA_W-1:0] d;
-  for (int w = 0; w < DATA_W / 32; w++) d[w*32+:32] = $urandom;
+  for (int w = 0; w < DATA_W / 32; w++) d[w*32+:32] = stim_next();
   return d;
 endfunction
 
 function automatic int urange(int lo, int hi);
-  return lo + int'($urandom % (hi - lo + 1));
+  return lo + int'(stim_next() % 32'(hi - lo + 1));
 endfunction
 
 function automatic int pipe_of(int port);

@@ -74,11 +74,13 @@ class stf_ig_driver;
   bit taken;  // and it is taken at the coming edge_cycle
   int frames_sent;
   longint bytes_offered[PORTS_PER_PIPE];
+  stf_rng rng;  // idle beats
 
   function new(virtual stf_ig_if vif, int pipe, stf_pfc_peer peer);
     this.vif  = vif;
     this.pipe = pipe;
     this.peer = peer;
+    rng = new(pipe);
     foreach (rate_tokens[i]) rate_tokens[i] = LINE_TOKENS;
     last_port = PORTS_PER_PIPE - 1;
   endfunction
@@ -184,7 +186,7 @@ class stf_ig_driver;
     end
     // Idle beats only between beats: an offered beat stays until taken
     if (hold) presented = 1;
-    else if (cur != null && idle_pct > 0 && urange(0, 99) < idle_pct) presented = 0;
+    else if (cur != null && idle_pct > 0 && rng.range(0, 99) < idle_pct) presented = 0;
     else presented = (cur != null);
     vif.tvalid = presented;
     if (presented) begin

@@ -81,25 +81,27 @@ class stf_eg_monitor;
   stf_eg_frame done[$];  // completed frames for the scoreboard
   int beats_taken;
   longint ready_cycles;
+  stf_rng rng;  // tready
 
   function new(virtual stf_eg_if vif, int pipe);
     this.vif  = vif;
     this.pipe = pipe;
+    rng = new(NUM_PIPES + pipe);
   endfunction
 
   function void drive();
     case (mode)
       TR_ALWAYS: ready = 1;
-      TR_RANDOM: ready = (urange(0, 99) < ready_pct);
+      TR_RANDOM: ready = (rng.range(0, 99) < ready_pct);
       TR_STALLS: begin
         if (stall_left > 0) begin
           stall_left--;
           ready = 0;
-        end else if (urange(0, 999) < stall_per_mille) begin
-          stall_left = urange(stall_min, stall_max);
+        end else if (rng.range(0, 999) < stall_per_mille) begin
+          stall_left = rng.range(stall_min, stall_max);
           ready = 0;
         end else begin
-          ready = (urange(0, 99) < ready_pct);
+          ready = (rng.range(0, 99) < ready_pct);
         end
       end
       default:   ready = 1;

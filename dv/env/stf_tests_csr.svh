@@ -113,7 +113,7 @@ class stf_tests_csr extends stf_test_base;
       foreach (addrs[i]) begin
         bit [31:0] w;
         void'(env.model.reg_info(addrs[i], mask, rst));
-        w = $urandom & mask;  // defined bits only
+        w = stim_next() & mask;  // defined bits only
         if (addrs[i] == 'h0028 || (addrs[i] >= 'h1000 && addrs[i] % 16 == 0))
           w[3:0] = 4'(urange(-6, 3));  // alpha, -6 .. 3
         if (addrs[i] == 'h00A0) w[31] = 1'b0;  // never arm the injector here

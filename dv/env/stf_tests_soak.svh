@@ -272,6 +272,7 @@ class stf_tests_soak extends stf_test_base;
     int cycles = 200000;
     longint start;
     void'($value$plusargs("SOAK_CYCLES=%d", cycles));
+    cfg.srandom(stim_next());  // the solver's generator from +SEED too
     if (cfg.randomize() != 1) stf_status::fail("soak: configuration randomize() failed");
     $display("SOAK configuration: %s", cfg.describe());
     cfg.write(env);
