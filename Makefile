@@ -40,9 +40,16 @@ UNIT_BINS := $(foreach u,$(UNITS) stf_csr,$(B)/unit/$(u)/Vtb)
 RTL_SRC := $(wildcard rtl/*.sv rtl/*.f rtl/common/*.sv rtl/units/*.sv)
 DV_SRC  := $(wildcard dv/dv_files.f dv/tb/*.sv dv/env/*.sv dv/env/*.svh)
 
-$(B)/dv/%/Vtb_top: $(RTL_SRC) $(DV_SRC)
+# The top-level benches carry line, branch and cover-point coverage (stf_cover.sv bound in),
+# so one pass of the suite serves test and coverage; TB_COV=0 builds them plain (mutants)
+TB_COV    ?= 1
+TB_FLAGS   = $(VFLAGS) $(if $(filter 1,$(TB_COV)),--coverage-line --coverage-user)
+TB_EXTRA   = $(if $(filter 1,$(TB_COV)),dv/tb/stf_cover.sv)
+COV       := $(B)/cov
+
+$(B)/dv/%/Vtb_top: $(RTL_SRC) $(DV_SRC) dv/tb/stf_cover.sv
 	@mkdir -p $(B)/dv/$*
-	$(VERILATOR) --binary $(VFLAGS) -f rtl/stf_$*.f -f dv/dv_files.f --top-module tb_top \
+	$(VERILATOR) --binary $(TB_FLAGS) -f rtl/stf_$*.f -f dv/dv_files.f $(TB_EXTRA) --top-module tb_top \
 	  -Mdir $(B)/dv/$* -o Vtb_top > $(B)/dv/$*.build.log 2>&1 || { tail -30 $(B)/dv/$*.build.log; exit 1; }
 
 $(B)/unit/stf_csr/Vtb: $(RTL_SRC) dv/unit/stf_csr/tb_stf_csr.cpp sw/stf_regs.h
@@ -57,7 +64,10 @@ $(B)/unit/%/Vtb: $(RTL_SRC) $(wildcard dv/unit/*/*.sv)
 	  -Mdir $(B)/unit/$* -o Vtb > $(B)/unit/$*.build.log 2>&1 || { tail -30 $(B)/unit/$*.build.log; exit 1; }
 
 test: $(TB_BINS) $(UNIT_BINS)
-	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(B) --jobs $(JOBS) --timeout 1800
+	rm -rf $(COV)/dat
+	@mkdir -p $(COV)/dat
+	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(B) --jobs $(JOBS) --timeout 1800 \
+	  --coverage-dir $(COV)/dat
 
 # ---- mutants: the one-line faults of dv/mutants/mutants.tsv, each in a copy --------
 # Each test also runs on the binaries above; each mutant's copy is built at -O0; the
@@ -66,43 +76,20 @@ MUT_JOBS ?= 3
 mutants: $(TB_BINS) $(UNIT_BINS)
 	python3 dv/mutants/run_mutants.py --build-dir $(B) --jobs $(MUT_JOBS) --build-jobs 3
 
-# ---- coverage: line, branch and cover points over the top-level tests ------
-# Own binaries (stf_cover.sv bound in); slow-path C++ left at -O0 to keep the build short.
-COV       := $(B)/cov
-COV_FLAGS := --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
-             --coverage-line --coverage-user --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1
-COV_BINS  := $(foreach b,$(BUILDS),$(COV)/dv/$(b)/Vtb_top)
+# ---- coverage: line, branch and cover points of make test's top-level runs -------------
+# Fails on coverage under target or an unhit cover point (make test fails on a failed test)
+coverage: test
+	python3 dv/coverage/cov_report.py --dat-dir $(COV)/dat --out $(COV) \
+	  --exclusions dv/coverage/exclusions --cover-src dv/tb/stf_cover.sv --builds $(BUILDS)
 
-$(COV)/dv/%/Vtb_top: $(RTL_SRC) $(DV_SRC) dv/tb/stf_cover.sv
-	@mkdir -p $(COV)/dv/$*
-	$(VERILATOR) --binary $(COV_FLAGS) -f rtl/stf_$*.f -f dv/dv_files.f dv/tb/stf_cover.sv \
-	  --top-module tb_top -Mdir $(COV)/dv/$* -o Vtb_top > $(COV)/dv/$*.build.log 2>&1 \
-	  || { tail -30 $(COV)/dv/$*.build.log; exit 1; }
-
-# Fails on a failed test, coverage under target, or an unhit cover point
-coverage: $(COV_BINS)
-	rm -rf $(COV)/dat $(COV)/logs
-	@mkdir -p $(COV)/dat
-	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(COV) --jobs $(JOBS) \
-	  --only '^(?!unit )' --timeout 1800 --coverage-dir $(COV)/dat; tests=$$?; \
-	  python3 dv/coverage/cov_report.py --dat-dir $(COV)/dat --out $(COV) \
-	    --exclusions dv/coverage/exclusions --cover-src dv/tb/stf_cover.sv \
-	    --builds $(BUILDS); report=$$?; \
-	  test $$tests -eq 0 && test $$report -eq 0
-
-# Fresh soak seeds: make soak N=20 [BUILD=reduced] [SOAK_BASE=n] [SOAK_COV=1]; every build unless
-# BUILD is given, seeds from a date-based base unless SOAK_BASE is; SOAK_COV=1 on the coverage
-# binaries
+# Fresh soak seeds: make soak N=20 [BUILD=reduced] [SOAK_BASE=n]; every build unless BUILD is
+# given, seeds from a date-based base unless SOAK_BASE is
 N          ?= 10
 SOAK_BASE  ?=
-SOAK_COV   ?=
 SOAK_BLDS   = $(if $(filter command line environment,$(origin BUILD)),$(BUILD),$(BUILDS))
-SOAK_DIR    = $(if $(SOAK_COV),$(COV),$(B))
-soak: $(foreach b,$(SOAK_BLDS),$(SOAK_DIR)/dv/$(b)/Vtb_top)
-	$(if $(SOAK_COV),mkdir -p $(COV)/soak_dat)
-	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(SOAK_DIR) --jobs $(JOBS) \
-	  --timeout 1800 --soak $(N) --soak-builds "$(SOAK_BLDS)" $(if $(SOAK_BASE),--soak-base $(SOAK_BASE)) \
-	  $(if $(SOAK_COV),--coverage-dir $(COV)/soak_dat)
+soak: $(foreach b,$(SOAK_BLDS),$(B)/dv/$(b)/Vtb_top)
+	python3 dv/run_tests.py --list dv/tests/tests.list --build-dir $(B) --jobs $(JOBS) \
+	  --timeout 1800 --soak $(N) --soak-builds "$(SOAK_BLDS)" $(if $(SOAK_BASE),--soak-base $(SOAK_BASE))
 
 # One top-level test on the default build: make sim TEST=unicast_all SEED=1
 TEST ?= unicast_all

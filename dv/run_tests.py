@@ -86,8 +86,11 @@ def run(t):
                f"+SEED={seed}"]
         name = test
     cmd += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + extra
+    # a bench with coverage writes its data at the end; without a folder it goes nowhere
     if args.coverage_dir:
         cmd.append(f"+verilator+coverage+file+{args.coverage_dir}/{build}_{test.replace(':', '_')}_{seed}{tag}.dat")
+    else:
+        cmd.append("+verilator+coverage+file+/dev/null")
     log = os.path.join(logdir, f"{build}_{test.replace(':', '_')}_{seed}{tag}.log")
     start = time.time()
     try:

@@ -194,7 +194,7 @@ def mutant(row):
         return row, "waived", f"{where}: not run: {row['reason']}", time.time() - start
     target = os.path.join("build", binary(test))
     with open(log, "w") as lf:
-        rc = subprocess.run(["make", "-C", os.path.join(work, "src"), "B=build", "COPT=-O0",
+        rc = subprocess.run(["make", "-C", os.path.join(work, "src"), "B=build", "COPT=-O0", "TB_COV=0",
                              f"VJOBS={args.build_jobs}", target],
                             stdout=lf, stderr=subprocess.STDOUT).returncode
     if rc != 0:

@@ -51,7 +51,16 @@ module stf_cover
     input logic                                       qm_cut_ports,     // lossless part of a cut
     input logic        [NUM_PIPES-1:0]                rd_cut_sent,      // disable cuts a frame being sent
     input logic        [NUM_PIPES-1:0]                sch_kept_credit,  // grant on the kept credit
-    input logic                                       mcr_pkt_release   // a packet's whole charge released
+    input logic                                       mcr_pkt_release,  // a packet's whole charge released
+    // PFC watchdog and WRED
+    input port_map_t                                  port_en,
+    input ucq_map_t                                   storm,
+    input wd_evt_t                                    wd_evt,
+    input logic        [3:0]                          cng_valid,
+    input queue_t      [3:0]                          cng_queue,
+    input logic        [3:0]                          cng_mark,
+    input logic        [3:0]                          cng_drop,
+    input logic        [NUM_UC_QUEUES-1:0]            cng_q_lossless
 );
 
   localparam int TOGGLE_CYCLES = 10;  // a received pause off and on again within this
@@ -148,6 +157,30 @@ module stf_cover
     end
   end
 
+  // PFC watchdog: storm queues dequeued are the drain; a storm on a disabled port
+  logic storm_drain;
+  logic storm_port_disabled;
+  logic [2:0] wred_hit;  // drop, mark, a verdict at a queue whose head frame is lossless (mark only)
+
+  always_comb begin
+    storm_drain = 1'b0;
+    storm_port_disabled = 1'b0;
+    wred_hit = '0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      storm_drain = storm_drain || (deq_valid[p] && int'(deq_queue[p]) < NUM_UC_QUEUES &&
+          storm[UCQ_W'(deq_queue[p])]);
+    end
+    for (int q = 0; q < NUM_UC_QUEUES; q++) begin
+      storm_port_disabled = storm_port_disabled || (storm[q] && !port_en[q / QUEUES_PER_PORT]);
+    end
+    for (int k = 0; k < 4; k++) begin
+      wred_hit[0] = wred_hit[0] || (cng_valid[k] && cng_drop[k]);
+      wred_hit[1] = wred_hit[1] || (cng_valid[k] && cng_mark[k] && !cng_drop[k]);
+      wred_hit[2] = wred_hit[2] || (cng_valid[k] && (cng_mark[k] || cng_drop[k]) &&
+          int'(cng_queue[k]) < NUM_UC_QUEUES && cng_q_lossless[UCQ_W'(cng_queue[k])]);
+    end
+  end
+
   // Admission and buffer
   c_both_pipes_sop_last_shared_cell: cover property (@(posedge i_clk) disable iff (!i_rst_n) adm_sop_test == '1 && adm_sop_shfree <= cnt_t'(1));
   c_two_allocations: cover property (@(posedge i_clk) disable iff (!i_rst_n) fcm_alloc == '1);
@@ -189,6 +222,14 @@ module stf_cover
   c_ecc_corr_free: cover property (@(posedge i_clk) disable iff (!i_rst_n) fcm_ecc_evt.corr != '0);
   c_leak_counted: cover property (@(posedge i_clk) disable iff (!i_rst_n) leak_valid != '0);
   c_link_uncorr_frame_cut: cover property (@(posedge i_clk) disable iff (!i_rst_n) link_uncorr_send);
+  // PFC watchdog and WRED
+  c_wd_storm_entry: cover property (@(posedge i_clk) disable iff (!i_rst_n) wd_evt.entry);
+  c_wd_storm_drain: cover property (@(posedge i_clk) disable iff (!i_rst_n) storm_drain);
+  c_wd_storm_restore: cover property (@(posedge i_clk) disable iff (!i_rst_n) wd_evt.exit);
+  c_wd_storm_port_disabled: cover property (@(posedge i_clk) disable iff (!i_rst_n) storm_port_disabled);
+  c_wred_drop: cover property (@(posedge i_clk) disable iff (!i_rst_n) wred_hit[0]);
+  c_wred_mark: cover property (@(posedge i_clk) disable iff (!i_rst_n) wred_hit[1]);
+  c_wred_mark_lossless: cover property (@(posedge i_clk) disable iff (!i_rst_n) wred_hit[2]);
   // Reset under traffic
   c_reset_under_traffic: cover property (@(posedge i_clk) !i_rst_n && $past(i_rst_n) && $past(i_ig_tvalid != '0 || o_eg_tvalid != '0));
 
@@ -241,5 +282,13 @@ bind stf_top stf_cover u_cover (
                        |(g_pipe[0].u_rd.sw_mark | g_pipe[0].u_rd.sw_pend)}),
     .sch_kept_credit ({|(g_pipe[1].u_sch.grant_onehot & rd_stop[1] & ~g_pipe[1].u_sch.credit_two_r),
                        |(g_pipe[0].u_sch.grant_onehot & rd_stop[0] & ~g_pipe[0].u_sch.credit_two_r)}),
-    .mcr_pkt_release (|rel_mcr_valid)
+    .mcr_pkt_release (|rel_mcr_valid),
+    .port_en         (cfg.port_en),
+    .storm           (storm),
+    .wd_evt          (wd_evt),
+    .cng_valid       (cng_valid),
+    .cng_queue       (cng_queue),
+    .cng_mark        (cng_mark),
+    .cng_drop        (cng_drop),
+    .cng_q_lossless  (cng_q_lossless)
 );

@@ -45,8 +45,7 @@ clock, 425 MHz, ASAP7.
 
 ```
 make sim TEST=unicast_all SEED=1     # one top-level test on the default build
-make lint test elab mutants formal   # the checks CI runs on every landing (.ci/run adds -j)
-make coverage                        # line, branch and cover-point coverage of the suite
+make lint test elab mutants formal coverage   # the checks CI runs on every landing (.ci/run adds -j)
 make soak N=20 [BUILD=reduced]       # fresh random seeds of the soak, printed
 make synth [BUILD=reduced]           # synthesis and slow-corner timing of the whole design
 make synth-unit UNIT=stf_qm BUILD=reduced [PIPE=0]   # one unit alone
