@@ -567,3 +567,33 @@ is the directed test of the design.
        SHFREE 2,304; the other builds unchanged (interface specification, "Reset
        defaults").
      - ``unicast_9216`` and ``env_model`` on mixed_a.
+   * - 59
+     - stf_qm queue counts moved one cycle behind the events: a cut of q at T with no
+       enqueue or job of q at T + 1 would leave the pre-cut counts in place if only the
+       lanes wrote back, and a later cut of q would release them a second time.
+     - serious
+     - The cut is a write-back source of its own: q's entry is written at T + 1 with 0
+       plus the deltas of the lanes on q (``stf_qm_cnt``); assertion ``a_cut_clears``.
+     - ``unit stf_qm`` (cut phase), ``cut_leak``, ``cut_lossless_incast``, ``ecc_inject``.
+   * - 60
+     - Lossless sums: an enqueue of the cut cycle meets the slot's clear on the same count
+       one cycle later; if the clear won, the frame's cells would vanish and its job
+       would take the count below zero.
+     - serious
+     - The clear is a base of 0 for that cycle's lanes; the enqueue lane writes 0 + its
+       cells (``stf_qm_llsum``); assertion ``a_no_underflow``.
+     - ``unit stf_qm`` (cut phase), ``cut_lossless_incast`` (both memories).
+   * - 61
+     - Slot allocation tests ``ll == 0`` one cycle later than before: back-to-back
+       lossless enqueues A (c − 1) and B (c) to one queue could see the queue empty at B.
+     - none
+     - None needed: allocation runs at c + 1 for B, when the count holds every event up
+       to c − 1 (A included), the horizon the previous design had at c. Assertion
+       ``a_bound_not_empty`` (a bound slot's queue never reads as empty).
+     - ``unit stf_qm``, ``cut_lossless_incast``.
+   * - 62
+     - No area estimate for the counter rework.
+     - minor
+     - Measured instead: ``make synth-unit UNIT=stf_qm`` per build, figures in the
+       stf_qm section of the microarchitecture.
+     - ``make synth-unit UNIT=stf_qm BUILD=reduced`` and default.

@@ -339,6 +339,38 @@ id: the unicast rings do not store it.
   both pipes dequeueing, the rings take at least 98 % of the copies and ``o_near_full``
   is high in at most 2 % of the cycles (``unit stf_qm:qm_rate``).
 
+Queue counts and cut (stf_qm_cnt, stf_qm_llsum, stf_qm_cut)
+-----------------------------------------------------------
+
+stf_qm keeps the frame count of no queue: one frame is ``nonempty`` with no successor
+(``NS_NONE``), two is a successor equal to the tail (exact while the queue is ready). For
+the cut it keeps, per queue, the queued cells only (stf_adm's U also holds frames still
+arriving and frames in stf_rd):
+
+========  =========  =============================================  ====================
+count     queues     cells of                                       cut uses it for
+========  =========  =============================================  ====================
+lossy     all        queued frames and copies, not lossless         lossy release ncells
+min       unicast    ``cnt_a`` of queued lossy frames               release ``cnt_a``
+ll        unicast    queued lossless frames                         leak (lossy + ll),
+                                                                    slot allocation
+========  =========  =============================================  ====================
+
+* Lanes, each one record a cycle, registered: unicast enqueues E0, E1, copies C0, C1, and
+  the jobs J0, J1 (the dequeues of the cycle before). A queue meets at most three (E0, E1
+  or C0, C1, and its pipe's job). Each lane reads its queue's counts, adds the deltas of
+  every lane on the same queue (same-index merge) and the first lane on a queue writes
+  it back; a job lane reads only its pipe's queues.
+* Cut of q at T: the counts of q with T − 1's lanes are captured at T; at T + 1 q is
+  written with 0 plus the lanes of T (its enqueues of the cut cycle stay). Lossy release
+  at T + 2 and leak report at T + 1, as before.
+* Lossless sums (``stf_qm_llsum``): ``QM_LL_SLOTS`` bound queues per egress port, a count
+  per ingress port each. An enqueue lane carries only its ingress pipe's ports and a job
+  lane only its egress pipe's queues, so a count meets at most one of each; the lane
+  reads it, merges the other, and writes it back. A slot is bound while a count is
+  nonzero. A queue with no slot free when its first lossless frame arrives is not
+  tracked: its cut releases U and Umin but not P and HR (known issue).
+
 Free-cell manager (stf_fcm)
 ---------------------------
 

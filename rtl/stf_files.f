@@ -19,6 +19,7 @@ rtl/units/stf_adm.sv
 rtl/units/stf_cng_wred.sv
 rtl/units/stf_cng_wd.sv
 rtl/units/stf_cng.sv
+rtl/units/stf_qm_cnt.sv
 rtl/units/stf_qm_cut.sv
 rtl/units/stf_qm_llsum.sv
 rtl/units/stf_qm_node.sv

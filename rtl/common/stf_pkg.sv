@@ -707,6 +707,15 @@ package stf_pkg;
     logic ll_empty;  // enqueue: the queue held no lossless cells before it
   } qm_ll_rec_t;
 
+  // One frame or copy entering (enqueue) or leaving (job) a queue's counts
+  typedef struct packed {
+    logic valid;
+    queue_t queue;
+    ccnt_t cells;
+    ccnt_t cnt_a;
+    logic lossless;
+  } qm_cnt_ev_t;
+
   // ---------------------------------------------------------------------------
   // stf_sch shapers (interface specification, "Shapers")
   // ---------------------------------------------------------------------------

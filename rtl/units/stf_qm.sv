@@ -50,7 +50,6 @@ module stf_qm
 
   localparam int INFO_W = $bits(info_t);
   localparam int QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
-  localparam int SUM_W = CNT_W + 1;  // one extra bit to catch an underflow
   localparam int HELD_W = CNT_W + 3;
 
   logic unused_cfg;
@@ -74,15 +73,8 @@ module stf_qm
   node_t      [NUM_QUEUES-1:0] head_node_r;
   node_t      [NUM_QUEUES-1:0] tail_r;
   info_t      [NUM_QUEUES-1:0] head_info_r;
-  ccnt_t      [NUM_QUEUES-1:0] head_cells_r;  // frame_cells(head_info_r.len)
-  cnt_t       [NUM_QUEUES-1:0] frames_r;
-  cnt_t       [NUM_QUEUES-1:0] cells_r;  // U: every cell of the queued frames
-  cnt_t       [NUM_QUEUES-1:0] min_r;  // Umin: MIN cells of queued lossy frames
-  cnt_t       [NUM_QUEUES-1:0] ll_r;  // cells of queued lossless frames
   logic       [NUM_QUEUES-1:0] nonempty_r;
-  logic       [NUM_QUEUES-1:0] one_r;  // exactly one frame
   logic       [NUM_QUEUES-1:0] ready_r;
-  logic       [NUM_QUEUES-1:0] two_r;  // exactly two frames
   node_t      [NUM_QUEUES-1:0] next_node_r;  // successor of the head (nstate_r)
   qm_hstate_e [NUM_QUEUES-1:0] hstate_r;
   qm_nstate_e [NUM_QUEUES-1:0] nstate_r;
@@ -91,20 +83,25 @@ module stf_qm
   node_t      [NUM_QUEUES-1:0] head_node_nxt;
   node_t      [NUM_QUEUES-1:0] tail_nxt;
   info_t      [NUM_QUEUES-1:0] head_info_nxt;
-  ccnt_t      [NUM_QUEUES-1:0] head_cells_nxt;
-  cnt_t       [NUM_QUEUES-1:0] frames_nxt;
-  cnt_t       [NUM_QUEUES-1:0] cells_nxt;
-  cnt_t       [NUM_QUEUES-1:0] min_nxt;
-  cnt_t       [NUM_QUEUES-1:0] ll_nxt;
   logic       [NUM_QUEUES-1:0] nonempty_nxt;
-  logic       [NUM_QUEUES-1:0] one_nxt;
   logic       [NUM_QUEUES-1:0] ready_nxt;
-  logic       [NUM_QUEUES-1:0] two_nxt;
   node_t      [NUM_QUEUES-1:0] next_node_nxt;
   qm_hstate_e [NUM_QUEUES-1:0] hstate_nxt;
   qm_nstate_e [NUM_QUEUES-1:0] nstate_nxt;
   logic       [NUM_QUEUES-1:0] broken_nxt;
-  logic       [NUM_QUEUES-1:0] count_underflow;
+
+  // One frame: the head is the tail, which has no successor. Two: the successor is
+  // the tail (queued node ids are distinct); exact whenever the queue is ready, the
+  // only time a dequeue uses it.
+  logic       [NUM_QUEUES-1:0] one_r;
+  logic       [NUM_QUEUES-1:0] two_r;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      one_r[q] = nonempty_r[q] && (nstate_r[q] == NS_NONE);
+      two_r[q] = nonempty_r[q] && (nstate_r[q] == NS_VALID) && (next_node_r[q] == tail_r[q]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Enqueue sources in order: unicast pipe 0, pipe 1, copy 0, copy 1
@@ -155,7 +152,6 @@ module stf_qm
   logic  [QM_ENQ_SRC-1:0]             nf_wr_valid;
   node_t [QM_ENQ_SRC-1:0]             nf_wr_node;
   logic  [QM_ENQ_SRC-1:0][INFO_W-1:0] nf_wr_data;
-  logic  [QM_ENQ_SRC-1:0]             src_ll_empty;
 
   always_comb begin
     for (int s = 0; s < QM_ENQ_SRC; s++) begin
@@ -180,7 +176,6 @@ module stf_qm
       nf_wr_valid[s] = nx_wr_valid[s];
       nf_wr_node[s] = src[s].node;
       nf_wr_data[s] = src[s].info;
-      src_ll_empty[s] = (ll_r[queue] == '0) || (cut_now && (cut_queue == queue));
     end
   end
 
@@ -399,37 +394,17 @@ module stf_qm
       logic             remain_one;  // one frame left after the dequeue: the tail
       logic             enq_any;
       logic             enq_head;  // the first enqueue of this cycle heads the queue
-      logic [SUM_W-1:0] frames;
-      logic [SUM_W-1:0] cells;
-      logic [SUM_W-1:0] min_cells;
-      logic [SUM_W-1:0] ll_cells;
 
       head_node_nxt[q] = head_node_r[q];
       next_node_nxt[q] = next_node_r[q];
       tail_nxt[q] = tail_r[q];
       head_info_nxt[q] = head_info_r[q];
-      head_cells_nxt[q] = head_cells_r[q];
       hstate_nxt[q] = hstate_r[q];
       nstate_nxt[q] = nstate_r[q];
       broken_nxt[q] = broken_r[q];
       cut = cut_now && (cut_queue == queue_t'(q));
       empty_after = cut || !nonempty_r[q] || (one_r[q] && deq_hit[q]);
       remain_one = !cut && ((one_r[q] && !deq_hit[q]) || (two_r[q] && deq_hit[q]));
-
-      // Counts: the cut drops the old contents, this cycle's enqueues stay
-      frames = cut ? '0 : SUM_W'(frames_r[q]);
-      cells = cut ? '0 : SUM_W'(cells_r[q]);
-      min_cells = cut ? '0 : SUM_W'(min_r[q]);
-      ll_cells = cut ? '0 : SUM_W'(ll_r[q]);
-      if (deq_hit[q]) begin
-        frames = frames - 1'b1;
-        cells  = cells - SUM_W'(head_cells_r[q]);
-        if (head_info_r[q].lossless) begin
-          ll_cells = ll_cells - SUM_W'(head_cells_r[q]);
-        end else if (!queue_is_mc(q)) begin
-          min_cells = min_cells - SUM_W'(head_info_r[q].cnt_a);
-        end
-      end
 
       // Fetch returns; a queue has at most one NEXT and one INFO read at a time.
       // A broken queue drops its returns and waits for the cut.
@@ -444,7 +419,6 @@ module stf_qm
         if (nf_ret_valid[p] && (nf_ret_tag[p] == queue_t'(q))) begin
           hstate_nxt[q] = HS_VALID;
           head_info_nxt[q] = info_t'(nf_ret_data[p]);
-          head_cells_nxt[q] = frame_cells(head_info_nxt[q].len);
           if (nf_ret_err[p]) broken_nxt[q] = 1'b1;
         end
       end
@@ -474,7 +448,6 @@ module stf_qm
           if (!enq_any && empty_after) begin
             head_node_nxt[q] = src[s].node;
             head_info_nxt[q] = src[s].info;
-            head_cells_nxt[q] = src_cells[s];
             enq_head = 1'b1;
           end else if ((!enq_any && remain_one)
               || (enq_any && enq_head && (nstate_nxt[q] == NS_NONE))) begin
@@ -483,27 +456,13 @@ module stf_qm
           end
           enq_any = 1'b1;
           tail_nxt[q] = src[s].node;
-          frames = frames + 1'b1;
-          cells = cells + SUM_W'(src_cells[s]);
-          if (src[s].info.lossless) begin
-            ll_cells = ll_cells + SUM_W'(src_cells[s]);
-          end else if (!queue_is_mc(q)) begin
-            min_cells = min_cells + SUM_W'(src[s].info.cnt_a);
-          end
         end
       end
 
-      count_underflow[q] = frames[SUM_W-1] || cells[SUM_W-1] || min_cells[SUM_W-1]
-          || ll_cells[SUM_W-1];
-      frames_nxt[q] = cnt_t'(frames);
-      cells_nxt[q] = cnt_t'(cells);
-      min_nxt[q] = cnt_t'(min_cells);
-      ll_nxt[q] = cnt_t'(ll_cells);
-      nonempty_nxt[q] = (frames != '0);
-      one_nxt[q] = (frames == SUM_W'(1));
-      two_nxt[q] = (frames == SUM_W'(2));
+      // One frame left is the only state without a successor (NS_NONE)
+      nonempty_nxt[q] = !empty_after || enq_any;
       ready_nxt[q] = nonempty_nxt[q] && !broken_nxt[q] && (hstate_nxt[q] == HS_VALID)
-          && (one_nxt[q] || (nstate_nxt[q] == NS_VALID));
+          && ((nstate_nxt[q] == NS_NONE) || (nstate_nxt[q] == NS_VALID));
     end
   end
 
@@ -513,14 +472,7 @@ module stf_qm
       next_node_r <= '0;
       tail_r <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) head_info_r[q] <= '0;
-      head_cells_r <= '0;
-      frames_r <= '0;
-      cells_r <= '0;
-      min_r <= '0;
-      ll_r <= '0;
       nonempty_r <= '0;
-      one_r <= '0;
-      two_r <= '0;
       ready_r <= '0;
       broken_r <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -532,14 +484,7 @@ module stf_qm
       next_node_r <= next_node_nxt;
       tail_r <= tail_nxt;
       head_info_r <= head_info_nxt;
-      head_cells_r <= head_cells_nxt;
-      frames_r <= frames_nxt;
-      cells_r <= cells_nxt;
-      min_r <= min_nxt;
-      ll_r <= ll_nxt;
       nonempty_r <= nonempty_nxt;
-      one_r <= one_nxt;
-      two_r <= two_nxt;
       ready_r <= ready_nxt;
       broken_r <= broken_nxt;
       hstate_r <= hstate_nxt;
@@ -584,9 +529,54 @@ module stf_qm
   assign o_job = job_r;
 
   // ---------------------------------------------------------------------------
-  // Lossless per-port sums, one cycle behind the queue state
+  // Queued-cell counts and lossless per-port sums, one cycle behind the queue state
   // ---------------------------------------------------------------------------
+  qm_cnt_ev_t [QM_ENQ_SRC-1:0] cnt_enq_r;
+  qm_cnt_ev_t [ NUM_PIPES-1:0] cnt_job;
+  logic       [ NUM_PIPES-1:0] ll_empty;
+  cnt_t                        cut_lossy;
+  cnt_t                        cut_min;
+  cnt_t                        cut_cells;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_enq_r <= '0;
+    end else begin
+      for (int s = 0; s < QM_ENQ_SRC; s++) begin
+        cnt_enq_r[s].valid <= src_valid[s];
+        cnt_enq_r[s].queue <= src[s].queue;
+        cnt_enq_r[s].cells <= src_cells[s];
+        cnt_enq_r[s].cnt_a <= src[s].info.cnt_a;
+        cnt_enq_r[s].lossless <= src[s].info.lossless;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      cnt_job[p].valid = job_valid_r[p];
+      cnt_job[p].queue = job_r[p].queue;
+      cnt_job[p].cells = job_cells[p];
+      cnt_job[p].cnt_a = job_r[p].info.cnt_a;
+      cnt_job[p].lossless = job_r[p].info.lossless;
+    end
+  end
+
+  stf_qm_cnt u_cnt (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enq      (cnt_enq_r),
+      .i_job      (cnt_job),
+      .i_cut_now  (cut_now),
+      .i_cut_queue(cut_queue),
+      .o_cut_lossy(cut_lossy),
+      .o_cut_min  (cut_min),
+      .o_cut_cells(cut_cells),
+      .o_ll_empty (ll_empty)
+  );
+
   qm_ll_rec_t [NUM_PIPES-1:0] ll_enq_r;
+  qm_ll_rec_t [NUM_PIPES-1:0] ll_enq;
   qm_ll_rec_t [NUM_PIPES-1:0] ll_deq;
   logic                       sums_cut_valid;
   logic                       unused_sums_cut_hit;  // a queue without a slot leaks P and HR
@@ -604,13 +594,14 @@ module stf_qm
         ll_enq_r[p].src <= i_enq[p].info.src;
         ll_enq_r[p].tc <= i_enq[p].info.tc;
         ll_enq_r[p].cells <= src_cells[p];
-        ll_enq_r[p].ll_empty <= src_ll_empty[p];
       end
     end
   end
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
+      ll_enq[p] = ll_enq_r[p];
+      ll_enq[p].ll_empty = ll_empty[p];
       ll_deq[p].valid = job_valid_r[p] && job_r[p].info.lossless
           && (int'(job_r[p].queue) < NUM_UC_QUEUES);
       ll_deq[p].queue = job_r[p].queue;
@@ -624,7 +615,7 @@ module stf_qm
   stf_qm_llsum u_llsum (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_enq      (ll_enq_r),
+      .i_enq      (ll_enq),
       .i_deq      (ll_deq),
       .i_cut_valid(sums_cut_valid),
       .i_cut_queue(sums_cut_queue),
@@ -650,11 +641,11 @@ module stf_qm
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_broken    (broken),
-      .i_cells     (cells_r),
-      .i_min       (min_r),
-      .i_ll        (ll_r),
       .o_cut_now   (cut_now),
       .o_cut_queue (cut_queue),
+      .i_cut_lossy (cut_lossy),
+      .i_cut_min   (cut_min),
+      .i_cut_cells (cut_cells),
       .o_sums_valid(sums_cut_valid),
       .o_sums_queue(sums_cut_queue),
       .i_sums_tc   (sums_cut_tc),
@@ -726,22 +717,29 @@ module stf_qm
   a_two_pipes_deq_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &i_deq_valid |-> (i_deq_queue[0] != i_deq_queue[1]));
-  a_count_never_negative :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_underflow == '0)
-  else $error("stf_qm: queue count below zero");
   a_held_never_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_sum[HELD_W-1])
   else $error("stf_qm: held cells below zero");
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_assert_queue
-    a_empty_counts_zero :
+    a_empty_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !nonempty_r[q] |-> (frames_r[q] == '0) && (cells_r[q] == '0) && (min_r[q] == '0)
-        && (ll_r[q] == '0) && (hstate_r[q] == HS_VALID) && (nstate_r[q] == NS_NONE)
-        && !broken_r[q])
-    else $error("stf_qm: empty queue %0d with nonzero count", q);
-    a_nonempty_count :
+      !nonempty_r[q] |-> (hstate_r[q] == HS_VALID) && (nstate_r[q] == NS_NONE) && !broken_r[q]);
+    // The counts follow the queue state one cycle later
+    if (q < NUM_UC_QUEUES) begin : g_uc
+      a_empty_counts_zero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !nonempty_r[q] |=> (u_cnt.lossy_uc_r[q] == '0) && (u_cnt.min_r[q] == '0)
+          && (u_cnt.ll_r[q] == '0))
+      else $error("stf_qm: empty queue %0d with nonzero count", q);
+    end else begin : g_mc
+      a_empty_counts_zero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !nonempty_r[q] |=> (u_cnt.lossy_mc_r[q-NUM_UC_QUEUES] == '0))
+      else $error("stf_qm: empty queue %0d with nonzero count", q);
+    end
+    a_one_frame :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      nonempty_r[q] |-> (frames_r[q] != '0) && (one_r[q] == (frames_r[q] == cnt_t'(1))));
+      one_r[q] |-> (head_node_r[q] == tail_r[q]));
     a_ready_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_q_ready[q] |-> nonempty_r[q] && (hstate_r[q] == HS_VALID) && !broken_r[q]
@@ -749,11 +747,9 @@ module stf_qm
     a_successor_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       nonempty_r[q] && !one_r[q] |-> (nstate_r[q] != NS_NONE));
-    a_tail_no_successor :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) one_r[q] |-> (nstate_r[q] == NS_NONE));
-    a_lossless_le_cells :
+    a_many_not_tail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ll_r[q] <= cells_r[q]) && (min_r[q] <= cells_r[q]));
+      nonempty_r[q] && !one_r[q] |-> (head_node_r[q] != tail_r[q]));
   end
 `endif
 

@@ -8,12 +8,13 @@ module stf_qm_cut
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic     [NUM_QUEUES-1:0] i_broken,
-    input  cnt_t     [NUM_QUEUES-1:0] i_cells,
-    input  cnt_t     [NUM_QUEUES-1:0] i_min,
-    input  cnt_t     [NUM_QUEUES-1:0] i_ll,
-    // The cut takes effect this cycle on the queue state
+    // The cut takes effect this cycle on the queue state; the queue's counts with
+    // this cycle's events (lossy, MIN and all cells)
     output logic                      o_cut_now,
     output queue_t                    o_cut_queue,
+    input  cnt_t                      i_cut_lossy,
+    input  cnt_t                      i_cut_min,
+    input  cnt_t                      i_cut_cells,
     // Per-port lossless sums of the queue, the cycle after
     output logic                      o_sums_valid,
     output queue_t                    o_sums_queue,
@@ -36,9 +37,9 @@ module stf_qm_cut
   logic     [    QIDX_W-1:0] cut_pick_idx;
   logic                      cut_pick_valid;
   qm_cut_e                   cut_state_nxt;
+  cnt_t                      cap_lossy_r;
   cnt_t                      cap_cells_r;
   cnt_t                      cap_min_r;
-  cnt_t                      cap_ll_r;
   cnt_t     [ NUM_PORTS-1:0] cap_port_r;
   cnt_t     [ NUM_PORTS-1:0] cap_port_nxt;
   tc_t                       cap_tc_r;
@@ -102,8 +103,8 @@ module stf_qm_cut
       end
       CUT_SUMS: begin
         // U and Umin of the lossy frames and copies; SHARED follows in stf_adm
-        rel_valid_nxt  = (cap_cells_r != cap_ll_r);
-        rel_nxt.ncells = cap_cells_r - cap_ll_r;
+        rel_valid_nxt  = (cap_lossy_r != '0);
+        rel_nxt.ncells = cap_lossy_r;
         rel_nxt.cnt_a  = cap_min_r;
         cap_port_nxt   = i_sums_cells;
         cut_state_nxt  = CUT_PORTS;
@@ -131,9 +132,9 @@ module stf_qm_cut
     if (!i_rst_n) begin
       cut_state_r <= CUT_IDLE;
       cap_queue_r <= '0;
+      cap_lossy_r <= '0;
       cap_cells_r <= '0;
       cap_min_r <= '0;
-      cap_ll_r <= '0;
       cap_port_r <= '0;
       cap_tc_r <= '0;
       q_cut_r <= '0;
@@ -147,9 +148,9 @@ module stf_qm_cut
       rel_r <= rel_nxt;
       if (o_cut_now) begin
         cap_queue_r <= o_cut_queue;
-        cap_cells_r <= i_cells[o_cut_queue];
-        cap_min_r <= i_min[o_cut_queue];
-        cap_ll_r <= i_ll[o_cut_queue];
+        cap_lossy_r <= i_cut_lossy;
+        cap_cells_r <= i_cut_cells;
+        cap_min_r <= i_cut_min;
       end
       if (cut_state_r == CUT_SUMS) cap_tc_r <= i_sums_tc;
     end
@@ -169,9 +170,8 @@ module stf_qm_cut
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_q_cut));
   a_cut_broken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_now |-> i_broken[o_cut_queue]);
-  a_lossless_within :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_now |->
-    (i_ll[o_cut_queue] <= i_cells[o_cut_queue]));
+  a_min_within :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cut_now |-> (i_cut_min <= i_cut_lossy));
   a_rel_cut_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rel_valid |-> (o_rel.kind == REL_CUT) && (o_rel.ncells != '0));

@@ -138,6 +138,7 @@ module stf_qm_node
   logic  [ NUM_PIPES-1:0]                      rd_uses_bank;
   logic  [ NUM_PIPES-1:0]                      rd_wait_r;  // request refused last cycle
   logic  [NODE_BANKS-1:0]                      bank_drain;
+  logic  [NODE_BANKS-1:0]                      bank_cand;
   logic  [NODE_BANKS-1:0][QM_ENQ_SRC-1:0][1:0] drain_sel;  // one-hot (ring, slot)
 
   always_comb begin
@@ -166,7 +167,9 @@ module stf_qm_node
   end
 
   // Each bank picks on its own (a ring slot belongs to one bank): pass 0 urgent heads,
-  // 1 other heads, 2 second entries; within a pass, rings from ring_pri_r on
+  // 1 other heads, 2 second entries; within a pass, rings from ring_pri_r on. The pick
+  // does not wait for the read grants (the late signal): a read of the bank cancels it
+  // at the bank port and at the ring.
   always_comb begin
     for (int b = 0; b < NODE_BANKS; b++) begin
       logic found;
@@ -179,19 +182,22 @@ module stf_qm_node
             k = (pass == 2) ? 1 : 0;
             if (!found && ((RING_W'(r) >= ring_pri_r) == (half == 0)) && wq_front_live[r][k]
                 && (wq_front_node[r][k][NODE_BANK_W-1:0] == bank_t'(b))
-                && ((pass != 0) || ring_urgent[r]) && !bank_read[b]) begin
+                && ((pass != 0) || ring_urgent[r])) begin
               found = 1'b1;
               drain_sel[b][r][k] = 1'b1;
             end
           end
         end
       end
-      bank_drain[b] = found;
+      bank_cand[b]  = found;
+      bank_drain[b] = found && !bank_read[b];
     end
     for (int r = 0; r < QM_ENQ_SRC; r++) begin
       for (int k = 0; k < 2; k++) begin
         wq_drain[r][k] = 1'b0;
-        for (int b = 0; b < NODE_BANKS; b++) wq_drain[r][k] = wq_drain[r][k] | drain_sel[b][r][k];
+        for (int b = 0; b < NODE_BANKS; b++) begin
+          wq_drain[r][k] = wq_drain[r][k] | (drain_sel[b][r][k] && !bank_read[b]);
+        end
       end
     end
   end
@@ -209,7 +215,7 @@ module stf_qm_node
           end
         end
       end
-      o_en[b]   = bank_read[b] || bank_drain[b];
+      o_en[b]   = bank_read[b] || bank_cand[b];
       o_we[b]   = bank_drain[b];
       o_addr[b] = node_row(drain_node);
       for (int p = 0; p < NUM_PIPES; p++) begin

@@ -418,6 +418,11 @@ module tb_stf_qm;
     return info;
   endfunction
 
+  // stf_ing enqueues only frames of its own pipe's ingress ports
+  function automatic port_t lane_src(int pipe, port_t src);
+    return port_t'({PIPE_W'(pipe), src[PPORT_W-1:0]});
+  endfunction
+
   function automatic int pick_uc_queue();
     case (phase)
       PH_HOT, PH_DIRECTED: return hot[$urandom_range(1)];
@@ -642,6 +647,7 @@ module tb_stf_qm;
         enq[p].queue = queue_t'(q);
         enq[p].node = node;
         enq[p].info = make_info(q, 1'b0);
+        enq[p].info.src = lane_src(p, enq[p].info.src);
         enq[p].info.head = cell_ptr_t'(node);
         model_push(q, enq[p]);
         held_exp += longint'(frame_cells(enq[p].info.len));
@@ -708,6 +714,7 @@ module tb_stf_qm;
     enq[0].queue = queue_t'(q);
     void'(take_node(1'b0, enq[0].node));
     enq[0].info = make_info(q, 1'b0);
+    enq[0].info.src = lane_src(0, enq[0].info.src);
     enq[0].info.head = cell_ptr_t'(enq[0].node);
     model_push(q, enq[0]);
     held_exp += longint'(frame_cells(enq[0].info.len));
@@ -726,6 +733,7 @@ module tb_stf_qm;
     enq[0].queue = queue_t'(q);
     void'(take_node(1'b0, enq[0].node));
     enq[0].info = make_info(q, 1'b0);
+    enq[0].info.src = lane_src(0, enq[0].info.src);
     enq[0].info.head = cell_ptr_t'(enq[0].node);
     model_push(q, enq[0]);
     held_exp += longint'(frame_cells(enq[0].info.len));
@@ -736,6 +744,7 @@ module tb_stf_qm;
     enq[1].queue = queue_t'(q);
     void'(take_node(1'b0, enq[1].node));
     enq[1].info = make_info(q, 1'b0);
+    enq[1].info.src = lane_src(1, enq[1].info.src);
     enq[1].info.head = cell_ptr_t'(enq[1].node);
     model_push(q, enq[1]);
     held_exp += longint'(frame_cells(enq[1].info.len));
@@ -861,6 +870,7 @@ module tb_stf_qm;
         enq[p].queue = queue_t'(q);
         enq[p].node  = node;
         enq[p].info  = one_bank_info(q, 1'b0);
+        enq[p].info.src = lane_src(p, enq[p].info.src);
         enq[p].info.head = cell_ptr_t'(node);
         enqueue_one_bank(enq[p], p);
         held_exp += longint'(frame_cells(enq[p].info.len));
