@@ -166,31 +166,46 @@ module stf_qm_node
     end
   end
 
-  // Each bank picks on its own (a ring slot belongs to one bank): pass 0 urgent heads,
-  // 1 other heads, 2 second entries; within a pass, rings from ring_pri_r on. The pick
+  // Each bank picks on its own (a ring slot belongs to one bank): urgent heads, else
+  // other heads, else second entries; within a class, the first ring from ring_pri_r
+  // on. The classes are tested in parallel, not as one priority chain, and the pick
   // does not wait for the read grants (the late signal): a read of the bank cancels it
   // at the bank port and at the ring.
+  function automatic logic [QM_ENQ_SRC-1:0] rot_first(input logic [QM_ENQ_SRC-1:0] req,
+                                                      input logic [RING_W-1:0] pri);
+    logic [QM_ENQ_SRC-1:0] from_pri;
+    logic [QM_ENQ_SRC-1:0] pick;
+    for (int r = 0; r < QM_ENQ_SRC; r++) from_pri[r] = req[r] && (RING_W'(r) >= pri);
+    if (from_pri == '0) from_pri = req;
+    pick = '0;
+    for (int r = QM_ENQ_SRC - 1; r >= 0; r--) begin
+      if (from_pri[r]) pick = QM_ENQ_SRC'(1) << r;
+    end
+    return pick;
+  endfunction
+
   always_comb begin
     for (int b = 0; b < NODE_BANKS; b++) begin
-      logic found;
-      found = 1'b0;
-      drain_sel[b] = '0;
-      for (int pass = 0; pass < 3; pass++) begin
-        for (int half = 0; half < 2; half++) begin
-          for (int r = 0; r < QM_ENQ_SRC; r++) begin
-            int k;
-            k = (pass == 2) ? 1 : 0;
-            if (!found && ((RING_W'(r) >= ring_pri_r) == (half == 0)) && wq_front_live[r][k]
-                && (wq_front_node[r][k][NODE_BANK_W-1:0] == bank_t'(b))
-                && ((pass != 0) || ring_urgent[r])) begin
-              found = 1'b1;
-              drain_sel[b][r][k] = 1'b1;
-            end
-          end
-        end
+      logic [QM_ENQ_SRC-1:0] urgent_here;
+      logic [QM_ENQ_SRC-1:0] head_here;
+      logic [QM_ENQ_SRC-1:0] second_here;
+      logic [QM_ENQ_SRC-1:0] ring_pick;
+      for (int r = 0; r < QM_ENQ_SRC; r++) begin
+        head_here[r] = wq_front_live[r][0] && (wq_front_node[r][0][NODE_BANK_W-1:0] == bank_t'(b));
+        urgent_here[r] = head_here[r] && ring_urgent[r];
+        second_here[r] = wq_front_live[r][1]
+            && (wq_front_node[r][1][NODE_BANK_W-1:0] == bank_t'(b));
       end
-      bank_cand[b]  = found;
-      bank_drain[b] = found && !bank_read[b];
+      drain_sel[b] = '0;
+      if (urgent_here != '0) ring_pick = rot_first(urgent_here, ring_pri_r);
+      else if (head_here != '0) ring_pick = rot_first(head_here, ring_pri_r);
+      else ring_pick = rot_first(second_here, ring_pri_r);
+      for (int r = 0; r < QM_ENQ_SRC; r++) begin
+        drain_sel[b][r][0] = ring_pick[r] && (head_here != '0);
+        drain_sel[b][r][1] = ring_pick[r] && (head_here == '0);
+      end
+      bank_cand[b]  = (head_here != '0) || (second_here != '0);
+      bank_drain[b] = bank_cand[b] && !bank_read[b];
     end
     for (int r = 0; r < QM_ENQ_SRC; r++) begin
       for (int k = 0; k < 2; k++) begin
