@@ -2,6 +2,7 @@
 // of the NEXT/INFO banks (single-port, data NODE_RD_LAT after the read, random contents).
 // +TEST=qm_one_bank: every node in one bank at the contract's enqueue rate.
 // +TEST=qm_rate: copies at two a cycle with unicast, random banks: the write rings keep up.
+// +TEST=qm_cut_pair: cut phase on the two lossless queues of one egress port (both slots).
 
 module tb_stf_qm;
   import stf_pkg::*;
@@ -376,6 +377,9 @@ module tb_stf_qm;
   int enq_count = 0;
   int cpy_count = 0;
   int cut_count = 0;
+  bit cut_pair = 1'b0;  // qm_cut_pair: most cut-phase frames to pair_port's lossless queues
+  int pair_port = 0;
+  int pair_cuts = 0;  // cuts of one pair queue while the other holds frames
   int lossless_rels = 0;
   int same_queue_pairs = 0;
   int enq_deq_same = 0;
@@ -420,6 +424,8 @@ module tb_stf_qm;
 
   // stf_ing enqueues only frames of its own pipe's ingress ports
   function automatic port_t lane_src(int pipe, port_t src);
+    // qm_cut_pair: one ingress port a pipe, so the pair's per-port counts are nonzero
+    if (cut_pair && (phase == PH_CUT)) return port_t'({PIPE_W'(pipe), PPORT_W'(0)});
     return port_t'({PIPE_W'(pipe), src[PPORT_W-1:0]});
   endfunction
 
@@ -432,6 +438,8 @@ module tb_stf_qm;
         int q;
         q = $urandom_range(NUM_UC_QUEUES - 1);
         if ($urandom_range(1) == 0) q = q - (q % QUEUES_PER_PORT) + 1 + $urandom_range(1);
+        // qm_cut_pair: most frames to the two lossless queues of pair_port
+        if (cut_pair && ($urandom_range(7) != 0)) q = pair_port * QUEUES_PER_PORT + 1 + $urandom_range(1);
         return q;
       end
       default: return $urandom_range(NUM_UC_QUEUES - 1);
@@ -582,6 +590,10 @@ module tb_stf_qm;
       end
       not_ready_for[q] = 0;
       cut_count++;
+      if (cut_pair && is_lossless_queue(q) && (q / QUEUES_PER_PORT == pair_port)
+          && (model[q - (q % QUEUES_PER_PORT) + 3 - (q % QUEUES_PER_PORT)].size() != 0)) begin
+        pair_cuts++;
+      end
       if (debug_node >= 0) $display("cycle %0d: cut of q%0d", cycle, q);
       if (debug)
         $display("cycle %0d: cut of queue %0d, %0d frames left", cycle, q, model[q].size());
@@ -1100,6 +1112,9 @@ module tb_stf_qm;
       qm_rate();
       $display("TEST PASS tb_stf_qm qm_rate");
       $finish;
+    end else if (test_name == "qm_cut_pair") begin
+      cut_pair  = 1'b1;
+      pair_port = $urandom_range(NUM_PORTS - 1);
     end else if (test_name != "") begin
       $fatal(1, "unknown test %s", test_name);
     end
@@ -1152,7 +1167,14 @@ module tb_stf_qm;
         fwd_next, fwd_info, read_stall, pend_wait, near_full_cycles);
     if (fwd_next == 0 || fwd_info == 0 || read_stall == 0 || near_full_cycles == 0)
       $fatal(1, "forwarding, bank conflicts or near full not exercised");
-    $display("TEST PASS tb_stf_qm");
+    if (cut_pair) begin
+      $display("tb_stf_qm: %0d cuts of a lossless queue of port %0d while the other held frames",
+               pair_cuts, pair_port);
+      if (pair_cuts == 0) $fatal(1, "no cut beside a busy lossless queue of the same port");
+      $display("TEST PASS tb_stf_qm qm_cut_pair");
+    end else begin
+      $display("TEST PASS tb_stf_qm");
+    end
     $finish;
   end
 
