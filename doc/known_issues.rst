@@ -38,7 +38,7 @@ Targets missed or not yet measured
 * Timing is before placement (``make synth``): no wire load, no clock tree, no hold check,
   fast corner not reported for the whole design.
 * Area, reduced build (``make synth-unit … BUILD=reduced``, budgets of the area plan):
-  ``stf_qm`` 231,997 (60 k), ``stf_adm`` 168,139 (80 k, not reworked), ``stf_mcr`` 115,884
+  ``stf_qm`` 178,494 (60 k), ``stf_adm`` 168,139 (80 k, not reworked), ``stf_mcr`` 115,884
   (50 k), ``stf_csr`` 105,290 (75 k), ``stf_buf`` 75,359 (55 k, not reworked), ``stf_ing``
   29,007 a pipe (25 k), ``stf_sch`` 29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met:
   ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k). Whole reduced build 903,805
@@ -46,8 +46,10 @@ Targets missed or not yet measured
 * Area, default build: measured for ``stf_mcr`` 133,971 (70 k), ``stf_csr`` 201,563
   (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); the other
   units not synthesized in the default build since their rework.
-* Remaining area by structure: ``stf_qm`` per-queue counts and ``stf_qm_llsum`` in flops
-  with adders per entry (151 k) and the write rings' node-id compares (73 k); ``stf_mcr``
+* Remaining area by structure: ``stf_qm`` write rings' node-id compares, forwarding and
+  front muxes (72 k), per-queue head state and its muxes (59 k), queued-cell counts
+  (``stf_qm_cnt`` 25 k) and lossless sums (19 k), kept in stf_qm because stf_adm's U
+  also counts frames still arriving and frames in stf_rd; ``stf_mcr``
   refcounts in flops (50 k) and the copy-node map (38 k); ``stf_csr`` configuration
   registers and access path; ``stf_ing`` skid FIFO (12.5 k); ``stf_sch`` token counters
   in flops (20.8 k); ``stf_cng`` watchdog timer per unicast queue (10.6 k).
@@ -118,7 +120,6 @@ Weaknesses
   ports' frees in the cycle; worst work gap of ``unicast_129`` 26 cycles (20 before).
 * ``stf_qm`` write rings take 99.7 % of offered copies at two a cycle in ``qm_rate``
   (the per-bank queues they replaced took every copy); measured in one traffic mix.
-* ``stf_qm`` timing margin alone: +3.0 ps before placement.
 * ``LOSSLESS_TC`` / ``TC_QMAP`` writes in the 4 cycles between a lossless frame's SOP
   decision and its first charge are not refused, so that frame can take a third lossless
   slot (reasoning, no test).

@@ -370,6 +370,10 @@ ll        unicast    queued lossless frames                         leak (lossy 
   reads it, merges the other, and writes it back. A slot is bound while a count is
   nonzero. A queue with no slot free when its first lossless frame arrives is not
   tracked: its cut releases U and Umin but not P and HR (known issue).
+* ``make synth-unit UNIT=stf_qm BUILD=reduced``: 178,494 standard cells (top 58,718,
+  INFO rings 46,317, NEXT rings 25,777, ``stf_qm_cnt`` 24,636, ``stf_qm_llsum`` 18,818,
+  ``stf_qm_cut`` 1,855), worst slack +358.5 ps after ``repair_design``; 231,997 cells and
+  +3.0 ps before this rework. Budget 60,000: not met.
 
 Free-cell manager (stf_fcm)
 ---------------------------

@@ -104,6 +104,7 @@ module tb_stf_qm;
   logic [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nx_err_pipe;
   logic [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nf_err_pipe;
   int err_per_mille = 0;
+  longint err_burst_until = 0;  // qm_cut_pair: a burst of errors after a pair cut
   longint last_inject = -1000000;
   longint cycle = 0;
   bit debug;  // +debug: cut events, qm_one_bank levels; +dq=Q: queue trace; +dn=N: NEXT words
@@ -147,14 +148,14 @@ module tb_stf_qm;
             nx_we[b] ? nx_wdata[b] : nx_mem[b][nx_addr[b]]
         );
       if (nx_en[b] && !nx_we[b]) begin
-        err = (int'($urandom_range(999)) < err_per_mille);
+        err = (int'($urandom_range(999)) < ((cycle < err_burst_until) ? 300 : err_per_mille));
         if (err) last_inject <= cycle;
         nx_err_pipe[0][b] <= err;
         if (!err) nx_pipe[0][b] <= nx_mem[b][nx_addr[b]];
       end
       if (nf_en[b] && nf_we[b]) nf_mem[b][nf_addr[b]] <= nf_wdata[b];
       if (nf_en[b] && !nf_we[b]) begin
-        err = (int'($urandom_range(999)) < err_per_mille);
+        err = (int'($urandom_range(999)) < ((cycle < err_burst_until) ? 300 : err_per_mille));
         if (err) last_inject <= cycle;
         nf_err_pipe[0][b] <= err;
         if (!err) nf_pipe[0][b] <= nf_mem[b][nf_addr[b]];
@@ -593,6 +594,8 @@ module tb_stf_qm;
       if (cut_pair && is_lossless_queue(q) && (q / QUEUES_PER_PORT == pair_port)
           && (model[q - (q % QUEUES_PER_PORT) + 3 - (q % QUEUES_PER_PORT)].size() != 0)) begin
         pair_cuts++;
+        // Cut the other queue soon too, while its counts still hold this cut's effects
+        err_burst_until = cycle + 20;
       end
       if (debug_node >= 0) $display("cycle %0d: cut of q%0d", cycle, q);
       if (debug)
