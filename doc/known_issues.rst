@@ -43,6 +43,9 @@ Targets missed or not yet measured
   29,007 a pipe (25 k), ``stf_sch`` 29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met:
   ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k). Whole reduced build 903,805
   (``make synth BUILD=reduced``) against 530,000.
+* ``stf_qm`` alone, default build (``make synth-unit UNIT=stf_qm``): 459,738 cells (150 k)
+  and +43.0 ps after ``repair_design`` (+150 ps aimed at; worst path the lossless-sum
+  enqueue lane's slot lookup, count read, add and write-back); reduced +358.5 ps.
 * Area, default build: measured for ``stf_mcr`` 133,971 (70 k), ``stf_csr`` 201,563
   (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); the other
   units not synthesized in the default build since their rework.

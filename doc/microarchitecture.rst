@@ -374,6 +374,11 @@ ll        unicast    queued lossless frames                         leak (lossy 
   INFO rings 46,317, NEXT rings 25,777, ``stf_qm_cnt`` 24,636, ``stf_qm_llsum`` 18,818,
   ``stf_qm_cut`` 1,855), worst slack +358.5 ps after ``repair_design``; 231,997 cells and
   +3.0 ps before this rework. Budget 60,000: not met.
+* ``make synth-unit UNIT=stf_qm`` (default build): 459,738 standard cells (top 206,095,
+  ``stf_qm_cnt`` 82,883, ``stf_qm_llsum`` 78,894, INFO rings 50,624, NEXT rings 29,957,
+  ``stf_qm_cut`` 4,417), worst slack +43.0 ps after ``repair_design`` (lossless-sum
+  enqueue lane: slot lookup, read of its count, add, write-back). Budget 150,000 and the
+  +150 ps margin: not met.
 
 Free-cell manager (stf_fcm)
 ---------------------------
