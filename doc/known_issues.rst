@@ -122,7 +122,6 @@ Weaknesses
   ports' frees in the cycle; worst work gap of ``unicast_129`` 26 cycles (20 before).
 * ``stf_qm`` write rings take 99.7 % of offered copies at two a cycle in ``qm_rate``
   (the per-bank queues they replaced took every copy); measured in one traffic mix.
-* ``stf_qm`` timing margin alone: +3.0 ps before placement.
 * ``LOSSLESS_TC`` / ``TC_QMAP`` writes in the 4 cycles between a lossless frame's SOP
   decision and its first charge are not refused, so that frame can take a third lossless
   slot (reasoning, no test).

@@ -2,6 +2,7 @@
 // of the NEXT/INFO banks (single-port, data NODE_RD_LAT after the read, random contents).
 // +TEST=qm_one_bank: every node in one bank at the contract's enqueue rate.
 // +TEST=qm_rate: copies at two a cycle with unicast, random banks: the write rings keep up.
+// +TEST=qm_cut_pair: cut phase on the two lossless queues of one egress port (both slots).
 
 module tb_stf_qm;
   import stf_pkg::*;
@@ -103,6 +104,7 @@ module tb_stf_qm;
   logic [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nx_err_pipe;
   logic [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nf_err_pipe;
   int err_per_mille = 0;
+  longint err_burst_until = 0;  // qm_cut_pair: a burst of errors after a pair cut
   longint last_inject = -1000000;
   longint cycle = 0;
   bit debug;  // +debug: cut events, qm_one_bank levels; +dq=Q: queue trace; +dn=N: NEXT words
@@ -146,14 +148,14 @@ module tb_stf_qm;
             nx_we[b] ? nx_wdata[b] : nx_mem[b][nx_addr[b]]
         );
       if (nx_en[b] && !nx_we[b]) begin
-        err = (int'($urandom_range(999)) < err_per_mille);
+        err = (int'($urandom_range(999)) < ((cycle < err_burst_until) ? 300 : err_per_mille));
         if (err) last_inject <= cycle;
         nx_err_pipe[0][b] <= err;
         if (!err) nx_pipe[0][b] <= nx_mem[b][nx_addr[b]];
       end
       if (nf_en[b] && nf_we[b]) nf_mem[b][nf_addr[b]] <= nf_wdata[b];
       if (nf_en[b] && !nf_we[b]) begin
-        err = (int'($urandom_range(999)) < err_per_mille);
+        err = (int'($urandom_range(999)) < ((cycle < err_burst_until) ? 300 : err_per_mille));
         if (err) last_inject <= cycle;
         nf_err_pipe[0][b] <= err;
         if (!err) nf_pipe[0][b] <= nf_mem[b][nf_addr[b]];
@@ -376,6 +378,9 @@ module tb_stf_qm;
   int enq_count = 0;
   int cpy_count = 0;
   int cut_count = 0;
+  bit cut_pair = 1'b0;  // qm_cut_pair: most cut-phase frames to pair_port's lossless queues
+  int pair_port = 0;
+  int pair_cuts = 0;  // cuts of one pair queue while the other holds frames
   int lossless_rels = 0;
   int same_queue_pairs = 0;
   int enq_deq_same = 0;
@@ -418,6 +423,13 @@ module tb_stf_qm;
     return info;
   endfunction
 
+  // stf_ing enqueues only frames of its own pipe's ingress ports
+  function automatic port_t lane_src(int pipe, port_t src);
+    // qm_cut_pair: one ingress port a pipe, so the pair's per-port counts are nonzero
+    if (cut_pair && (phase == PH_CUT)) return port_t'({PIPE_W'(pipe), PPORT_W'(0)});
+    return port_t'({PIPE_W'(pipe), src[PPORT_W-1:0]});
+  endfunction
+
   function automatic int pick_uc_queue();
     case (phase)
       PH_HOT, PH_DIRECTED: return hot[$urandom_range(1)];
@@ -427,6 +439,8 @@ module tb_stf_qm;
         int q;
         q = $urandom_range(NUM_UC_QUEUES - 1);
         if ($urandom_range(1) == 0) q = q - (q % QUEUES_PER_PORT) + 1 + $urandom_range(1);
+        // qm_cut_pair: most frames to the two lossless queues of pair_port
+        if (cut_pair && ($urandom_range(7) != 0)) q = pair_port * QUEUES_PER_PORT + 1 + $urandom_range(1);
         return q;
       end
       default: return $urandom_range(NUM_UC_QUEUES - 1);
@@ -577,6 +591,12 @@ module tb_stf_qm;
       end
       not_ready_for[q] = 0;
       cut_count++;
+      if (cut_pair && is_lossless_queue(q) && (q / QUEUES_PER_PORT == pair_port)
+          && (model[q - (q % QUEUES_PER_PORT) + 3 - (q % QUEUES_PER_PORT)].size() != 0)) begin
+        pair_cuts++;
+        // Cut the other queue soon too, while its counts still hold this cut's effects
+        err_burst_until = cycle + 20;
+      end
       if (debug_node >= 0) $display("cycle %0d: cut of q%0d", cycle, q);
       if (debug)
         $display("cycle %0d: cut of queue %0d, %0d frames left", cycle, q, model[q].size());
@@ -642,6 +662,7 @@ module tb_stf_qm;
         enq[p].queue = queue_t'(q);
         enq[p].node = node;
         enq[p].info = make_info(q, 1'b0);
+        enq[p].info.src = lane_src(p, enq[p].info.src);
         enq[p].info.head = cell_ptr_t'(node);
         model_push(q, enq[p]);
         held_exp += longint'(frame_cells(enq[p].info.len));
@@ -708,6 +729,7 @@ module tb_stf_qm;
     enq[0].queue = queue_t'(q);
     void'(take_node(1'b0, enq[0].node));
     enq[0].info = make_info(q, 1'b0);
+    enq[0].info.src = lane_src(0, enq[0].info.src);
     enq[0].info.head = cell_ptr_t'(enq[0].node);
     model_push(q, enq[0]);
     held_exp += longint'(frame_cells(enq[0].info.len));
@@ -726,6 +748,7 @@ module tb_stf_qm;
     enq[0].queue = queue_t'(q);
     void'(take_node(1'b0, enq[0].node));
     enq[0].info = make_info(q, 1'b0);
+    enq[0].info.src = lane_src(0, enq[0].info.src);
     enq[0].info.head = cell_ptr_t'(enq[0].node);
     model_push(q, enq[0]);
     held_exp += longint'(frame_cells(enq[0].info.len));
@@ -736,6 +759,7 @@ module tb_stf_qm;
     enq[1].queue = queue_t'(q);
     void'(take_node(1'b0, enq[1].node));
     enq[1].info = make_info(q, 1'b0);
+    enq[1].info.src = lane_src(1, enq[1].info.src);
     enq[1].info.head = cell_ptr_t'(enq[1].node);
     model_push(q, enq[1]);
     held_exp += longint'(frame_cells(enq[1].info.len));
@@ -861,6 +885,7 @@ module tb_stf_qm;
         enq[p].queue = queue_t'(q);
         enq[p].node  = node;
         enq[p].info  = one_bank_info(q, 1'b0);
+        enq[p].info.src = lane_src(p, enq[p].info.src);
         enq[p].info.head = cell_ptr_t'(node);
         enqueue_one_bank(enq[p], p);
         held_exp += longint'(frame_cells(enq[p].info.len));
@@ -1090,6 +1115,9 @@ module tb_stf_qm;
       qm_rate();
       $display("TEST PASS tb_stf_qm qm_rate");
       $finish;
+    end else if (test_name == "qm_cut_pair") begin
+      cut_pair  = 1'b1;
+      pair_port = $urandom_range(NUM_PORTS - 1);
     end else if (test_name != "") begin
       $fatal(1, "unknown test %s", test_name);
     end
@@ -1142,7 +1170,14 @@ module tb_stf_qm;
         fwd_next, fwd_info, read_stall, pend_wait, near_full_cycles);
     if (fwd_next == 0 || fwd_info == 0 || read_stall == 0 || near_full_cycles == 0)
       $fatal(1, "forwarding, bank conflicts or near full not exercised");
-    $display("TEST PASS tb_stf_qm");
+    if (cut_pair) begin
+      $display("tb_stf_qm: %0d cuts of a lossless queue of port %0d while the other held frames",
+               pair_cuts, pair_port);
+      if (pair_cuts == 0) $fatal(1, "no cut beside a busy lossless queue of the same port");
+      $display("TEST PASS tb_stf_qm qm_cut_pair");
+    end else begin
+      $display("TEST PASS tb_stf_qm");
+    end
     $finish;
   end
 
