@@ -255,7 +255,7 @@ One ``stf_sch_shp`` per ``stf_sch`` holds its pipe's buckets (queue bucket ``i �
 then port bucket ``PPP × QA + i``), their registers and ``SHP_OVERHEAD``.
 
 * ``o_conform[i][k]`` = (queue bucket unlimited or T ≥ 0) and the same for the port
-  bucket, straight from the token flops. ``stf_sch`` ANDs it into ``q_elig`` and into the
+  bucket, straight from the integer token flops. ``stf_sch`` ANDs it into ``q_elig`` and into the
   DWRR round mask through ``shp_ok = o_conform || !port_en``; a watchdog drain ORs its own
   term into ``shp_ok``.
 * ``i_deq_valid`` with port, queue within the port and length: a dequeue that is not a
@@ -279,22 +279,42 @@ d + 3   the port's next choice sees the new T (``stf_sch`` holds the port for
 * Three adders per pipe on T (refill, queue charge, port charge) and stage A's sums; no
   adder per bucket. The wheel slot counter and a (port, queue, phase) counter run
   together, so stage A's meeting test is a small equality, not an index computation.
-* RATE and BURST sit in a table of two buckets a row (NB / 2 rows × 80 bits: 3,520 bits
-  default, 1,120 reduced, so a plain flop array with reset, one read port, one write
-  port); the unlimited flags and T stay in flops. The wheel holds the row of slots 2j,
-  2j + 1 in ``rb_cur_r`` and fetches row j + 1 into ``rb_nxt_r`` in either cycle of that
-  pair that no register access takes: an APB setup phase (the only cycle a RATE or BURST
-  access reads, for its answer or its strobe merge, kept in ``rb_old_r``) is always
-  followed by its access phase, so one of the two is free (``a_rb_fetch_in_time``). A
-  write at the end of cycle w updates the table and every held row, so stage A at w + 1
-  uses it (``a_rb_cur_fresh``, ``a_rb_nxt_fresh``). Rows past NB / 2 are idle slots and
-  read as unlimited; the row index wraps with the wheel (K a power of two).
-* Registers answer in the setup phase from ``i_csr_req.addr`` (combinational mux);
-  writes apply at ``i_csr_req.wr``. Both pipes store ``SHP_OVERHEAD``, pipe 0 answers.
-* Deepest path (from the RTL): stage B, an 88-to-1 mux of 39-bit T, a 39-bit add and
-  compare side by side, the select and the write decode. ``stf_sch`` has no failing
-  endpoint in ``make synth BUILD=reduced`` (before placement); its default-build unit
-  run was not timed alone.
+
+=================  ===================  ==============================================
+state              where                lanes
+=================  ===================  ==============================================
+T integer (20 b)   flops, NB entries    refill write, queue-charge and port-charge
+                                        writes (distinct buckets), reads: refill,
+                                        charges, conform (sign), ``SHP_TOKENS``
+T fraction (19 b)  ``u_frac``           wheel only: read at the slot in stage A,
+                   stf_ram_tp, K rows   written with the refill in stage B
+RATE (22 b)        ``u_rate``, K rows   written by the register; read by the wheel
+BURST (18 b)       ``u_burst``, K rows  the cycle before stage A (slot + 1)
+RATE, BURST        flops, NB entries    register copy: one decoded field write, read
+                                        by the window only
+unlimited flags    flops, NB            RATE = 0; conform, charges, wheel
+=================  ===================  ==============================================
+
+* A charge is whole bytes (len + OVERHEAD), so it never changes the fraction: only the
+  wheel touches ``u_frac``, one read and one write a cycle on buckets K cycles apart.
+  Until the wheel's first round after reset is complete the fraction reads as 0
+  (T = BURST of reset, fraction 0).
+* The wheel's RATE/BURST RAMs: a register write at the end of cycle w to the row read
+  in w (the RAM returns the old word) is forwarded, so stage A at w + 1 uses it
+  (``a_rb_slot_fresh``). A RATE row never written is not read (its bucket is unlimited
+  and the refill uses BURST only); a BURST row never written reads the reset value
+  (``burst_set_r``).
+* The queue part of T takes two writes a cycle (a refill and a charge at one dequeue a
+  cycle): a single-write table would have to stall the wheel, whose schedule
+  (c ≡ b + 1 mod K) is specified. The fold of a charge into the refill of its own
+  bucket keeps the lanes on distinct buckets (``a_lanes_distinct``).
+* Registers answer in the setup phase from ``i_csr_req.addr`` (combinational mux),
+  which is why the register copy and the integer T stay in flops; the field (RATE,
+  BURST or TOKENS) is picked per bucket before the bucket mux. Writes apply at
+  ``i_csr_req.wr``; the strobe merge reads the old field in the access phase. Both
+  pipes store ``SHP_OVERHEAD``, pipe 0 answers.
+* ``make synth-unit UNIT=stf_sch BUILD=reduced PIPE=0``: see the figures at the end of
+  this section.
 
 Bank schedule (stf_buf, stf_lnk)
 --------------------------------

@@ -1,6 +1,6 @@
 // Token-bucket shapers of one stf_sch: a bucket per queue and per port of the pipe, a
 // refresh wheel that refills one bucket a cycle from the RATE/BURST table, the dequeue
-// charge, and the registers.
+// charge, and the registers. Token fractions sit in a two-port RAM read by the wheel.
 
 module stf_sch_shp
   import stf_pkg::*;
@@ -31,20 +31,15 @@ module stf_sch_shp
   localparam int TOK_FLOOR_BYTES = 2 * MAX_CHARGE;
   localparam int QIDX_W = 8;  // queue index field of the window, address bits [11:4]
 
-  // RATE and BURST table: two buckets a row, so the wheel needs the one read port every
-  // other cycle and leaves the other to register reads
-  localparam int RB_ROWS = (NB + 1) / 2;
-  localparam int RB_ROW_W = SHP_WHEEL_W - 1;  // a row per two wheel slots
-
   typedef logic [QSEL_W-1:0] sel_t;
   typedef logic [BYTES_W-1:0] bytes_t;
+  typedef logic signed [SHP_TOK_INT_W-1:0] tok_int_t;  // T in whole bytes (floor)
+  typedef logic [SHP_FRAC_W-1:0] frac_t;
   typedef logic [CHARGE_W-1:0] charge_t;
-  typedef logic [RB_ROW_W-1:0] row_t;
   typedef struct packed {
     shp_burst_t burst;
     shp_rate_t  rate;
   } rb_t;
-  typedef rb_t [1:0] rb_row_t;  // lane = bucket bit 0
 
   localparam rb_t RB_RESET = '{burst: shp_burst_t'(DEF_SHP_BURST), rate: SHP_RATE_UNLIMITED};
 
@@ -70,11 +65,14 @@ module stf_sch_shp
     return merged;
   endfunction
 
-  rb_row_t    [RB_ROWS-1:0] rb_tab;
+  rb_t        [NB-1:0] rb_tab;  // register copy, read by the window
   logic       [NB-1:0] unl_r;  // RATE is the unlimited value
   logic       [NB-1:0] unl_nxt;
-  shp_tok_t   [NB-1:0] tok_r;
-  shp_tok_t   [NB-1:0] tok_nxt;
+  // T = {tok_r, fraction}: a charge is whole bytes and leaves the fraction alone, so only
+  // the wheel reads and writes the fraction (frac RAM); the integer part stays in flops
+  // for the conform bits and the TOKENS register
+  tok_int_t   [NB-1:0] tok_r;
+  tok_int_t   [NB-1:0] tok_nxt;
   shp_ovh_t            ovh_r;
   shp_ovh_t            ovh_nxt;
   logic       [NB-1:0] conform;
@@ -131,38 +129,23 @@ module stf_sch_shp
   len_t       chg1_len_r;
 
   // ---------------------------------------------------------------------------
-  // RATE/BURST table read port: the wheel's row for slots 2j, 2j + 1 is held in rb_cur_r;
-  // the next row is fetched into rb_nxt_r in a cycle of slots 2j, 2j + 1 that no
-  // register access takes. An APB setup phase is followed by its access phase, so at most
-  // one of the two cycles is taken. A write updates the table and every held copy.
+  // RATE/BURST: the register copy in flops answers the window in the setup phase; the
+  // wheel reads a RAM copy a cycle ahead of stage A. A write is forwarded to the read of
+  // its own cycle (the RAM returns the old word); a row never written reads as reset.
   // ---------------------------------------------------------------------------
-  rb_row_t    rb_cur_r;
-  rb_row_t    rb_nxt_r;
-  logic       rb_nxt_valid_r;
-  rb_row_t    rb_cur_nxt;
-  rb_row_t    rb_nxt_nxt;
-  logic       rb_nxt_valid_nxt;
-  logic       rb_csr;  // a RATE/BURST access in its setup phase takes the read port
-  logic       rb_fetch;
-  row_t       rb_raddr;
-  rb_row_t    rb_rdata;
-  logic       rb_we;
-  row_t       rb_wrow;
-  logic       rb_wlane;
-  logic       rb_wrate;  // RATE, else BURST
-  logic [31:0] rb_old_r;  // the field as read in the setup phase, for the strobe merge
-  row_t       slot_row;
-  row_t       fetch_row;
+  localparam int FIELD_W = SHP_RATE_W;  // RATE, BURST or TOKENS of one bucket
 
-  // A held row with the write of this cycle applied
-  function automatic rb_row_t rb_patch(input rb_row_t row, input logic lane,
-                                       input logic is_rate, input shp_rate_t value);
-    rb_row_t patched;
-    patched = row;
-    if (is_rate) patched[lane].rate = shp_rate_t'(value);
-    else patched[lane].burst = shp_burst_t'(value);
-    return patched;
-  endfunction
+  logic       rb_we;
+  logic       rb_wrate;  // RATE, else BURST
+  shp_bkt_t   rb_raddr;
+  shp_rate_t  rate_rdata;
+  shp_burst_t burst_rdata;
+  logic [NB-1:0] burst_set_r;  // BURST written since reset (RATE is read only when set)
+  logic       fwd_rate_r;  // last cycle wrote the field of the row read then
+  logic       fwd_burst_r;
+  shp_rate_t  fwd_value_r;
+  logic       burst_set_slot_r;
+  rb_t        rb_slot;  // RATE and BURST of the wheel's slot, stage A
 
   // Stage A of the wheel, and stage 2 of the charge: a charge that meets the refill of
   // its bucket folds into it (refill first, then the charge), so the lanes never write
@@ -189,8 +172,8 @@ module stf_sch_shp
     a_burst = '0;
     a_unl   = 1'b1;
     if (int'(slot_r) < NB) begin
-      a_rate  = rb_cur_r[slot_r[0]].rate;
-      a_burst = rb_cur_r[slot_r[0]].burst;
+      a_rate  = rb_slot.rate;
+      a_burst = rb_slot.burst;
       a_unl   = unl_r[slot_r];
     end
     match_q = chg1_valid_r && (phase_r == SHP_WH_QUEUE) && (wh_port_r == chg1_port_r) &&
@@ -225,24 +208,48 @@ module stf_sch_shp
   shp_tok_t rf_tok;
   shp_tok_t rf_new;
   logic     rf_over;
-  shp_tok_t q_new;
-  shp_tok_t p_new;
-  shp_tok_t [           NQB-1:0] tok_q;
-  shp_tok_t [PORTS_PER_PIPE-1:0] tok_p;
+  frac_t    rf_frac;
+  frac_t    frac_rdata;
+  logic     first_round_r;  // the wheel's first round after reset: no fraction written yet
+  logic     rf_first_r;
+  tok_int_t q_new;
+  tok_int_t p_new;
+  tok_int_t [           NQB-1:0] tok_q;
+  tok_int_t [PORTS_PER_PIPE-1:0] tok_p;
 
   assign tok_q = tok_r[NQB-1:0];
   assign tok_p = tok_r[NB-1:NQB];
 
+  // Fraction of each bucket: read in stage A at the wheel's slot, written with the refill
+  // at the end of stage B; a bucket is read again K cycles after its write. Before its
+  // first visit a bucket holds T = BURST, fraction 0.
+  stf_ram_tp #(
+      .DEPTH        (SHP_PERIOD),
+      .WIDTH        (SHP_FRAC_W),
+      .FLOP_MAX_BITS(0)
+  ) u_frac (
+      .i_clk  (i_clk),
+      .i_re   (1'b1),
+      .i_raddr(slot_r),
+      .o_rdata(frac_rdata),
+      .i_we   (rf_valid_r),
+      .i_waddr(rf_bkt_r),
+      .i_wdata(rf_new[SHP_FRAC_W-1:0])
+  );
+
   always_comb begin
-    rf_tok  = tok_r[rf_bkt_r];
+    rf_frac = rf_first_r ? '0 : frac_rdata;
+    rf_tok  = shp_tok_t'({tok_r[rf_bkt_r], rf_frac});
     rf_over = rf_tok > rf_lim_r;
     rf_new  = (rf_unl_r || rf_over) ? rf_cap_r : rf_tok + rf_delta_r;
     // The queue lane reads only queue buckets, the port lane only port buckets
-    q_new   = tok_q[chg2_qb_r] - to_fx(bytes_t'(chg2_amt_r));
-    p_new   = tok_p[chg2_port_r] - to_fx(bytes_t'(chg2_amt_r));
+    q_new   = tok_q[chg2_qb_r] - tok_int_t'(chg2_amt_r);
+    p_new   = tok_p[chg2_port_r] - tok_int_t'(chg2_amt_r);
     for (int b = 0; b < NB; b++) begin
       tok_nxt[b] = tok_r[b];
-      if (rf_valid_r && (rf_bkt_r == shp_bkt_t'(b))) tok_nxt[b] = rf_new;
+      if (rf_valid_r && (rf_bkt_r == shp_bkt_t'(b))) begin
+        tok_nxt[b] = rf_new[SHP_TOK_W-1:SHP_FRAC_W];
+      end
       if (b < NQB) begin
         if (chg2_q_r && (chg2_qb_r == shp_bkt_t'(b))) tok_nxt[b] = q_new;
       end else begin
@@ -255,7 +262,7 @@ module stf_sch_shp
   // seen by the port's next choice at d + 3
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      conform[b] = unl_r[b] || !tok_r[b][SHP_TOK_W-1];
+      conform[b] = unl_r[b] || !tok_r[b][SHP_TOK_INT_W-1];
     end
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
       for (int k = 0; k < QA; k++) begin
@@ -316,15 +323,25 @@ module stf_sch_shp
     dec_hit = dec_bkt_valid || (dec_ovh && (PIPE == 0));
   end
 
-  // Read data: RATE and BURST through the table's read port, addressed by the decode
+  // Read data: each bucket's field picked by the register bits, then one mux on the bucket
+  logic [NB-1:0][FIELD_W-1:0] field;
+  logic [FIELD_W-1:0] dec_field;
+
   always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      unique case (dec_reg)
+        SHP_REG_RATE:  field[b] = rb_tab[b].rate;
+        SHP_REG_BURST: field[b] = FIELD_W'(rb_tab[b].burst);
+        default:       field[b] = FIELD_W'(signed'(tok_r[b]));
+      endcase
+    end
+    dec_field = (int'(dec_bkt) < NB) ? field[dec_bkt] : '0;
     dec_rdata = '0;
     if (dec_bkt_valid) begin
       unique case (dec_reg)
-        SHP_REG_RATE:   dec_rdata = 32'(rb_rdata[dec_bkt[0]].rate);
-        SHP_REG_BURST:  dec_rdata = 32'(rb_rdata[dec_bkt[0]].burst);
-        SHP_REG_TOKENS: dec_rdata = 32'(signed'(tok_r[dec_bkt][SHP_TOK_W-1:SHP_FRAC_W]));
-        default:        dec_rdata = '0;
+        SHP_REG_RATE, SHP_REG_BURST: dec_rdata = 32'(dec_field);
+        SHP_REG_TOKENS: dec_rdata = 32'(signed'(dec_field[SHP_TOK_INT_W-1:0]));
+        default: dec_rdata = '0;
       endcase
     end else if (dec_ovh) begin
       dec_rdata = 32'(ovh_r);
@@ -344,11 +361,10 @@ module stf_sch_shp
   always_comb begin
     unl_nxt  = unl_r;
     ovh_nxt  = ovh_r;
-    wr_value = apply_strb(rb_old_r, i_csr_req.wdata, i_csr_req.strb);
+    // The access phase sees the same decode as its setup phase: the old field is read now
+    wr_value = apply_strb(dec_rdata, i_csr_req.wdata, i_csr_req.strb);
     rb_we    = i_csr_req.wr && dec_bkt_valid &&
         ((dec_reg == SHP_REG_RATE) || (dec_reg == SHP_REG_BURST));
-    rb_wrow  = row_t'(dec_bkt >> 1);
-    rb_wlane = dec_bkt[0];
     rb_wrate = (dec_reg == SHP_REG_RATE);
     if (rb_we && rb_wrate) begin
       unl_nxt[dec_bkt] = (shp_rate_t'(wr_value) == SHP_RATE_UNLIMITED);
@@ -358,48 +374,69 @@ module stf_sch_shp
     end
   end
 
-  // Read port and the held rows
-  assign slot_row = slot_r[SHP_WHEEL_W-1:1];
-  assign fetch_row = slot_row + 1'b1;  // wraps with the wheel
-  assign rb_csr = i_csr_req.setup && dec_bkt_valid &&
-      ((dec_reg == SHP_REG_RATE) || (dec_reg == SHP_REG_BURST));
-  assign rb_raddr = rb_csr ? row_t'(dec_bkt >> 1) : fetch_row;
-  assign rb_rdata = (int'(rb_raddr) < RB_ROWS) ? rb_tab[rb_raddr] : {2{RB_RESET}};
-  assign rb_fetch = !rb_nxt_valid_r && !rb_csr;
+  assign rb_raddr = slot_r + 1'b1;  // wraps with the wheel
 
+  stf_ram_tp #(
+      .DEPTH        (SHP_PERIOD),
+      .WIDTH        (SHP_RATE_W),
+      .FLOP_MAX_BITS(0)
+  ) u_rate (
+      .i_clk  (i_clk),
+      .i_re   (1'b1),
+      .i_raddr(rb_raddr),
+      .o_rdata(rate_rdata),
+      .i_we   (rb_we && rb_wrate),
+      .i_waddr(dec_bkt),
+      .i_wdata(shp_rate_t'(wr_value))
+  );
+
+  stf_ram_tp #(
+      .DEPTH        (SHP_PERIOD),
+      .WIDTH        (SHP_BURST_W),
+      .FLOP_MAX_BITS(0)
+  ) u_burst (
+      .i_clk  (i_clk),
+      .i_re   (1'b1),
+      .i_raddr(rb_raddr),
+      .o_rdata(burst_rdata),
+      .i_we   (rb_we && !rb_wrate),
+      .i_waddr(dec_bkt),
+      .i_wdata(shp_burst_t'(wr_value))
+  );
+
+  // A RATE never written is unlimited (unl_r), and then not used by the refill
   always_comb begin
-    rb_cur_nxt = rb_cur_r;
-    rb_nxt_nxt = rb_nxt_r;
-    rb_nxt_valid_nxt = rb_nxt_valid_r;
-    if (slot_r[0]) begin  // the row's last slot: the next row becomes current
-      rb_cur_nxt = rb_nxt_valid_r ? rb_nxt_r : rb_rdata;
-      rb_nxt_valid_nxt = 1'b0;
-    end else if (rb_fetch) begin
-      rb_nxt_nxt = rb_rdata;
-      rb_nxt_valid_nxt = 1'b1;
-    end
-    // Rows held for the next cycle: current slot_nxt >> 1, next one above it
-    if (rb_we && (rb_wrow == (slot_r[0] ? fetch_row : slot_row))) begin
-      rb_cur_nxt = rb_patch(rb_cur_nxt, rb_wlane, rb_wrate, shp_rate_t'(wr_value));
-    end
-    if (rb_we && (rb_wrow == (slot_r[0] ? fetch_row + 1'b1 : fetch_row))) begin
-      rb_nxt_nxt = rb_patch(rb_nxt_nxt, rb_wlane, rb_wrate, shp_rate_t'(wr_value));
-    end
+    rb_slot.rate = unl_r[slot_r] ? SHP_RATE_UNLIMITED : rate_rdata;
+    if (fwd_rate_r) rb_slot.rate = fwd_value_r;
+    if (fwd_burst_r) rb_slot.burst = shp_burst_t'(fwd_value_r);
+    else if (burst_set_slot_r) rb_slot.burst = burst_rdata;
+    else rb_slot.burst = shp_burst_t'(DEF_SHP_BURST);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rb_tab <= {RB_ROWS{{2{RB_RESET}}}};
-      rb_cur_r <= {2{RB_RESET}};
-      rb_nxt_r <= {2{RB_RESET}};
-      rb_nxt_valid_r <= 1'b0;
-      rb_old_r <= '0;
+      rb_tab <= {NB{RB_RESET}};
+      burst_set_r <= '0;
+      fwd_rate_r <= 1'b0;
+      fwd_burst_r <= 1'b0;
+      fwd_value_r <= '0;
+      burst_set_slot_r <= 1'b0;
     end else begin
-      if (rb_we) rb_tab[rb_wrow] <= rb_patch(rb_tab[rb_wrow], rb_wlane, rb_wrate, shp_rate_t'(wr_value));
-      rb_cur_r <= rb_cur_nxt;
-      rb_nxt_r <= rb_nxt_nxt;
-      rb_nxt_valid_r <= rb_nxt_valid_nxt;
-      if (i_csr_req.setup) rb_old_r <= dec_rdata;
+      // One field of one bucket a write
+      for (int b = 0; b < NB; b++) begin
+        if (rb_we && (dec_bkt == shp_bkt_t'(b))) begin
+          if (rb_wrate) begin
+            rb_tab[b].rate <= shp_rate_t'(wr_value);
+          end else begin
+            rb_tab[b].burst <= shp_burst_t'(wr_value);
+            burst_set_r[b]  <= 1'b1;
+          end
+        end
+      end
+      fwd_rate_r <= rb_we && rb_wrate && (dec_bkt == rb_raddr);
+      fwd_burst_r <= rb_we && !rb_wrate && (dec_bkt == rb_raddr);
+      fwd_value_r <= shp_rate_t'(wr_value);
+      burst_set_slot_r <= (int'(rb_raddr) < NB) && burst_set_r[rb_raddr];
     end
   end
 
@@ -409,7 +446,9 @@ module stf_sch_shp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unl_r <= '1;
-      tok_r <= {NB{to_fx(bytes_t'(DEF_SHP_BURST))}};
+      tok_r <= {NB{tok_int_t'(DEF_SHP_BURST)}};
+      first_round_r <= 1'b1;
+      rf_first_r <= 1'b1;
       ovh_r <= shp_ovh_t'(DEF_SHP_OVERHEAD);
       slot_r <= '0;
       phase_r <= SHP_WH_QUEUE;
@@ -435,6 +474,8 @@ module stf_sch_shp
       tok_r <= tok_nxt;
       ovh_r <= ovh_nxt;
       slot_r <= slot_r + 1'b1;
+      if (slot_r == shp_bkt_t'(SHP_PERIOD - 1)) first_round_r <= 1'b0;
+      rf_first_r <= first_round_r;
       phase_r <= phase_nxt;
       wh_port_r <= wh_port_nxt;
       wh_sel_r <= wh_sel_nxt;
@@ -461,26 +502,40 @@ module stf_sch_shp
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Full-precision T (integer flops and a copy of the fraction RAM), for the checks below
+  // and the unit bench
+  frac_t      [NB-1:0] frac_v;
+  shp_tok_t   [NB-1:0] tok_v;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frac_v <= '0;
+    end else if (rf_valid_r && int'(rf_bkt_r) < NB) begin
+      frac_v[rf_bkt_r] <= rf_new[SHP_FRAC_W-1:0];
+    end
+  end
+  always_comb begin
+    for (int b = 0; b < NB; b++) tok_v[b] = shp_tok_t'({tok_r[b], frac_v[b]});
+  end
+
+  // The wheel reads the fraction it wrote a round before
+  a_frac_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rf_valid_r && !rf_first_r && int'(rf_bkt_r) < NB |-> rf_frac == frac_v[rf_bkt_r]);
+
   // The table as one bucket a row, for the checks below
   shp_rate_t  [NB-1:0] rate_v;
   shp_burst_t [NB-1:0] burst_v;
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      rate_v[b]  = rb_tab[b/2][b%2].rate;
-      burst_v[b] = rb_tab[b/2][b%2].burst;
+      rate_v[b]  = rb_tab[b].rate;
+      burst_v[b] = rb_tab[b].burst;
     end
   end
 
-  // The wheel's row is always fetched in time, and the held rows are the table's
-  a_rb_fetch_in_time :
+  // The wheel's RATE and BURST are the register copy's as written up to the last cycle
+  a_rb_slot_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    slot_r[0] && !rb_nxt_valid_r |-> !rb_csr);
-  a_rb_cur_fresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(slot_row) < RB_ROWS |-> rb_cur_r == rb_tab[slot_row]);
-  a_rb_nxt_fresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rb_nxt_valid_r && int'(fetch_row) < RB_ROWS |-> rb_nxt_r == rb_tab[fetch_row]);
+    int'(slot_r) < NB |-> rb_slot == rb_tab[slot_r]);
 
   logic   deq_d1;
   logic   deq_d2;
@@ -522,11 +577,11 @@ module stf_sch_shp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csr_rsp.hit |-> i_csr_req.setup);
   for (genvar b = 0; b < NB; b++) begin : g_bucket_chk
     a_tok_floor :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_r[b] >= -to_fx(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_v[b] >= -to_fx(
         bytes_t'(TOK_FLOOR_BYTES)
     ));
     a_tok_ceiling :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_r[b] <= to_fx(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_v[b] <= to_fx(
         bytes_t'(2 ** SHP_BURST_W - 1)
     ));
     a_unl_flag :
@@ -538,9 +593,9 @@ module stf_sch_shp
         rate_v[b] == SHP_RATE_UNLIMITED
     ) && $past(
         rate_v[b] == SHP_RATE_UNLIMITED, 2
-    ) && (tok_r[b] != $past(
-        tok_r[b]
-    )) |-> tok_r[b] == to_fx(
+    ) && (tok_v[b] != $past(
+        tok_v[b]
+    )) |-> tok_v[b] == to_fx(
         bytes_t'($past(burst_v[b], 2))
     ));
   end

@@ -47,7 +47,7 @@ module tb_stf_sch_shp;
         .i_csr_req  (csr_req),
         .o_csr_rsp  (csr_rsp[p])
     );
-    assign dut_tok[p] = u_dut.tok_r;  // full-precision token levels for the model compare
+    assign dut_tok[p] = u_dut.tok_v;  // full-precision token levels for the model compare
   end
 
   // ---------------------------------------------------------------------------
