@@ -567,3 +567,16 @@ is the directed test of the design.
        SHFREE 2,304; the other builds unchanged (interface specification, "Reset
        defaults").
      - ``unicast_9216`` and ``env_model`` on mixed_a.
+   * - 59
+     - PFC watchdog with a timer per lossless slot bound to watched queues: both lossless
+       queues of a port in storm under a peer that never releases its pause keep both
+       slots; after the drain ``LOSSLESS_TC`` moves to two other TCs (accepted, ``LL_USED``
+       and ``HR_USED`` 0), the new lossless queue paused by the same peer finds no slot,
+       never enters storm, and its PG holds XOFF for good.
+     - serious
+     - Slot s times the queue of the s-th lossless TC; a ``LOSSLESS_TC`` or ``TC_QMAP``
+       write that changes those queues restarts the watchdog (no storm from a + 2, not
+       counted, as a clear of ``ENABLE``), so every watched queue has a slot
+       (interface specification, "PFC watchdog", Entry and exit; the model likewise).
+     - ``watchdog_set_change`` (two queues in storm, set changed, the new TC enters at
+       the model's E); ``watchdog_map_change`` (the storm TC mapped away ends the storm).

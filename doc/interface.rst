@@ -692,14 +692,15 @@ merges them. 0x5080 … 0x57FF and indices past the build's queues read 0 withou
 PFC watchdog
 ------------
 
-Per unicast queue, a timer detects a *storm*: the queue holds frames that a peer's pause
-keeps from leaving. A stormed queue drops its arrivals and is drained; it returns to normal
-once the pause has been clear for a while. Multicast queues never storm (a lossless TC
+A timer per lossless queue (the queues of the lossless TCs, at most two a port) detects a
+*storm*: the queue holds frames that a peer's pause keeps from leaving. A stormed queue
+drops its arrivals and is drained; it returns to normal once the pause has been clear for
+a while. Multicast queues never storm (a lossless TC
 cannot be multicast).
 
 Registers (``WD_*`` in the register map) are global: a storm is a fault of the peer, and the
 detection and restore times are one network-wide policy, so one DETECT and one RESTORE serve
-every queue and the 128 timers compare against two values instead of 256 registers.
+every queue and the timers compare against two values instead of per-queue registers.
 
 Tick
 ~~~~
@@ -756,6 +757,11 @@ RESTORE × TICK]``.
   taken by a drain context finishes its drain. ``WD_TICK``, ``WD_DETECT`` and ``WD_RESTORE``
   are written while ``ENABLE`` is clear; a write while it is set applies from the next tick
   and is not predicted.
+* A ``LOSSLESS_TC`` or ``TC_QMAP`` write (access phase in cycle ``a``) that changes the
+  queue of the first or the second lossless TC (in TC order) restarts the watchdog as
+  clearing ``ENABLE`` does: from ``a + 2`` no queue is in storm and every timer is 0, not
+  counted, no interrupt. Such a write is taken only with ``LL_USED`` and ``HR_USED`` at 0,
+  so no stormed queue holds a lossless frame then.
 
 In storm
 ~~~~~~~~
@@ -793,8 +799,9 @@ Port disable and other events
   ``DRAIN_WATCHDOG``; after the exit the port's drain takes the rest (``DRAIN_DISABLED``).
 * A frame being sent on the port when a queue of it enters storm is finished: it is not of
   the stormed queue (a paused queue is not served).
-* A TC-to-queue map change in storm: arrivals mapped to the queue drop; the exit still
-  watches the storm TC.
+* A ``TC_QMAP`` change in storm that moves only lossy TCs: arrivals mapped to the queue
+  drop; the exit still watches the storm TC. A change of a lossless TC's queue restarts
+  the watchdog (Entry and exit).
 * A queue cut (uncorrectable NEXT or INFO) empties the queue; its storm state is kept.
 
 Registers

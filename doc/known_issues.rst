@@ -126,8 +126,10 @@ Weaknesses
   copy completing during such a stall releases its packet at a lag the model does not
   predict.
 * ``stf_cng`` CSR response path is combinational from request to response (port to port).
-* The PFC watchdog keeps a timer for every unicast queue, not only lossless ones, and
-  drains one frame at a time a pipe.
+* The PFC watchdog drains one frame at a time a pipe. It times only the queues of the
+  first two lossless TCs, so a lossless head left in another queue by the
+  ``LOSSLESS_TC`` / ``TC_QMAP`` write window above is not watched (cover
+  ``c_watched_untimed``, no test).
 * A ``Q_CNT`` access waits for a cycle without an event on the queue's lanes; a pipe
   taking a frame fate every cycle holds ``PREADY`` low that long.
 * ``cnt_a`` of lossless frames is carried but read by no unit.

@@ -194,8 +194,16 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
 PFC watchdog (stf_cng_wd, stf_adm, stf_sch, stf_rd)
 ---------------------------------------------------
 
-``stf_cng_wd`` (in ``stf_cng``) keeps a 16-bit timer and the storm TC for every unicast
-queue; the interface specification ("PFC watchdog") gives the states and the timing.
+``stf_cng_wd`` (in ``stf_cng``) keeps a 16-bit timer, the storm bit and the storm TC in
+``QM_LL_SLOTS`` = 2 slots a port: slot s times queue ``TC_QMAP[t]`` of the s-th lossless TC
+t in TC order (none when that queue is slot 0's). Only lossless heads are watched and
+``LOSSLESS_TC`` has at most two bits, so no other queue needs a timer; a change of a slot's
+queue (``ll_change``, from ``i_lossless_tc`` and ``i_tc_qmap`` as registered in stf_csr)
+clears every slot in the next cycle, as clearing ``ENABLE`` does. ``W`` stays per queue
+(and the head TC with it), so a slot's first cycle after a change already sees the ``W``
+of its new queue. The interface specification ("PFC watchdog") gives the states and the
+timing. ``make synth-unit UNIT=stf_cng BUILD=reduced``: 14,059 standard cells (18,109 with
+a timer per unicast queue), worst slack +384.0 ps.
 
 ======================  =====================================================================
 signal                  contract
@@ -207,7 +215,7 @@ signal                  contract
                         updates the timers at the tick.
 ``o_wd_evt``            ``wd_evt_t`` pulses with the storm bits' change (any queue);
                         stf_csr sets IRQ bits 8 and 9 from them. Entry and exit counts are
-                        popcounts in groups of 16 queues, then their sum (2 cycles).
+                        popcounts in groups of 16 slots, then their sum (2 cycles).
 stf_adm ``i_storm``     sampled in SOP cycle 2 with U; ``WATCHDOG`` after
                         ``PORT_DISABLED`` in cycle 4.
 stf_sch ``i_storm``     a stormed queue is not eligible and is out of the DWRR round; a

@@ -504,6 +504,8 @@ module stf_top
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_port_en(cfg.port_en),
+    .i_lossless_tc(cfg.lossless_tc),
+    .i_tc_qmap(cfg.tc_qmap),
     .i_valid(cng_valid),
     .i_queue(cng_queue),
     .i_depth(cng_depth),

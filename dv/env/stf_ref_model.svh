@@ -391,6 +391,8 @@ class stf_ref_model;
   function void reg_write(int addr, bit [31:0] data, bit [3:0] strb);
     bit [31:0] mask, rst, old, bytes;
     int kind;
+    int ll_was[QM_LL_SLOTS];
+    int ll_now[QM_LL_SLOTS];
     addr = addr & 'hFFFC;
     kind = reg_info(addr, mask, rst);
     if (kind == 5) stat_wm_write(addr);
@@ -403,9 +405,14 @@ class stf_ref_model;
       lfsr_write((addr - 'h00B0) / 4, 16'(((old & ~bytes) | (data & bytes)) & mask));
       return;
     end
+    if (addr == 'h001C || addr == 'h0020) ll_slots(ll_was);
     regs[addr] = ((old & ~bytes) | (data & bytes)) & mask;
     apply_regs();
     if (addr >= 'h0400 && addr < 'h0410) wd_reg_written(addr);
+    if (addr == 'h001C || addr == 'h0020) begin
+      ll_slots(ll_now);
+      if (ll_now != ll_was) wd.lossless_changed(adm_cycle);
+    end
     if (addr == 'h0018) begin
       drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
       drain_reenable(~old[NUM_PORTS-1:0] & port_en);
@@ -1681,6 +1688,20 @@ class stf_ref_model;
   endfunction
 
   // ===================================================================== PFC watchdog
+
+  // The queues the watchdog times: the queue of the first and of the second lossless TC
+  // in TC order, -1 for none or for the queue of the first again
+  function void ll_slots(output int sel[QM_LL_SLOTS]);
+    int n = 0;
+    foreach (sel[s]) sel[s] = -1;
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      if (lossless_tc[tc] && n < QM_LL_SLOTS) begin
+        sel[n] = tc_qmap[tc];
+        for (int s = 0; s < n; s++) if (sel[s] == tc_qmap[tc]) sel[n] = -1;
+        n++;
+      end
+    end
+  endfunction
 
   function void wd_reg_written(int addr);
     wd.apply(reg_value('h0400), reg_value('h0404), reg_value('h0408), reg_value('h040C),

@@ -20,6 +20,7 @@ class stf_tests_wd extends stf_test_base;
       "watchdog_port_disable": watchdog_port_disable();
       "watchdog_enable_clear": watchdog_enable_clear();
       "watchdog_map_change": watchdog_map_change();
+      "watchdog_set_change": watchdog_set_change();
       "watchdog_cut": watchdog_cut();
       "env_wd_model": env_wd_model();
       default: found = 0;
@@ -777,9 +778,10 @@ class stf_tests_wd extends stf_test_base;
   // ------------------------------------------------------------------ watchdog_map_change
 
   // TC_QMAP changed while a queue is in storm: a lossy TC mapped onto the stormed queue
-  // drops WATCHDOG (the write is not refused: no lossless TC moves); after the drain the
-  // storm TC mapped away (accepted: LL_USED and HR_USED 0); the exit watches the storm
-  // TC's pause, not that of the TC now mapped to the queue.
+  // drops WATCHDOG (the write is not refused: no lossless TC moves) and the storm stays;
+  // after the drain the storm TC mapped away (accepted: LL_USED and HR_USED 0) changes
+  // the lossless queues, so the watchdog restarts: the storm ends at a + 2, no exit
+  // counted, no interrupt, and the lossy TC's arrivals queue again.
   task watchdog_map_change();
     int port = 3;
     int tc = 3;
@@ -822,47 +824,117 @@ class stf_tests_wd extends stf_test_base;
     if (v != 0) stf_status::fail($sformatf("LL_USED %0d after the drain", v));
     read_reg('h008C, v);
     if (v != 0) stf_status::fail($sformatf("HR_USED %0d after the drain", v));
-    // the storm TC mapped away from its queue: the queue keeps its storm and its storm TC
+    // the storm TC mapped away from its queue: the watchdog restarts
     qmap = env.model.reg_value('h0020);
     qmap[3*tc+:3] = 3'(env.model.tc_qmap[LOSSY_B]);
     env.csr_write('h0020, qmap);
     if (env.last_write_err) stf_status::soft_error("TC_QMAP write moving the storm TC refused with LL_USED and HR_USED 0");
     if (env.model.uc_queue(port, tc) != q_new) stf_status::fail("model map not changed");
+    env.wait_cycles(4);
+    if (env.model.wd.storm[qq][0]) stf_status::fail("model keeps the storm after the lossless queues changed");
+    $display("WD map change: storm of queue %0d ended at %0d by the lossless-queue change (model)", qq,
+             env.model.wd.exit_at[qq][0]);
     check_wd_regs("storm TC mapped away");
-    // the TC now on the queue paused, the storm TC's pause still high: no exit
+    // the TC now on the queue paused, the old storm TC's pause still high: no storm again
+    // (the queue has no lossless head), no exit counted
     pause_tc_on(port, LOSSY_A);
     env.wait_cycles((restore + 3) * tick);
     if (env.model.wd.exits[0] != 0 || env.sys.irq === 1'b1)
-      stf_status::soft_error("storm exit while the storm TC was paused");
-    check_wd_regs("storm TC still paused");
-    // arrivals of the lossy TC in storm still drop
+      stf_status::soft_error("the restart was counted as an exit or raised the interrupt");
+    check_wd_regs("after the restart");
+    // arrivals of the lossy TC queue behind its pause
+    out_lossy = env.sb.frames_out_tc[port][LOSSY_A];
     send_list(src_lossy, port, LOSSY_A, 4, 1500, lossy_late);
     wait_sent(100);
-    if (dropped_with(lossy_late, DR_WATCHDOG) != lossy_late.size())
-      stf_status::soft_error("lossy arrivals to the stormed queue not dropped WATCHDOG after the second write");
-    check_drop(DR_WATCHDOG, "storm TC mapped away");
+    if (dropped_with(lossy_late, DR_WATCHDOG) != 0)
+      stf_status::soft_error("lossy arrivals dropped WATCHDOG after the restart");
+    check_drop(DR_WATCHDOG, "after the restart");
+    if (model_depth(qq) == 0) stf_status::soft_error("lossy frames not queued in the old storm queue after the restart");
     stf_status::checkpoint();
-    // the storm TC's pause clears, the mapped TC's stays: exit at the model's X
+    // both delivered once the pauses clear: the lossy TC in the old storm queue, the
+    // storm TC in its new queue
     env.pause.set(port, tc, 0);
-    expect_exit(qq, restore * tick + 3 * tick, "map change");
-    check_wd_regs("after the exit");
-    // after the exit: the lossy TC queued in the old storm queue behind its pause, the
-    // storm TC in its new queue; both delivered
     out_tc = env.sb.frames_out_tc[port][tc];
-    out_lossy = env.sb.frames_out_tc[port][LOSSY_A];
-    sent_lossy = send_tc(src_lossy, port, LOSSY_A, 6, 1500);
+    sent_lossy = lossy_late.size() + send_tc(src_lossy, port, LOSSY_A, 6, 1500);
     sent_tc = send_tc(ll_srcs[0], port, tc, 6, 3000);
     wait_sent(300);
-    if (model_depth(qq) == 0) stf_status::soft_error("lossy frames not queued in the old storm queue after the exit");
     env.pause.set(port, LOSSY_A, 0);
     run_traffic();
     env.print_drops();
-    $display("WD map change: after the exit TC %0d %0d of %0d delivered (queue %0d), TC %0d %0d of %0d (queue %0d)",
+    $display("WD map change: after the restart TC %0d %0d of %0d delivered (queue %0d), TC %0d %0d of %0d (queue %0d)",
              tc, env.sb.frames_out_tc[port][tc] - out_tc, sent_tc, q_new, LOSSY_A,
              env.sb.frames_out_tc[port][LOSSY_A] - out_lossy, sent_lossy, qq);
     if (env.sb.frames_out_tc[port][tc] - out_tc != sent_tc ||
         env.sb.frames_out_tc[port][LOSSY_A] - out_lossy != sent_lossy)
-      stf_status::soft_error("frames after the exit not all delivered");
+      stf_status::soft_error("frames after the restart not all delivered");
+    check_wd_regs("end");
+    env.final_checks();
+  endtask
+
+  // ------------------------------------------------------------------ watchdog_set_change
+
+  // Both lossless queues of a port in storm under a peer that never releases its pause;
+  // after the drain LOSSLESS_TC moves to two other TCs (accepted: LL_USED and HR_USED 0):
+  // the watchdog restarts (storms end at a + 2, not counted), and a new lossless TC paused
+  // by the same peer enters storm at the model's E.
+  task watchdog_set_change();
+    int port = 2;
+    int tc_a = 3, tc_b = 4, tc_n = 5;
+    int qa = env.model.uc_queue(port, tc_a);
+    int qb = env.model.uc_queue(port, tc_b);
+    int src_a = 1, src_b = PORTS_PER_PIPE + 1;
+    int tick = 100, detect = 10, restore = 10;
+    int v, qn, sent_n;
+    longint done_at;
+    wd_config(tick, detect, restore);
+    pause_tc_on(port, tc_a);
+    pause_tc_on(port, tc_b);
+    set_load(src_a, 100);
+    set_load(src_b, 100);
+    void'(send_tc(src_a, port, tc_a, 6, 1500));
+    void'(send_tc(src_b, port, tc_b, 6, 1500));
+    for (int c = 0; c < 5000 && (model_depth(qa) < 6 || model_depth(qb) < 6); c++) env.wait_cycles(1);
+    wd_enable();
+    for (int c = 0; c < (detect + 4) * tick && !(env.model.wd.storm[qa][0] && env.model.wd.storm[qb][0]);
+         c++)
+      env.wait_cycles(1);
+    if (!env.model.wd.storm[qa][0] || !env.model.wd.storm[qb][0])
+      stf_status::fail("model: the two lossless queues not both in storm");
+    env.wait_cycles(10);
+    check_wd_regs("both in storm");
+    wait_drained(qa, 40000, done_at);
+    if (done_at < 0) stf_status::fail("first stormed queue not drained within 40,000 cycles");
+    wait_drained(qb, 40000, done_at);
+    if (done_at < 0) stf_status::fail("second stormed queue not drained within 40,000 cycles");
+    read_reg('h0088, v);
+    if (v != 0) stf_status::fail($sformatf("LL_USED %0d after the drain", v));
+    read_reg('h008C, v);
+    if (v != 0) stf_status::fail($sformatf("HR_USED %0d after the drain", v));
+    // the lossless set moves to TC 5 and 6: the watchdog restarts
+    env.csr_write('h001C, (32'h1 << tc_n) | (32'h1 << (tc_n + 1)));
+    if (env.last_write_err) stf_status::fail("LOSSLESS_TC write refused with LL_USED and HR_USED 0");
+    env.wait_cycles(4);
+    if (env.model.wd.storm[qa][0] || env.model.wd.storm[qb][0])
+      stf_status::fail("model keeps a storm after the lossless set changed");
+    check_wd_regs("lossless set changed");
+    read_reg('h0010, v);
+    if (v[IRQ_EXIT]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%03h: exit bit set by the restart", v));
+    clear_irq(IRQ_ENTRY);
+    // the peer pauses the new lossless TC too: its queue enters storm
+    qn = env.model.uc_queue(port, tc_n);
+    pause_tc_on(port, tc_n);
+    sent_n = send_tc(src_a, port, tc_n, 6, 1500);
+    for (int c = 0; c < 5000 && model_depth(qn) < 6; c++) env.wait_cycles(1);
+    expect_entry(qn, (detect + 3) * tick, "set change, new lossless TC");
+    check_wd_regs("new lossless TC in storm");
+    $display("WD set change: queues %0d and %0d restarted, queue %0d (TC %0d, %0d frames) in storm",
+             qa, qb, qn, tc_n, sent_n);
+    stf_status::checkpoint();
+    env.pause.set(port, tc_a, 0);
+    env.pause.set(port, tc_b, 0);
+    env.pause.set(port, tc_n, 0);
+    run_traffic();
+    env.print_drops();
     check_wd_regs("end");
     env.final_checks();
   endtask

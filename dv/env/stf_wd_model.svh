@@ -16,6 +16,7 @@ class stf_wd_model;
   int restore;  // WD_RESTORE, 0 acts as 1
   longint enable_cycle;  // access phase of the enabling write
   longint disable_at;  // cycle from which no queue is in storm (ENABLE cleared)
+  longint restart_at;  // the same for a change of the lossless queues
 
   int timer[NUM_UC_QUEUES][LANES];
   bit storm[NUM_UC_QUEUES][LANES];  // state from the next cycle on
@@ -41,6 +42,7 @@ class stf_wd_model;
     restore = 2000;
     enable_cycle = -1;
     disable_at = -1;
+    restart_at = -1;
     foreach (timer[qq, l]) begin
       timer[qq][l] = 0;
       storm[qq][l] = 0;
@@ -95,6 +97,12 @@ class stf_wd_model;
     enable = ctrl[0];
   endfunction
 
+  // A LOSSLESS_TC or TC_QMAP write (access phase a) that changes the queue of the first
+  // or second lossless TC (in TC order): no storm from a + 2, timers 0, exits not counted
+  function void lossless_changed(longint a);
+    restart_at = a + 2;
+  endfunction
+
   function bit is_tick(longint c);
     longint n = (tick_cycles == 0) ? 1 : tick_cycles;
     if (!enable || enable_cycle < 0 || c <= enable_cycle + 1) return 0;
@@ -116,6 +124,15 @@ class stf_wd_model;
         storm[qq][l] = 0;
       end
       disable_at = -1;
+    end
+    if (restart_at >= 0 && c + 1 >= restart_at) begin
+      foreach (timer[qq, l]) begin
+        timer[qq][l] = 0;
+        if (storm[qq][l]) exit_at[qq][l] = restart_at;
+        storm[qq][l] = 0;
+      end
+      restart_at = -1;
+      return;
     end
     for (int qq = 0; qq < NUM_UC_QUEUES; qq++) begin
       for (int l = 0; l < LANES; l++) begin

@@ -7,6 +7,8 @@ module stf_cng
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  port_map_t                            i_port_en,  // PORT_EN
+    input  tc_map_t                              i_lossless_tc,  // LOSSLESS_TC
+    input  logic     [    NUM_TC-1:0][QPP_W-1:0] i_tc_qmap,  // TC_QMAP
     input  logic     [CNG_POINTS-1:0]            i_valid,
     input  queue_t   [CNG_POINTS-1:0]            i_queue,
     input  cnt_t     [CNG_POINTS-1:0]            i_depth,
@@ -44,6 +46,8 @@ module stf_cng
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_port_en(i_port_en),
+      .i_lossless_tc(i_lossless_tc),
+      .i_tc_qmap(i_tc_qmap),
       .i_pause  (i_pause),
       .i_q_ready   (i_q_ready),
       .i_q_lossless(i_q_lossless),

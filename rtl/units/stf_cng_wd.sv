@@ -1,5 +1,6 @@
-// PFC watchdog: per unicast queue a storm timer on a prescaled tick, storm state to
-// admission and the schedulers, entry and exit counts and events, registers 0x0400 ...
+// PFC watchdog: a storm timer on a prescaled tick for each lossless queue of each port
+// (QM_LL_SLOTS slots a port), storm state to admission and the schedulers, entry and exit
+// counts and events, registers 0x0400 ...
 
 module stf_cng_wd
   import stf_pkg::*;
@@ -7,6 +8,8 @@ module stf_cng_wd
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  port_map_t                             i_port_en,  // PORT_EN
+    input  tc_map_t                               i_lossless_tc,  // LOSSLESS_TC
+    input  logic     [    NUM_TC-1:0][ QPP_W-1:0] i_tc_qmap,  // TC_QMAP
     // Received pause state and cached queue heads (stf_qm)
     input  logic     [ NUM_PORTS-1:0][NUM_TC-1:0] i_pause,
     input  logic     [NUM_UC_QUEUES-1:0]          i_q_ready,
@@ -20,9 +23,12 @@ module stf_cng_wd
     output csr_rsp_t                              o_csr_rsp
 );
 
-  localparam int NUM_GROUPS = NUM_UC_QUEUES / WD_CNT_GROUP;
+  localparam int SLOTS = QM_LL_SLOTS;
+  localparam int NUM_SLOTS = NUM_PORTS * SLOTS;
+  localparam int NUM_GROUPS = NUM_SLOTS / WD_CNT_GROUP;
   localparam int GRP_W = $clog2(WD_CNT_GROUP + 1);
-  localparam int INC_W = $clog2(NUM_UC_QUEUES + 1);
+  localparam int INC_W = $clog2(NUM_SLOTS + 1);
+  localparam int QPP = QUEUES_PER_PORT;
   localparam int CTR_W = 32;
 
   localparam logic [7:0] A_CTRL = 8'h00;
@@ -153,48 +159,105 @@ module stf_cng_wd
   end
 
   // ---------------------------------------------------------------------------
-  // Stage A: watch and clear conditions from the pins and queue heads, registered
+  // Lossless queues: slot s of every port times the queue of the s-th lossless TC
+  // (LOSSLESS_TC has at most QM_LL_SLOTS bits; a second TC on the same queue adds no
+  // slot). Only lossless heads are watched, so no other queue needs a timer. A change
+  // of the set restarts the watchdog: no storm from the cycle after next, as for a
+  // clear of ENABLE (such a write is taken only with LL_USED and HR_USED at 0).
+  // ---------------------------------------------------------------------------
+  typedef logic [QPP_W-1:0] qsel_t;
+
+  logic  [SLOTS-1:0] ll_valid;
+  qsel_t [SLOTS-1:0] ll_sel;
+  logic  [SLOTS-1:0] ll_valid_r;
+  qsel_t [SLOTS-1:0] ll_sel_r;
+  logic              ll_change;
+
+  always_comb begin
+    int n;
+    n = 0;
+    ll_valid = '0;
+    ll_sel = '0;
+    for (int tc = 0; tc < NUM_TC; tc++) begin
+      if (i_lossless_tc[tc] && (n < SLOTS)) begin
+        ll_valid[n] = 1'b1;
+        ll_sel[n] = i_tc_qmap[tc];
+        for (int s = 0; s < SLOTS; s++) begin
+          if ((s < n) && ll_valid[s] && (ll_sel[s] == i_tc_qmap[tc])) ll_valid[n] = 1'b0;
+        end
+        n = n + 1;
+      end
+    end
+    ll_change = (ll_valid != ll_valid_r);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (ll_valid[s] && (ll_sel[s] != ll_sel_r[s])) ll_change = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage A: watch per queue, and the storm TC's pause per slot, registered
   // ---------------------------------------------------------------------------
   ucq_map_t watch_r;  // W of the last cycle: paused lossless head on an enabled port
-  ucq_map_t clear_r;  // R of the last cycle: the storm TC's pause is low
-  tc_t [NUM_UC_QUEUES-1:0] storm_tc_r;
+  tc_t [NUM_UC_QUEUES-1:0] head_tc_r;  // head TC of the cycle W was seen in
   ucq_map_t watch;
-  ucq_map_t clear;
+  logic [NUM_PORTS-1:0][SLOTS-1:0] clear;
+  logic [NUM_PORTS-1:0][SLOTS-1:0] clear_r;  // R of the last cycle: storm TC's pause low
+  tc_t  [NUM_PORTS-1:0][SLOTS-1:0] storm_tc_r;
 
   always_comb begin
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
       watch[q] = en_r && i_port_en[ucq_port(q)] && i_q_ready[q] && i_q_lossless[q] &&
           i_pause[ucq_port(q)][i_q_tc[q]];
-      clear[q] = !i_pause[ucq_port(q)][storm_tc_r[q]];
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < SLOTS; s++) clear[p][s] = !i_pause[p][storm_tc_r[p][s]];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage B: timers and storm state
+  // Stage B: timers and storm state per slot
   // ---------------------------------------------------------------------------
-  wd_timer_t [NUM_UC_QUEUES-1:0] timer_r;
-  wd_timer_t [NUM_UC_QUEUES-1:0] timer_nxt;
-  ucq_map_t                      storm_nxt;
-  ucq_map_t                      enter;
-  ucq_map_t                      leave;
-  logic                          detect_hit;
-  logic                          restore_hit;
+  wd_timer_t [NUM_PORTS-1:0][SLOTS-1:0] timer_r;
+  wd_timer_t [NUM_PORTS-1:0][SLOTS-1:0] timer_nxt;
+  logic      [NUM_PORTS-1:0][SLOTS-1:0] sstorm_r;  // the slot's queue is in storm
+  logic      [NUM_PORTS-1:0][SLOTS-1:0] sstorm_nxt;
+  logic      [NUM_PORTS-1:0][SLOTS-1:0] slot_watch;
+  tc_t       [NUM_PORTS-1:0][SLOTS-1:0] slot_tc;
+  logic      [NUM_SLOTS-1:0]            enter;
+  logic      [NUM_SLOTS-1:0]            leave;
+  ucq_map_t                             storm_nxt;
 
   always_comb begin
-    for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      detect_hit   = timer_r[q] >= detect_m1_r;
-      restore_hit  = timer_r[q] >= restore_m1_r;
-      enter[q]     = en_r && !storm_r[q] && watch_r[q] && tick_r && detect_hit;
-      leave[q]     = en_r && storm_r[q] && clear_r[q] && tick_r && restore_hit;
-      storm_nxt[q] = en_r && (enter[q] || (storm_r[q] && !leave[q]));
-      if (!en_r || enter[q] || leave[q]) begin
-        timer_nxt[q] = '0;
-      end else if (storm_r[q] ? !clear_r[q] : !watch_r[q]) begin
-        timer_nxt[q] = '0;  // the run of cycles is broken: start again
-      end else if (tick_r) begin
-        timer_nxt[q] = timer_r[q] + 1'b1;
-      end else begin
-        timer_nxt[q] = timer_r[q];
+    logic [QPP-1:0] port_watch;
+    tc_t [QPP-1:0] port_tc;
+    logic detect_hit;
+    logic restore_hit;
+    logic run_broken;
+    logic [$clog2(NUM_SLOTS)-1:0] slot;
+    storm_nxt = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_watch = watch_r[p*QPP+:QPP];
+      port_tc = head_tc_r[p*QPP+:QPP];
+      for (int s = 0; s < SLOTS; s++) begin
+        slot = ($clog2(NUM_SLOTS))'(p * SLOTS + s);
+        slot_watch[p][s] = ll_valid_r[s] && port_watch[ll_sel_r[s]];
+        slot_tc[p][s] = port_tc[ll_sel_r[s]];
+        detect_hit = timer_r[p][s] >= detect_m1_r;
+        restore_hit = timer_r[p][s] >= restore_m1_r;
+        enter[slot] = en_r && !ll_change && !sstorm_r[p][s] && slot_watch[p][s] && tick_r &&
+            detect_hit;
+        leave[slot] = en_r && !ll_change && sstorm_r[p][s] && clear_r[p][s] && tick_r &&
+            restore_hit;
+        sstorm_nxt[p][s] = en_r && !ll_change && (enter[slot] || (sstorm_r[p][s] && !leave[slot]));
+        run_broken = sstorm_r[p][s] ? !clear_r[p][s] : !slot_watch[p][s];
+        if (!en_r || ll_change || enter[slot] || leave[slot] || run_broken) begin
+          timer_nxt[p][s] = '0;
+        end else if (tick_r) begin
+          timer_nxt[p][s] = timer_r[p][s] + 1'b1;
+        end else begin
+          timer_nxt[p][s] = timer_r[p][s];
+        end
+        if (sstorm_nxt[p][s]) storm_nxt[p*QPP+int'(ll_sel_r[s])] = 1'b1;
       end
     end
   end
@@ -210,10 +273,14 @@ module stf_cng_wd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ll_valid_r  <= '0;
+      ll_sel_r    <= '0;
       watch_r     <= '0;
+      head_tc_r   <= '0;
       clear_r     <= '0;
       storm_tc_r  <= '0;
       timer_r     <= '0;
+      sstorm_r    <= '0;
       storm_r     <= '0;
       enter_grp_r <= '0;
       leave_grp_r <= '0;
@@ -223,13 +290,19 @@ module stf_cng_wd
       exits_r     <= '0;
       evt_r       <= '0;
     end else begin
-      watch_r <= watch;
-      clear_r <= clear;
-      for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-        // The TC that enters the storm is the head's of the cycle that W was seen in
-        if (!storm_r[q] && !enter[q]) storm_tc_r[q] <= i_q_tc[q];
+      ll_valid_r <= ll_valid;
+      ll_sel_r   <= ll_sel;
+      watch_r    <= watch;
+      head_tc_r  <= i_q_tc;
+      clear_r    <= clear;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          // The TC that enters the storm is the head's of the cycle that W was seen in
+          if (enter[p*SLOTS+s]) storm_tc_r[p][s] <= slot_tc[p][s];
+        end
       end
       timer_r <= timer_nxt;
+      sstorm_r <= sstorm_nxt;
       storm_r <= storm_nxt;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         enter_grp_r[g] <= GRP_W'($countones(enter[g*WD_CNT_GROUP+:WD_CNT_GROUP]));
@@ -265,45 +338,72 @@ module stf_cng_wd
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  ucq_map_t watched_untimed;
+
   initial begin
-    assert (NUM_UC_QUEUES % WD_CNT_GROUP == 0)
-    else $fatal(1, "entry popcount groups must divide the unicast queues");
+    assert (NUM_SLOTS % WD_CNT_GROUP == 0)
+    else $fatal(1, "entry popcount groups must divide the timer slots");
   end
 
   a_off_no_storm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(en_r) |-> storm_r == '0);
   for (genvar q = 0; q < NUM_UC_QUEUES; q++) begin : g_q_chk
-    // Entry only at a tick, after the queue was paused for DETECT ticks; exit likewise
+    // Entry only at a tick, after the queue was paused for DETECT ticks
     a_enter_at_tick :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
         storm_r[q]
     ) && storm_r[q] |-> $past(
         tick_r && watch_r[q]
     ));
-    a_leave_at_tick :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        storm_r[q]
-    ) && !storm_r[q] && $past(
-        en_r
-    ) |-> $past(
-        tick_r && clear_r[q]
-    ));
-    a_timer_no_wrap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) timer_r[q] != '1);
-    a_storm_tc_frozen :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        storm_r[q]
-    ) && storm_r[q] |-> $stable(
-        storm_tc_r[q]
-    ));
   end
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_chk
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot_chk
+      // Exit at a tick after RESTORE ticks of R, or on a change of the lossless set
+      a_leave_at_tick :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+          sstorm_r[p][s]
+      ) && !sstorm_r[p][s] && $past(
+          en_r && !ll_change
+      ) |-> $past(
+          tick_r && clear_r[p][s]
+      ));
+      a_timer_no_wrap :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) timer_r[p][s] != '1);
+      a_storm_tc_frozen :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+          sstorm_r[p][s]
+      ) && sstorm_r[p][s] |-> $stable(
+          storm_tc_r[p][s]
+      ) && $stable(
+          ll_sel_r[s]
+      ));
+      a_slot_valid :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (sstorm_r[p][s] || timer_r[p][s] != '0) |-> ll_valid_r[s]);
+    end
+  end
+  // Only a lossless queue's head is watched (LOSSLESS_TC rule): every watched queue has
+  // a slot
+  always_comb begin
+    for (int q = 0; q < NUM_UC_QUEUES; q++) begin
+      logic timed;
+      timed = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (ll_valid_r[s] && (ll_sel_r[s] == qsel_t'(q % QPP))) timed = 1'b1;
+      end
+      watched_untimed[q] = watch_r[q] && !timed;
+    end
+  end
+  c_watched_untimed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watched_untimed != '0);
   a_evt_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.entry == ((storm_r & ~$past(
       storm_r
   )) != '0));
+  // A restart (ENABLE cleared, lossless queues changed) ends storms without an exit
   a_evt_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.exit == ($past(
-      en_r
+      en_r && !ll_change
   ) && ((~storm_r & $past(
       storm_r
   )) != '0)));
