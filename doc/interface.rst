@@ -96,8 +96,8 @@ One beat is one 128-byte cell; a frame is the beats up to and including ``tlast`
 * A beat is *accepted* in a cycle with ``tvalid`` and ``tready`` high. ``tready`` is
   registered and does not depend on ``tvalid`` in the same cycle. It is low during reset
   and until ``o_init_done``, while ``CTRL.IG_EN`` of the pipe is clear, and while the
-  block's internal limits need it (skid FIFO or rollback ring near full, queue manager
-  write queues near full).
+  block's internal limits need it (rollback ring near full, queue manager write queues
+  near full).
 * Length = 128 × (beats − 1) + popcount(last ``tkeep``). Runt: < 64 bytes. Giant: > 9,216
   bytes; storing stops at 72 cells and the rest of the frame is discarded.
 * Integration rule: after ``i_rst_n`` the upstream pipeline starts at a frame boundary.
@@ -392,8 +392,7 @@ A beat's charge happens 5 cycles after it is accepted; its bucket uses the count
 they stand at the start of that cycle (including the same frame's earlier cells, and pipe
 0's charge of the same cycle for pipe 1), not releases of the same cycle. A lossless
 frame's bucket is fixed by the XOFF state its SOP decision sees.
-These lags hold when the skid FIFO is empty at the beat's arrival, which is the case
-whenever ``tready`` has been high.
+These lags hold for every beat: the ingress skid holds one beat and never backs up.
 
 * Releases of one cycle to one lossless PG together take min(HR, their cells) from
   HEADROOM as HR stood at the start of that cycle; a HEADROOM cell charged in the same

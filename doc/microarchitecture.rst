@@ -3,7 +3,7 @@ Stonefish-TM microarchitecture: unit contracts
 
 How the units of ``stf_top`` talk to each other. Records are the ``stf_pkg`` types; the
 port lists are in each unit's file. Cycle numbers below are relative to the ingress
-handshake of a beat at cycle 0 (skid FIFO empty) unless said otherwise. "Registered"
+handshake of a beat at cycle 0 unless said otherwise. "Registered"
 means the output comes from a flop of the producing unit.
 
 .. contents::
@@ -15,8 +15,8 @@ Ingress pipeline (stf_ing, stf_adm, stf_fcm, stf_buf)
 ======  =====================================================================
 cycle   what happens
 ======  =====================================================================
-0       beat accepted into the skid FIFO (``o_tready`` registered)
-1       beat leaves the skid FIFO; a first beat raises ``o_adm_req_valid``
+0       beat accepted into the skid register (``o_tready`` registered)
+1       beat in the skid register; a first beat raises ``o_adm_req_valid``
         with ``adm_req_t`` (``o_evt.rx``)
 2       ``stf_adm`` samples the state for the decision (U, Umin, SHFREE, HR);
         ``stf_cng`` evaluation issued with U[q] of this cycle
@@ -46,13 +46,16 @@ cycle   what happens
   (lossy) or ``BKT_HEADROOM`` (lossless). stf_adm and stf_qm read ``cnt_a`` of lossy
   frames only, as a lossless release takes HEADROOM first by its cells; ``tb_stf_ing``
   checks both kinds.
-* ``o_pa_hold`` is high while the pipe has a frame in progress or a beat in the skid FIFO
+* ``o_pa_hold`` is high while the pipe has a frame in progress or a beat in the skid
   or the admission wait, and for 8 cycles after; when it is low ``stf_fcm`` may return
   the pipe's pre-allocated cells and must refill both entries within 4 cycles of it
   rising again.
 * ``o_tready`` falls when: not ``i_init_done``, ``IG_EN`` of the pipe clear (at a frame
-  boundary), skid FIFO (2 beats) full next cycle (this cycle's push and pop counted),
-  rollback ring above ``RING_DEPTH − 80``, or ``i_qm_near_full``.
+  boundary), rollback ring above ``RING_DEPTH − 80``, or ``i_qm_near_full``. The skid is
+  one register loaded every cycle: nothing behind it stalls (stage 1 moves on every
+  cycle), so it never holds more than the beat taken the cycle before, and a beat taken
+  in the cycle ``tready`` falls always fits. A FIFO there (a second entry, or a RAM with
+  its read cycle) would hold nothing more.
 * ``o_held_cells``: cells written for the frame in progress plus cells in the rollback
   ring not yet freed. A handoff (enqueue, job, free) moves a count in the same cycle as
   the receiver's.
@@ -60,9 +63,8 @@ cycle   what happens
   at the next cycle's free pointer; a write to that row in the read's cycle is forwarded
   from a register, so ``o_free_cell`` is the entry at the free pointer in the same cycle
   as with the ring in flops.
-  ``make synth-unit UNIT=stf_ing BUILD=reduced PIPE=0``: 29,007 standard cells (37,488 in
-  ``make synth BUILD=reduced`` with the ring in flops), one fakeregfile_128x64, worst
-  slack +529.0 ps.
+  ``make synth-unit UNIT=stf_ing BUILD=reduced PIPE=0``: 17,682 standard cells (29,007
+  with the two-beat skid FIFO in flops), one fakeregfile_128x64, worst slack +562.6 ps.
 
 stf_adm timing
 ~~~~~~~~~~~~~~

@@ -52,7 +52,6 @@ package stf_pkg;
   // ---------------------------------------------------------------------------
   localparam int ADM_WAIT = 4;          // A: SOP request to decision at stf_ing
   localparam int SHFREE_LAG = 2;        // SHFREE register lag behind the counters
-  localparam int SKID_FIFO_DEPTH = 2;   // stf_ing skid FIFO beats
   localparam int RING_DEPTH = 128;      // stf_ing rollback ring entries
   localparam int ROB_SLOTS = 16;        // stf_rd reorder buffer per pipe
   localparam int RQ_DEPTH = 4;          // stf_buf read queue per bank (both pipes)

@@ -1,4 +1,4 @@
-// Ingress cell writer, one per pipe: skid FIFO, SOP admission, cell writes with
+// Ingress cell writer, one per pipe: skid register, SOP admission, cell writes with
 // link words, per-frame tallies, EOP checks, enqueue or multicast job, rollback.
 // Timing contract: unit contracts, "Ingress pipeline".
 
@@ -58,10 +58,9 @@ module stf_ing
 );
 
   // Stages, by cycle after the port handshake (cycle 0):
-  //   1 skid FIFO head: SOP request          4 length, giant/runt compare
+  //   1 skid register: SOP request           4 length, giant/runt compare
   //   2 tkeep checks, popcount partials      5 write, charge, SOP answer
   //   3 popcount sum, beat count             6 bucket back, EOP fate, rollback
-  localparam int SKID_CNT_W = $clog2(SKID_FIFO_DEPTH + 1);
   localparam int RING_IDX_W = $clog2(RING_DEPTH);
   localparam int RING_PTR_W = RING_IDX_W + 1;  // wrap bit
   // Ring room kept when tready falls: one stored frame plus the beats in flight
@@ -98,7 +97,7 @@ module stf_ing
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Port and skid FIFO (cycle 0, 1)
+  // Port and skid register (cycle 0, 1)
   // ---------------------------------------------------------------------------
   logic                       tready_r;
   logic                       tready_nxt;
@@ -106,12 +105,8 @@ module stf_ing
   logic                       port_in_frame_nxt;
   logic                       push;
   ing_beat_t                  push_beat;
-  logic                       skid_ready;
-  logic                       skid_valid;
-  ing_beat_t                  skid_beat;
-  logic      [SKID_CNT_W-1:0] skid_count;
-  logic      [SKID_CNT_W-1:0] skid_count_nxt;
-  logic                       skid_room;
+  logic                       skid_valid_r;
+  ing_beat_t                  skid_beat_r;
   logic                       ring_room;
 
   assign push = i_tvalid && tready_r;
@@ -126,33 +121,28 @@ module stf_ing
     push_beat.data  = i_tdata;
   end
 
-  // Popped every cycle it holds a beat, so it never holds more than one
-  // (a_skid_backlog) and the lags of the accounting contract hold for every beat.
-  stf_fifo #(
-      .WIDTH($bits(ing_beat_t)),
-      .DEPTH(SKID_FIFO_DEPTH)
-  ) u_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(push),
-      .o_ready(skid_ready),
-      .i_data (push_beat),
-      .o_valid(skid_valid),
-      .i_ready(1'b1),
-      .o_data (skid_beat),
-      .o_count(skid_count)
-  );
+  // Nothing behind the skid stalls (stage 1 moves on every cycle), so it never holds
+  // more than the beat taken last cycle: one register, not a FIFO, and the lags of the
+  // accounting contract hold for every beat. The beat is loaded every cycle (valid apart).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= 1'b0;
+    end else begin
+      skid_valid_r <= push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    skid_beat_r <= push_beat;
+  end
 
   logic unused_cfg;  // the configuration bus is shared; only IG_EN is used here
   assign unused_cfg = ^i_cfg;
 
   // IG_EN is looked at only between frames: a frame in progress is taken whole.
-  // tready is registered: a beat taken in the cycle it falls must still fit, so the
-  // room test uses next cycle's occupancy (this cycle's push and pop applied).
-  assign skid_count_nxt = skid_count + SKID_CNT_W'(push) - SKID_CNT_W'(skid_valid);
-  assign skid_room = int'(skid_count_nxt) < SKID_FIFO_DEPTH;
+  // tready is registered; the skid always has room for the beat taken as it falls.
   assign tready_nxt = i_init_done && (i_cfg.ig_en[PIPE] || port_in_frame_nxt) &&
-      skid_room && ring_room && !i_qm_near_full;
+      ring_room && !i_qm_near_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -164,11 +154,11 @@ module stf_ing
     end
   end
 
-  // Cycle 1: the beat leaves the skid FIFO; a first beat asks for admission.
-  assign o_adm_req_valid = skid_valid && skid_beat.sop;
-  assign o_adm_req.src = skid_beat.tuser.src;
-  assign o_adm_req.tc = skid_beat.tuser.tc;
-  assign o_adm_req.bitmap = skid_beat.tuser.bitmap;
+  // Cycle 1: the beat is in the skid register; a first beat asks for admission.
+  assign o_adm_req_valid = skid_valid_r && skid_beat_r.sop;
+  assign o_adm_req.src = skid_beat_r.tuser.src;
+  assign o_adm_req.tc = skid_beat_r.tuser.tc;
+  assign o_adm_req.bitmap = skid_beat_r.tuser.bitmap;
 
   // ---------------------------------------------------------------------------
   // Delay line, cycles 2 to 4: tkeep checks and length
@@ -263,14 +253,14 @@ module stf_ing
       s5_side_r <= '0;
       s5_chk_r <= '0;
     end else begin
-      s2_valid_r <= skid_valid;
+      s2_valid_r <= skid_valid_r;
       s3_valid_r <= s2_valid_r;
       s4_valid_r <= s3_valid_r;
       s5_valid_r <= s4_valid_r;
-      if (skid_valid) begin
-        s2_side_r.sop   <= skid_beat.sop;
-        s2_side_r.eop   <= skid_beat.eop;
-        s2_side_r.tuser <= skid_beat.tuser;
+      if (skid_valid_r) begin
+        s2_side_r.sop   <= skid_beat_r.sop;
+        s2_side_r.eop   <= skid_beat_r.eop;
+        s2_side_r.tuser <= skid_beat_r.tuser;
       end
       if (s2_valid_r) begin
         s3_side_r <= s2_side_r;
@@ -294,9 +284,9 @@ module stf_ing
 
   // Beat payload: data only, not reset
   always_ff @(posedge i_clk) begin
-    if (skid_valid) begin
-      s2_keep_r <= skid_beat.keep;
-      s2_data_r <= skid_beat.data;
+    if (skid_valid_r) begin
+      s2_keep_r <= skid_beat_r.keep;
+      s2_data_r <= skid_beat_r.data;
     end
     if (s2_valid_r) s3_data_r <= s2_data_r;
     if (s3_valid_r) s4_data_r <= s3_data_r;
@@ -586,7 +576,7 @@ module stf_ing
   drop_e                     fate_sop_reason_r;
   drop_e                     fate_reason;
 
-  assign busy = push || port_in_frame_r || skid_valid || s2_valid_r || s3_valid_r ||
+  assign busy = push || port_in_frame_r || skid_valid_r || s2_valid_r || s3_valid_r ||
       s4_valid_r || s5_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -632,12 +622,11 @@ module stf_ing
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Skid FIFO: never pushed full; with no stall behind it, it never backs up,
-  // so the cycle table holds for every beat.
-  a_skid_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> skid_ready);
-  a_skid_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(skid_count) <= 1);
+  // Skid: the beat taken in a cycle is in stage 1 in the next, and in stage 2 after it
+  a_skid_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |=> skid_valid_r);
+  a_skid_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |=> s2_valid_r);
   a_tready_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_init_done) |-> !o_tready);
 
