@@ -313,13 +313,19 @@ module stf_sch
     end
   end
 
+  // The granted port is one-hot: its chosen queue (from registers) is ORed in, so the
+  // grant sees one AND-OR level, not a chain over every queue of the pipe
+  queue_t [PORTS_PER_PIPE-1:0] choice_queue;
+
   always_comb begin
     o_deq_valid = deq_any || wd_deq;
     o_deq_queue = deq_any ? '0 : wd_queue;
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      choice_queue[p] = '0;
       for (int k = 0; k < QA; k++) begin
-        if (deq_port[p] && (choice_k_r[p] == qsel_t'(k))) o_deq_queue = port_queue(p, k);
+        if (choice_k_r[p] == qsel_t'(k)) choice_queue[p] = port_queue(p, k);
       end
+      if (deq_port[p]) o_deq_queue = o_deq_queue | choice_queue[p];
     end
   end
 
@@ -501,6 +507,9 @@ module stf_sch
     pause_d2 <= pause_d1;
   end
 
+  // o_deq_queue ORs the granted port's queue in
+  a_deq_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(deq_port));
   a_deq_needed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     deq_any |-> i_rd_need_job[deq_idx] && i_q_ready[deq_idx][choice_k_r[deq_idx]]);
