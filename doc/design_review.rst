@@ -580,3 +580,14 @@ is the directed test of the design.
        (interface specification, "PFC watchdog", Entry and exit; the model likewise).
      - ``watchdog_set_change`` (two queues in storm, set changed, the new TC enters at
        the model's E); ``watchdog_map_change`` (the storm TC mapped away ends the storm).
+   * - 60
+     - ``stf_sch`` area target (20,000 cells a pipe, reduced): moving only the token
+       fractions to a RAM leaves the unit at about 25,000; the plan's further steps had no
+       estimate.
+     - minor
+     - The wheel's RATE and BURST also move to RAM copies (held-row prefetch removed),
+       the register copy is written one field at a time and read through one field mux.
+       Measured: the register copy, needed because the window answers in the setup
+       phase, is 5,400 cells of the 13,700 of ``stf_sch_shp``; the target is not met
+       (22,009; known issues).
+     - ``make synth-unit UNIT=stf_sch BUILD=reduced PIPE=0``.

@@ -39,18 +39,21 @@ Targets missed or not yet measured
   fast corner not reported for the whole design.
 * Area, reduced build (``make synth-unit … BUILD=reduced``, budgets of the area plan):
   ``stf_qm`` 231,997 (60 k), ``stf_adm`` 168,139 (80 k, not reworked), ``stf_mcr`` 115,884
-  (50 k), ``stf_csr`` 105,290 (75 k), ``stf_buf`` 75,359 (55 k, not reworked), ``stf_ing``
-  29,007 a pipe (25 k), ``stf_sch`` 29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met:
-  ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k). Whole reduced build 903,805
+  (50 k), ``stf_csr`` 105,290 (75 k), ``stf_buf`` 75,359 (55 k, not reworked), ``stf_sch``
+  22,009 a pipe (20 k). Met: ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k),
+  ``stf_ing`` 17,682 a pipe (25 k), ``stf_cng`` 14,059 (15 k). Whole reduced build 903,805
   (``make synth BUILD=reduced``) against 530,000.
 * Area, default build: measured for ``stf_mcr`` 133,971 (70 k), ``stf_csr`` 201,563
-  (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); the other
-  units not synthesized in the default build since their rework.
+  (100 k), ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros) and ``stf_sch``
+  56,956 a pipe (40 k; 75,666 with the shaper state all in flops); met:
+  ``stf_ing`` 17,894 a pipe (25 k), ``stf_cng`` 26,153 (30 k). The other units not
+  synthesized in the default build since their rework.
 * Remaining area by structure: ``stf_qm`` per-queue counts and ``stf_qm_llsum`` in flops
   with adders per entry (151 k) and the write rings' node-id compares (73 k); ``stf_mcr``
   refcounts in flops (50 k) and the copy-node map (38 k); ``stf_csr`` configuration
-  registers and access path; ``stf_ing`` skid FIFO (12.5 k); ``stf_sch`` token counters
-  in flops (20.8 k); ``stf_cng`` watchdog timer per unicast queue (10.6 k).
+  registers and access path; ``stf_sch`` RATE/BURST register copy in flops (5.4 k of
+  ``stf_sch_shp``'s 13.7 k, reduced, measured by removing its read-back), kept because the
+  register window answers in the setup phase: a RAM read there returns a cycle late.
 * Layout (``make pnr``): no block is laid out clean yet. ``stf_cng`` reached global route
   (0 overflow, WC setup +27.4 ps, hold +95.1 / +42.6 ps WC / BC) on the netlist before
   its rework; detailed route ran out of its 7 GB cap at 20 % of the first pass.

@@ -64,7 +64,8 @@ cycle   what happens
   from a register, so ``o_free_cell`` is the entry at the free pointer in the same cycle
   as with the ring in flops.
   ``make synth-unit UNIT=stf_ing BUILD=reduced PIPE=0``: 17,682 standard cells (29,007
-  with the two-beat skid FIFO in flops), one fakeregfile_128x64, worst slack +562.6 ps.
+  with the two-beat skid FIFO in flops), one fakeregfile_128x64, worst slack +562.6 ps;
+  ``BUILD=default``: 17,894, worst slack +540.2 ps.
 
 stf_adm timing
 ~~~~~~~~~~~~~~
@@ -205,7 +206,8 @@ clears every slot in the next cycle, as clearing ``ENABLE`` does. ``W`` stays pe
 (and the head TC with it), so a slot's first cycle after a change already sees the ``W``
 of its new queue. The interface specification ("PFC watchdog") gives the states and the
 timing. ``make synth-unit UNIT=stf_cng BUILD=reduced``: 14,059 standard cells (18,109 with
-a timer per unicast queue), worst slack +384.0 ps.
+a timer per unicast queue), worst slack +384.0 ps; ``BUILD=default``: 26,153, worst
+slack +422.9 ps.
 
 ======================  =====================================================================
 signal                  contract
@@ -323,8 +325,13 @@ unlimited flags    flops, NB            RATE = 0; conform, charges, wheel
   BURST or TOKENS) is picked per bucket before the bucket mux. Writes apply at
   ``i_csr_req.wr``; the strobe merge reads the old field in the access phase. Both
   pipes store ``SHP_OVERHEAD``, pipe 0 answers.
-* ``make synth-unit UNIT=stf_sch BUILD=reduced PIPE=0``: see the figures at the end of
-  this section.
+* ``make synth-unit UNIT=stf_sch BUILD=reduced PIPE=0``: 22,009 standard cells
+  (``stf_sch_shp`` 13,662; 29,408 and 20,913 with T, RATE and BURST all in flops), three
+  fakeregfile_32x46, worst slack +308.1 ps. ``BUILD=default``: 56,956 (``stf_sch_shp``
+  36,892; 75,666 and 55,487 before), three fakeregfile_128x64, worst slack +182.5 ps
+  (−25.9 ps before, ``i_port_en`` to ``o_deq_queue``, fixed by forming the dequeue's
+  queue id as an AND-OR of the granted port's choice). The RATE/BURST register copy is
+  5,400 cells of ``stf_sch_shp`` (reduced).
 
 Bank schedule (stf_buf, stf_lnk)
 --------------------------------
