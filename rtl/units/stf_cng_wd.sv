@@ -5,22 +5,22 @@
 module stf_cng_wd
   import stf_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  port_map_t                             i_port_en,  // PORT_EN
-    input  tc_map_t                               i_lossless_tc,  // LOSSLESS_TC
-    input  logic     [    NUM_TC-1:0][ QPP_W-1:0] i_tc_qmap,  // TC_QMAP
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  port_map_t                                 i_port_en,      // PORT_EN
+    input  tc_map_t                                   i_lossless_tc,  // LOSSLESS_TC
+    input  logic      [       NUM_TC-1:0][ QPP_W-1:0] i_tc_qmap,      // TC_QMAP
     // Received pause state and cached queue heads (stf_qm)
-    input  logic     [ NUM_PORTS-1:0][NUM_TC-1:0] i_pause,
-    input  logic     [NUM_UC_QUEUES-1:0]          i_q_ready,
-    input  logic     [NUM_UC_QUEUES-1:0]          i_q_lossless,
-    input  tc_t      [NUM_UC_QUEUES-1:0]          i_q_tc,
+    input  logic      [    NUM_PORTS-1:0][NUM_TC-1:0] i_pause,
+    input  logic      [NUM_UC_QUEUES-1:0]             i_q_ready,
+    input  logic      [NUM_UC_QUEUES-1:0]             i_q_lossless,
+    input  tc_t       [NUM_UC_QUEUES-1:0]             i_q_tc,
     // Storm state, registered: stf_adm drops at SOP, stf_sch drains
-    output ucq_map_t                              o_storm,
-    output wd_evt_t                               o_evt,
+    output ucq_map_t                                  o_storm,
+    output wd_evt_t                                   o_evt,
     // Register window 0x0400 ... 0x04FF
-    input  csr_req_t                              i_csr_req,
-    output csr_rsp_t                              o_csr_rsp
+    input  csr_req_t                                  i_csr_req,
+    output csr_rsp_t                                  o_csr_rsp
 );
 
   localparam int SLOTS = QM_LL_SLOTS;
@@ -181,7 +181,7 @@ module stf_cng_wd
     for (int tc = 0; tc < NUM_TC; tc++) begin
       if (i_lossless_tc[tc] && (n < SLOTS)) begin
         ll_valid[n] = 1'b1;
-        ll_sel[n] = i_tc_qmap[tc];
+        ll_sel[n]   = i_tc_qmap[tc];
         for (int s = 0; s < SLOTS; s++) begin
           if ((s < n) && ll_valid[s] && (ll_sel[s] == i_tc_qmap[tc])) ll_valid[n] = 1'b0;
         end
@@ -202,7 +202,7 @@ module stf_cng_wd
   ucq_map_t watch;
   logic [NUM_PORTS-1:0][SLOTS-1:0] clear;
   logic [NUM_PORTS-1:0][SLOTS-1:0] clear_r;  // R of the last cycle: storm TC's pause low
-  tc_t  [NUM_PORTS-1:0][SLOTS-1:0] storm_tc_r;
+  tc_t [NUM_PORTS-1:0][SLOTS-1:0] storm_tc_r;
 
   always_comb begin
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
@@ -301,9 +301,9 @@ module stf_cng_wd
           if (enter[p*SLOTS+s]) storm_tc_r[p][s] <= slot_tc[p][s];
         end
       end
-      timer_r <= timer_nxt;
+      timer_r  <= timer_nxt;
       sstorm_r <= sstorm_nxt;
-      storm_r <= storm_nxt;
+      storm_r  <= storm_nxt;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         enter_grp_r[g] <= GRP_W'($countones(enter[g*WD_CNT_GROUP+:WD_CNT_GROUP]));
         leave_grp_r[g] <= GRP_W'($countones(leave[g*WD_CNT_GROUP+:WD_CNT_GROUP]));

@@ -99,15 +99,15 @@ module stf_ing
   // ---------------------------------------------------------------------------
   // Port and skid register (cycle 0, 1)
   // ---------------------------------------------------------------------------
-  logic                       tready_r;
-  logic                       tready_nxt;
-  logic                       port_in_frame_r;
-  logic                       port_in_frame_nxt;
-  logic                       push;
-  ing_beat_t                  push_beat;
-  logic                       skid_valid_r;
-  ing_beat_t                  skid_beat_r;
-  logic                       ring_room;
+  logic      tready_r;
+  logic      tready_nxt;
+  logic      port_in_frame_r;
+  logic      port_in_frame_nxt;
+  logic      push;
+  ing_beat_t push_beat;
+  logic      skid_valid_r;
+  ing_beat_t skid_beat_r;
+  logic      ring_room;
 
   assign push = i_tvalid && tready_r;
   assign o_tready = tready_r;
