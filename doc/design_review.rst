@@ -639,3 +639,27 @@ is the directed test of the design.
      - Measured instead: ``make synth-unit UNIT=stf_qm`` per build, figures in the
        stf_qm section of the microarchitecture.
      - ``make synth-unit UNIT=stf_qm BUILD=reduced`` and default.
+   * - 67
+     - PFC watchdog with a timer per lossless slot bound to watched queues: both lossless
+       queues of a port in storm under a peer that never releases its pause keep both
+       slots; after the drain ``LOSSLESS_TC`` moves to two other TCs (accepted, ``LL_USED``
+       and ``HR_USED`` 0), the new lossless queue paused by the same peer finds no slot,
+       never enters storm, and its PG holds XOFF for good.
+     - serious
+     - Slot s times the queue of the s-th lossless TC; a ``LOSSLESS_TC`` or ``TC_QMAP``
+       write that changes those queues restarts the watchdog (no storm from a + 2, not
+       counted, as a clear of ``ENABLE``), so every watched queue has a slot
+       (interface specification, "PFC watchdog", Entry and exit; the model likewise).
+     - ``watchdog_set_change`` (two queues in storm, set changed, the new TC enters at
+       the model's E); ``watchdog_map_change`` (the storm TC mapped away ends the storm).
+   * - 68
+     - ``stf_sch`` area target (20,000 cells a pipe, reduced): moving only the token
+       fractions to a RAM leaves the unit at about 25,000; the plan's further steps had no
+       estimate.
+     - minor
+     - The wheel's RATE and BURST also move to RAM copies (held-row prefetch removed),
+       the register copy is written one field at a time and read through one field mux.
+       Measured: the register copy, needed because the window answers in the setup
+       phase, is 5,400 cells of the 13,700 of ``stf_sch_shp``; the target is not met
+       (22,009; known issues).
+     - ``make synth-unit UNIT=stf_sch BUILD=reduced PIPE=0``.

@@ -3,7 +3,7 @@ Stonefish-TM microarchitecture: unit contracts
 
 How the units of ``stf_top`` talk to each other. Records are the ``stf_pkg`` types; the
 port lists are in each unit's file. Cycle numbers below are relative to the ingress
-handshake of a beat at cycle 0 (skid FIFO empty) unless said otherwise. "Registered"
+handshake of a beat at cycle 0 unless said otherwise. "Registered"
 means the output comes from a flop of the producing unit.
 
 .. contents::
@@ -15,8 +15,8 @@ Ingress pipeline (stf_ing, stf_adm, stf_fcm, stf_buf)
 ======  =====================================================================
 cycle   what happens
 ======  =====================================================================
-0       beat accepted into the skid FIFO (``o_tready`` registered)
-1       beat leaves the skid FIFO; a first beat raises ``o_adm_req_valid``
+0       beat accepted into the skid register (``o_tready`` registered)
+1       beat in the skid register; a first beat raises ``o_adm_req_valid``
         with ``adm_req_t`` (``o_evt.rx``)
 2       ``stf_adm`` samples the state for the decision (U, Umin, SHFREE, HR);
         ``stf_cng`` evaluation issued with U[q] of this cycle
@@ -46,13 +46,16 @@ cycle   what happens
   (lossy) or ``BKT_HEADROOM`` (lossless). stf_adm and stf_qm read ``cnt_a`` of lossy
   frames only, as a lossless release takes HEADROOM first by its cells; ``tb_stf_ing``
   checks both kinds.
-* ``o_pa_hold`` is high while the pipe has a frame in progress or a beat in the skid FIFO
+* ``o_pa_hold`` is high while the pipe has a frame in progress or a beat in the skid
   or the admission wait, and for 8 cycles after; when it is low ``stf_fcm`` may return
   the pipe's pre-allocated cells and must refill both entries within 4 cycles of it
   rising again.
 * ``o_tready`` falls when: not ``i_init_done``, ``IG_EN`` of the pipe clear (at a frame
-  boundary), skid FIFO (2 beats) full next cycle (this cycle's push and pop counted),
-  rollback ring above ``RING_DEPTH − 80``, or ``i_qm_near_full``.
+  boundary), rollback ring above ``RING_DEPTH − 80``, or ``i_qm_near_full``. The skid is
+  one register loaded every cycle: nothing behind it stalls (stage 1 moves on every
+  cycle), so it never holds more than the beat taken the cycle before, and a beat taken
+  in the cycle ``tready`` falls always fits. A FIFO there (a second entry, or a RAM with
+  its read cycle) would hold nothing more.
 * ``o_held_cells``: cells written for the frame in progress plus cells in the rollback
   ring not yet freed. A handoff (enqueue, job, free) moves a count in the same cycle as
   the receiver's.
@@ -60,9 +63,9 @@ cycle   what happens
   at the next cycle's free pointer; a write to that row in the read's cycle is forwarded
   from a register, so ``o_free_cell`` is the entry at the free pointer in the same cycle
   as with the ring in flops.
-  ``make synth-unit UNIT=stf_ing BUILD=reduced PIPE=0``: 29,007 standard cells (37,488 in
-  ``make synth BUILD=reduced`` with the ring in flops), one fakeregfile_128x64, worst
-  slack +529.0 ps.
+  ``make synth-unit UNIT=stf_ing BUILD=reduced PIPE=0``: 17,682 standard cells (29,007
+  with the two-beat skid FIFO in flops), one fakeregfile_128x64, worst slack +562.6 ps;
+  ``BUILD=default``: 17,894, worst slack +540.2 ps.
 
 stf_adm timing
 ~~~~~~~~~~~~~~
@@ -194,8 +197,17 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
 PFC watchdog (stf_cng_wd, stf_adm, stf_sch, stf_rd)
 ---------------------------------------------------
 
-``stf_cng_wd`` (in ``stf_cng``) keeps a 16-bit timer and the storm TC for every unicast
-queue; the interface specification ("PFC watchdog") gives the states and the timing.
+``stf_cng_wd`` (in ``stf_cng``) keeps a 16-bit timer, the storm bit and the storm TC in
+``QM_LL_SLOTS`` = 2 slots a port: slot s times queue ``TC_QMAP[t]`` of the s-th lossless TC
+t in TC order (none when that queue is slot 0's). Only lossless heads are watched and
+``LOSSLESS_TC`` has at most two bits, so no other queue needs a timer; a change of a slot's
+queue (``ll_change``, from ``i_lossless_tc`` and ``i_tc_qmap`` as registered in stf_csr)
+clears every slot in the next cycle, as clearing ``ENABLE`` does. ``W`` stays per queue
+(and the head TC with it), so a slot's first cycle after a change already sees the ``W``
+of its new queue. The interface specification ("PFC watchdog") gives the states and the
+timing. ``make synth-unit UNIT=stf_cng BUILD=reduced``: 14,059 standard cells (18,109 with
+a timer per unicast queue), worst slack +384.0 ps; ``BUILD=default``: 26,153, worst
+slack +422.9 ps.
 
 ======================  =====================================================================
 signal                  contract
@@ -207,7 +219,7 @@ signal                  contract
                         updates the timers at the tick.
 ``o_wd_evt``            ``wd_evt_t`` pulses with the storm bits' change (any queue);
                         stf_csr sets IRQ bits 8 and 9 from them. Entry and exit counts are
-                        popcounts in groups of 16 queues, then their sum (2 cycles).
+                        popcounts in groups of 16 slots, then their sum (2 cycles).
 stf_adm ``i_storm``     sampled in SOP cycle 2 with U; ``WATCHDOG`` after
                         ``PORT_DISABLED`` in cycle 4.
 stf_sch ``i_storm``     a stormed queue is not eligible and is out of the DWRR round; a
@@ -255,7 +267,7 @@ One ``stf_sch_shp`` per ``stf_sch`` holds its pipe's buckets (queue bucket ``i �
 then port bucket ``PPP × QA + i``), their registers and ``SHP_OVERHEAD``.
 
 * ``o_conform[i][k]`` = (queue bucket unlimited or T ≥ 0) and the same for the port
-  bucket, straight from the token flops. ``stf_sch`` ANDs it into ``q_elig`` and into the
+  bucket, straight from the integer token flops. ``stf_sch`` ANDs it into ``q_elig`` and into the
   DWRR round mask through ``shp_ok = o_conform || !port_en``; a watchdog drain ORs its own
   term into ``shp_ok``.
 * ``i_deq_valid`` with port, queue within the port and length: a dequeue that is not a
@@ -279,22 +291,47 @@ d + 3   the port's next choice sees the new T (``stf_sch`` holds the port for
 * Three adders per pipe on T (refill, queue charge, port charge) and stage A's sums; no
   adder per bucket. The wheel slot counter and a (port, queue, phase) counter run
   together, so stage A's meeting test is a small equality, not an index computation.
-* RATE and BURST sit in a table of two buckets a row (NB / 2 rows × 80 bits: 3,520 bits
-  default, 1,120 reduced, so a plain flop array with reset, one read port, one write
-  port); the unlimited flags and T stay in flops. The wheel holds the row of slots 2j,
-  2j + 1 in ``rb_cur_r`` and fetches row j + 1 into ``rb_nxt_r`` in either cycle of that
-  pair that no register access takes: an APB setup phase (the only cycle a RATE or BURST
-  access reads, for its answer or its strobe merge, kept in ``rb_old_r``) is always
-  followed by its access phase, so one of the two is free (``a_rb_fetch_in_time``). A
-  write at the end of cycle w updates the table and every held row, so stage A at w + 1
-  uses it (``a_rb_cur_fresh``, ``a_rb_nxt_fresh``). Rows past NB / 2 are idle slots and
-  read as unlimited; the row index wraps with the wheel (K a power of two).
-* Registers answer in the setup phase from ``i_csr_req.addr`` (combinational mux);
-  writes apply at ``i_csr_req.wr``. Both pipes store ``SHP_OVERHEAD``, pipe 0 answers.
-* Deepest path (from the RTL): stage B, an 88-to-1 mux of 39-bit T, a 39-bit add and
-  compare side by side, the select and the write decode. ``stf_sch`` has no failing
-  endpoint in ``make synth BUILD=reduced`` (before placement); its default-build unit
-  run was not timed alone.
+
+=================  ===================  ==============================================
+state              where                lanes
+=================  ===================  ==============================================
+T integer (20 b)   flops, NB entries    refill write, queue-charge and port-charge
+                                        writes (distinct buckets), reads: refill,
+                                        charges, conform (sign), ``SHP_TOKENS``
+T fraction (19 b)  ``u_frac``           wheel only: read at the slot in stage A,
+                   stf_ram_tp, K rows   written with the refill in stage B
+RATE (22 b)        ``u_rate``, K rows   written by the register; read by the wheel
+BURST (18 b)       ``u_burst``, K rows  the cycle before stage A (slot + 1)
+RATE, BURST        flops, NB entries    register copy: one decoded field write, read
+                                        by the window only
+unlimited flags    flops, NB            RATE = 0; conform, charges, wheel
+=================  ===================  ==============================================
+
+* A charge is whole bytes (len + OVERHEAD), so it never changes the fraction: only the
+  wheel touches ``u_frac``, one read and one write a cycle on buckets K cycles apart.
+  Until the wheel's first round after reset is complete the fraction reads as 0
+  (T = BURST of reset, fraction 0).
+* The wheel's RATE/BURST RAMs: a register write at the end of cycle w to the row read
+  in w (the RAM returns the old word) is forwarded, so stage A at w + 1 uses it
+  (``a_rb_slot_fresh``). A RATE row never written is not read (its bucket is unlimited
+  and the refill uses BURST only); a BURST row never written reads the reset value
+  (``burst_set_r``).
+* The queue part of T takes two writes a cycle (a refill and a charge at one dequeue a
+  cycle): a single-write table would have to stall the wheel, whose schedule
+  (c ≡ b + 1 mod K) is specified. The fold of a charge into the refill of its own
+  bucket keeps the lanes on distinct buckets (``a_lanes_distinct``).
+* Registers answer in the setup phase from ``i_csr_req.addr`` (combinational mux),
+  which is why the register copy and the integer T stay in flops; the field (RATE,
+  BURST or TOKENS) is picked per bucket before the bucket mux. Writes apply at
+  ``i_csr_req.wr``; the strobe merge reads the old field in the access phase. Both
+  pipes store ``SHP_OVERHEAD``, pipe 0 answers.
+* ``make synth-unit UNIT=stf_sch BUILD=reduced PIPE=0``: 22,009 standard cells
+  (``stf_sch_shp`` 13,662; 29,408 and 20,913 with T, RATE and BURST all in flops), three
+  fakeregfile_32x46, worst slack +308.1 ps. ``BUILD=default``: 56,956 (``stf_sch_shp``
+  36,892; 75,666 and 55,487 before), three fakeregfile_128x64, worst slack +182.5 ps
+  (−25.9 ps before, ``i_port_en`` to ``o_deq_queue``, fixed by forming the dequeue's
+  queue id as an AND-OR of the granted port's choice). The RATE/BURST register copy is
+  5,400 cells of ``stf_sch_shp`` (reduced).
 
 Bank schedule (stf_buf, stf_lnk)
 --------------------------------
