@@ -567,3 +567,23 @@ is the directed test of the design.
        SHFREE 2,304; the other builds unchanged (interface specification, "Reset
        defaults").
      - ``unicast_9216`` and ``env_model`` on mixed_a.
+   * - 59
+     - Plan review of the stf_buf split: the default ``stf_buf_xbar`` holds both data
+       crossbars (8 banks) and the data registers, estimated at 42 k cells or more, over
+       the 40,000 cells a layout block may hold.
+     - medium
+     - None needed as measured: 34,646 cells (``make synth-unit UNIT=stf_buf
+       BUILD=default``; AND-OR crossbars on one-hot registered selects). Moving the
+       pipe-to-bank select into ``stf_buf_bank`` stays the fallback.
+     - ``make synth-unit UNIT=stf_buf BUILD=default`` (block table of its report).
+   * - 60
+     - Plan review: qm to stf_lnk INFO write (+150 ps in ``make synth BUILD=reduced``)
+       not closed by one gate level less; stf_qm's write data arrives 29 ps past its
+       output budget and stf_lnk adds the SECDED encode and the injection select.
+     - low
+     - The injection mask of a bank waits only on the lower banks' writes (an unwritten
+       bank's write data is unused), so the XOR is the last gate after the encoder;
+       the encode stays (a registered write would need a forward to the next cycle's
+       read). The stf_qm part is stf_qm's.
+     - ``make synth-unit UNIT=stf_lnk BUILD=reduced`` (+1,108.5 ps, input budget 30 %);
+       ``ecc_inject`` (reduced, default) for the injection.

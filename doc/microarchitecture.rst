@@ -302,8 +302,51 @@ Bank schedule (stf_buf, stf_lnk)
 Each bank does one operation a cycle, in this priority: a cell write (never waits), else
 the oldest queued read of the pipe chosen for that bank, else a link-only read of the
 reclaim walker (``o_lr_ready`` high in the cycle it is taken). The link RAM of the bank
-(``o_lk_*`` to stf_lnk) is accessed in the same cycle at the same row; stf_lnk returns the
+(``o_lk_*`` to stf_lnk) is accessed in the schedule's cycle; stf_lnk returns the
 corrected link ``LINK_RD_LAT`` cycles later with ``o_lk_uncorr``.
+
+========  ===========================================================================
+cycle     what happens (t: the bank op of the schedule)
+========  ===========================================================================
+t − 1     a cell write enters the write stage (``i_wr_valid``, registered); a read is
+          queued at t − 1 or before
+t         schedule: the staged write owns its bank; each pipe issues its oldest read
+          among the other banks; link-only reads take what is left. Link RAM op
+t + 1     data RAM op of the same bank and row, from registers (``stf_buf_bank``)
+t + 2     data RAM output and corrected link meet; registered
+t + 3     ``o_rsp_valid`` / ``o_lr_rsp_valid`` (``LINK_RD_LAT + 1`` after the op)
+========  ===========================================================================
+
+* The write stage puts every input of the schedule but the link-only reads in flops. A
+  read of a cell cannot issue in its write's stage cycle (it is queued after the write;
+  ``a_rd_not_staged``, and ``a_lr_not_staged`` for link-only reads), and a read and a
+  write of one bank in one cycle give the bank to the write; the read stays queued, its
+  age kept, and the pipe may issue another bank's read in that cycle.
+* Every data RAM op of a bank moves by the same cycle, so a bank's reads and writes keep
+  their order; the data bank's row, enable and write select come from flops.
+* Crossbars are AND-OR selects on one-hot registered sources: pipe to bank (write data)
+  and bank to pipe (read data). Data flops have no enable; data is used only with its
+  valid.
+
+Layout blocks
+~~~~~~~~~~~~~
+
+Kept as modules in synthesis (``syn/keep_units.tcl``), each at most 40,000 cells and 16
+macros:
+
+* ``stf_buf_xbar`` (``u_buf.u_xbar``): write stage, read queues, schedule, both data
+  crossbars, returns; no macros.
+* ``stf_buf_bank`` (``u_buf.g_bank[b].g_slice[s].u_bank``): one data bank, or a width
+  slice of one. Reduced: 1024 × 1024 on 16 fakeram7_256x256; default: two slices of
+  2048 × 512 on 14 fakeram7_2048x39 each.
+* ``stf_lnk_mem`` (``u_lnk.u_link``, ``u_next``, ``u_info_lo``, ``u_info_hi``): one SECDED
+  memory or half of one. Link ``NUM_BANKS`` macros; NEXT 8 (reduced) or 16 (default);
+  INFO in two halves of 4 banks, 8 or 16 macros each. The halves' error event is merged
+  as for one memory, and the injector takes the lowest bank written over both.
+
+No platform macro holds more than 79,872 bits, so a default bank (2 Mbit) does not fit
+16 macros whole: fakeram7_2048x39 takes 27 tiles, fakeram7_256x256 32, fakeram_256x128
+64; hence the two slices (``BANK_SLICES`` in stf_buf, 1 Mbit a slice at most).
 
 Node memories (stf_qm, stf_lnk)
 -------------------------------
@@ -621,8 +664,9 @@ count of a layout block drives its placement and routing (at most 16 a block is 
 layout target), among the types whose placement cost is within 2× that of the cheapest
 tiling (``COST_SLACK_PCT``); then the least placement cost. Placement cost: the LEF
 outline grown by the 2 µm halo, plus 1,000 µm² a macro (power ring, pin escape), plus
-the read mux of a depth tiling. A depth tiling registers the tile of the last read and muxes the tiles'
-outputs; the macro's access (218–227 ps) leaves the read in the same cycle, so the read
+the read mux of a depth tiling. A depth tiling registers the tile of the last read, one-hot, and
+ANDs-ORs the tiles' outputs (a binary select took 9.9 k cells for a 4-deep 1024-bit
+bank, the AND-OR 3.6 k, ``make synth-unit UNIT=stf_buf BUILD=reduced``); the macro's access (218–227 ps) leaves the read in the same cycle, so the read
 latency stays one cycle. The macros are Liberty black boxes (stubs in ``syn/macros``).
 The synthesis view relies on the macro's output holding its last read while the macro is
 not enabled, as a compiled SRAM does; the platform's one-port models drive X there.
@@ -633,7 +677,7 @@ counted by instance; ``make synth`` reports them by type):
 ====================================  ===========  ====  ==================  ========  ========
 array                                 rows × bits  inst  macro (default)     default   reduced
 ====================================  ===========  ====  ==================  ========  ========
-``stf_buf`` data bank                 2048 × 1024  8     fakeram7_2048x39    1 × 27    4 × 4 ¹
+``stf_buf`` data bank slice           2048 × 512   16    fakeram7_2048x39    1 × 14    4 × 4 ¹
 ``stf_fcm_bank`` free list            2048 × 16    8     fakeram7_2048x39    1         1
 ``stf_fcm_own`` ownership bitmap ⁵     64 × 32      8     fakeregfile_64x64   1         1
 ``stf_lnk`` link                      2048 × 20    8     fakeram7_2048x39    1         1
@@ -651,11 +695,12 @@ array                                 rows × bits  inst  macro (default)     de
 ``stf_csr_ctr`` pipe queues ×2        80 × 256     2     fakeregfile_128x64  1 × 4     1 × 4 ³
 ``stf_csr_ctr`` copy queues ×2        32 × 320     2     fakeregfile_64x64   1 × 5     1 × 5
 ``stf_csr_ctr`` PFC counters ×2       16 × 1024    1     fakeregfile_64x64   1 × 16    1 × 16
-total                                                                        441       244
+total                                                                        449       244
 ====================================  ===========  ====  ==================  ========  ========
 
-Depth × width tiles each; ×2: main and mirror copy. Reduced build (4,096 cells): ¹ banks
-1024 × 1024 on fakeram7_256x256 (1 × 27 fakeram7_2048x39 would be more tiles); free lists
+Depth × width tiles each; ×2: main and mirror copy. Reduced build (4,096 cells): ¹ one
+slice a bank, 1024 × 1024 on fakeram7_256x256 (1 × 27 fakeram7_2048x39 would be more
+tiles; default: two slices a bank, so that a layout block holds 16 macros); free lists
 and link 1024 rows, NEXT 640 × 19 and INFO 640 × 59 on fakeram7_2048x39; node maps
 256 × 4 in flops; ² node pool 256 × 40 on fakeram_256x64; ³ 32 and 24 rows on
 fakeregfile_64x64; ring 128 × 12. ⁴ The 1R1W release table of the refcount rework, by
@@ -686,7 +731,6 @@ The price is macro area where a shallow array goes onto a deep macro: the reduce
 ``stf_lnk`` NEXT (640 rows) and INFO take one and two fakeram7_2048x39 for three and five
 smaller tiles, 2.6× the unit's macro outline.
 
-Over the 16 a block: ``stf_buf`` (one tiling per bank), ``stf_lnk`` (20 arrays in the
-reduced build, 24 in the default, at least one macro each) and ``stf_csr`` (eight
-counter RAMs of up to 16 tiles); these need their arrays merged or the unit laid out as
-several blocks.
+Over the 16 a block: ``stf_buf`` and ``stf_lnk`` are laid out as several blocks ("Layout
+blocks" under "Bank schedule"); ``stf_csr`` (eight counter RAMs of up to 16 tiles) needs
+its arrays merged or the unit laid out as several blocks.

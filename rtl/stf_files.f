@@ -10,6 +10,8 @@ rtl/units/stf_ing.sv
 rtl/units/stf_fcm_bank.sv
 rtl/units/stf_fcm_own.sv
 rtl/units/stf_fcm.sv
+rtl/units/stf_buf_xbar.sv
+rtl/units/stf_buf_bank.sv
 rtl/units/stf_buf.sv
 rtl/units/stf_lnk_mem.sv
 rtl/units/stf_lnk.sv

@@ -90,7 +90,8 @@ module stf_ram_sp #(
 
     logic [M_ADDR_W-1:0] tile_addr;
     logic [SEL_W-1:0] tile_sel;
-    logic [SEL_W-1:0] rd_sel_r;
+    logic [N_DEEP-1:0] tile_hit;
+    logic [N_DEEP-1:0] rd_hit_r;  // one-hot: an AND-OR read mux, no decode behind the flop
     logic [N_WIDE*M_WIDTH-1:0] tile_wdata;
     logic [N_WIDE*M_WIDTH-1:0] tile_rdata[N_DEEP];
 
@@ -103,9 +104,13 @@ module stf_ram_sp #(
     end
     assign tile_wdata = (N_WIDE * M_WIDTH)'(i_wdata);
 
+    for (genvar d = 0; d < N_DEEP; d++) begin : g_hit
+      assign tile_hit[d] = (tile_sel == SEL_W'(d));
+    end
+
     // Depth tile of the last read; the macros' outputs change only on an access
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) rd_sel_r <= tile_sel;
+      if (i_en && !i_we) rd_hit_r <= tile_hit;
     end
 
     for (genvar d = 0; d < N_DEEP; d++) begin : g_row
@@ -116,7 +121,7 @@ module stf_ram_sp #(
             .M_WIDTH(M_WIDTH)
         ) u_macro (
             .i_clk  (i_clk),
-            .i_ce   (i_en && (tile_sel == SEL_W'(d))),
+            .i_ce   (i_en && tile_hit[d]),
             .i_we   (i_we),
             .i_addr (tile_addr),
             .i_wdata(tile_wdata[w*M_WIDTH+:M_WIDTH]),
@@ -125,7 +130,14 @@ module stf_ram_sp #(
       end
     end
 
-    assign o_rdata = tile_rdata[rd_sel_r][WIDTH-1:0];
+    always_comb begin
+      logic [N_WIDE*M_WIDTH-1:0] rdata;
+      rdata = '0;
+      for (int d = 0; d < N_DEEP; d++) begin
+        rdata = rdata | (tile_rdata[d] & {(N_WIDE * M_WIDTH) {rd_hit_r[d]}});
+      end
+      o_rdata = rdata[WIDTH-1:0];
+    end
   end
 `else
   logic [WIDTH-1:0] mem_r [DEPTH];

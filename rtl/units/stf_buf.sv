@@ -1,6 +1,6 @@
-// Cell buffer: NUM_BANKS single-port data RAMs, per-bank read queues and the bank
-// schedule (write, else oldest queued read, else link-only read). Drives the link
-// RAM of the same bank in stf_lnk in the same cycle and row.
+// Cell buffer: the crossbar (write stage, read queues, bank schedule, data paths) and
+// NUM_BANKS data banks, each in BANK_SLICES width slices. Drives the link RAM of the
+// same bank in stf_lnk in the same cycle and row.
 
 module stf_buf
   import stf_pkg::*;
@@ -32,416 +32,67 @@ module stf_buf
     input  logic      [NUM_BANKS-1:0]                           i_lk_uncorr
 );
 
-  // Read queue of a pipe: RQ_PER_PIPE slots per bank, entry e = bank * RQ_PER_PIPE + slot.
-  // An age matrix over all of a pipe's entries gives the oldest eligible one in one
-  // AND-OR level; within a bank it is always the bank's oldest, so no FIFO pointers.
-  localparam int RQ_SLOTS = NUM_BANKS * RQ_PER_PIPE;
-  localparam int RQ_IDX_W = $clog2(RQ_SLOTS);
-  localparam int NUM_LR = 2;
-  localparam int DATA_STAGES = LINK_RD_LAT - 1;  // RAM data held until the link is decoded
+  // A layout block holds at most 16 macros: 1 Mbit is 16 fakeram7_256x256. A deeper bank
+  // (default 2048 x 1024, 27 fakeram7_2048x39 whole) splits in width, 14 macros a slice.
+  localparam int SLICE_MAX_BITS = 16 * 256 * 256;
+  localparam int BANK_SLICES = (ROWS_PER_BANK * DATA_W + SLICE_MAX_BITS - 1) / SLICE_MAX_BITS;
+  localparam int SLICE_W = DATA_W / BANK_SLICES;
 
-  typedef logic [RQ_SLOTS-1:0] rq_vec_t;
-  typedef logic [NUM_BANKS-1:0] bank_vec_t;
+  logic [NUM_BANKS-1:0] bk_en;
+  logic [NUM_BANKS-1:0] bk_we;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] bk_row;
+  logic [NUM_BANKS-1:0][DATA_W-1:0] bk_wdata;
+  logic [NUM_BANKS-1:0][DATA_W-1:0] bk_rdata;
 
-  // ---------------------------------------------------------------------------
-  // Read queues
-  // ---------------------------------------------------------------------------
-  rq_vec_t [NUM_PIPES-1:0] rq_valid_r;
-  rq_vec_t [NUM_PIPES-1:0] rq_valid_nxt;
-  cell_rd_t [NUM_PIPES-1:0][RQ_SLOTS-1:0] rq_entry_r;
-  rq_vec_t [NUM_PIPES-1:0][RQ_SLOTS-1:0] rq_older_r;  // [i][j]: entry i older than j
-  rq_vec_t [NUM_PIPES-1:0] rq_alloc;
-  logic [NUM_PIPES-1:0][NUM_BANKS-1:0][RQC_W-1:0] rq_used_r;
-  bank_vec_t rq_busy_r;
-
-  // Bank schedule
-  bank_vec_t wr_bank;  // bank written this cycle
-  bank_vec_t wr_by_pipe1;  // ... by pipe 1 (else pipe 0)
-  rq_vec_t [NUM_PIPES-1:0] pick_alone;  // oldest, banks not written
-  rq_vec_t [NUM_PIPES-1:0] pick_second;  // also avoiding the other's pick
-  bank_vec_t [NUM_PIPES-1:0] alone_bank;
-  rq_vec_t [NUM_PIPES-1:0] iss_sel;  // entry issued this cycle
-  bank_vec_t [NUM_PIPES-1:0] iss_bank;
-  logic [NUM_PIPES-1:0] iss_valid;
-  cell_rd_t [NUM_PIPES-1:0] iss_rd;
-  logic prio_r;  // pipe that picks first
-  logic pick_conflict;
-  bank_vec_t bank_busy;
-  logic [NUM_LR-1:0] lr_take;
-  bank_vec_t [NUM_LR-1:0] lr_bank;
-
-  // Data RAMs
-  bank_vec_t ram_en;
-  bank_vec_t ram_we;
-  logic [NUM_BANKS-1:0][ROW_W-1:0] ram_row;
-  logic [NUM_BANKS-1:0][DATA_W-1:0] ram_wdata;
-  logic [NUM_BANKS-1:0][DATA_W-1:0] ram_rdata;
-
-  // Return pipelines: stage k holds ops issued k + 1 cycles ago
-  logic [LINK_RD_LAT-1:0][NUM_PIPES-1:0] rsp_pipe_valid_r;
-  cell_rd_t [LINK_RD_LAT-1:0][NUM_PIPES-1:0] rsp_pipe_r;
-  logic [DATA_STAGES-1:0][NUM_PIPES-1:0][DATA_W-1:0] data_pipe_r;
-  logic [LINK_RD_LAT-1:0][NUM_LR-1:0] lr_pipe_valid_r;
-  link_rd_t [LINK_RD_LAT-1:0][NUM_LR-1:0] lr_pipe_r;
-  logic [NUM_PIPES-1:0] rsp_valid_r;
-  cell_rsp_t [NUM_PIPES-1:0] rsp_r;
-  logic [NUM_LR-1:0] lr_rsp_valid_r;
-  link_rsp_t [NUM_LR-1:0] lr_rsp_r;
-
-  // Oldest eligible entry: no other eligible entry is older
-  function automatic rq_vec_t oldest(input rq_vec_t elig, input rq_vec_t [RQ_SLOTS-1:0] older);
-    rq_vec_t sel;
-    for (int i = 0; i < RQ_SLOTS; i++) begin
-      sel[i] = elig[i];
-      for (int j = 0; j < RQ_SLOTS; j++) begin
-        if (j != i && elig[j] && older[j][i]) sel[i] = 1'b0;
-      end
-    end
-    return sel;
-  endfunction
-
-  function automatic rq_vec_t bank_to_slots(input bank_vec_t banks);
-    rq_vec_t slots;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      slots[b*RQ_PER_PIPE+:RQ_PER_PIPE] = {RQ_PER_PIPE{banks[b]}};
-    end
-    return slots;
-  endfunction
-
-  function automatic bank_vec_t slots_to_bank(input rq_vec_t slots);
-    bank_vec_t banks;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      banks[b] = |slots[b*RQ_PER_PIPE+:RQ_PER_PIPE];
-    end
-    return banks;
-  endfunction
-
-  function automatic bank_vec_t bank_onehot(input logic [BANK_W-1:0] bank);
-    bank_vec_t banks;
-    banks = '0;
-    banks[bank] = 1'b1;
-    return banks;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Enqueue: first free slot of the target bank at the start of the cycle
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      logic found;
-      rq_alloc[p] = '0;
-      found = 1'b0;
-      for (int s = 0; s < RQ_PER_PIPE; s++) begin
-        logic [RQ_IDX_W-1:0] e;
-        e = RQ_IDX_W'(int'(i_rd[p].ptr.bank) * RQ_PER_PIPE + s);
-        if (i_rd_valid[p] && !found && !rq_valid_r[p][e]) begin
-          rq_alloc[p][e] = 1'b1;
-          found = 1'b1;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Bank schedule. Writes first; then each pipe issues its oldest read among the
-  // banks not written. Both pipes pick in parallel and a shared bank goes to prio_r,
-  // whose loser takes its second choice; priority passes to the loser, so a read
-  // waits at most one conflict.
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    wr_bank = '0;
-    wr_by_pipe1 = '0;
-    for (int p = NUM_PIPES - 1; p >= 0; p--) begin
-      if (i_wr_valid[p]) begin
-        wr_bank[i_wr[p].ptr.bank] = 1'b1;
-        wr_by_pipe1[i_wr[p].ptr.bank] = (p == 1);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      pick_alone[p] = oldest(rq_valid_r[p] & ~bank_to_slots(wr_bank), rq_older_r[p]);
-      alone_bank[p] = slots_to_bank(pick_alone[p]);
-    end
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      pick_second[p] =
-          oldest(rq_valid_r[p] & ~bank_to_slots(wr_bank | alone_bank[1-p]), rq_older_r[p]);
-    end
-    pick_conflict = |(alone_bank[0] & alone_bank[1]);
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      iss_sel[p] = (prio_r == 1'(p)) ? pick_alone[p] : pick_second[p];
-      iss_bank[p] = slots_to_bank(iss_sel[p]);
-      iss_valid[p] = |iss_sel[p];
-      iss_rd[p] = '0;
-      for (int e = 0; e < RQ_SLOTS; e++) begin
-        if (iss_sel[p][e]) iss_rd[p] = iss_rd[p] | rq_entry_r[p][e];
-      end
-    end
-  end
-
-  // Link-only reads take what is left; lane 0 first
-  always_comb begin
-    bank_busy = wr_bank;
-    for (int p = 0; p < NUM_PIPES; p++) bank_busy = bank_busy | iss_bank[p];
-    for (int k = 0; k < NUM_LR; k++) begin
-      lr_take[k] = i_lr_valid[k] && !bank_busy[i_lr[k].ptr.bank];
-      lr_bank[k] = lr_take[k] ? bank_onehot(i_lr[k].ptr.bank) : '0;
-      bank_busy  = bank_busy | lr_bank[k];
-    end
-  end
-
-  assign o_lr_ready = lr_take;
-
-  // Per-bank operation: data RAM and link RAM at the same row
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic rd_any;
-      logic rd_drain;
-      logic [ROW_W-1:0] rd_row;
-      logic [ROW_W-1:0] lr_row;
-      rd_any   = 1'b0;
-      rd_drain = 1'b0;
-      rd_row   = '0;
-      lr_row   = '0;
-      for (int p = 0; p < NUM_PIPES; p++) begin
-        if (iss_bank[p][b]) begin
-          rd_any   = 1'b1;
-          rd_drain = iss_rd[p].drain;
-          rd_row   = iss_rd[p].ptr.row;
-        end
-      end
-      for (int k = 0; k < NUM_LR; k++) begin
-        if (lr_bank[k][b]) lr_row = i_lr[k].ptr.row;
-      end
-      ram_we[b] = wr_bank[b];
-      ram_en[b] = wr_bank[b] || (rd_any && !rd_drain);  // drain reads leave the data RAM idle
-      ram_wdata[b] = wr_by_pipe1[b] ? i_wr[1].data : i_wr[0].data;
-      o_lk_en[b] = wr_bank[b] || rd_any || (lr_bank[0][b] || lr_bank[1][b]);
-      o_lk_we[b] = wr_bank[b];
-      o_lk_wdata[b] = wr_by_pipe1[b] ? i_wr[1].link : i_wr[0].link;
-      if (wr_bank[b]) begin
-        ram_row[b] = wr_by_pipe1[b] ? i_wr[1].ptr.row : i_wr[0].ptr.row;
-      end else if (rd_any) begin
-        ram_row[b] = rd_row;
-      end else begin
-        ram_row[b] = lr_row;
-      end
-      o_lk_row[b] = ram_row[b];
-    end
-  end
+  stf_buf_xbar u_xbar (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr_valid    (i_wr_valid),
+      .i_wr          (i_wr),
+      .i_rd_valid    (i_rd_valid),
+      .i_rd          (i_rd),
+      .o_rsp_valid   (o_rsp_valid),
+      .o_rsp         (o_rsp),
+      .o_rq_used     (o_rq_used),
+      .o_rq_busy     (o_rq_busy),
+      .i_lr_valid    (i_lr_valid),
+      .i_lr          (i_lr),
+      .o_lr_ready    (o_lr_ready),
+      .o_lr_rsp_valid(o_lr_rsp_valid),
+      .o_lr_rsp      (o_lr_rsp),
+      .o_bk_en       (bk_en),
+      .o_bk_we       (bk_we),
+      .o_bk_row      (bk_row),
+      .o_bk_wdata    (bk_wdata),
+      .i_bk_rdata    (bk_rdata),
+      .o_lk_en       (o_lk_en),
+      .o_lk_we       (o_lk_we),
+      .o_lk_row      (o_lk_row),
+      .o_lk_wdata    (o_lk_wdata),
+      .i_lk_rdata    (i_lk_rdata),
+      .i_lk_uncorr   (i_lk_uncorr)
+  );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    stf_ram_sp #(
-        .DEPTH(ROWS_PER_BANK),
-        .WIDTH(DATA_W)
-    ) u_data_ram (
-        .i_clk  (i_clk),
-        .i_en   (ram_en[b]),
-        .i_we   (ram_we[b]),
-        .i_addr (ram_row[b]),
-        .i_wdata(ram_wdata[b]),
-        .o_rdata(ram_rdata[b])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read-queue state
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      rq_valid_nxt[p] = (rq_valid_r[p] & ~iss_sel[p]) | rq_alloc[p];
+    for (genvar s = 0; s < BANK_SLICES; s++) begin : g_slice
+      stf_buf_bank #(
+          .SLICE_W(SLICE_W)
+      ) u_bank (
+          .i_clk  (i_clk),
+          .i_en   (bk_en[b]),
+          .i_we   (bk_we[b]),
+          .i_row  (bk_row[b]),
+          .i_wdata(bk_wdata[b][s*SLICE_W+:SLICE_W]),
+          .o_rdata(bk_rdata[b][s*SLICE_W+:SLICE_W])
+      );
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rq_valid_r <= '0;
-      rq_older_r <= '0;
-      rq_used_r <= '0;
-      rq_busy_r <= '0;
-      prio_r <= 1'b0;
-    end else begin
-      rq_valid_r <= rq_valid_nxt;
-      for (int p = 0; p < NUM_PIPES; p++) begin
-        for (int e = 0; e < RQ_SLOTS; e++) begin
-          if (rq_alloc[p][e]) begin
-            // The new entry is younger than every other
-            for (int j = 0; j < RQ_SLOTS; j++) begin
-              rq_older_r[p][e][j] <= 1'b0;
-              if (j != e) rq_older_r[p][j][e] <= 1'b1;
-            end
-          end
-        end
-      end
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        logic busy;
-        busy = 1'b0;
-        for (int p = 0; p < NUM_PIPES; p++) begin
-          logic [RQC_W-1:0] used;
-          used = '0;
-          for (int s = 0; s < RQ_PER_PIPE; s++) begin
-            used = used + RQC_W'(rq_valid_nxt[p][b*RQ_PER_PIPE+s]);
-          end
-          rq_used_r[p][b] <= used;
-          busy = busy | (used != '0);
-        end
-        rq_busy_r[b] <= busy;
-      end
-      if (pick_conflict) prio_r <= ~prio_r;
-    end
-  end
-
-  // Entry payload: written only on allocation
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      for (int e = 0; e < RQ_SLOTS; e++) begin
-        if (rq_alloc[p][e]) rq_entry_r[p][e] <= i_rd[p];
-      end
-    end
-  end
-
-  assign o_rq_used = rq_used_r;
-  assign o_rq_busy = rq_busy_r;
-
-  // ---------------------------------------------------------------------------
-  // Returns: data captured from the bank RAM one cycle after the op, joined with
-  // the corrected link LINK_RD_LAT after the op, registered out.
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_pipe_valid_r <= '0;
-      lr_pipe_valid_r <= '0;
-      rsp_valid_r <= '0;
-      lr_rsp_valid_r <= '0;
-    end else begin
-      rsp_pipe_valid_r[0] <= iss_valid;
-      lr_pipe_valid_r[0]  <= lr_take;
-      for (int k = 1; k < LINK_RD_LAT; k++) begin
-        rsp_pipe_valid_r[k] <= rsp_pipe_valid_r[k-1];
-        lr_pipe_valid_r[k]  <= lr_pipe_valid_r[k-1];
-      end
-      rsp_valid_r <= rsp_pipe_valid_r[LINK_RD_LAT-1];
-      lr_rsp_valid_r <= lr_pipe_valid_r[LINK_RD_LAT-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rsp_pipe_r[0] <= iss_rd;
-    lr_pipe_r[0]  <= i_lr;
-    for (int k = 1; k < LINK_RD_LAT; k++) begin
-      rsp_pipe_r[k] <= rsp_pipe_r[k-1];
-      lr_pipe_r[k]  <= lr_pipe_r[k-1];
-    end
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      if (rsp_pipe_valid_r[0][p] && !rsp_pipe_r[0][p].drain) begin
-        data_pipe_r[0][p] <= ram_rdata[rsp_pipe_r[0][p].ptr.bank];
-      end
-      for (int k = 1; k < DATA_STAGES; k++) begin
-        data_pipe_r[k][p] <= data_pipe_r[k-1][p];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      cell_rd_t rd_done;
-      rd_done = rsp_pipe_r[LINK_RD_LAT-1][p];
-      if (rsp_pipe_valid_r[LINK_RD_LAT-1][p]) begin
-        rsp_r[p].tag <= rd_done.tag;
-        rsp_r[p].drain <= rd_done.drain;
-        rsp_r[p].wd <= rd_done.wd;
-        rsp_r[p].ptr <= rd_done.ptr;
-        rsp_r[p].link <= i_lk_rdata[rd_done.ptr.bank];
-        rsp_r[p].link_err <= i_lk_uncorr[rd_done.ptr.bank];
-        rsp_r[p].data <= data_pipe_r[DATA_STAGES-1][p];
-      end
-    end
-    for (int k = 0; k < NUM_LR; k++) begin
-      link_rd_t lr_done;
-      lr_done = lr_pipe_r[LINK_RD_LAT-1][k];
-      if (lr_pipe_valid_r[LINK_RD_LAT-1][k]) begin
-        lr_rsp_r[k].ctx <= lr_done.ctx;
-        lr_rsp_r[k].ptr <= lr_done.ptr;
-        lr_rsp_r[k].link <= i_lk_rdata[lr_done.ptr.bank];
-        lr_rsp_r[k].link_err <= i_lk_uncorr[lr_done.ptr.bank];
-      end
-    end
-  end
-
-  assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp = rsp_r;
-  assign o_lr_rsp_valid = lr_rsp_valid_r;
-  assign o_lr_rsp = lr_rsp_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  if (NUM_PIPES != 2) begin : g_pipes_check
-    $error("stf_buf: the pick arbitration is written for two pipes");
+  if (BANK_SLICES * SLICE_W != DATA_W) begin : g_slice_check
+    $error("stf_buf: DATA_W does not split into BANK_SLICES slices");
   end
-  if (LINK_RD_LAT < 2) begin : g_lat_check
-    $error("stf_buf: LINK_RD_LAT must cover the RAM and the decode register");
-  end
-
-`ifndef SYNTHESIS
-  a_wr_banks_disjoint :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_valid[0] && i_wr_valid[1] |-> i_wr[0].ptr.bank != i_wr[1].ptr.bank);
-
-  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe_sva
-    a_rq_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid[p] |-> int'(rq_used_r[p][i_rd[p].ptr.bank]) < RQ_PER_PIPE);
-    a_rq_alloc :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid[p] |-> $onehot(
-        rq_alloc[p]
-    ));
-    a_one_issue :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(iss_sel[p]));
-    a_issue_queued :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (iss_sel[p] & ~rq_valid_r[p]) == '0);
-    a_issue_not_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (iss_bank[p] & wr_bank) == '0);
-    // A queued read issues if its bank is neither written nor taken by the other pipe
-    a_issue_progress :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (rq_valid_r[p] & ~bank_to_slots(
-        wr_bank | iss_bank[1-p]
-    )) != '0 |-> iss_valid[p]);
-    a_rsp_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ##(LINK_RD_LAT + 1) o_rsp_valid[p] == $past(
-        iss_valid[p], LINK_RD_LAT + 1
-    ));
-    for (genvar e = 0; e < RQ_SLOTS; e++) begin : g_entry_sva
-      a_entry_bank :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rq_valid_r[p][e] |-> int'(rq_entry_r[p][e].ptr.bank) == e / RQ_PER_PIPE);
-    end
-  end
-
-  a_pipes_disjoint :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (iss_bank[0] & iss_bank[1]) == '0);
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_sva
-    a_one_op_per_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {wr_bank[b], iss_bank[0][b], iss_bank[1][b], lr_bank[0][b], lr_bank[1][b]}
-    ));
-  end
-
-  for (genvar k = 0; k < NUM_LR; k++) begin : g_lr_sva
-    a_lr_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_lr_valid[k] && !o_lr_ready[k] |=> i_lr_valid[k] && $stable(
-        i_lr[k]
-    ));
-    a_lr_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ##(LINK_RD_LAT + 1) o_lr_rsp_valid[k] == $past(
-        lr_take[k], LINK_RD_LAT + 1
-    ));
-  end
-`endif
 
 endmodule

@@ -1,7 +1,7 @@
 // Link and node memories: cell link RAM banks (driven by the stf_buf schedule),
 // node NEXT and INFO banks (driven by stf_qm), SECDED on every word, error counts
 // and the error injector. Read data is corrected and valid LINK_RD_LAT /
-// NODE_RD_LAT cycles after the read.
+// NODE_RD_LAT cycles after the read. INFO is two layout blocks of half the banks.
 
 module stf_lnk
   import stf_pkg::*;
@@ -40,14 +40,19 @@ module stf_lnk
   localparam int LINK = int'(MEM_LINK);  // event and injector index of each memory
   localparam int NEXT = int'(MEM_NEXT);
   localparam int INFO = int'(MEM_INFO);
+  localparam int INFO_HALF = NODE_BANKS / 2;  // INFO banks a layout block (<= 16 macros)
 
-  logic                  inj_pend_r;
-  mem_e                  inj_mem_r;
-  logic [SECDED_MAX-1:0] inj_mask_r;
-  logic [  NUM_MEMS-1:0] inj_armed;
-  logic [  NUM_MEMS-1:0] inj_hit;
-  logic                  inj_done_r;
-  logic                  unused_cfg;  // only the injector fields are used
+  logic                      inj_pend_r;
+  mem_e                      inj_mem_r;
+  logic     [SECDED_MAX-1:0] inj_mask_r;
+  logic     [  NUM_MEMS-1:0] inj_armed;
+  logic     [  NUM_MEMS-1:0] inj_hit;
+  logic                      inj_done_r;
+  logic                      unused_cfg;  // only the injector fields are used
+  logic                      info_lo_hit;
+  logic                      info_hi_hit;
+  ecc_evt_t                  info_lo_evt;
+  ecc_evt_t                  info_hi_evt;
 
   // ---------------------------------------------------------------------------
   // Error injector: armed by the CSR pulse, applied to the next write of the memory
@@ -118,24 +123,59 @@ module stf_lnk
       .o_evt      (o_ecc_evt[NEXT])
   );
 
+  // INFO banks 0 .. INFO_HALF - 1 and the rest; the injection goes to the lowest bank
+  // written over both halves, and the event is one as for a single memory
   stf_lnk_mem #(
-      .NBANKS(NODE_BANKS),
-      .DEPTH (NODE_ROWS),
-      .WORD_W(INFO_W)
-  ) u_info (
+      .NBANKS   (INFO_HALF),
+      .DEPTH    (NODE_ROWS),
+      .WORD_W   (INFO_W),
+      .MEM_BANKS(NODE_BANKS),
+      .BANK_BASE(0)
+  ) u_info_lo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_en       (i_nf_en),
-      .i_we       (i_nf_we),
-      .i_row      (i_nf_addr),
-      .i_wdata    (i_nf_wdata),
-      .o_rdata    (o_nf_rdata),
-      .o_uncorr   (o_nf_uncorr),
+      .i_en       (i_nf_en[INFO_HALF-1:0]),
+      .i_we       (i_nf_we[INFO_HALF-1:0]),
+      .i_row      (i_nf_addr[INFO_HALF-1:0]),
+      .i_wdata    (i_nf_wdata[INFO_HALF-1:0]),
+      .o_rdata    (o_nf_rdata[INFO_HALF-1:0]),
+      .o_uncorr   (o_nf_uncorr[INFO_HALF-1:0]),
       .i_inj_armed(inj_armed[INFO]),
       .i_inj_mask (inj_mask_r),
-      .o_inj_hit  (inj_hit[INFO]),
-      .o_evt      (o_ecc_evt[INFO])
+      .o_inj_hit  (info_lo_hit),
+      .o_evt      (info_lo_evt)
   );
+
+  stf_lnk_mem #(
+      .NBANKS   (NODE_BANKS - INFO_HALF),
+      .DEPTH    (NODE_ROWS),
+      .WORD_W   (INFO_W),
+      .MEM_BANKS(NODE_BANKS),
+      .BANK_BASE(INFO_HALF)
+  ) u_info_hi (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_nf_en[NODE_BANKS-1:INFO_HALF]),
+      .i_we       (i_nf_we[NODE_BANKS-1:INFO_HALF]),
+      .i_row      (i_nf_addr[NODE_BANKS-1:INFO_HALF]),
+      .i_wdata    (i_nf_wdata[NODE_BANKS-1:INFO_HALF]),
+      .o_rdata    (o_nf_rdata[NODE_BANKS-1:INFO_HALF]),
+      .o_uncorr   (o_nf_uncorr[NODE_BANKS-1:INFO_HALF]),
+      .i_inj_armed(inj_armed[INFO] && !info_lo_hit),
+      .i_inj_mask (inj_mask_r),
+      .o_inj_hit  (info_hi_hit),
+      .o_evt      (info_hi_evt)
+  );
+
+  assign inj_hit[INFO] = info_lo_hit || info_hi_hit;
+
+  always_comb begin
+    o_ecc_evt[INFO].corr = info_lo_evt.corr + info_hi_evt.corr;
+    o_ecc_evt[INFO].uncorr = info_lo_evt.uncorr + info_hi_evt.uncorr;
+    o_ecc_evt[INFO].addr =
+        ((info_lo_evt.corr != '0) || (info_lo_evt.uncorr != '0)) ? info_lo_evt.addr :
+        info_hi_evt.addr;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -149,6 +189,8 @@ module stf_lnk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_hit));
   a_inj_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_done |-> $past(inj_pend_r));
+  a_info_inj_one_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(info_lo_hit && info_hi_hit));
   a_inj_arm_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.inj_arm |=> !i_cfg.inj_arm);
 `endif

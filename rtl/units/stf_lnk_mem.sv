@@ -1,5 +1,6 @@
-// One SECDED-protected banked memory of stf_lnk: NBANKS single-port RAMs, encode on
-// write (with the error injector), decode register on read, per-cycle error event.
+// One SECDED-protected banked memory of stf_lnk, or banks BANK_BASE.. of one: NBANKS
+// single-port RAMs, encode on write (with the error injector), decode register on read,
+// per-cycle error event. A layout block of its own.
 
 module stf_lnk_mem
   import stf_pkg::*;
@@ -7,8 +8,10 @@ module stf_lnk_mem
     parameter int NBANKS = 8,
     parameter int DEPTH = 2048,
     parameter int WORD_W = 14,
+    parameter int MEM_BANKS = NBANKS,  // banks of the whole memory (event address)
+    parameter int BANK_BASE = 0,  // number of bank 0 in the event address
     localparam int RAM_ROW_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int RAM_BANK_W = (NBANKS > 1) ? $clog2(NBANKS) : 1
+    localparam int RAM_BANK_W = (MEM_BANKS > 1) ? $clog2(MEM_BANKS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -31,6 +34,7 @@ module stf_lnk_mem
   localparam int CNT_FIELD_W = 4;  // ecc_evt_t corr / uncorr
   localparam int ADDR_W = RAM_ROW_W + RAM_BANK_W;
 
+  logic     [NBANKS-1:0]                inj_first;  // armed, no lower bank written
   logic     [NBANKS-1:0]                inj_sel;
   logic     [NBANKS-1:0][   CODE_W-1:0] ram_wdata;
   logic     [NBANKS-1:0][   CODE_W-1:0] ram_rdata;
@@ -38,23 +42,23 @@ module stf_lnk_mem
   logic     [NBANKS-1:0]                dec_corr;
   logic     [NBANKS-1:0]                dec_uncorr;
   logic     [NBANKS-1:0]                rd_s1_r;  // bank read last cycle: RAM output valid
-  logic     [NBANKS-1:0][RAM_ROW_W-1:0] row_s1_r;
+  logic     [NBANKS-1:0][RAM_ROW_W-1:0] row_s1_r;  // no enable: used only under rd_s1_r
   logic     [NBANKS-1:0][RAM_ROW_W-1:0] row_s2_r;
   logic     [NBANKS-1:0][   WORD_W-1:0] rdata_r;
   logic     [NBANKS-1:0]                corr_r;
   logic     [NBANKS-1:0]                uncorr_r;
   ecc_evt_t                             evt_r;
 
-  // Lowest bank written this cycle takes the injection
+  // Lowest bank written this cycle takes the injection. A bank's mask waits only on the
+  // lower banks' writes, not its own (an unwritten bank's write data is unused), so the
+  // XOR stays the last gate after the encoder.
   always_comb begin
-    logic found;
-    inj_sel = '0;
-    found   = 1'b0;
+    logic lower_wr;
+    lower_wr = 1'b0;
     for (int b = 0; b < NBANKS; b++) begin
-      if (i_inj_armed && i_en[b] && i_we[b] && !found) begin
-        inj_sel[b] = 1'b1;
-        found = 1'b1;
-      end
+      inj_first[b] = i_inj_armed && !lower_wr;
+      inj_sel[b] = inj_first[b] && i_en[b] && i_we[b];
+      lower_wr = lower_wr || (i_en[b] && i_we[b]);
     end
   end
 
@@ -70,7 +74,7 @@ module stf_lnk_mem
         .o_code(code)
     );
 
-    assign ram_wdata[b] = code ^ (inj_sel[b] ? CODE_W'(i_inj_mask) : '0);
+    assign ram_wdata[b] = code ^ (CODE_W'(i_inj_mask) & {CODE_W{inj_first[b]}});
 
     stf_ram_sp #(
         .DEPTH(DEPTH),
@@ -109,7 +113,7 @@ module stf_lnk_mem
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NBANKS; b++) begin
-      if (i_en[b]) row_s1_r[b] <= i_row[b];
+      row_s1_r[b] <= i_row[b];
       if (rd_s1_r[b]) begin
         rdata_r[b]  <= dec_data[b];
         row_s2_r[b] <= row_s1_r[b];
@@ -137,7 +141,7 @@ module stf_lnk_mem
         n_corr   = n_corr + CNT_FIELD_W'(corr_r[b]);
         n_uncorr = n_uncorr + CNT_FIELD_W'(uncorr_r[b]);
         if ((corr_r[b] || uncorr_r[b]) && !found) begin
-          addr  = {row_s2_r[b], RAM_BANK_W'(b)};
+          addr  = {row_s2_r[b], RAM_BANK_W'(BANK_BASE + b)};
           found = 1'b1;
         end
       end
@@ -152,8 +156,8 @@ module stf_lnk_mem
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  if (NBANKS > (1 << CNT_FIELD_W) - 1) begin : g_cnt_check
-    $error("stf_lnk_mem: error counts do not fit ecc_evt_t");
+  if (MEM_BANKS > (1 << CNT_FIELD_W) - 1 || BANK_BASE + NBANKS > MEM_BANKS) begin : g_cnt_check
+    $error("stf_lnk_mem: error counts do not fit ecc_evt_t, or banks past MEM_BANKS");
   end
   if (ADDR_W > NODE_W || CODE_W < SECDED_MAX) begin : g_width_check
     $error("stf_lnk_mem: word address or injection mask does not fit");
