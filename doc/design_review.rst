@@ -581,9 +581,11 @@ is the directed test of the design.
        not closed by one gate level less; stf_qm's write data arrives 29 ps past its
        output budget and stf_lnk adds the SECDED encode and the injection select.
      - low
-     - The injection mask of a bank waits only on the lower banks' writes (an unwritten
-       bank's write data is unused), so the XOR is the last gate after the encoder;
-       the encode stays (a registered write would need a forward to the next cycle's
-       read). The stf_qm part is stf_qm's.
-     - ``make synth-unit UNIT=stf_lnk BUILD=reduced`` (+1,108.5 ps, input budget 30 %);
-       ``ecc_inject`` (reduced, default) for the injection.
+     - The encoder's overall parity comes straight from the data (one XOR tree, not the
+       check bits' tree and then a second), proved equal to the old encoder on every
+       unit vector for 12 widths; the injector's lowest-bank prefix runs over a
+       memory's banks in stf_lnk (the INFO halves first chained it through the lower
+       half's hit, +50.8 ps) and a bank's mask no longer waits on its own write. The
+       encode stays on the path; the rest is stf_qm's late write data and enables.
+     - ``make synth BUILD=reduced SYN_ONLY="stf_lnk stf_fcm"``: worst +161.4 ps, qm to
+       stf_lnk INFO; ``ecc_inject`` (reduced, default).

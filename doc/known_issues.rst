@@ -26,12 +26,13 @@ Targets missed or not yet measured
   starved cycles, worst work gap 26), the other 15 at 25.00: ``stf_fcm`` frees that wait
   for a bank's bitmap hold the reader's free FIFO, so reads pause (20 cycles of gap and
   25.00 Gb/s on every port before the bitmap moved into RAM).
-* 425 MHz margin: ``make synth BUILD=reduced`` meets the clock before placement only just
-  (+20.8 ps after ``repair_design``, −94.4 ps as synthesized), short of the +150 ps aimed
-  at for wires and the clock tree; worst paths ``stf_adm`` charge answer to ``stf_lnk``.
-  ``stf_fcm`` after its later steering change: +30.0 ps alone (``make synth-unit
-  UNIT=stf_fcm BUILD=reduced``, ``i_ing_free_valid`` to ``better_r``); the whole design
-  was not synthesized again after it.
+* 425 MHz margin: ``make synth BUILD=reduced SYN_ONLY="stf_lnk stf_fcm"`` (the other
+  units' netlists from an earlier run of the same sources): +161.4 ps after
+  ``repair_design``, none failing as synthesized; worst paths ``stf_qm`` INFO write queue
+  to the ``stf_lnk`` INFO macros (stf_qm's write data and enables arrive at about
+  1,660 ps). ``stf_fcm`` after its steering change: +30.0 ps alone (``make synth-unit
+  UNIT=stf_fcm BUILD=reduced``, ``i_ing_free_valid`` to ``better_r``, 30 % input budget);
+  in the whole-design run above it is not among the 20 worst paths.
 * 425 MHz, default build: not synthesized as a whole; ``stf_adm`` (not reworked) has not
   finished ``make synth`` in any run so far (over 40 min in ABC at 6.7 GB before), and the
   run after the reworks was stopped for time.
@@ -39,13 +40,14 @@ Targets missed or not yet measured
   fast corner not reported for the whole design.
 * Area, reduced build (``make synth-unit … BUILD=reduced``, budgets of the area plan):
   ``stf_qm`` 231,997 (60 k), ``stf_adm`` 168,139 (80 k, not reworked), ``stf_mcr`` 115,884
-  (50 k), ``stf_csr`` 105,290 (75 k), ``stf_buf`` 75,359 (55 k, not reworked), ``stf_ing``
-  29,007 a pipe (25 k), ``stf_sch`` 29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met:
-  ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k). Whole reduced build 903,805
+  (50 k), ``stf_csr`` 105,290 (75 k), ``stf_ing`` 29,007 a pipe (25 k), ``stf_sch``
+  29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met: ``stf_rd`` 13,059 a pipe (20 k),
+  ``stf_fcm`` 21,868 (30 k), ``stf_buf`` 33,734 (55 k). Whole reduced build 861,736
   (``make synth BUILD=reduced``) against 530,000.
 * Area, default build: measured for ``stf_mcr`` 133,971 (70 k), ``stf_csr`` 201,563
-  (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); the other
-  units not synthesized in the default build since their rework.
+  (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); met:
+  ``stf_buf`` 34,662 (140 k); the other units not synthesized in the default build since
+  their rework.
 * Remaining area by structure: ``stf_qm`` per-queue counts and ``stf_qm_llsum`` in flops
   with adders per entry (151 k) and the write rings' node-id compares (73 k); ``stf_mcr``
   refcounts in flops (50 k) and the copy-node map (38 k); ``stf_csr`` configuration
@@ -54,8 +56,9 @@ Targets missed or not yet measured
 * Layout (``make pnr``): no block is laid out clean yet. ``stf_cng`` reached global route
   (0 overflow, WC setup +27.4 ps, hold +95.1 / +42.6 ps WC / BC) on the netlist before
   its rework; detailed route ran out of its 7 GB cap at 20 % of the first pass.
-* Layout: more than 16 RAM macros a block in ``stf_buf`` (64 reduced), ``stf_lnk`` (28)
-  and ``stf_csr`` (26); these need merged arrays or several layout blocks.
+* Layout: more than 16 RAM macros a block in ``stf_csr`` (26); it needs merged arrays or
+  several layout blocks. ``stf_buf`` and ``stf_lnk`` are split into blocks of at most 16
+  (unit contracts, "Layout blocks"), which ``make pnr`` does not list yet.
 * ``make coverage`` was not run on this tree; the last run (99.0 % lines, 95.6 %
   branches, 37 of 37 cover points) predates the area reworks, and the cover points for
   the watchdog, shapers, WRED and counter forwarding are not written yet.

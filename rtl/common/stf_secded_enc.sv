@@ -15,14 +15,20 @@ module stf_secded_enc #(
   localparam int PAR_W = CHK_W - 1;
 
   logic [HAM_W:1] ham;
+  logic overall;
 
+  // The overall parity straight from the data, not through the check bits: a data bit at
+  // position pos is in it once and in popcount(pos) check bits, so it counts when
+  // popcount(pos) is even. One XOR tree deep instead of two.
   always_comb begin
     int d;
     ham = '0;
+    overall = 1'b0;
     d = 0;
     for (int pos = 1; pos <= HAM_W; pos++) begin
       if ((pos & (pos - 1)) != 0) begin
         ham[pos] = i_data[d];
+        if (($countones(pos) % 2) == 0) overall ^= i_data[d];
         d++;
       end
     end
@@ -34,7 +40,7 @@ module stf_secded_enc #(
       end
       ham[1 << p] = par;
     end
-    o_code = {^ham, ham};
+    o_code = {overall, ham};
   end
 
 endmodule

@@ -49,6 +49,9 @@ module stf_lnk
   logic     [  NUM_MEMS-1:0] inj_hit;
   logic                      inj_done_r;
   logic                      unused_cfg;  // only the injector fields are used
+  logic     [ NUM_BANKS-1:0] lk_inj_first;  // armed, no lower bank of the memory written
+  logic     [NODE_BANKS-1:0] nx_inj_first;
+  logic     [NODE_BANKS-1:0] nf_inj_first;
   logic                      info_lo_hit;
   logic                      info_hi_hit;
   ecc_evt_t                  info_lo_evt;
@@ -80,6 +83,27 @@ module stf_lnk
   assign inj_armed[NEXT] = inj_pend_r && (inj_mem_r == MEM_NEXT);
   assign inj_armed[INFO] = inj_pend_r && (inj_mem_r == MEM_INFO);
   assign o_inj_done = inj_done_r;
+
+  // The lowest bank written takes the injection; one prefix over a memory's banks, here
+  // rather than in each INFO half, so that no half waits on the other's hit
+  always_comb begin
+    logic lk_lower;
+    logic nx_lower;
+    logic nf_lower;
+    lk_lower = 1'b0;
+    nx_lower = 1'b0;
+    nf_lower = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      lk_inj_first[b] = inj_armed[LINK] && !lk_lower;
+      lk_lower = lk_lower || (i_lk_en[b] && i_lk_we[b]);
+    end
+    for (int b = 0; b < NODE_BANKS; b++) begin
+      nx_inj_first[b] = inj_armed[NEXT] && !nx_lower;
+      nf_inj_first[b] = inj_armed[INFO] && !nf_lower;
+      nx_lower = nx_lower || (i_nx_en[b] && i_nx_we[b]);
+      nf_lower = nf_lower || (i_nf_en[b] && i_nf_we[b]);
+    end
+  end
   assign unused_cfg = ^i_cfg;
 
   // ---------------------------------------------------------------------------
@@ -98,7 +122,7 @@ module stf_lnk
       .i_wdata    (i_lk_wdata),
       .o_rdata    (o_lk_rdata),
       .o_uncorr   (o_lk_uncorr),
-      .i_inj_armed(inj_armed[LINK]),
+      .i_inj_first(lk_inj_first),
       .i_inj_mask (inj_mask_r),
       .o_inj_hit  (inj_hit[LINK]),
       .o_evt      (o_ecc_evt[LINK])
@@ -117,14 +141,13 @@ module stf_lnk
       .i_wdata    (i_nx_wdata),
       .o_rdata    (o_nx_rdata),
       .o_uncorr   (o_nx_uncorr),
-      .i_inj_armed(inj_armed[NEXT]),
+      .i_inj_first(nx_inj_first),
       .i_inj_mask (inj_mask_r),
       .o_inj_hit  (inj_hit[NEXT]),
       .o_evt      (o_ecc_evt[NEXT])
   );
 
-  // INFO banks 0 .. INFO_HALF - 1 and the rest; the injection goes to the lowest bank
-  // written over both halves, and the event is one as for a single memory
+  // INFO banks 0 .. INFO_HALF - 1 and the rest; the event is one as for a single memory
   stf_lnk_mem #(
       .NBANKS   (INFO_HALF),
       .DEPTH    (NODE_ROWS),
@@ -140,7 +163,7 @@ module stf_lnk
       .i_wdata    (i_nf_wdata[INFO_HALF-1:0]),
       .o_rdata    (o_nf_rdata[INFO_HALF-1:0]),
       .o_uncorr   (o_nf_uncorr[INFO_HALF-1:0]),
-      .i_inj_armed(inj_armed[INFO]),
+      .i_inj_first(nf_inj_first[INFO_HALF-1:0]),
       .i_inj_mask (inj_mask_r),
       .o_inj_hit  (info_lo_hit),
       .o_evt      (info_lo_evt)
@@ -161,7 +184,7 @@ module stf_lnk
       .i_wdata    (i_nf_wdata[NODE_BANKS-1:INFO_HALF]),
       .o_rdata    (o_nf_rdata[NODE_BANKS-1:INFO_HALF]),
       .o_uncorr   (o_nf_uncorr[NODE_BANKS-1:INFO_HALF]),
-      .i_inj_armed(inj_armed[INFO] && !info_lo_hit),
+      .i_inj_first(nf_inj_first[NODE_BANKS-1:INFO_HALF]),
       .i_inj_mask (inj_mask_r),
       .o_inj_hit  (info_hi_hit),
       .o_evt      (info_hi_evt)

@@ -21,8 +21,9 @@ module stf_lnk_mem
     input logic [NBANKS-1:0][WORD_W-1:0] i_wdata,
     output logic [NBANKS-1:0][WORD_W-1:0] o_rdata,  // corrected, 2 cycles after the op
     output logic [NBANKS-1:0] o_uncorr,  // with o_rdata
-    // Error injector: flip i_inj_mask in the code word of the lowest bank written
-    input logic i_inj_armed,
+    // Error injector: flip i_inj_mask in the code word of a bank written with its
+    // i_inj_first (armed, no lower bank of the whole memory written: from stf_lnk)
+    input logic [NBANKS-1:0] i_inj_first,
     input logic [SECDED_MAX-1:0] i_inj_mask,
     output logic o_inj_hit,
     // Errors found by the reads of 2 cycles ago, registered (3 cycles after the op)
@@ -34,7 +35,6 @@ module stf_lnk_mem
   localparam int CNT_FIELD_W = 4;  // ecc_evt_t corr / uncorr
   localparam int ADDR_W = RAM_ROW_W + RAM_BANK_W;
 
-  logic     [NBANKS-1:0]                inj_first;  // armed, no lower bank written
   logic     [NBANKS-1:0]                inj_sel;
   logic     [NBANKS-1:0][   CODE_W-1:0] ram_wdata;
   logic     [NBANKS-1:0][   CODE_W-1:0] ram_rdata;
@@ -49,19 +49,9 @@ module stf_lnk_mem
   logic     [NBANKS-1:0]                uncorr_r;
   ecc_evt_t                             evt_r;
 
-  // Lowest bank written this cycle takes the injection. A bank's mask waits only on the
-  // lower banks' writes, not its own (an unwritten bank's write data is unused), so the
-  // XOR stays the last gate after the encoder.
-  always_comb begin
-    logic lower_wr;
-    lower_wr = 1'b0;
-    for (int b = 0; b < NBANKS; b++) begin
-      inj_first[b] = i_inj_armed && !lower_wr;
-      inj_sel[b] = inj_first[b] && i_en[b] && i_we[b];
-      lower_wr = lower_wr || (i_en[b] && i_we[b]);
-    end
-  end
-
+  // The mask waits only on i_inj_first, not on the bank's own write (an unwritten bank's
+  // write data is unused), so the XOR stays the last gate after the encoder
+  assign inj_sel   = i_inj_first & i_en & i_we;
   assign o_inj_hit = |inj_sel;
 
   for (genvar b = 0; b < NBANKS; b++) begin : g_bank
@@ -74,7 +64,7 @@ module stf_lnk_mem
         .o_code(code)
     );
 
-    assign ram_wdata[b] = code ^ (CODE_W'(i_inj_mask) & {CODE_W{inj_first[b]}});
+    assign ram_wdata[b] = code ^ (CODE_W'(i_inj_mask) & {CODE_W{i_inj_first[b]}});
 
     stf_ram_sp #(
         .DEPTH(DEPTH),
