@@ -344,6 +344,21 @@ macros:
   INFO in two halves of 4 banks, 8 or 16 macros each. The halves' error event is merged
   as for one memory, and the injector takes the lowest bank written over both.
 
+Standard cells and macros a block (``make synth-unit UNIT=stf_buf`` and ``UNIT=stf_lnk``,
+``BUILD=reduced`` and ``BUILD=default``; worst slack after ``repair_design`` at WC with
+the 30 % port budgets: stf_buf +626.1 / +475.2 ps, stf_lnk +1,161.6 / +1,115.6 ps):
+
+==================  ================  ================
+block               reduced           default
+==================  ================  ================
+``stf_buf_xbar``    19,518, 0         34,646, 0
+``stf_buf_bank``    3,554, 16 (× 4)   1, 14 (× 16)
+``u_link``          1,351, 4          3,073, 8
+``u_next``          2,769, 8          3,775, 16
+``u_info_lo``       3,708, 8          3,816, 16
+``u_info_hi``       3,621, 8          4,851, 16
+==================  ================  ================
+
 No platform macro holds more than 79,872 bits, so a default bank (2 Mbit) does not fit
 16 macros whole: fakeram7_2048x39 takes 27 tiles, fakeram7_256x256 32, fakeram_256x128
 64; hence the two slices (``BANK_SLICES`` in stf_buf, 1 Mbit a slice at most).
@@ -665,8 +680,10 @@ layout target), among the types whose placement cost is within 2× that of the c
 tiling (``COST_SLACK_PCT``); then the least placement cost. Placement cost: the LEF
 outline grown by the 2 µm halo, plus 1,000 µm² a macro (power ring, pin escape), plus
 the read mux of a depth tiling. A depth tiling registers the tile of the last read, one-hot, and
-ANDs-ORs the tiles' outputs (a binary select took 9.9 k cells for a 4-deep 1024-bit
-bank, the AND-OR 3.6 k, ``make synth-unit UNIT=stf_buf BUILD=reduced``); the macro's access (218–227 ps) leaves the read in the same cycle, so the read
+ANDs-ORs the tiles' outputs (``make synth-unit``: a 4-deep 1024-bit stf_buf bank,
+reduced, 9.9 k cells on a binary select, 3.6 k on the AND-OR; stf_lnk default, 2-deep
+NEXT and INFO, 17,239 cells before and 16,270 after, the stf_lnk sources otherwise as
+before its split); the macro's access (218–227 ps) leaves the read in the same cycle, so the read
 latency stays one cycle. The macros are Liberty black boxes (stubs in ``syn/macros``).
 The synthesis view relies on the macro's output holding its last read while the macro is
 not enabled, as a compiled SRAM does; the platform's one-port models drive X there.
