@@ -1,6 +1,6 @@
 // Cell buffer: the crossbar (write stage, read queues, bank schedule, data paths) and
-// NUM_BANKS data banks, each in BANK_SLICES width slices. Drives the link RAM of the
-// same bank in stf_lnk in the same cycle and row.
+// NUM_BANKS data banks, each in BANK_SLICES width slices. Drives the link RAM of a bank
+// in stf_lnk in the schedule's cycle, and the data bank at that row a cycle later.
 
 module stf_buf
   import stf_pkg::*;

@@ -50,8 +50,8 @@ module stf_buf_xbar
   typedef logic [NUM_BANKS-1:0] bank_vec_t;
 
   // ---------------------------------------------------------------------------
-  // Write stage: a write reaches the banks the cycle after i_wr_valid, so that the
-  // schedule starts from flops
+  // Write stage: a write owns its bank (link RAM) the cycle after i_wr_valid, and the
+  // data RAM a cycle later, so that the schedule starts from flops
   // ---------------------------------------------------------------------------
   bank_vec_t [NUM_PIPES-1:0] wr_hit_r;  // one-hot bank of each pipe's staged write
   cell_wr_t [NUM_PIPES-1:0] wr_r;
