@@ -318,10 +318,10 @@ t + 3     ``o_rsp_valid`` / ``o_lr_rsp_valid`` (``LINK_RD_LAT + 1`` after the op
 ========  ===========================================================================
 
 * The write stage puts every input of the schedule but the link-only reads in flops. A
-  read of a cell cannot issue in its write's stage cycle (it is queued after the write;
-  ``a_rd_not_staged``, and ``a_lr_not_staged`` for link-only reads), and a read and a
-  write of one bank in one cycle give the bank to the write; the read stays queued, its
-  age kept, and the pipe may issue another bank's read in that cycle.
+  cell is read only after its write was handed over, so no read of it issues while the
+  write is staged (``a_rd_not_staged``, ``a_lr_not_staged``); a read and a write of one
+  bank in one cycle give the bank to the write, the read stays queued with its age, and
+  the pipe may issue another bank's read in that cycle.
 * Every data RAM op of a bank moves by the same cycle, so a bank's reads and writes keep
   their order; the data bank's row, enable and write select come from flops.
 * Crossbars are AND-OR selects on one-hot registered sources: pipe to bank (write data)
@@ -350,6 +350,7 @@ the 30 % port budgets: stf_buf +626.1 / +475.2 ps, stf_lnk +1,161.6 / +1,115.6 p
 
 ==================  ================  ================
 block               reduced           default
+                    (cells, macros)   (cells, macros)
 ==================  ================  ================
 ``stf_buf_xbar``    19,518, 0         34,646, 0
 ``stf_buf_bank``    3,554, 16 (× 4)   1, 14 (× 16)
