@@ -663,3 +663,25 @@ is the directed test of the design.
        phase, is 5,400 cells of the 13,700 of ``stf_sch_shp``; the target is not met
        (22,009; known issues).
      - ``make synth-unit UNIT=stf_sch BUILD=reduced PIPE=0``.
+   * - 69
+     - Plan review of the stf_buf split: the default ``stf_buf_xbar`` holds both data
+       crossbars (8 banks) and the data registers, estimated at 42 k cells or more, over
+       the 40,000 cells a layout block may hold.
+     - medium
+     - None needed as measured: 34,646 cells (``make synth-unit UNIT=stf_buf
+       BUILD=default``; AND-OR crossbars on one-hot registered selects). Moving the
+       pipe-to-bank select into ``stf_buf_bank`` stays the fallback.
+     - ``make synth-unit UNIT=stf_buf BUILD=default`` (block table of its report).
+   * - 70
+     - Plan review: qm to stf_lnk INFO write (+150 ps in ``make synth BUILD=reduced``)
+       not closed by one gate level less; stf_qm's write data arrives 29 ps past its
+       output budget and stf_lnk adds the SECDED encode and the injection select.
+     - low
+     - The encoder's overall parity comes straight from the data (one XOR tree, not the
+       check bits' tree and then a second), proved equal to the old encoder on every
+       unit vector for 12 widths; the injector's lowest-bank prefix runs over a
+       memory's banks in stf_lnk (the INFO halves first chained it through the lower
+       half's hit, +50.8 ps) and a bank's mask no longer waits on its own write. The
+       encode stays on the path; the rest is stf_qm's late write data and enables.
+     - ``make synth BUILD=reduced SYN_ONLY="stf_lnk stf_fcm"``: worst +161.4 ps, qm to
+       stf_lnk INFO; ``ecc_inject`` (reduced, default).
