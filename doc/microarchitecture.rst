@@ -796,7 +796,8 @@ The synthesis view relies on the macro's output holding its last read while the 
 not enabled, as a compiled SRAM does; the platform's one-port models drive X there.
 
 Macros per array (from a Yosys elaboration of ``stf_top`` with ``SYNTHESIS``, macro cells
-counted by instance; ``make synth`` reports them by type):
+counted by instance; the totals per build and by type are ``make synth``'s report, not
+kept here):
 
 ====================================  ===========  ====  ==================  ========  ========
 array                                 rows × bits  inst  macro (default)     default   reduced
@@ -819,11 +820,6 @@ array                                 rows × bits  inst  macro (default)     de
 ``stf_csr_ctr`` pipe queues ×2        80 × 256     2     fakeregfile_128x64  1 × 4     1 × 4 ³
 ``stf_csr_ctr`` copy queues ×2        32 × 320     2     fakeregfile_64x64   1 × 5     1 × 5
 ``stf_csr_ctr`` PFC counters ×2       16 × 1024    1     fakeregfile_64x64   1 × 16    1 × 16
-<<<<<<< HEAD
-total                                                                        440       251
-=======
-total                                                                        449       244
->>>>>>> 1ac1acf45ee28db9e8d2ee3c491acd300e1b11a7
 ====================================  ===========  ====  ==================  ========  ========
 
 Depth × width tiles each; ×2: main and mirror copy. Reduced build (4,096 cells): ¹ one
