@@ -25,10 +25,15 @@ module stf_adm_pg
     output cnt_t                                     o_hr_used
 );
 
-  localparam int SUM_W = CNT_W + 4;  // signed per-counter sum of this cycle's updates
+  // Update lanes: charges of pipes 0/1, then the release ports. The first HR_LANES can
+  // touch HR; the rest (stf_mcr) P only, and come last so that a group holding an
+  // HR lane is led by one.
+  localparam int LANES = NUM_PIPES + ADM_NUM_REL;
+  localparam int HR_LANES = NUM_PIPES + ADM_NUM_QREL;
+  localparam int DW = CNT_W + 1;  // lane sums: counter plus the group's delta
   localparam int TOT_W = CNT_W + 4;  // signed total of one cycle's lossless releases
 
-  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [DW-1:0] delta_t;
   typedef logic signed [TOT_W-1:0] tot_t;
 
   cnt_t [NUM_PG-1:0] p_r;
@@ -38,106 +43,125 @@ module stf_adm_pg
   cnt_t hr_used_r;
 
   // ---------------------------------------------------------------------------
-  // P and HR. A release takes HEADROOM as it stood at the start of the cycle:
-  // HR' = max(0, HR - released) + HEADROOM cells charged.
+  // Lane events
   // ---------------------------------------------------------------------------
-  logic [NUM_PIPES-1:0][NUM_PG-1:0] chg_hit;
-  logic [NUM_PIPES-1:0][NUM_PG-1:0] chg_hr_hit;  // a HEADROOM charge of the PG
-  // Release operands of each port, masked by its valid and PG match
-  cnt_t [NUM_PG-1:0][ADM_NUM_REL-1:0] p_rel_n;
-  cnt_t [NUM_PG-1:0][ADM_NUM_QREL-1:0] hr_rel_n;
-  sum_t [NUM_PG-1:0] p_sum;
-  sum_t [NUM_PG-1:0] hr_keep;  // HR - released
-  sum_t [NUM_PG-1:0] hr_keep_inc;  // HR - released + HEADROOM cells charged
-  logic [NUM_PG-1:0][1:0] hr_inc;
-  cnt_t [NUM_PG-1:0] hr_nxt;
+  logic [LANES-1:0] lane_act;  // touches P (and HR) of lane_pg
+  pg_t [LANES-1:0] lane_pg;
+  delta_t [LANES-1:0] lane_p_d;  // +1 per charge, -n per release
+  logic [HR_LANES-1:0] lane_hr_chg;  // HEADROOM charge: HR + 1 after the release take
+  cnt_t [HR_LANES-1:0] lane_ll_n;  // lossless cells released, HEADROOM first
 
   always_comb begin
-    for (int g = 0; g < NUM_PG; g++) begin
-      hr_inc[g] = '0;
-      for (int p = 0; p < NUM_PIPES; p++) begin
-        chg_hit[p][g] = i_chg[p].valid && (i_chg[p].pg == pg_t'(g));
-        chg_hr_hit[p][g] = chg_hit[p][g] && i_chg[p].lossless && i_chg[p].headroom;
-        hr_inc[g] = hr_inc[g] + 2'(chg_hr_hit[p][g]);
-      end
-      for (int r = 0; r < ADM_NUM_REL; r++) begin
-        p_rel_n[g][r] = i_rel[r].n & {CNT_W{i_rel[r].p_valid && (i_rel[r].pg == pg_t'(g))}};
-      end
-      for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        hr_rel_n[g][r] = i_rel[r].n & {CNT_W{i_rel[r].hr_valid && (i_rel[r].pg == pg_t'(g))}};
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      lane_act[p] = i_chg[p].valid;
+      lane_pg[p] = i_chg[p].pg;
+      lane_p_d[p] = delta_t'(1);
+      lane_hr_chg[p] = i_chg[p].lossless && i_chg[p].headroom;
+      lane_ll_n[p] = '0;
+    end
+    for (int r = 0; r < ADM_NUM_REL; r++) begin
+      lane_act[NUM_PIPES+r] = i_rel[r].p_valid;
+      lane_pg[NUM_PIPES+r] = i_rel[r].pg;
+      lane_p_d[NUM_PIPES+r] = -delta_t'({1'b0, i_rel[r].n});
+      if (r < ADM_NUM_QREL) begin
+        lane_hr_chg[NUM_PIPES+r] = 1'b0;
+        lane_ll_n[NUM_PIPES+r] = i_rel[r].n & {CNT_W{i_rel[r].hr_valid}};
       end
     end
   end
 
-  // Unconditional sums of the masked operands: one multi-operand add each (carry-save
-  // tree, one carry-propagate adder). HR - released is summed twice, with and without
-  // the charges, so the clamp's sign and the charge add run side by side.
+  logic [LANES-1:0] leader;
+  logic [LANES-1:0][LANES-1:0] member;
+
+  stf_adm_grp #(
+      .LANES(LANES),
+      .IDX_W(PG_W)
+  ) u_grp (
+      .i_active(lane_act),
+      .i_idx   (lane_pg),
+      .o_leader(leader),
+      .o_member(member)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Per lane: read P and HR of its PG, add the group's deltas. A release takes HEADROOM
+  // as it stood at the start of the cycle: HR' = max(0, HR - released) + HEADROOM
+  // charges. HR - released is summed with and without the charge, so the clamp's sign
+  // and the charge add run side by side.
+  // ---------------------------------------------------------------------------
+  cnt_t [LANES-1:0] lane_p_rd;
+  cnt_t [HR_LANES-1:0] lane_hr_rd;
+  delta_t [LANES-1:0] lane_p_sum;
+  delta_t [HR_LANES-1:0] lane_hr_keep;  // HR - released
+  delta_t [HR_LANES-1:0] lane_hr_keep_inc;  // HR - released + HEADROOM charge
+  delta_t [HR_LANES-1:0] lane_ll_rel;  // the group's lossless cells
+  logic [HR_LANES-1:0] lane_hr_inc;
+  cnt_t [HR_LANES-1:0] lane_hr_new;
+  cnt_t [HR_LANES-1:0] lane_hr_take;  // min(HR, released): cells the group takes from HR
+
   always_comb begin
-    for (int g = 0; g < NUM_PG; g++) begin
-      p_sum[g] = sum_t'(p_r[g]);
-      hr_keep[g] = sum_t'(hr_r[g]);
-      hr_keep_inc[g] = sum_t'(hr_r[g]);
-      for (int p = 0; p < NUM_PIPES; p++) begin
-        p_sum[g] = p_sum[g] + sum_t'(chg_hit[p][g]);
-        hr_keep_inc[g] = hr_keep_inc[g] + sum_t'(chg_hr_hit[p][g]);
+    for (int l = 0; l < LANES; l++) begin
+      lane_p_rd[l]  = p_r[lane_pg[l]];
+      lane_p_sum[l] = delta_t'({1'b0, lane_p_rd[l]});
+      for (int j = l; j < LANES; j++) begin
+        lane_p_sum[l] = lane_p_sum[l] + (lane_p_d[j] & {DW{member[l][j]}});
       end
-      for (int r = 0; r < ADM_NUM_REL; r++) begin
-        p_sum[g] = p_sum[g] - sum_t'(p_rel_n[g][r]);
+    end
+    for (int l = 0; l < HR_LANES; l++) begin
+      lane_hr_rd[l]  = hr_r[lane_pg[l]];
+      lane_ll_rel[l] = '0;
+      lane_hr_inc[l] = 1'b0;
+      for (int j = l; j < HR_LANES; j++) begin
+        lane_ll_rel[l] = lane_ll_rel[l] + delta_t'({1'b0, lane_ll_n[j] & {CNT_W{member[l][j]}}});
+        // charges of the two pipes never share a PG, so a group has one at most
+        lane_hr_inc[l] = lane_hr_inc[l] || (member[l][j] && lane_hr_chg[j]);
       end
-      for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        hr_keep[g] = hr_keep[g] - sum_t'(hr_rel_n[g][r]);
-        hr_keep_inc[g] = hr_keep_inc[g] - sum_t'(hr_rel_n[g][r]);
-      end
-      hr_nxt[g] = (hr_keep[g] < 0) ? cnt_t'(hr_inc[g]) : cnt_t'(hr_keep_inc[g]);
+      lane_hr_keep[l] = delta_t'({1'b0, lane_hr_rd[l]}) - lane_ll_rel[l];
+      lane_hr_keep_inc[l] = lane_hr_keep[l] + delta_t'(lane_hr_inc[l]);
+      lane_hr_new[l] = (lane_hr_keep[l] < 0) ? cnt_t'(lane_hr_inc[l]) : cnt_t'(lane_hr_keep_inc[l]);
+      lane_hr_take[l] = (lane_hr_keep[l] < 0) ? lane_hr_rd[l] : cnt_t'(lane_ll_rel[l]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // HEADROOM-first split for the totals, over two cycles.
-  // Cycle A: per release port, the cells all ports release from its PG and the
-  // share min(HR, released); only the first port of a PG carries the PG's share.
-  // Cycle B: LL_USED and HR_USED of the cycle.
+  // Write-back: each PG takes the result of the group leader of its index (at most one)
   // ---------------------------------------------------------------------------
-  logic [ADM_NUM_QREL-1:0] split_first;
-  cnt_t [ADM_NUM_QREL-1:0] split_hr;
-  // Operands of port k's split, masked: cells port j releases from port k's PG
-  cnt_t [ADM_NUM_QREL-1:0][ADM_NUM_QREL-1:0] split_n;
-  cnt_t [ADM_NUM_QREL-1:0] ll_n;  // lossless cells of each port
-  logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel;
-  tot_t [ADM_NUM_QREL-1:0] split_left;  // HR - released; negative when HR is short
-  tot_t [ADM_NUM_QREL-1:0] split_take;  // cells the port's PG gives from HEADROOM
+  logic [NUM_PG-1:0][LANES-1:0] p_sel;
+  logic [NUM_PG-1:0] p_we;
+  logic [NUM_PG-1:0] hr_we;
+  cnt_t [NUM_PG-1:0] p_wdata;
+  cnt_t [NUM_PG-1:0] hr_wdata;
+
+  always_comb begin
+    for (int g = 0; g < NUM_PG; g++) begin
+      p_wdata[g]  = '0;
+      hr_wdata[g] = '0;
+      for (int l = 0; l < LANES; l++) begin
+        p_sel[g][l] = leader[l] && (lane_pg[l] == pg_t'(g));
+        p_wdata[g]  = p_wdata[g] | (cnt_t'(lane_p_sum[l]) & {CNT_W{p_sel[g][l]}});
+      end
+      for (int l = 0; l < HR_LANES; l++) begin
+        hr_wdata[g] = hr_wdata[g] | (lane_hr_new[l] & {CNT_W{p_sel[g][l]}});
+      end
+      p_we[g]  = p_sel[g] != '0;
+      hr_we[g] = p_sel[g][HR_LANES-1:0] != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HEADROOM-first split for the totals: each leader's take is registered, and
+  // LL_USED and HR_USED add the cycle's releases the next cycle.
+  // ---------------------------------------------------------------------------
+  cnt_t [HR_LANES-1:0] split_take;  // cells the lane's group gives from HEADROOM
   logic [CNT_W+2:0] ll_rel;  // all lossless cells released this cycle
   logic [NUM_PIPES-1:0] chg_hr;
   logic [NUM_PIPES-1:0] chg_ll;
 
   always_comb begin
-    logic same_pg;
-    for (int k = 0; k < ADM_NUM_QREL; k++) begin
-      split_first[k] = i_rel[k].hr_valid;
-      split_hr[k] = hr_r[i_rel[k].pg];
-      ll_n[k] = i_rel[k].n & {CNT_W{i_rel[k].hr_valid}};
-      for (int j = 0; j < ADM_NUM_QREL; j++) begin
-        same_pg = i_rel[j].hr_valid && (i_rel[j].pg == i_rel[k].pg);
-        split_n[k][j] = i_rel[j].n & {CNT_W{same_pg}};
-        if (j < k && same_pg) split_first[k] = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
     ll_rel = '0;
-    for (int k = 0; k < ADM_NUM_QREL; k++) begin
-      split_rel[k]  = '0;
-      split_left[k] = TOT_W'(split_hr[k]);
-      for (int j = 0; j < ADM_NUM_QREL; j++) begin
-        split_rel[k]  = split_rel[k] + (CNT_W + 3)'(split_n[k][j]);
-        split_left[k] = split_left[k] - TOT_W'(split_n[k][j]);
-      end
-      split_take[k] = '0;
-      if (split_first[k]) begin
-        split_take[k] = (split_left[k] < 0) ? TOT_W'(split_hr[k]) : TOT_W'(split_rel[k]);
-      end
-      ll_rel = ll_rel + (CNT_W + 3)'(ll_n[k]);
+    for (int l = 0; l < HR_LANES; l++) begin
+      split_take[l] = lane_hr_take[l] & {CNT_W{leader[l]}};
+      ll_rel = ll_rel + (CNT_W + 3)'(lane_ll_n[l]);
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
       chg_hr[p] = i_chg[p].valid && i_chg[p].lossless && i_chg[p].headroom;
@@ -145,7 +169,7 @@ module stf_adm_pg
     end
   end
 
-  tot_t [ADM_NUM_QREL-1:0] split_take_r;
+  cnt_t [HR_LANES-1:0] split_take_r;
   logic [CNT_W+2:0] ll_rel_r;
   logic [NUM_PIPES-1:0] chg_hr_r;
   logic [NUM_PIPES-1:0] chg_ll_r;
@@ -156,8 +180,8 @@ module stf_adm_pg
 
   always_comb begin
     hr_taken = '0;
-    for (int k = 0; k < ADM_NUM_QREL; k++) begin
-      hr_taken = hr_taken + split_take_r[k];
+    for (int l = 0; l < HR_LANES; l++) begin
+      hr_taken = hr_taken + TOT_W'(split_take_r[l]);
     end
     ll_used_now = TOT_W'(ll_used_r) - TOT_W'(ll_rel_r) + hr_taken;
     hr_used_now = TOT_W'(hr_used_r) - hr_taken;
@@ -215,8 +239,10 @@ module stf_adm_pg
       chg_ll_r <= '0;
       sop_pg_r <= '0;
     end else begin
-      for (int g = 0; g < NUM_PG; g++) p_r[g] <= cnt_t'(p_sum[g]);
-      hr_r <= hr_nxt;
+      for (int g = 0; g < NUM_PG; g++) begin
+        if (p_we[g]) p_r[g] <= p_wdata[g];
+        if (hr_we[g]) hr_r[g] <= hr_wdata[g];
+      end
       xoff_r <= xoff_nxt;
       ll_used_r <= cnt_t'(ll_used_now);
       hr_used_r <= cnt_t'(hr_used_now);
@@ -238,82 +264,69 @@ module stf_adm_pg
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam sum_t CNT_MAX = sum_t'((1 << CNT_W) - 1);
+  localparam int REF_W = CNT_W + 5;  // wide enough for any cycle's events
+  localparam int CNT_MAX = (1 << CNT_W) - 1;
 
-  // Plain forms of the masked sums: conditional adds, release by release
-  sum_t [NUM_PG-1:0] p_sum_ref;
-  sum_t [NUM_PG-1:0] hr_rel;  // lossless cells released from the PG
-  cnt_t [NUM_PG-1:0] hr_nxt_ref;
-  logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel_ref;
-  tot_t [ADM_NUM_QREL-1:0] split_take_ref;
-  logic [CNT_W+2:0] ll_rel_ref;
+  typedef logic signed [REF_W-1:0] ref_t;
+
+  // Plain per-PG forms, event by event at full width, against the values written
+  ref_t [NUM_PG-1:0] p_ref;
+  ref_t [NUM_PG-1:0] hr_rel_ref;  // lossless cells released from the PG
+  ref_t [NUM_PG-1:0] hr_ref;
+  cnt_t [NUM_PG-1:0] p_next;
+  cnt_t [NUM_PG-1:0] hr_next;
+  ref_t take_ref;  // sum over PGs of min(HR, released)
+  ref_t take_sum;
+  logic [NUM_PG-1:0] p_bad;
+  logic [NUM_PG-1:0] hr_bad;
+  logic [NUM_PG-1:0] range_bad;
+  logic [NUM_PG-1:0] writers_bad;
   always_comb begin
-    sum_t hr_keep_ref;
-    logic [1:0] hr_inc_ref;
+    ref_t hr_keep_ref;
+    int hr_inc_ref;
+    take_ref = '0;
     for (int g = 0; g < NUM_PG; g++) begin
-      p_sum_ref[g] = sum_t'(p_r[g]);
-      hr_rel[g] = '0;
-      hr_inc_ref = '0;
+      p_ref[g] = ref_t'(p_r[g]);
+      hr_rel_ref[g] = '0;
+      hr_inc_ref = 0;
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (i_chg[p].valid && i_chg[p].pg == pg_t'(g)) begin
-          p_sum_ref[g] = p_sum_ref[g] + sum_t'(1);
-          if (i_chg[p].lossless && i_chg[p].headroom) hr_inc_ref = hr_inc_ref + 2'd1;
+          p_ref[g] = p_ref[g] + ref_t'(1);
+          if (i_chg[p].lossless && i_chg[p].headroom) hr_inc_ref++;
         end
       end
       for (int r = 0; r < ADM_NUM_REL; r++) begin
-        if (i_rel[r].p_valid && i_rel[r].pg == pg_t'(g)) begin
-          p_sum_ref[g] = p_sum_ref[g] - sum_t'(i_rel[r].n);
+        if (i_rel[r].p_valid && i_rel[r].pg == pg_t'(g)) p_ref[g] = p_ref[g] - ref_t'(i_rel[r].n);
+        if (r < ADM_NUM_QREL && i_rel[r].hr_valid && i_rel[r].pg == pg_t'(g)) begin
+          hr_rel_ref[g] = hr_rel_ref[g] + ref_t'(i_rel[r].n);
         end
       end
-      for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        if (i_rel[r].hr_valid && i_rel[r].pg == pg_t'(g)) begin
-          hr_rel[g] = hr_rel[g] + sum_t'(i_rel[r].n);
-        end
-      end
-      hr_keep_ref = sum_t'(hr_r[g]) - hr_rel[g];
-      hr_nxt_ref[g] = (hr_keep_ref < 0) ? cnt_t'(hr_inc_ref) :
-                                          cnt_t'(hr_keep_ref) + cnt_t'(hr_inc_ref);
+      hr_keep_ref = ref_t'(hr_r[g]) - hr_rel_ref[g];
+      hr_ref[g] = ((hr_keep_ref < 0) ? ref_t'(0) : hr_keep_ref) + ref_t'(hr_inc_ref);
+      take_ref = take_ref + ((hr_keep_ref < 0) ? ref_t'(hr_r[g]) : hr_rel_ref[g]);
+      p_next[g] = p_we[g] ? p_wdata[g] : p_r[g];
+      hr_next[g] = hr_we[g] ? hr_wdata[g] : hr_r[g];
+      p_bad[g] = ref_t'(p_next[g]) != p_ref[g];
+      hr_bad[g] = ref_t'(hr_next[g]) != hr_ref[g];
+      // cells taken from HEADROOM and LOSSLESS never exceed the PG's cells
+      range_bad[g] = (p_ref[g] < 0) || (p_ref[g] > ref_t'(CNT_MAX)) ||
+          (hr_rel_ref[g] > ref_t'(p_r[g])) || (hr_r[g] > p_r[g]);
+      writers_bad[g] = !$onehot0(p_sel[g]);
     end
-    ll_rel_ref = '0;
-    for (int k = 0; k < ADM_NUM_QREL; k++) begin
-      split_rel_ref[k] = '0;
-      for (int j = 0; j < ADM_NUM_QREL; j++) begin
-        if (i_rel[j].hr_valid && i_rel[j].pg == i_rel[k].pg) begin
-          split_rel_ref[k] = split_rel_ref[k] + (CNT_W + 3)'(i_rel[j].n);
-        end
-      end
-      split_take_ref[k] = '0;
-      if (split_first[k]) begin
-        split_take_ref[k] = (TOT_W'(split_hr[k]) < TOT_W'(split_rel_ref[k])) ?
-                            TOT_W'(split_hr[k]) : TOT_W'(split_rel_ref[k]);
-      end
-      if (i_rel[k].hr_valid) ll_rel_ref = ll_rel_ref + (CNT_W + 3)'(i_rel[k].n);
-    end
+    take_sum = '0;
+    for (int l = 0; l < HR_LANES; l++) take_sum = take_sum + ref_t'(split_take[l]);
   end
 
   a_p_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_sum == p_sum_ref);
-  a_hr_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hr_nxt == hr_nxt_ref);
-  a_split_take_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) split_take == split_take_ref);
-  a_ll_rel_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ll_rel == ll_rel_ref);
-
-  logic [NUM_PG-1:0] p_bad;
-  logic [NUM_PG-1:0] hr_bad;
-  always_comb begin
-    for (int g = 0; g < NUM_PG; g++) begin
-      p_bad[g]  = (p_sum[g] < 0) || (p_sum[g] > CNT_MAX);
-      // cells taken from HEADROOM and LOSSLESS never exceed the PG's cells
-      hr_bad[g] = (hr_rel[g] > sum_t'(p_r[g])) || (hr_r[g] > p_r[g]);
-    end
-  end
-
-  a_p_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_bad == '0);
-  a_hr_range :
+  a_hr_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hr_bad == '0);
+  a_split_take_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_sum == take_ref);
+  a_p_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) range_bad == '0);
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) writers_bad == '0);
   a_ll_used_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ll_used_now >= 0 && ll_used_now <= TOT_W'(CNT_MAX));
@@ -339,6 +352,15 @@ module stf_adm_pg
   a_same_pg_pipes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_chg[0].valid && i_chg[1].valid && i_chg[0].pg == i_chg[1].pg));
+  // the stf_mcr ports release no lossless cells (they have no HR lane)
+  for (genvar r = ADM_NUM_QREL; r < ADM_NUM_REL; r++) begin : g_assert_mcr
+    a_no_hr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rel[r].hr_valid);
+  end
+  for (genvar r = 0; r < ADM_NUM_QREL; r++) begin : g_assert_rel
+    a_hr_in_p :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel[r].hr_valid |-> i_rel[r].p_valid);
+  end
 `endif
 
 endmodule
