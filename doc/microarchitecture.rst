@@ -120,27 +120,35 @@ stf_adm timing
   ``mc_rel_r``      ``+ ncells``    a multicast packet
   ================  ==============  ================================================
 
-  The per-queue counters of ``stf_adm_q`` (U, Umin, multicast U) and LEAKED sum their
-  release, copy and leak operands the same way, masked by the queue match and the valid.
-  So do the per-PG sums of ``stf_adm_pg``, each operand a port's ``n`` ANDed with its
-  valid and PG match:
+  LEAKED sums its leak operands the same way.
+* Counter tables. U, Umin, multicast U, P and HR are flops (``o_qdepth``, ``o_pg_p``,
+  ``o_pg_hr`` and XOFF read every entry each cycle), updated by lanes, one per release
+  port, not by a sum per entry. Each table is split in two banks by pipe: a PG by its
+  ingress port, a queue by its egress port. A charge (+1 cell) is a per-entry increment;
+  the two pipes' charges never share a PG, and both to one queue add 2.
 
-  ==================  ==========================================================
-  sum                 operands
-  ==================  ==========================================================
-  P (``p_r``)         P, ``+ 1`` per pipe charging the PG, ``- n`` per release
-                      port (``p_valid``)
-  HR (``hr_r``)       HR ``- n`` per lossless port (``hr_valid``), and beside it
-                      the same sum ``+ 1`` per HEADROOM charge; the first one's
-                      sign picks the clamp (HEADROOM charges only) or the second
-  ``split_take_r``    per lossless port k (the HEADROOM split): ``n`` of each
-                      lossless port of k's PG, and HR of that PG minus the same;
-                      its sign picks min(HR, released)
-  ``ll_rel_r``        ``n`` of each lossless port
-  ==================  ==========================================================
+  ===========  =====================  ====================================================
+  table        per bank               lanes, first to last
+  ===========  =====================  ====================================================
+  P            PGs of the pipe        its stf_ing, stf_rd 0/1, stf_qm, stf_mcr 0-2 (−n)
+  HR           PGs of the pipe        its stf_ing, stf_rd 0/1, stf_qm (lossless −n, HEADROOM
+                                      first)
+  U, Umin      unicast queues         stf_ing 0/1, its stf_rd, stf_qm (−n; Umin −cnt_a)
+  multicast U  multicast queues       copies 0/1 (+ncells), its stf_rd, stf_qm (−n)
+  ===========  =====================  ====================================================
 
-  Each carries an assertion against the plain form (conditional adds, port by port):
-  ``a_p_sum``, ``a_hr_sum``, ``a_split_take_sum``, ``a_ll_rel_sum``.
+  A lane reads its entry (a mux of the bank) with the entry's increment. Lanes that hit
+  one entry in a cycle form a group (``stf_adm_grp``): its first lane adds the cells of
+  all of them, one adder at CNT_W + 1 bits (UMC_W + 1 for multicast), and only it writes.
+  Each entry takes its group leader's result, else its own increment, else holds
+  (``stf_adm_tab``, ``stf_adm_hr``). HR of a group: max(0, HR − its lossless cells) + its
+  HEADROOM charge, and the group's take min(HR, cells) is registered into LL_USED and
+  HR_USED (``split_take_r``). Every lane but stf_qm's carries one frame or packet, so its
+  cells are summed at ``CCNT_W`` bits (``a_narrow``). One-cycle read-modify-write of flops:
+  nothing is forwarded and no update is in flight at a cut or reset.
+  Checked against the plain per-entry forms: ``a_p_sum``, ``a_hr_sum``,
+  ``a_split_take_sum`` (stf_adm_pg), ``a_counter_sums`` (stf_adm_q), ``a_one_writer`` (each
+  table).
 * QMIN: the accounting uses a shadow copy, max(QMIN, Umin), updated one queue a cycle. A
   lowered QMIN applies at once to the MIN bucket and the SOP test; a raised one applies,
   and MIN_RSV (the sum of the shadows) follows either change, 3 cycles after ``cfg_t``

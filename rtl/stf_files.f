@@ -14,6 +14,8 @@ rtl/units/stf_buf.sv
 rtl/units/stf_lnk_mem.sv
 rtl/units/stf_lnk.sv
 rtl/units/stf_adm_grp.sv
+rtl/units/stf_adm_tab.sv
+rtl/units/stf_adm_hr.sv
 rtl/units/stf_adm_pg.sv
 rtl/units/stf_adm_q.sv
 rtl/units/stf_adm.sv

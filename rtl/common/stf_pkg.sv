@@ -752,6 +752,7 @@ package stf_pkg;
   localparam int ADM_NUM_REL = 5 + MC_REL_LANES;  // release ports: ing 0/1, rd 0/1, qm, mcr
   localparam int ADM_NUM_LEAK = 5;  // leak reports: qm, rd 0/1, mcr, fcm
   localparam int ADM_NUM_QREL = 5;  // the first five can release queue and lossless cells
+  localparam int ADM_REL_QM = 2 * NUM_PIPES;  // the stf_qm port (cuts), after ing 0/1 and rd 0/1
   localparam int NUM_PG = NUM_PORTS * NUM_TC;
   localparam int PG_W = PORT_W + TC_W;
   localparam int ADM_MCQ_W = $clog2(NUM_MC_QUEUES);

@@ -83,7 +83,7 @@ module stf_adm
   cnt_t hr_used;
 
   // ---------------------------------------------------------------------------
-  // Releases: ports 0/1 stf_ing, 2/3 stf_rd, 4 stf_qm, 5/6 stf_mcr
+  // Releases: ports 0/1 stf_ing, 2/3 stf_rd, 4 stf_qm, 5-7 stf_mcr
   // ---------------------------------------------------------------------------
   logic [ADM_NUM_REL-1:0] rel_valid;
   release_t [ADM_NUM_REL-1:0] rel;

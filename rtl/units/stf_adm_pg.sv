@@ -25,143 +25,120 @@ module stf_adm_pg
     output cnt_t                                     o_hr_used
 );
 
-  // Update lanes: charges of pipes 0/1, then the release ports. The first HR_LANES can
-  // touch HR; the rest (stf_mcr) P only, and come last so that a group holding an
-  // HR lane is led by one.
-  localparam int LANES = NUM_PIPES + ADM_NUM_REL;
-  localparam int HR_LANES = NUM_PIPES + ADM_NUM_QREL;
-  localparam int DW = CNT_W + 1;  // lane sums: counter plus the group's delta
+  // Each pipe's PGs (its ingress ports: the PG's top bit) form a bank. Lanes of a bank:
+  // the release port of its own stf_ing, then those of stf_rd 0/1, stf_qm and stf_mcr.
+  // The first BANK_HR_LANES release lossless cells too (HR); stf_mcr's touch P only. A
+  // charge is a per-entry increment: the two pipes' charges never share a PG.
+  localparam int PGS_PER_BANK = NUM_PG / NUM_PIPES;
+  localparam int PGB_W = PG_W - PIPE_W;
+  localparam int BANK_LANES = ADM_NUM_REL - NUM_PIPES + 1;
+  localparam int BANK_HR_LANES = ADM_NUM_QREL - NUM_PIPES + 1;
+  localparam int CUT_LANE = ADM_REL_QM - NUM_PIPES + 1;  // the one lane with more than a frame
   localparam int TOT_W = CNT_W + 4;  // signed total of one cycle's lossless releases
 
-  typedef logic signed [DW-1:0] delta_t;
   typedef logic signed [TOT_W-1:0] tot_t;
+  typedef logic [PGB_W-1:0] bank_idx_t;
 
   cnt_t [NUM_PG-1:0] p_r;
   cnt_t [NUM_PG-1:0] hr_r;
+  cnt_t [NUM_PG-1:0] p_nxt;
+  cnt_t [NUM_PG-1:0] hr_nxt;
   logic [NUM_PG-1:0] xoff_r;
   cnt_t ll_used_r;
   cnt_t hr_used_r;
 
+  // Release port of bank lane l
+  function automatic int lane_port(input int bank, input int l);
+    return (l == 0) ? bank : NUM_PIPES + l - 1;
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Lane events
+  // Per-entry charges and the banks' lanes
   // ---------------------------------------------------------------------------
-  logic [LANES-1:0] lane_act;  // touches P (and HR) of lane_pg
-  pg_t [LANES-1:0] lane_pg;
-  delta_t [LANES-1:0] lane_p_d;  // +1 per charge, -n per release
-  logic [HR_LANES-1:0] lane_hr_chg;  // HEADROOM charge: HR + 1 after the release take
-  cnt_t [HR_LANES-1:0] lane_ll_n;  // lossless cells released, HEADROOM first
+  logic [NUM_PG-1:0] p_inc;
+  logic [NUM_PG-1:0] hr_inc;  // a HEADROOM charge
+  logic [NUM_PIPES-1:0][BANK_LANES-1:0] lane_p_valid;
+  logic [NUM_PIPES-1:0][BANK_HR_LANES-1:0] lane_hr_valid;
+  bank_idx_t [NUM_PIPES-1:0][BANK_LANES-1:0] lane_idx;
+  cnt_t [NUM_PIPES-1:0][BANK_LANES-1:0] lane_p_n;
+  cnt_t [NUM_PIPES-1:0][BANK_HR_LANES-1:0] lane_n;
+  cnt_t [NUM_PIPES-1:0][BANK_HR_LANES-1:0] lane_take;
 
   always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      lane_act[p] = i_chg[p].valid;
-      lane_pg[p] = i_chg[p].pg;
-      lane_p_d[p] = delta_t'(1);
-      lane_hr_chg[p] = i_chg[p].lossless && i_chg[p].headroom;
-      lane_ll_n[p] = '0;
-    end
-    for (int r = 0; r < ADM_NUM_REL; r++) begin
-      lane_act[NUM_PIPES+r] = i_rel[r].p_valid;
-      lane_pg[NUM_PIPES+r] = i_rel[r].pg;
-      lane_p_d[NUM_PIPES+r] = -delta_t'({1'b0, i_rel[r].n});
-      if (r < ADM_NUM_QREL) begin
-        lane_hr_chg[NUM_PIPES+r] = 1'b0;
-        lane_ll_n[NUM_PIPES+r] = i_rel[r].n & {CNT_W{i_rel[r].hr_valid}};
-      end
-    end
-  end
-
-  logic [LANES-1:0] leader;
-  logic [LANES-1:0][LANES-1:0] member;
-
-  stf_adm_grp #(
-      .LANES(LANES),
-      .IDX_W(PG_W)
-  ) u_grp (
-      .i_active(lane_act),
-      .i_idx   (lane_pg),
-      .o_leader(leader),
-      .o_member(member)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Per lane: read P and HR of its PG, add the group's deltas. A release takes HEADROOM
-  // as it stood at the start of the cycle: HR' = max(0, HR - released) + HEADROOM
-  // charges. HR - released is summed with and without the charge, so the clamp's sign
-  // and the charge add run side by side.
-  // ---------------------------------------------------------------------------
-  cnt_t [LANES-1:0] lane_p_rd;
-  cnt_t [HR_LANES-1:0] lane_hr_rd;
-  delta_t [LANES-1:0] lane_p_sum;
-  delta_t [HR_LANES-1:0] lane_hr_keep;  // HR - released
-  delta_t [HR_LANES-1:0] lane_hr_keep_inc;  // HR - released + HEADROOM charge
-  delta_t [HR_LANES-1:0] lane_ll_rel;  // the group's lossless cells
-  logic [HR_LANES-1:0] lane_hr_inc;
-  cnt_t [HR_LANES-1:0] lane_hr_new;
-  cnt_t [HR_LANES-1:0] lane_hr_take;  // min(HR, released): cells the group takes from HR
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      lane_p_rd[l]  = p_r[lane_pg[l]];
-      lane_p_sum[l] = delta_t'({1'b0, lane_p_rd[l]});
-      for (int j = l; j < LANES; j++) begin
-        lane_p_sum[l] = lane_p_sum[l] + (lane_p_d[j] & {DW{member[l][j]}});
-      end
-    end
-    for (int l = 0; l < HR_LANES; l++) begin
-      lane_hr_rd[l]  = hr_r[lane_pg[l]];
-      lane_ll_rel[l] = '0;
-      lane_hr_inc[l] = 1'b0;
-      for (int j = l; j < HR_LANES; j++) begin
-        lane_ll_rel[l] = lane_ll_rel[l] + delta_t'({1'b0, lane_ll_n[j] & {CNT_W{member[l][j]}}});
-        // charges of the two pipes never share a PG, so a group has one at most
-        lane_hr_inc[l] = lane_hr_inc[l] || (member[l][j] && lane_hr_chg[j]);
-      end
-      lane_hr_keep[l] = delta_t'({1'b0, lane_hr_rd[l]}) - lane_ll_rel[l];
-      lane_hr_keep_inc[l] = lane_hr_keep[l] + delta_t'(lane_hr_inc[l]);
-      lane_hr_new[l] = (lane_hr_keep[l] < 0) ? cnt_t'(lane_hr_inc[l]) : cnt_t'(lane_hr_keep_inc[l]);
-      lane_hr_take[l] = (lane_hr_keep[l] < 0) ? lane_hr_rd[l] : cnt_t'(lane_ll_rel[l]);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Write-back: each PG takes the result of the group leader of its index (at most one)
-  // ---------------------------------------------------------------------------
-  logic [NUM_PG-1:0][LANES-1:0] p_sel;
-  logic [NUM_PG-1:0] p_we;
-  logic [NUM_PG-1:0] hr_we;
-  cnt_t [NUM_PG-1:0] p_wdata;
-  cnt_t [NUM_PG-1:0] hr_wdata;
-
-  always_comb begin
+    int r;
     for (int g = 0; g < NUM_PG; g++) begin
-      p_wdata[g]  = '0;
-      hr_wdata[g] = '0;
-      for (int l = 0; l < LANES; l++) begin
-        p_sel[g][l] = leader[l] && (lane_pg[l] == pg_t'(g));
-        p_wdata[g]  = p_wdata[g] | (cnt_t'(lane_p_sum[l]) & {CNT_W{p_sel[g][l]}});
+      p_inc[g]  = 1'b0;
+      hr_inc[g] = 1'b0;
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (i_chg[p].valid && i_chg[p].pg == pg_t'(g)) begin
+          p_inc[g]  = 1'b1;
+          hr_inc[g] = i_chg[p].lossless && i_chg[p].headroom;
+        end
       end
-      for (int l = 0; l < HR_LANES; l++) begin
-        hr_wdata[g] = hr_wdata[g] | (lane_hr_new[l] & {CNT_W{p_sel[g][l]}});
+    end
+    for (int b = 0; b < NUM_PIPES; b++) begin
+      for (int l = 0; l < BANK_LANES; l++) begin
+        r = lane_port(b, l);
+        lane_p_valid[b][l] = i_rel[r].p_valid && (i_rel[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(b));
+        lane_idx[b][l] = bank_idx_t'(i_rel[r].pg);
+        lane_p_n[b][l] = i_rel[r].n;
+        if (l < BANK_HR_LANES) begin
+          lane_hr_valid[b][l] = i_rel[r].hr_valid && (i_rel[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(b));
+          lane_n[b][l] = i_rel[r].n;
+        end
       end
-      p_we[g]  = p_sel[g] != '0;
-      hr_we[g] = p_sel[g][HR_LANES-1:0] != '0;
     end
   end
 
+  for (genvar b = 0; b < NUM_PIPES; b++) begin : g_bank
+    stf_adm_tab #(
+        .ENTRIES(PGS_PER_BANK),
+        .IDX_W  (PGB_W),
+        .W      (CNT_W),
+        .LANES  (BANK_LANES),
+        .INC_W  (1),
+        .NARROW_LANES(~(BANK_LANES'(1) << CUT_LANE))
+    ) u_p (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (p_inc[b*PGS_PER_BANK+:PGS_PER_BANK]),
+        .i_lane_valid(lane_p_valid[b]),
+        .i_lane_idx  (lane_idx[b]),
+        .i_lane_n    (lane_p_n[b]),
+        .o_cnt       (p_r[b*PGS_PER_BANK+:PGS_PER_BANK]),
+        .o_cnt_nxt   (p_nxt[b*PGS_PER_BANK+:PGS_PER_BANK])
+    );
+
+    stf_adm_hr #(
+        .ENTRIES(PGS_PER_BANK),
+        .IDX_W  (PGB_W),
+        .LANES  (BANK_HR_LANES),
+        .NARROW_LANES(~(BANK_HR_LANES'(1) << CUT_LANE))
+    ) u_hr (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (hr_inc[b*PGS_PER_BANK+:PGS_PER_BANK]),
+        .i_lane_valid(lane_hr_valid[b]),
+        .i_lane_idx  (lane_idx[b][BANK_HR_LANES-1:0]),
+        .i_lane_n    (lane_n[b]),
+        .o_hr        (hr_r[b*PGS_PER_BANK+:PGS_PER_BANK]),
+        .o_take      (lane_take[b]),
+        .o_hr_nxt    (hr_nxt[b*PGS_PER_BANK+:PGS_PER_BANK])
+    );
+  end
+
   // ---------------------------------------------------------------------------
-  // HEADROOM-first split for the totals: each leader's take is registered, and
+  // HEADROOM-first split for the totals: each group's take is registered, and
   // LL_USED and HR_USED add the cycle's releases the next cycle.
   // ---------------------------------------------------------------------------
-  cnt_t [HR_LANES-1:0] split_take;  // cells the lane's group gives from HEADROOM
   logic [CNT_W+2:0] ll_rel;  // all lossless cells released this cycle
   logic [NUM_PIPES-1:0] chg_hr;
   logic [NUM_PIPES-1:0] chg_ll;
 
   always_comb begin
     ll_rel = '0;
-    for (int l = 0; l < HR_LANES; l++) begin
-      split_take[l] = lane_hr_take[l] & {CNT_W{leader[l]}};
-      ll_rel = ll_rel + (CNT_W + 3)'(lane_ll_n[l]);
+    for (int r = 0; r < ADM_NUM_QREL; r++) begin
+      ll_rel = ll_rel + (CNT_W + 3)'(i_rel[r].n & {CNT_W{i_rel[r].hr_valid}});
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
       chg_hr[p] = i_chg[p].valid && i_chg[p].lossless && i_chg[p].headroom;
@@ -169,7 +146,7 @@ module stf_adm_pg
     end
   end
 
-  cnt_t [HR_LANES-1:0] split_take_r;
+  cnt_t [NUM_PIPES-1:0][BANK_HR_LANES-1:0] split_take_r;
   logic [CNT_W+2:0] ll_rel_r;
   logic [NUM_PIPES-1:0] chg_hr_r;
   logic [NUM_PIPES-1:0] chg_ll_r;
@@ -180,8 +157,8 @@ module stf_adm_pg
 
   always_comb begin
     hr_taken = '0;
-    for (int l = 0; l < HR_LANES; l++) begin
-      hr_taken = hr_taken + TOT_W'(split_take_r[l]);
+    for (int b = 0; b < NUM_PIPES; b++) begin
+      for (int l = 0; l < BANK_HR_LANES; l++) hr_taken = hr_taken + TOT_W'(split_take_r[b][l]);
     end
     ll_used_now = TOT_W'(ll_used_r) - TOT_W'(ll_rel_r) + hr_taken;
     hr_used_now = TOT_W'(hr_used_r) - hr_taken;
@@ -198,15 +175,18 @@ module stf_adm_pg
   logic [NUM_PG-1:0] xoff_nxt;
 
   always_comb begin
-    logic [CNT_W:0] ll_lp;  // LL_POOL - LL_USED of the PG
+    // P - HR - XOFF_TH: the PG's LOSSLESS cells over the threshold (HR <= P); one
+    // three-operand add whose sign is all that is used
+    logic signed [CNT_W+1:0] ll_over;
     logic xoff_set;
     logic xoff_clr;
     tc_t tc;
     ll_low = (ll_used_now + TOT_W'(i_ll_floor)) > TOT_W'(i_ll_pool);
     for (int g = 0; g < NUM_PG; g++) begin
       tc = tc_t'(g % NUM_TC);
-      ll_lp = {1'b0, p_r[g]} - {1'b0, hr_r[g]};
-      xoff_set = (ll_lp >= {1'b0, i_xoff_th[tc]}) || ll_low;
+      ll_over = $signed({2'b00, p_r[g]}) - $signed({2'b00, hr_r[g]}) -
+          $signed({2'b00, i_xoff_th[tc]});
+      xoff_set = (ll_over >= 0) || ll_low;
       xoff_clr = (hr_r[g] == '0) && (p_r[g] <= i_xon_th[tc]) && !ll_low;
       xoff_nxt[g] = i_lossless_tc[tc] && (xoff_set || (xoff_r[g] && !xoff_clr));
     end
@@ -228,8 +208,6 @@ module stf_adm_pg
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p_r <= '0;
-      hr_r <= '0;
       xoff_r <= '0;
       ll_used_r <= '0;
       hr_used_r <= '0;
@@ -239,14 +217,10 @@ module stf_adm_pg
       chg_ll_r <= '0;
       sop_pg_r <= '0;
     end else begin
-      for (int g = 0; g < NUM_PG; g++) begin
-        if (p_we[g]) p_r[g] <= p_wdata[g];
-        if (hr_we[g]) hr_r[g] <= hr_wdata[g];
-      end
       xoff_r <= xoff_nxt;
       ll_used_r <= cnt_t'(ll_used_now);
       hr_used_r <= cnt_t'(hr_used_now);
-      split_take_r <= split_take;
+      split_take_r <= lane_take;
       ll_rel_r <= ll_rel;
       chg_hr_r <= chg_hr;
       chg_ll_r <= chg_ll;
@@ -273,14 +247,11 @@ module stf_adm_pg
   ref_t [NUM_PG-1:0] p_ref;
   ref_t [NUM_PG-1:0] hr_rel_ref;  // lossless cells released from the PG
   ref_t [NUM_PG-1:0] hr_ref;
-  cnt_t [NUM_PG-1:0] p_next;
-  cnt_t [NUM_PG-1:0] hr_next;
   ref_t take_ref;  // sum over PGs of min(HR, released)
   ref_t take_sum;
   logic [NUM_PG-1:0] p_bad;
   logic [NUM_PG-1:0] hr_bad;
   logic [NUM_PG-1:0] range_bad;
-  logic [NUM_PG-1:0] writers_bad;
   always_comb begin
     ref_t hr_keep_ref;
     int hr_inc_ref;
@@ -304,17 +275,16 @@ module stf_adm_pg
       hr_keep_ref = ref_t'(hr_r[g]) - hr_rel_ref[g];
       hr_ref[g] = ((hr_keep_ref < 0) ? ref_t'(0) : hr_keep_ref) + ref_t'(hr_inc_ref);
       take_ref = take_ref + ((hr_keep_ref < 0) ? ref_t'(hr_r[g]) : hr_rel_ref[g]);
-      p_next[g] = p_we[g] ? p_wdata[g] : p_r[g];
-      hr_next[g] = hr_we[g] ? hr_wdata[g] : hr_r[g];
-      p_bad[g] = ref_t'(p_next[g]) != p_ref[g];
-      hr_bad[g] = ref_t'(hr_next[g]) != hr_ref[g];
+      p_bad[g] = ref_t'(p_nxt[g]) != p_ref[g];
+      hr_bad[g] = ref_t'(hr_nxt[g]) != hr_ref[g];
       // cells taken from HEADROOM and LOSSLESS never exceed the PG's cells
       range_bad[g] = (p_ref[g] < 0) || (p_ref[g] > ref_t'(CNT_MAX)) ||
           (hr_rel_ref[g] > ref_t'(p_r[g])) || (hr_r[g] > p_r[g]);
-      writers_bad[g] = !$onehot0(p_sel[g]);
     end
     take_sum = '0;
-    for (int l = 0; l < HR_LANES; l++) take_sum = take_sum + ref_t'(split_take[l]);
+    for (int b = 0; b < NUM_PIPES; b++) begin
+      for (int l = 0; l < BANK_HR_LANES; l++) take_sum = take_sum + ref_t'(lane_take[b][l]);
+    end
   end
 
   a_p_sum :
@@ -325,8 +295,6 @@ module stf_adm_pg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_sum == take_ref);
   a_p_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) range_bad == '0);
-  a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) writers_bad == '0);
   a_ll_used_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ll_used_now >= 0 && ll_used_now <= TOT_W'(CNT_MAX));
@@ -356,6 +324,12 @@ module stf_adm_pg
   for (genvar r = ADM_NUM_QREL; r < ADM_NUM_REL; r++) begin : g_assert_mcr
     a_no_hr :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rel[r].hr_valid);
+  end
+  // a pipe's stf_ing releases only its own ports' PGs (no lane in the other bank)
+  for (genvar r = 0; r < NUM_PIPES; r++) begin : g_assert_ing
+    a_own_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel[r].p_valid |-> i_rel[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(r));
   end
   for (genvar r = 0; r < ADM_NUM_QREL; r++) begin : g_assert_rel
     a_hr_in_p :

@@ -24,20 +24,23 @@ module stf_adm_q
     output logic       [        RSV_W-1:0]            o_min_rsv
 );
 
-  // Update lanes. Unicast: charges of pipes 0/1, then the release ports. Multicast: the
-  // two copy adds, then the release ports from MC_REL_FIRST (stf_rd 0/1, stf_qm); the
-  // ports of stf_ing release unicast frames only.
-  localparam int UC_LANES = NUM_PIPES + ADM_NUM_QREL;
-  localparam int MC_REL_FIRST = NUM_PIPES;
-  localparam int MC_LANES = 2 + ADM_NUM_QREL - MC_REL_FIRST;
-  localparam int DW = CNT_W + 1;  // unicast lane sums: counter plus the group's delta
-  localparam int MDW = UMC_W + 1;  // multicast lane sums
+  // Each egress pipe's queues (the queue's top bit) form a bank. Lanes of a bank: the
+  // release ports of stf_ing 0/1 (unicast only), of its own stf_rd, and of stf_qm; for
+  // multicast the two copy adds first. Charges are per-entry increments.
+  localparam int UCQ_PER_BANK = NUM_UC_QUEUES / NUM_PIPES;
+  localparam int MCQ_PER_BANK = NUM_MC_QUEUES / NUM_PIPES;
+  localparam int UCB_W = UCQ_W - PIPE_W;
+  localparam int MCB_W = ADM_MCQ_W - PIPE_W;
+  localparam int UC_LANES = NUM_PIPES + 2;  // ing 0/1, rd of the bank, qm
+  localparam int MC_LANES = 2 + 2;  // copies 0/1, rd of the bank, qm
+  localparam int UC_CUT_LANE = UC_LANES - 1;
+  localparam int MC_CUT_LANE = MC_LANES - 1;
   localparam int RSV_RESET = def_min_rsv();
 
-  typedef logic signed [DW-1:0] delta_t;
-  typedef logic signed [MDW-1:0] mdelta_t;
   typedef logic [UCQ_W-1:0] ucq_t;
   typedef logic [ADM_MCQ_W-1:0] mc_idx_t;
+  typedef logic [UCB_W-1:0] ucb_idx_t;
+  typedef logic [MCB_W-1:0] mcb_idx_t;
 
   cnt_t [NUM_UC_QUEUES-1:0] u_uc_r;
   logic [NUM_MC_QUEUES-1:0][UMC_W-1:0] u_mc_r;
@@ -47,22 +50,29 @@ module stf_adm_q
 
   // ---------------------------------------------------------------------------
   // MIN choice. MIN needs room under both QMIN and its shadow: exact to QMIN at once
-  // when it is lowered, and the shadow never falls below Umin when raised. The two
-  // compares stay per queue; each charge reads its queue's bits. Pipe 1 sees pipe 0's
-  // MIN cell when both charge the same queue.
+  // when it is lowered, and the shadow never falls below Umin when raised. The compares
+  // stay per queue; each charge reads its queue's bits. Pipe 1 sees pipe 0's MIN cell
+  // when both charge the same queue.
   // ---------------------------------------------------------------------------
   logic [NUM_UC_QUEUES-1:0] min_open2;  // room for two MIN cells
-  cnt_t [NUM_UC_QUEUES-1:0] shadow_gap;
+  logic [NUM_UC_QUEUES-1:0] at_shadow;  // Umin == shadow: no MIN room
+  logic [NUM_UC_QUEUES-1:0] below_qmin;  // Umin < QMIN
+  logic [NUM_UC_QUEUES-1:0] shadow_is_qmin;
   ucq_t [NUM_PIPES-1:0] chg_q;
   logic [NUM_PIPES-1:0] min_take;
   logic chg_same_q;
 
+  // MIN room is min(shadow, QMIN) - Umin with Umin <= shadow, so equalities and one
+  // compare per queue give room >= 1 and room >= 2
   always_comb begin
+    cnt_t umin_next;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      shadow_gap[q] = qmin_shadow_r[q] - umin_r[q];  // >= 0: Umin never passes the shadow
-      o_min_open[q] = (shadow_gap[q] != '0) && (umin_r[q] < i_qmin[q]);
-      min_open2[q] = (shadow_gap[q][CNT_W-1:1] != '0)
-                     && ({1'b0, umin_r[q]} + 1'b1 < {1'b0, i_qmin[q]});
+      umin_next = umin_r[q] + 1'b1;
+      at_shadow[q] = umin_r[q] == qmin_shadow_r[q];
+      below_qmin[q] = umin_r[q] < i_qmin[q];
+      shadow_is_qmin[q] = qmin_shadow_r[q] == i_qmin[q];
+      o_min_open[q] = !at_shadow[q] && below_qmin[q];
+      min_open2[q] = o_min_open[q] && (umin_next != qmin_shadow_r[q]) && (umin_next != i_qmin[q]);
     end
     for (int p = 0; p < NUM_PIPES; p++) chg_q[p] = ucq_t'(i_chg[p].queue);
     chg_same_q = i_chg[0].valid && i_chg[1].valid && (chg_q[0] == chg_q[1]);
@@ -73,124 +83,129 @@ module stf_adm_q
   end
 
   // ---------------------------------------------------------------------------
-  // Unicast lanes: read U and Umin of the lane's queue, add the group's deltas
+  // Banks: per-entry charge counts and the release lanes
   // ---------------------------------------------------------------------------
-  logic [UC_LANES-1:0] uc_act;
-  ucq_t [UC_LANES-1:0] uc_idx;
-  delta_t [UC_LANES-1:0] uc_u_d;  // +1 per charge, -n per release
-  delta_t [UC_LANES-1:0] uc_umin_d;  // +1 per MIN charge, -a per lossy release
-  logic [UC_LANES-1:0] uc_leader;
-  logic [UC_LANES-1:0][UC_LANES-1:0] uc_member;
+  logic [NUM_UC_QUEUES-1:0][1:0] u_inc;  // cells charged to the queue, 0 to 2
+  logic [NUM_UC_QUEUES-1:0][1:0] umin_inc;  // of those, MIN cells
+  logic [NUM_MC_QUEUES-1:0][0:0] mc_inc;
+  cnt_t [NUM_UC_QUEUES-1:0] u_nxt;
+  cnt_t [NUM_UC_QUEUES-1:0] umin_nxt;
+  logic [NUM_MC_QUEUES-1:0][UMC_W-1:0] u_mc_nxt;
+  logic [NUM_PIPES-1:0][UC_LANES-1:0] u_lane_valid;
+  logic [NUM_PIPES-1:0][UC_LANES-1:0] umin_lane_valid;
+  ucb_idx_t [NUM_PIPES-1:0][UC_LANES-1:0] uc_lane_idx;
+  cnt_t [NUM_PIPES-1:0][UC_LANES-1:0] u_lane_n;
+  cnt_t [NUM_PIPES-1:0][UC_LANES-1:0] umin_lane_n;
+  logic [NUM_PIPES-1:0][MC_LANES-1:0] mc_lane_valid;
+  mcb_idx_t [NUM_PIPES-1:0][MC_LANES-1:0] mc_lane_idx;
+  logic [NUM_PIPES-1:0][MC_LANES-1:0][UMC_W-1:0] mc_lane_n;
+
+  // Release port of unicast bank lane l: ing 0/1, the bank's rd, qm
+  function automatic int uc_lane_port(input int bank, input int l);
+    if (l < NUM_PIPES) return l;
+    if (l == NUM_PIPES) return NUM_PIPES + bank;
+    return ADM_REL_QM;
+  endfunction
 
   always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      uc_act[p] = i_chg[p].valid;
-      uc_idx[p] = chg_q[p];
-      uc_u_d[p] = delta_t'(1);
-      uc_umin_d[p] = delta_t'(min_take[p]);
-    end
-    for (int r = 0; r < ADM_NUM_QREL; r++) begin
-      uc_act[NUM_PIPES+r] = i_rel[r].u_valid && (int'(i_rel[r].queue) < NUM_UC_QUEUES);
-      uc_idx[NUM_PIPES+r] = ucq_t'(i_rel[r].queue);
-      uc_u_d[NUM_PIPES+r] = -delta_t'({1'b0, i_rel[r].n});
-      uc_umin_d[NUM_PIPES+r] = -delta_t'({1'b0, i_rel[r].a & {CNT_W{i_rel[r].umin_valid}}});
-    end
-  end
-
-  stf_adm_grp #(
-      .LANES(UC_LANES),
-      .IDX_W(UCQ_W)
-  ) u_uc_grp (
-      .i_active(uc_act),
-      .i_idx   (uc_idx),
-      .o_leader(uc_leader),
-      .o_member(uc_member)
-  );
-
-  delta_t [UC_LANES-1:0] uc_u_sum;
-  delta_t [UC_LANES-1:0] uc_umin_sum;
-
-  always_comb begin
-    for (int l = 0; l < UC_LANES; l++) begin
-      uc_u_sum[l] = delta_t'({1'b0, u_uc_r[uc_idx[l]]});
-      uc_umin_sum[l] = delta_t'({1'b0, umin_r[uc_idx[l]]});
-      for (int j = l; j < UC_LANES; j++) begin
-        uc_u_sum[l] = uc_u_sum[l] + (uc_u_d[j] & {DW{uc_member[l][j]}});
-        uc_umin_sum[l] = uc_umin_sum[l] + (uc_umin_d[j] & {DW{uc_member[l][j]}});
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Multicast lanes: U of the lane's queue plus the group's deltas
-  // ---------------------------------------------------------------------------
-  logic [MC_LANES-1:0] mc_act;
-  mc_idx_t [MC_LANES-1:0] mc_idx;
-  mdelta_t [MC_LANES-1:0] mc_d;  // +ncells per copy, -n per release
-  logic [MC_LANES-1:0] mc_leader;
-  logic [MC_LANES-1:0][MC_LANES-1:0] mc_member;
-  mdelta_t [MC_LANES-1:0] mc_sum;
-
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      mc_act[k] = i_cpy_add_valid[k];
-      mc_idx[k] = mc_idx_t'(i_cpy_add[k].queue - queue_t'(NUM_UC_QUEUES));
-      mc_d[k] = mdelta_t'(i_cpy_add[k].ncells);
-    end
-    for (int r = MC_REL_FIRST; r < ADM_NUM_QREL; r++) begin
-      mc_act[2+r-MC_REL_FIRST] = i_rel[r].u_valid && (int'(i_rel[r].queue) >= NUM_UC_QUEUES);
-      mc_idx[2+r-MC_REL_FIRST] = mc_idx_t'(i_rel[r].queue - queue_t'(NUM_UC_QUEUES));
-      mc_d[2+r-MC_REL_FIRST] = -mdelta_t'({1'b0, i_rel[r].n});
-    end
-    for (int l = 0; l < MC_LANES; l++) begin
-      mc_sum[l] = mdelta_t'({1'b0, u_mc_r[mc_idx[l]]});
-      for (int j = l; j < MC_LANES; j++) begin
-        mc_sum[l] = mc_sum[l] + (mc_d[j] & {MDW{mc_member[l][j]}});
-      end
-    end
-  end
-
-  stf_adm_grp #(
-      .LANES(MC_LANES),
-      .IDX_W(ADM_MCQ_W)
-  ) u_mc_grp (
-      .i_active(mc_act),
-      .i_idx   (mc_idx),
-      .o_leader(mc_leader),
-      .o_member(mc_member)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Write-back: each queue takes the result of the group leader of its index (at most
-  // one)
-  // ---------------------------------------------------------------------------
-  logic [NUM_UC_QUEUES-1:0][UC_LANES-1:0] uc_sel;
-  logic [NUM_UC_QUEUES-1:0] uc_we;
-  cnt_t [NUM_UC_QUEUES-1:0] u_wdata;
-  cnt_t [NUM_UC_QUEUES-1:0] umin_wdata;
-  logic [NUM_MC_QUEUES-1:0][MC_LANES-1:0] mc_sel;
-  logic [NUM_MC_QUEUES-1:0] mc_we;
-  logic [NUM_MC_QUEUES-1:0][UMC_W-1:0] mc_wdata;
-
-  always_comb begin
+    int r;
+    logic uc_rel;
+    logic mc_rel;
+    mc_idx_t mcq;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      u_wdata[q] = '0;
-      umin_wdata[q] = '0;
+      u_inc[q] = '0;
+      umin_inc[q] = '0;
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (i_chg[p].valid && chg_q[p] == ucq_t'(q)) begin
+          u_inc[q] = u_inc[q] + 2'd1;
+          umin_inc[q] = umin_inc[q] + 2'(min_take[p]);
+        end
+      end
+    end
+    for (int m = 0; m < NUM_MC_QUEUES; m++) mc_inc[m] = 1'b0;
+    for (int b = 0; b < NUM_PIPES; b++) begin
       for (int l = 0; l < UC_LANES; l++) begin
-        uc_sel[q][l] = uc_leader[l] && (uc_idx[l] == ucq_t'(q));
-        u_wdata[q] = u_wdata[q] | (cnt_t'(uc_u_sum[l]) & {CNT_W{uc_sel[q][l]}});
-        umin_wdata[q] = umin_wdata[q] | (cnt_t'(uc_umin_sum[l]) & {CNT_W{uc_sel[q][l]}});
+        r = uc_lane_port(b, l);
+        uc_rel = i_rel[r].u_valid && (int'(i_rel[r].queue) < NUM_UC_QUEUES) &&
+            (i_rel[r].queue[UCQ_W-1-:PIPE_W] == PIPE_W'(b));
+        u_lane_valid[b][l] = uc_rel;
+        umin_lane_valid[b][l] = uc_rel && i_rel[r].umin_valid;
+        uc_lane_idx[b][l] = ucb_idx_t'(i_rel[r].queue);
+        u_lane_n[b][l] = i_rel[r].n;
+        umin_lane_n[b][l] = i_rel[r].a;
       end
-      uc_we[q] = uc_sel[q] != '0;
-    end
-    for (int m = 0; m < NUM_MC_QUEUES; m++) begin
-      mc_wdata[m] = '0;
-      for (int l = 0; l < MC_LANES; l++) begin
-        mc_sel[m][l] = mc_leader[l] && (mc_idx[l] == mc_idx_t'(m));
-        mc_wdata[m]  = mc_wdata[m] | (UMC_W'(mc_sum[l]) & {UMC_W{mc_sel[m][l]}});
+      for (int k = 0; k < 2; k++) begin
+        mcq = mc_idx_t'(i_cpy_add[k].queue - queue_t'(NUM_UC_QUEUES));
+        mc_lane_valid[b][k] = i_cpy_add_valid[k] && (mcq[ADM_MCQ_W-1-:PIPE_W] == PIPE_W'(b));
+        mc_lane_idx[b][k] = mcb_idx_t'(mcq);
+        mc_lane_n[b][k] = UMC_W'(i_cpy_add[k].ncells);
       end
-      mc_we[m] = mc_sel[m] != '0;
+      for (int l = 2; l < MC_LANES; l++) begin
+        r = (l == 2) ? NUM_PIPES + b : ADM_REL_QM;
+        mcq = mc_idx_t'(i_rel[r].queue - queue_t'(NUM_UC_QUEUES));
+        mc_rel = i_rel[r].u_valid && (int'(i_rel[r].queue) >= NUM_UC_QUEUES);
+        mc_lane_valid[b][l] = mc_rel && (mcq[ADM_MCQ_W-1-:PIPE_W] == PIPE_W'(b));
+        mc_lane_idx[b][l] = mcb_idx_t'(mcq);
+        mc_lane_n[b][l] = UMC_W'(i_rel[r].n);
+      end
     end
+  end
+
+  for (genvar b = 0; b < NUM_PIPES; b++) begin : g_bank
+    stf_adm_tab #(
+        .ENTRIES     (UCQ_PER_BANK),
+        .IDX_W       (UCB_W),
+        .W           (CNT_W),
+        .LANES       (UC_LANES),
+        .INC_W       (2),
+        .NARROW_LANES(~(UC_LANES'(1) << UC_CUT_LANE))
+    ) u_u (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (u_inc[b*UCQ_PER_BANK+:UCQ_PER_BANK]),
+        .i_lane_valid(u_lane_valid[b]),
+        .i_lane_idx  (uc_lane_idx[b]),
+        .i_lane_n    (u_lane_n[b]),
+        .o_cnt       (u_uc_r[b*UCQ_PER_BANK+:UCQ_PER_BANK]),
+        .o_cnt_nxt   (u_nxt[b*UCQ_PER_BANK+:UCQ_PER_BANK])
+    );
+
+    stf_adm_tab #(
+        .ENTRIES     (UCQ_PER_BANK),
+        .IDX_W       (UCB_W),
+        .W           (CNT_W),
+        .LANES       (UC_LANES),
+        .INC_W       (2),
+        .NARROW_LANES(~(UC_LANES'(1) << UC_CUT_LANE))
+    ) u_umin (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (umin_inc[b*UCQ_PER_BANK+:UCQ_PER_BANK]),
+        .i_lane_valid(umin_lane_valid[b]),
+        .i_lane_idx  (uc_lane_idx[b]),
+        .i_lane_n    (umin_lane_n[b]),
+        .o_cnt       (umin_r[b*UCQ_PER_BANK+:UCQ_PER_BANK]),
+        .o_cnt_nxt   (umin_nxt[b*UCQ_PER_BANK+:UCQ_PER_BANK])
+    );
+
+    stf_adm_tab #(
+        .ENTRIES     (MCQ_PER_BANK),
+        .IDX_W       (MCB_W),
+        .W           (UMC_W),
+        .LANES       (MC_LANES),
+        .INC_W       (1),
+        .ADD_LANES   (MC_LANES'(2'b11)),
+        .NARROW_LANES(~(MC_LANES'(1) << MC_CUT_LANE))
+    ) u_mc (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (mc_inc[b*MCQ_PER_BANK+:MCQ_PER_BANK]),
+        .i_lane_valid(mc_lane_valid[b]),
+        .i_lane_idx  (mc_lane_idx[b]),
+        .i_lane_n    (mc_lane_n[b]),
+        .o_cnt       (u_mc_r[b*MCQ_PER_BANK+:MCQ_PER_BANK]),
+        .o_cnt_nxt   (u_mc_nxt[b*MCQ_PER_BANK+:MCQ_PER_BANK])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -214,7 +229,8 @@ module stf_adm_q
 
   always_comb begin
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      adj_need[q] = qmin_shadow_r[q] != ((i_qmin[q] > umin_r[q]) ? i_qmin[q] : umin_r[q]);
+      // shadow == max(QMIN, Umin) when it equals QMIN (Umin <= shadow), or Umin >= QMIN
+      adj_need[q] = !shadow_is_qmin[q] && !(at_shadow[q] && !below_qmin[q]);
     end
   end
 
@@ -259,9 +275,6 @@ module stf_adm_q
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      u_uc_r <= '0;
-      u_mc_r <= '0;
-      umin_r <= '0;
       for (int q = 0; q < NUM_UC_QUEUES; q++) begin
         qmin_shadow_r[q] <= cnt_t'(def_qmin(q % QUEUES_PER_PORT));
       end
@@ -271,15 +284,6 @@ module stf_adm_q
       adj_q_r <= '0;
       adj_delta_r <= '0;
     end else begin
-      for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-        if (uc_we[q]) begin
-          u_uc_r[q] <= u_wdata[q];
-          umin_r[q] <= umin_wdata[q];
-        end
-      end
-      for (int m = 0; m < NUM_MC_QUEUES; m++) begin
-        if (mc_we[m]) u_mc_r[m] <= mc_wdata[m];
-      end
       if (adj_apply) qmin_shadow_r[adj_q_r] <= adj_target;
       min_rsv_r <= RSV_W'(min_rsv_sum);
       adj_need_r <= adj_need;
@@ -311,14 +315,9 @@ module stf_adm_q
   logic [NUM_UC_QUEUES-1:0] range_bad;
   logic [NUM_MC_QUEUES-1:0] mc_range_bad;
   logic [NUM_UC_QUEUES-1:0] shadow_bad;
-  logic [NUM_UC_QUEUES-1:0] uc_writers_bad;
-  logic [NUM_MC_QUEUES-1:0] mc_writers_bad;
   always_comb begin
     ref_t u_ref;
     ref_t umin_ref;
-    cnt_t u_next;
-    cnt_t umin_next;
-    logic [UMC_W-1:0] mc_next;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
       u_ref = ref_t'(u_uc_r[q]);
       umin_ref = ref_t'(umin_r[q]);
@@ -334,14 +333,11 @@ module stf_adm_q
           if (i_rel[r].umin_valid) umin_ref = umin_ref - ref_t'(i_rel[r].a);
         end
       end
-      u_next = uc_we[q] ? u_wdata[q] : u_uc_r[q];
-      umin_next = uc_we[q] ? umin_wdata[q] : umin_r[q];
-      u_uc_bad[q] = ref_t'(u_next) != u_ref;
-      umin_bad[q] = ref_t'(umin_next) != umin_ref;
+      u_uc_bad[q] = ref_t'(u_nxt[q]) != u_ref;
+      umin_bad[q] = ref_t'(umin_nxt[q]) != umin_ref;
       range_bad[q] = (u_ref < 0) || (u_ref > ref_t'(CNT_MAX)) || (umin_ref < 0) ||
           (umin_ref > ref_t'(CNT_MAX));
       shadow_bad[q] = umin_r[q] > qmin_shadow_r[q];
-      uc_writers_bad[q] = !$onehot0(uc_sel[q]);
     end
     for (int m = 0; m < NUM_MC_QUEUES; m++) begin
       u_ref = ref_t'(u_mc_r[m]);
@@ -355,19 +351,14 @@ module stf_adm_q
           u_ref = u_ref - ref_t'(i_rel[r].n);
         end
       end
-      mc_next = mc_we[m] ? mc_wdata[m] : u_mc_r[m];
-      u_mc_bad[m] = ref_t'(mc_next) != u_ref;
+      u_mc_bad[m] = ref_t'(u_mc_nxt[m]) != u_ref;
       mc_range_bad[m] = (u_ref < 0) || (u_ref > ref_t'(UMC_MAX));
-      mc_writers_bad[m] = !$onehot0(mc_sel[m]);
     end
   end
 
   a_counter_sums :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     u_uc_bad == '0 && umin_bad == '0 && u_mc_bad == '0);
-  a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    uc_writers_bad == '0 && mc_writers_bad == '0);
 
   // Reference for MIN_RSV: the sum of the shadows, one cycle late like it; and
   // the sum of max(QMIN, Umin) once no shadow differs from it.
@@ -421,12 +412,17 @@ module stf_adm_q
   a_cpy1_mc_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cpy_add_valid[1] |-> int'(i_cpy_add[1].queue) >= NUM_UC_QUEUES);
-  // stf_ing's ports have no multicast lane; a MIN release is of a unicast queue
+  // stf_ing's ports have no multicast lane, and stf_rd's none in the other pipe's
+  // bank; a MIN release is of a unicast queue
   for (genvar r = 0; r < ADM_NUM_QREL; r++) begin : g_assert_rel
-    if (r < MC_REL_FIRST) begin : g_uc_only
+    if (r < NUM_PIPES) begin : g_uc_only
       a_uc_queue :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rel[r].u_valid |-> int'(i_rel[r].queue) < NUM_UC_QUEUES);
+    end else if (r < ADM_REL_QM) begin : g_own_pipe
+      a_own_bank :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rel[r].u_valid |-> queue_port(i_rel[r].queue) >> PPORT_W == PORT_W'(r - NUM_PIPES));
     end
     a_umin_uc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
