@@ -567,3 +567,17 @@ is the directed test of the design.
        SHFREE 2,304; the other builds unchanged (interface specification, "Reset
        defaults").
      - ``unicast_9216`` and ``env_model`` on mixed_a.
+   * - 59
+     - Counter rework of ``stf_adm`` as planned (per-lane read, same-index merge, one adder
+       a lane, decoded write-back): the plan priced read mux and write-back at 1.5 cells
+       per lane × entry × bit; at about 3.2, 10 PG lanes (P), 7 (HR) and 7 queue lanes give
+       ~91 k reduced and ~261 k default against the 80 k / 200 k budgets. Built as planned:
+       122,409 cells reduced.
+     - medium
+     - Each table in two banks by pipe (a PG by its ingress port, a queue by its egress
+       port: 7 P, 4 HR, 4 queue lanes a bank), charges as per-entry increments, frame
+       lanes summed at ``CCNT_W`` bits: 99,901 cells reduced, slack +324.0 ps. The budget
+       is still missed (known issues).
+     - ``make synth-unit UNIT=stf_adm BUILD=reduced`` (and ``BUILD=default``); the lane
+       sums against the per-entry forms (``a_p_sum``, ``a_hr_sum``, ``a_counter_sums``) in
+       the accounting tests on both builds.

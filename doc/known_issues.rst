@@ -38,7 +38,7 @@ Targets missed or not yet measured
 * Timing is before placement (``make synth``): no wire load, no clock tree, no hold check,
   fast corner not reported for the whole design.
 * Area, reduced build (``make synth-unit … BUILD=reduced``, budgets of the area plan):
-  ``stf_qm`` 231,997 (60 k), ``stf_adm`` 168,139 (80 k, not reworked), ``stf_mcr`` 115,884
+  ``stf_qm`` 231,997 (60 k), ``stf_adm`` 99,901 (80 k), ``stf_mcr`` 115,884
   (50 k), ``stf_csr`` 105,290 (75 k), ``stf_buf`` 75,359 (55 k, not reworked), ``stf_ing``
   29,007 a pipe (25 k), ``stf_sch`` 29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met:
   ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k). Whole reduced build 903,805
@@ -50,7 +50,9 @@ Targets missed or not yet measured
   with adders per entry (151 k) and the write rings' node-id compares (73 k); ``stf_mcr``
   refcounts in flops (50 k) and the copy-node map (38 k); ``stf_csr`` configuration
   registers and access path; ``stf_ing`` skid FIFO (12.5 k); ``stf_sch`` token counters
-  in flops (20.8 k); ``stf_cng`` watchdog timer per unicast queue (10.6 k).
+  in flops (20.8 k); ``stf_cng`` watchdog timer per unicast queue (10.6 k); ``stf_adm``
+  counter tables in flops, a read mux and a write-back per lane and entry (P 7, HR 4,
+  U / Umin 4 lanes a bank; 83.3 k), and the XOFF compares per PG.
 * Layout (``make pnr``): no block is laid out clean yet. ``stf_cng`` reached global route
   (0 overflow, WC setup +27.4 ps, hold +95.1 / +42.6 ps WC / BC) on the netlist before
   its rework; detailed route ran out of its 7 GB cap at 20 % of the first pass.

@@ -149,6 +149,9 @@ stf_adm timing
   Checked against the plain per-entry forms: ``a_p_sum``, ``a_hr_sum``,
   ``a_split_take_sum`` (stf_adm_pg), ``a_counter_sums`` (stf_adm_q), ``a_one_writer`` (each
   table).
+  ``make synth-unit UNIT=stf_adm BUILD=reduced``: 99,901 standard cells (``stf_adm_pg``
+  51,186, ``stf_adm_q`` 32,108, the rest 16,607; 80,000 budgeted), worst slack +324.0 ps
+  after ``repair_design``.
 * QMIN: the accounting uses a shadow copy, max(QMIN, Umin), updated one queue a cycle. A
   lowered QMIN applies at once to the MIN bucket and the SOP test; a raised one applies,
   and MIN_RSV (the sum of the shadows) follows either change, 3 cycles after ``cfg_t``
