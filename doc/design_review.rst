@@ -576,8 +576,8 @@ is the directed test of the design.
      - medium
      - Each table in two banks by pipe (a PG by its ingress port, a queue by its egress
        port: 7 P, 4 HR, 4 queue lanes a bank), charges as per-entry increments, frame
-       lanes summed at ``CCNT_W`` bits: 99,901 cells reduced, slack +324.0 ps. The budget
-       is still missed (known issues).
+       lanes summed at ``CCNT_W`` bits: 99,901 cells reduced (+324.0 ps), 274,459 default
+       (+185.9 ps). Both budgets are still missed (known issues).
      - ``make synth-unit UNIT=stf_adm BUILD=reduced`` (and ``BUILD=default``); the lane
        sums against the per-entry forms (``a_p_sum``, ``a_hr_sum``, ``a_counter_sums``) in
        the accounting tests on both builds.

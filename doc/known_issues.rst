@@ -32,9 +32,8 @@ Targets missed or not yet measured
   ``stf_fcm`` after its later steering change: +30.0 ps alone (``make synth-unit
   UNIT=stf_fcm BUILD=reduced``, ``i_ing_free_valid`` to ``better_r``); the whole design
   was not synthesized again after it.
-* 425 MHz, default build: not synthesized as a whole; ``stf_adm`` (not reworked) has not
-  finished ``make synth`` in any run so far (over 40 min in ABC at 6.7 GB before), and the
-  run after the reworks was stopped for time.
+* 425 MHz, default build: not synthesized as a whole; ``stf_adm`` alone meets the clock
+  with +185.9 ps (``make synth-unit UNIT=stf_adm BUILD=default``, 44 min 40 s).
 * Timing is before placement (``make synth``): no wire load, no clock tree, no hold check,
   fast corner not reported for the whole design.
 * Area, reduced build (``make synth-unit … BUILD=reduced``, budgets of the area plan):
@@ -44,7 +43,8 @@ Targets missed or not yet measured
   ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k). Whole reduced build 903,805
   (``make synth BUILD=reduced``) against 530,000.
 * Area, default build: measured for ``stf_mcr`` 133,971 (70 k), ``stf_csr`` 201,563
-  (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); the other
+  (100 k), ``stf_adm`` 274,459 (200 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap
+  moved onto macros); the other
   units not synthesized in the default build since their rework.
 * Remaining area by structure: ``stf_qm`` per-queue counts and ``stf_qm_llsum`` in flops
   with adders per entry (151 k) and the write rings' node-id compares (73 k); ``stf_mcr``

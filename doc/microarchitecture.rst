@@ -151,7 +151,8 @@ stf_adm timing
   table).
   ``make synth-unit UNIT=stf_adm BUILD=reduced``: 99,901 standard cells (``stf_adm_pg``
   51,186, ``stf_adm_q`` 32,108, the rest 16,607; 80,000 budgeted), worst slack +324.0 ps
-  after ``repair_design``.
+  after ``repair_design``; ``BUILD=default``: 274,459 (``stf_adm_q`` 122,593,
+  ``stf_adm_pg`` 112,229, the rest 39,637; 200,000 budgeted), +185.9 ps.
 * QMIN: the accounting uses a shadow copy, max(QMIN, Umin), updated one queue a cycle. A
   lowered QMIN applies at once to the MIN bucket and the SOP test; a raised one applies,
   and MIN_RSV (the sum of the shadows) follows either change, 3 cycles after ``cfg_t``
