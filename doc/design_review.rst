@@ -685,3 +685,17 @@ is the directed test of the design.
        encode stays on the path; the rest is stf_qm's late write data and enables.
      - ``make synth BUILD=reduced SYN_ONLY="stf_lnk stf_fcm"``: worst +161.4 ps, qm to
        stf_lnk INFO; ``ecc_inject`` (reduced, default).
+   * - 71
+     - Counter rework of ``stf_adm`` as planned (per-lane read, same-index merge, one adder
+       a lane, decoded write-back): the plan priced read mux and write-back at 1.5 cells
+       per lane × entry × bit; at about 3.2, 10 PG lanes (P), 7 (HR) and 7 queue lanes give
+       ~91 k reduced and ~261 k default against the 80 k / 200 k budgets. Built as planned:
+       122,409 cells reduced.
+     - medium
+     - Each table in two banks by pipe (a PG by its ingress port, a queue by its egress
+       port: 7 P, 4 HR, 4 queue lanes a bank), charges as per-entry increments, frame
+       lanes summed at ``CCNT_W`` bits: 99,901 cells reduced (+324.0 ps), 274,459 default
+       (+185.9 ps). Both budgets are still missed (known issues).
+     - ``make synth-unit UNIT=stf_adm BUILD=reduced`` (and ``BUILD=default``); the lane
+       sums against the per-entry forms (``a_p_sum``, ``a_hr_sum``, ``a_counter_sums``) in
+       the accounting tests on both builds.

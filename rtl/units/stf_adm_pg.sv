@@ -25,119 +25,120 @@ module stf_adm_pg
     output cnt_t                                     o_hr_used
 );
 
-  localparam int SUM_W = CNT_W + 4;  // signed per-counter sum of this cycle's updates
+  // Each pipe's PGs (its ingress ports: the PG's top bit) form a bank. Lanes of a bank:
+  // the release port of its own stf_ing, then those of stf_rd 0/1, stf_qm and stf_mcr.
+  // The first BANK_HR_LANES release lossless cells too (HR); stf_mcr's touch P only. A
+  // charge is a per-entry increment: the two pipes' charges never share a PG.
+  localparam int PGS_PER_BANK = NUM_PG / NUM_PIPES;
+  localparam int PGB_W = PG_W - PIPE_W;
+  localparam int BANK_LANES = ADM_NUM_REL - NUM_PIPES + 1;
+  localparam int BANK_HR_LANES = ADM_NUM_QREL - NUM_PIPES + 1;
+  localparam int CUT_LANE = ADM_REL_QM - NUM_PIPES + 1;  // the one lane with more than a frame
   localparam int TOT_W = CNT_W + 4;  // signed total of one cycle's lossless releases
 
-  typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [TOT_W-1:0] tot_t;
+  typedef logic [PGB_W-1:0] bank_idx_t;
 
   cnt_t [NUM_PG-1:0] p_r;
   cnt_t [NUM_PG-1:0] hr_r;
+  cnt_t [NUM_PG-1:0] p_nxt;
+  cnt_t [NUM_PG-1:0] hr_nxt;
   logic [NUM_PG-1:0] xoff_r;
   cnt_t ll_used_r;
   cnt_t hr_used_r;
 
+  // Release port of bank lane l
+  function automatic int lane_port(input int bank, input int l);
+    return (l == 0) ? bank : NUM_PIPES + l - 1;
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // P and HR. A release takes HEADROOM as it stood at the start of the cycle:
-  // HR' = max(0, HR - released) + HEADROOM cells charged.
+  // Per-entry charges and the banks' lanes
   // ---------------------------------------------------------------------------
-  logic [NUM_PIPES-1:0][NUM_PG-1:0] chg_hit;
-  logic [NUM_PIPES-1:0][NUM_PG-1:0] chg_hr_hit;  // a HEADROOM charge of the PG
-  // Release operands of each port, masked by its valid and PG match
-  cnt_t [NUM_PG-1:0][ADM_NUM_REL-1:0] p_rel_n;
-  cnt_t [NUM_PG-1:0][ADM_NUM_QREL-1:0] hr_rel_n;
-  sum_t [NUM_PG-1:0] p_sum;
-  sum_t [NUM_PG-1:0] hr_keep;  // HR - released
-  sum_t [NUM_PG-1:0] hr_keep_inc;  // HR - released + HEADROOM cells charged
-  logic [NUM_PG-1:0][1:0] hr_inc;
-  cnt_t [NUM_PG-1:0] hr_nxt;
+  logic [NUM_PG-1:0] p_inc;
+  logic [NUM_PG-1:0] hr_inc;  // a HEADROOM charge
+  logic [NUM_PIPES-1:0][BANK_LANES-1:0] lane_p_valid;
+  logic [NUM_PIPES-1:0][BANK_HR_LANES-1:0] lane_hr_valid;
+  bank_idx_t [NUM_PIPES-1:0][BANK_LANES-1:0] lane_idx;
+  cnt_t [NUM_PIPES-1:0][BANK_LANES-1:0] lane_p_n;
+  cnt_t [NUM_PIPES-1:0][BANK_HR_LANES-1:0] lane_n;
+  cnt_t [NUM_PIPES-1:0][BANK_HR_LANES-1:0] lane_take;
 
   always_comb begin
+    int r;
     for (int g = 0; g < NUM_PG; g++) begin
-      hr_inc[g] = '0;
+      p_inc[g]  = 1'b0;
+      hr_inc[g] = 1'b0;
       for (int p = 0; p < NUM_PIPES; p++) begin
-        chg_hit[p][g] = i_chg[p].valid && (i_chg[p].pg == pg_t'(g));
-        chg_hr_hit[p][g] = chg_hit[p][g] && i_chg[p].lossless && i_chg[p].headroom;
-        hr_inc[g] = hr_inc[g] + 2'(chg_hr_hit[p][g]);
+        if (i_chg[p].valid && i_chg[p].pg == pg_t'(g)) begin
+          p_inc[g]  = 1'b1;
+          hr_inc[g] = i_chg[p].lossless && i_chg[p].headroom;
+        end
       end
-      for (int r = 0; r < ADM_NUM_REL; r++) begin
-        p_rel_n[g][r] = i_rel[r].n & {CNT_W{i_rel[r].p_valid && (i_rel[r].pg == pg_t'(g))}};
-      end
-      for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        hr_rel_n[g][r] = i_rel[r].n & {CNT_W{i_rel[r].hr_valid && (i_rel[r].pg == pg_t'(g))}};
+    end
+    for (int b = 0; b < NUM_PIPES; b++) begin
+      for (int l = 0; l < BANK_LANES; l++) begin
+        r = lane_port(b, l);
+        lane_p_valid[b][l] = i_rel[r].p_valid && (i_rel[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(b));
+        lane_idx[b][l] = bank_idx_t'(i_rel[r].pg);
+        lane_p_n[b][l] = i_rel[r].n;
+        if (l < BANK_HR_LANES) begin
+          lane_hr_valid[b][l] = i_rel[r].hr_valid && (i_rel[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(b));
+          lane_n[b][l] = i_rel[r].n;
+        end
       end
     end
   end
 
-  // Unconditional sums of the masked operands: one multi-operand add each (carry-save
-  // tree, one carry-propagate adder). HR - released is summed twice, with and without
-  // the charges, so the clamp's sign and the charge add run side by side.
-  always_comb begin
-    for (int g = 0; g < NUM_PG; g++) begin
-      p_sum[g] = sum_t'(p_r[g]);
-      hr_keep[g] = sum_t'(hr_r[g]);
-      hr_keep_inc[g] = sum_t'(hr_r[g]);
-      for (int p = 0; p < NUM_PIPES; p++) begin
-        p_sum[g] = p_sum[g] + sum_t'(chg_hit[p][g]);
-        hr_keep_inc[g] = hr_keep_inc[g] + sum_t'(chg_hr_hit[p][g]);
-      end
-      for (int r = 0; r < ADM_NUM_REL; r++) begin
-        p_sum[g] = p_sum[g] - sum_t'(p_rel_n[g][r]);
-      end
-      for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        hr_keep[g] = hr_keep[g] - sum_t'(hr_rel_n[g][r]);
-        hr_keep_inc[g] = hr_keep_inc[g] - sum_t'(hr_rel_n[g][r]);
-      end
-      hr_nxt[g] = (hr_keep[g] < 0) ? cnt_t'(hr_inc[g]) : cnt_t'(hr_keep_inc[g]);
-    end
+  for (genvar b = 0; b < NUM_PIPES; b++) begin : g_bank
+    stf_adm_tab #(
+        .ENTRIES(PGS_PER_BANK),
+        .IDX_W  (PGB_W),
+        .W      (CNT_W),
+        .LANES  (BANK_LANES),
+        .INC_W  (1),
+        .NARROW_LANES(~(BANK_LANES'(1) << CUT_LANE))
+    ) u_p (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (p_inc[b*PGS_PER_BANK+:PGS_PER_BANK]),
+        .i_lane_valid(lane_p_valid[b]),
+        .i_lane_idx  (lane_idx[b]),
+        .i_lane_n    (lane_p_n[b]),
+        .o_cnt       (p_r[b*PGS_PER_BANK+:PGS_PER_BANK]),
+        .o_cnt_nxt   (p_nxt[b*PGS_PER_BANK+:PGS_PER_BANK])
+    );
+
+    stf_adm_hr #(
+        .ENTRIES(PGS_PER_BANK),
+        .IDX_W  (PGB_W),
+        .LANES  (BANK_HR_LANES),
+        .NARROW_LANES(~(BANK_HR_LANES'(1) << CUT_LANE))
+    ) u_hr (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (hr_inc[b*PGS_PER_BANK+:PGS_PER_BANK]),
+        .i_lane_valid(lane_hr_valid[b]),
+        .i_lane_idx  (lane_idx[b][BANK_HR_LANES-1:0]),
+        .i_lane_n    (lane_n[b]),
+        .o_hr        (hr_r[b*PGS_PER_BANK+:PGS_PER_BANK]),
+        .o_take      (lane_take[b]),
+        .o_hr_nxt    (hr_nxt[b*PGS_PER_BANK+:PGS_PER_BANK])
+    );
   end
 
   // ---------------------------------------------------------------------------
-  // HEADROOM-first split for the totals, over two cycles.
-  // Cycle A: per release port, the cells all ports release from its PG and the
-  // share min(HR, released); only the first port of a PG carries the PG's share.
-  // Cycle B: LL_USED and HR_USED of the cycle.
+  // HEADROOM-first split for the totals: each group's take is registered, and
+  // LL_USED and HR_USED add the cycle's releases the next cycle.
   // ---------------------------------------------------------------------------
-  logic [ADM_NUM_QREL-1:0] split_first;
-  cnt_t [ADM_NUM_QREL-1:0] split_hr;
-  // Operands of port k's split, masked: cells port j releases from port k's PG
-  cnt_t [ADM_NUM_QREL-1:0][ADM_NUM_QREL-1:0] split_n;
-  cnt_t [ADM_NUM_QREL-1:0] ll_n;  // lossless cells of each port
-  logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel;
-  tot_t [ADM_NUM_QREL-1:0] split_left;  // HR - released; negative when HR is short
-  tot_t [ADM_NUM_QREL-1:0] split_take;  // cells the port's PG gives from HEADROOM
   logic [CNT_W+2:0] ll_rel;  // all lossless cells released this cycle
   logic [NUM_PIPES-1:0] chg_hr;
   logic [NUM_PIPES-1:0] chg_ll;
 
   always_comb begin
-    logic same_pg;
-    for (int k = 0; k < ADM_NUM_QREL; k++) begin
-      split_first[k] = i_rel[k].hr_valid;
-      split_hr[k] = hr_r[i_rel[k].pg];
-      ll_n[k] = i_rel[k].n & {CNT_W{i_rel[k].hr_valid}};
-      for (int j = 0; j < ADM_NUM_QREL; j++) begin
-        same_pg = i_rel[j].hr_valid && (i_rel[j].pg == i_rel[k].pg);
-        split_n[k][j] = i_rel[j].n & {CNT_W{same_pg}};
-        if (j < k && same_pg) split_first[k] = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
     ll_rel = '0;
-    for (int k = 0; k < ADM_NUM_QREL; k++) begin
-      split_rel[k]  = '0;
-      split_left[k] = TOT_W'(split_hr[k]);
-      for (int j = 0; j < ADM_NUM_QREL; j++) begin
-        split_rel[k]  = split_rel[k] + (CNT_W + 3)'(split_n[k][j]);
-        split_left[k] = split_left[k] - TOT_W'(split_n[k][j]);
-      end
-      split_take[k] = '0;
-      if (split_first[k]) begin
-        split_take[k] = (split_left[k] < 0) ? TOT_W'(split_hr[k]) : TOT_W'(split_rel[k]);
-      end
-      ll_rel = ll_rel + (CNT_W + 3)'(ll_n[k]);
+    for (int r = 0; r < ADM_NUM_QREL; r++) begin
+      ll_rel = ll_rel + (CNT_W + 3)'(i_rel[r].n & {CNT_W{i_rel[r].hr_valid}});
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
       chg_hr[p] = i_chg[p].valid && i_chg[p].lossless && i_chg[p].headroom;
@@ -145,7 +146,7 @@ module stf_adm_pg
     end
   end
 
-  tot_t [ADM_NUM_QREL-1:0] split_take_r;
+  cnt_t [NUM_PIPES-1:0][BANK_HR_LANES-1:0] split_take_r;
   logic [CNT_W+2:0] ll_rel_r;
   logic [NUM_PIPES-1:0] chg_hr_r;
   logic [NUM_PIPES-1:0] chg_ll_r;
@@ -156,8 +157,8 @@ module stf_adm_pg
 
   always_comb begin
     hr_taken = '0;
-    for (int k = 0; k < ADM_NUM_QREL; k++) begin
-      hr_taken = hr_taken + split_take_r[k];
+    for (int b = 0; b < NUM_PIPES; b++) begin
+      for (int l = 0; l < BANK_HR_LANES; l++) hr_taken = hr_taken + TOT_W'(split_take_r[b][l]);
     end
     ll_used_now = TOT_W'(ll_used_r) - TOT_W'(ll_rel_r) + hr_taken;
     hr_used_now = TOT_W'(hr_used_r) - hr_taken;
@@ -174,15 +175,18 @@ module stf_adm_pg
   logic [NUM_PG-1:0] xoff_nxt;
 
   always_comb begin
-    logic [CNT_W:0] ll_lp;  // LL_POOL - LL_USED of the PG
+    // P - HR - XOFF_TH: the PG's LOSSLESS cells over the threshold (HR <= P); one
+    // three-operand add whose sign is all that is used
+    logic signed [CNT_W+1:0] ll_over;
     logic xoff_set;
     logic xoff_clr;
     tc_t tc;
     ll_low = (ll_used_now + TOT_W'(i_ll_floor)) > TOT_W'(i_ll_pool);
     for (int g = 0; g < NUM_PG; g++) begin
       tc = tc_t'(g % NUM_TC);
-      ll_lp = {1'b0, p_r[g]} - {1'b0, hr_r[g]};
-      xoff_set = (ll_lp >= {1'b0, i_xoff_th[tc]}) || ll_low;
+      ll_over = $signed({2'b00, p_r[g]}) - $signed({2'b00, hr_r[g]}) -
+          $signed({2'b00, i_xoff_th[tc]});
+      xoff_set = (ll_over >= 0) || ll_low;
       xoff_clr = (hr_r[g] == '0) && (p_r[g] <= i_xon_th[tc]) && !ll_low;
       xoff_nxt[g] = i_lossless_tc[tc] && (xoff_set || (xoff_r[g] && !xoff_clr));
     end
@@ -204,8 +208,6 @@ module stf_adm_pg
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p_r <= '0;
-      hr_r <= '0;
       xoff_r <= '0;
       ll_used_r <= '0;
       hr_used_r <= '0;
@@ -215,12 +217,10 @@ module stf_adm_pg
       chg_ll_r <= '0;
       sop_pg_r <= '0;
     end else begin
-      for (int g = 0; g < NUM_PG; g++) p_r[g] <= cnt_t'(p_sum[g]);
-      hr_r <= hr_nxt;
       xoff_r <= xoff_nxt;
       ll_used_r <= cnt_t'(ll_used_now);
       hr_used_r <= cnt_t'(hr_used_now);
-      split_take_r <= split_take;
+      split_take_r <= lane_take;
       ll_rel_r <= ll_rel;
       chg_hr_r <= chg_hr;
       chg_ll_r <= chg_ll;
@@ -238,82 +238,63 @@ module stf_adm_pg
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam sum_t CNT_MAX = sum_t'((1 << CNT_W) - 1);
+  localparam int REF_W = CNT_W + 5;  // wide enough for any cycle's events
+  localparam int CNT_MAX = (1 << CNT_W) - 1;
 
-  // Plain forms of the masked sums: conditional adds, release by release
-  sum_t [NUM_PG-1:0] p_sum_ref;
-  sum_t [NUM_PG-1:0] hr_rel;  // lossless cells released from the PG
-  cnt_t [NUM_PG-1:0] hr_nxt_ref;
-  logic [ADM_NUM_QREL-1:0][CNT_W+2:0] split_rel_ref;
-  tot_t [ADM_NUM_QREL-1:0] split_take_ref;
-  logic [CNT_W+2:0] ll_rel_ref;
+  typedef logic signed [REF_W-1:0] ref_t;
+
+  // Plain per-PG forms, event by event at full width, against the values written
+  ref_t [NUM_PG-1:0] p_ref;
+  ref_t [NUM_PG-1:0] hr_rel_ref;  // lossless cells released from the PG
+  ref_t [NUM_PG-1:0] hr_ref;
+  ref_t take_ref;  // sum over PGs of min(HR, released)
+  ref_t take_sum;
+  logic [NUM_PG-1:0] p_bad;
+  logic [NUM_PG-1:0] hr_bad;
+  logic [NUM_PG-1:0] range_bad;
   always_comb begin
-    sum_t hr_keep_ref;
-    logic [1:0] hr_inc_ref;
+    ref_t hr_keep_ref;
+    int hr_inc_ref;
+    take_ref = '0;
     for (int g = 0; g < NUM_PG; g++) begin
-      p_sum_ref[g] = sum_t'(p_r[g]);
-      hr_rel[g] = '0;
-      hr_inc_ref = '0;
+      p_ref[g] = ref_t'(p_r[g]);
+      hr_rel_ref[g] = '0;
+      hr_inc_ref = 0;
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (i_chg[p].valid && i_chg[p].pg == pg_t'(g)) begin
-          p_sum_ref[g] = p_sum_ref[g] + sum_t'(1);
-          if (i_chg[p].lossless && i_chg[p].headroom) hr_inc_ref = hr_inc_ref + 2'd1;
+          p_ref[g] = p_ref[g] + ref_t'(1);
+          if (i_chg[p].lossless && i_chg[p].headroom) hr_inc_ref++;
         end
       end
       for (int r = 0; r < ADM_NUM_REL; r++) begin
-        if (i_rel[r].p_valid && i_rel[r].pg == pg_t'(g)) begin
-          p_sum_ref[g] = p_sum_ref[g] - sum_t'(i_rel[r].n);
+        if (i_rel[r].p_valid && i_rel[r].pg == pg_t'(g)) p_ref[g] = p_ref[g] - ref_t'(i_rel[r].n);
+        if (r < ADM_NUM_QREL && i_rel[r].hr_valid && i_rel[r].pg == pg_t'(g)) begin
+          hr_rel_ref[g] = hr_rel_ref[g] + ref_t'(i_rel[r].n);
         end
       end
-      for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        if (i_rel[r].hr_valid && i_rel[r].pg == pg_t'(g)) begin
-          hr_rel[g] = hr_rel[g] + sum_t'(i_rel[r].n);
-        end
-      end
-      hr_keep_ref = sum_t'(hr_r[g]) - hr_rel[g];
-      hr_nxt_ref[g] = (hr_keep_ref < 0) ? cnt_t'(hr_inc_ref) :
-                                          cnt_t'(hr_keep_ref) + cnt_t'(hr_inc_ref);
+      hr_keep_ref = ref_t'(hr_r[g]) - hr_rel_ref[g];
+      hr_ref[g] = ((hr_keep_ref < 0) ? ref_t'(0) : hr_keep_ref) + ref_t'(hr_inc_ref);
+      take_ref = take_ref + ((hr_keep_ref < 0) ? ref_t'(hr_r[g]) : hr_rel_ref[g]);
+      p_bad[g] = ref_t'(p_nxt[g]) != p_ref[g];
+      hr_bad[g] = ref_t'(hr_nxt[g]) != hr_ref[g];
+      // cells taken from HEADROOM and LOSSLESS never exceed the PG's cells
+      range_bad[g] = (p_ref[g] < 0) || (p_ref[g] > ref_t'(CNT_MAX)) ||
+          (hr_rel_ref[g] > ref_t'(p_r[g])) || (hr_r[g] > p_r[g]);
     end
-    ll_rel_ref = '0;
-    for (int k = 0; k < ADM_NUM_QREL; k++) begin
-      split_rel_ref[k] = '0;
-      for (int j = 0; j < ADM_NUM_QREL; j++) begin
-        if (i_rel[j].hr_valid && i_rel[j].pg == i_rel[k].pg) begin
-          split_rel_ref[k] = split_rel_ref[k] + (CNT_W + 3)'(i_rel[j].n);
-        end
-      end
-      split_take_ref[k] = '0;
-      if (split_first[k]) begin
-        split_take_ref[k] = (TOT_W'(split_hr[k]) < TOT_W'(split_rel_ref[k])) ?
-                            TOT_W'(split_hr[k]) : TOT_W'(split_rel_ref[k]);
-      end
-      if (i_rel[k].hr_valid) ll_rel_ref = ll_rel_ref + (CNT_W + 3)'(i_rel[k].n);
+    take_sum = '0;
+    for (int b = 0; b < NUM_PIPES; b++) begin
+      for (int l = 0; l < BANK_HR_LANES; l++) take_sum = take_sum + ref_t'(lane_take[b][l]);
     end
   end
 
   a_p_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_sum == p_sum_ref);
-  a_hr_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hr_nxt == hr_nxt_ref);
-  a_split_take_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) split_take == split_take_ref);
-  a_ll_rel_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ll_rel == ll_rel_ref);
-
-  logic [NUM_PG-1:0] p_bad;
-  logic [NUM_PG-1:0] hr_bad;
-  always_comb begin
-    for (int g = 0; g < NUM_PG; g++) begin
-      p_bad[g]  = (p_sum[g] < 0) || (p_sum[g] > CNT_MAX);
-      // cells taken from HEADROOM and LOSSLESS never exceed the PG's cells
-      hr_bad[g] = (hr_rel[g] > sum_t'(p_r[g])) || (hr_r[g] > p_r[g]);
-    end
-  end
-
-  a_p_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_bad == '0);
-  a_hr_range :
+  a_hr_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hr_bad == '0);
+  a_split_take_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_sum == take_ref);
+  a_p_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) range_bad == '0);
   a_ll_used_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ll_used_now >= 0 && ll_used_now <= TOT_W'(CNT_MAX));
@@ -339,6 +320,21 @@ module stf_adm_pg
   a_same_pg_pipes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_chg[0].valid && i_chg[1].valid && i_chg[0].pg == i_chg[1].pg));
+  // the stf_mcr ports release no lossless cells (they have no HR lane)
+  for (genvar r = ADM_NUM_QREL; r < ADM_NUM_REL; r++) begin : g_assert_mcr
+    a_no_hr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rel[r].hr_valid);
+  end
+  // a pipe's stf_ing releases only its own ports' PGs (no lane in the other bank)
+  for (genvar r = 0; r < NUM_PIPES; r++) begin : g_assert_ing
+    a_own_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel[r].p_valid |-> i_rel[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(r));
+  end
+  for (genvar r = 0; r < ADM_NUM_QREL; r++) begin : g_assert_rel
+    a_hr_in_p :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel[r].hr_valid |-> i_rel[r].p_valid);
+  end
 `endif
 
 endmodule

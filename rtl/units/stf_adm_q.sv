@@ -24,12 +24,23 @@ module stf_adm_q
     output logic       [        RSV_W-1:0]            o_min_rsv
 );
 
-  localparam int SUM_W = UMC_W + 4;  // signed per-counter sum of this cycle's updates
+  // Each egress pipe's queues (the queue's top bit) form a bank. Lanes of a bank: the
+  // release ports of stf_ing 0/1 (unicast only), of its own stf_rd, and of stf_qm; for
+  // multicast the two copy adds first. Charges are per-entry increments.
+  localparam int UCQ_PER_BANK = NUM_UC_QUEUES / NUM_PIPES;
+  localparam int MCQ_PER_BANK = NUM_MC_QUEUES / NUM_PIPES;
+  localparam int UCB_W = UCQ_W - PIPE_W;
+  localparam int MCB_W = ADM_MCQ_W - PIPE_W;
+  localparam int UC_LANES = NUM_PIPES + 2;  // ing 0/1, rd of the bank, qm
+  localparam int MC_LANES = 2 + 2;  // copies 0/1, rd of the bank, qm
+  localparam int UC_CUT_LANE = UC_LANES - 1;
+  localparam int MC_CUT_LANE = MC_LANES - 1;
   localparam int RSV_RESET = def_min_rsv();
 
-  typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [UCQ_W-1:0] ucq_t;
   typedef logic [ADM_MCQ_W-1:0] mc_idx_t;
+  typedef logic [UCB_W-1:0] ucb_idx_t;
+  typedef logic [MCB_W-1:0] mcb_idx_t;
 
   cnt_t [NUM_UC_QUEUES-1:0] u_uc_r;
   logic [NUM_MC_QUEUES-1:0][UMC_W-1:0] u_mc_r;
@@ -37,79 +48,164 @@ module stf_adm_q
   cnt_t [NUM_UC_QUEUES-1:0] qmin_shadow_r;  // QMIN as the accounting uses it
   logic [RSV_W-1:0] min_rsv_r;
 
-  sum_t [NUM_UC_QUEUES-1:0] u_uc_sum;
-  sum_t [NUM_MC_QUEUES-1:0] u_mc_sum;
-  sum_t [NUM_UC_QUEUES-1:0] umin_sum;
-
   // ---------------------------------------------------------------------------
-  // MIN choice: local to each queue, so no queue mux sits before the counters.
-  // Pipe 1 sees pipe 0's MIN cell when both charge the same queue.
+  // MIN choice. MIN needs room under both QMIN and its shadow: exact to QMIN at once
+  // when it is lowered, and the shadow never falls below Umin when raised. The compares
+  // stay per queue; each charge reads its queue's bits. Pipe 1 sees pipe 0's MIN cell
+  // when both charge the same queue.
   // ---------------------------------------------------------------------------
-  logic [NUM_PIPES-1:0][NUM_UC_QUEUES-1:0] chg_hit;  // unicast cell to queue q
-  logic [NUM_PIPES-1:0][NUM_UC_QUEUES-1:0] lossy_hit;  // lossy unicast cell to queue q
-  logic [NUM_PIPES-1:0][NUM_UC_QUEUES-1:0] min_take;
   logic [NUM_UC_QUEUES-1:0] min_open2;  // room for two MIN cells
-  cnt_t [NUM_UC_QUEUES-1:0] shadow_gap;
+  logic [NUM_UC_QUEUES-1:0] at_shadow;  // Umin == shadow: no MIN room
+  logic [NUM_UC_QUEUES-1:0] below_qmin;  // Umin < QMIN
+  logic [NUM_UC_QUEUES-1:0] shadow_is_qmin;
+  ucq_t [NUM_PIPES-1:0] chg_q;
+  logic [NUM_PIPES-1:0] min_take;
+  logic chg_same_q;
 
-  // MIN needs room under both QMIN and its shadow: exact to QMIN at once when
-  // it is lowered, and the shadow never falls below Umin when raised.
+  // MIN room is min(shadow, QMIN) - Umin with Umin <= shadow, so equalities and one
+  // compare per queue give room >= 1 and room >= 2
   always_comb begin
+    cnt_t umin_next;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      shadow_gap[q] = qmin_shadow_r[q] - umin_r[q];  // >= 0: Umin never passes the shadow
-      o_min_open[q] = (shadow_gap[q] != '0) && (umin_r[q] < i_qmin[q]);
-      min_open2[q] = (shadow_gap[q][CNT_W-1:1] != '0)
-                     && ({1'b0, umin_r[q]} + 1'b1 < {1'b0, i_qmin[q]});
-      for (int p = 0; p < NUM_PIPES; p++) begin
-        chg_hit[p][q]   = i_chg[p].valid && (i_chg[p].queue == queue_t'(q));
-        lossy_hit[p][q] = chg_hit[p][q] && i_chg[p].lossy;
-      end
-      min_take[0][q] = lossy_hit[0][q] && o_min_open[q];
-      min_take[1][q] = lossy_hit[1][q] && (min_take[0][q] ? min_open2[q] : o_min_open[q]);
+      umin_next = umin_r[q] + 1'b1;
+      at_shadow[q] = umin_r[q] == qmin_shadow_r[q];
+      below_qmin[q] = umin_r[q] < i_qmin[q];
+      shadow_is_qmin[q] = qmin_shadow_r[q] == i_qmin[q];
+      o_min_open[q] = !at_shadow[q] && below_qmin[q];
+      min_open2[q] = o_min_open[q] && (umin_next != qmin_shadow_r[q]) && (umin_next != i_qmin[q]);
     end
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      o_chg_min[p] = (min_take[p] != '0);
-    end
+    for (int p = 0; p < NUM_PIPES; p++) chg_q[p] = ucq_t'(i_chg[p].queue);
+    chg_same_q = i_chg[0].valid && i_chg[1].valid && (chg_q[0] == chg_q[1]);
+    min_take[0] = i_chg[0].valid && i_chg[0].lossy && o_min_open[chg_q[0]];
+    min_take[1] = i_chg[1].valid && i_chg[1].lossy &&
+        ((min_take[0] && chg_same_q) ? min_open2[chg_q[1]] : o_min_open[chg_q[1]]);
+    o_chg_min = min_take;
   end
 
   // ---------------------------------------------------------------------------
-  // Counter updates: every source of the cycle summed per counter. Operands are masked
-  // by their queue match and summed unconditionally, so that each counter's update is
-  // one multi-operand add (carry-save tree, one carry-propagate adder) rather than a
-  // chain of conditional adds.
+  // Banks: per-entry charge counts and the release lanes
   // ---------------------------------------------------------------------------
+  logic [NUM_UC_QUEUES-1:0][1:0] u_inc;  // cells charged to the queue, 0 to 2
+  logic [NUM_UC_QUEUES-1:0][1:0] umin_inc;  // of those, MIN cells
+  logic [NUM_MC_QUEUES-1:0][0:0] mc_inc;
+  cnt_t [NUM_UC_QUEUES-1:0] u_nxt;
+  cnt_t [NUM_UC_QUEUES-1:0] umin_nxt;
+  logic [NUM_MC_QUEUES-1:0][UMC_W-1:0] u_mc_nxt;
+  logic [NUM_PIPES-1:0][UC_LANES-1:0] u_lane_valid;
+  logic [NUM_PIPES-1:0][UC_LANES-1:0] umin_lane_valid;
+  ucb_idx_t [NUM_PIPES-1:0][UC_LANES-1:0] uc_lane_idx;
+  cnt_t [NUM_PIPES-1:0][UC_LANES-1:0] u_lane_n;
+  cnt_t [NUM_PIPES-1:0][UC_LANES-1:0] umin_lane_n;
+  logic [NUM_PIPES-1:0][MC_LANES-1:0] mc_lane_valid;
+  mcb_idx_t [NUM_PIPES-1:0][MC_LANES-1:0] mc_lane_idx;
+  logic [NUM_PIPES-1:0][MC_LANES-1:0][UMC_W-1:0] mc_lane_n;
+
+  // Release port of unicast bank lane l: ing 0/1, the bank's rd, qm
+  function automatic int uc_lane_port(input int bank, input int l);
+    if (l < NUM_PIPES) return l;
+    if (l == NUM_PIPES) return NUM_PIPES + bank;
+    return ADM_REL_QM;
+  endfunction
+
   always_comb begin
-    logic  hit;
-    cnt_t  rel_n;
-    cnt_t  rel_a;
-    ccnt_t cpy_n;
+    int r;
+    logic uc_rel;
+    logic mc_rel;
+    mc_idx_t mcq;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      u_uc_sum[q] = sum_t'(u_uc_r[q]);
-      umin_sum[q] = sum_t'(umin_r[q]);
+      u_inc[q] = '0;
+      umin_inc[q] = '0;
       for (int p = 0; p < NUM_PIPES; p++) begin
-        u_uc_sum[q] = u_uc_sum[q] + sum_t'(chg_hit[p][q]);
-        umin_sum[q] = umin_sum[q] + sum_t'(min_take[p][q]);
-      end
-      for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        hit = i_rel[r].queue == queue_t'(q);
-        rel_n = i_rel[r].n & {CNT_W{i_rel[r].u_valid && hit}};
-        rel_a = i_rel[r].a & {CNT_W{i_rel[r].umin_valid && hit}};
-        u_uc_sum[q] = u_uc_sum[q] - sum_t'(rel_n);
-        umin_sum[q] = umin_sum[q] - sum_t'(rel_a);
+        if (i_chg[p].valid && chg_q[p] == ucq_t'(q)) begin
+          u_inc[q] = u_inc[q] + 2'd1;
+          umin_inc[q] = umin_inc[q] + 2'(min_take[p]);
+        end
       end
     end
-    for (int m = 0; m < NUM_MC_QUEUES; m++) begin
-      u_mc_sum[m] = sum_t'(u_mc_r[m]);
+    for (int m = 0; m < NUM_MC_QUEUES; m++) mc_inc[m] = 1'b0;
+    for (int b = 0; b < NUM_PIPES; b++) begin
+      for (int l = 0; l < UC_LANES; l++) begin
+        r = uc_lane_port(b, l);
+        uc_rel = i_rel[r].u_valid && (int'(i_rel[r].queue) < NUM_UC_QUEUES) &&
+            (i_rel[r].queue[UCQ_W-1-:PIPE_W] == PIPE_W'(b));
+        u_lane_valid[b][l] = uc_rel;
+        umin_lane_valid[b][l] = uc_rel && i_rel[r].umin_valid;
+        uc_lane_idx[b][l] = ucb_idx_t'(i_rel[r].queue);
+        u_lane_n[b][l] = i_rel[r].n;
+        umin_lane_n[b][l] = i_rel[r].a;
+      end
       for (int k = 0; k < 2; k++) begin
-        hit = i_cpy_add_valid[k] && i_cpy_add[k].queue == queue_t'(NUM_UC_QUEUES + m);
-        cpy_n = i_cpy_add[k].ncells & {CCNT_W{hit}};
-        u_mc_sum[m] = u_mc_sum[m] + sum_t'(cpy_n);
+        mcq = mc_idx_t'(i_cpy_add[k].queue - queue_t'(NUM_UC_QUEUES));
+        mc_lane_valid[b][k] = i_cpy_add_valid[k] && (mcq[ADM_MCQ_W-1-:PIPE_W] == PIPE_W'(b));
+        mc_lane_idx[b][k] = mcb_idx_t'(mcq);
+        mc_lane_n[b][k] = UMC_W'(i_cpy_add[k].ncells);
       end
-      for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        hit = i_rel[r].u_valid && i_rel[r].queue == queue_t'(NUM_UC_QUEUES + m);
-        rel_n = i_rel[r].n & {CNT_W{hit}};
-        u_mc_sum[m] = u_mc_sum[m] - sum_t'(rel_n);
+      for (int l = 2; l < MC_LANES; l++) begin
+        r = (l == 2) ? NUM_PIPES + b : ADM_REL_QM;
+        mcq = mc_idx_t'(i_rel[r].queue - queue_t'(NUM_UC_QUEUES));
+        mc_rel = i_rel[r].u_valid && (int'(i_rel[r].queue) >= NUM_UC_QUEUES);
+        mc_lane_valid[b][l] = mc_rel && (mcq[ADM_MCQ_W-1-:PIPE_W] == PIPE_W'(b));
+        mc_lane_idx[b][l] = mcb_idx_t'(mcq);
+        mc_lane_n[b][l] = UMC_W'(i_rel[r].n);
       end
     end
+  end
+
+  for (genvar b = 0; b < NUM_PIPES; b++) begin : g_bank
+    stf_adm_tab #(
+        .ENTRIES     (UCQ_PER_BANK),
+        .IDX_W       (UCB_W),
+        .W           (CNT_W),
+        .LANES       (UC_LANES),
+        .INC_W       (2),
+        .NARROW_LANES(~(UC_LANES'(1) << UC_CUT_LANE))
+    ) u_u (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (u_inc[b*UCQ_PER_BANK+:UCQ_PER_BANK]),
+        .i_lane_valid(u_lane_valid[b]),
+        .i_lane_idx  (uc_lane_idx[b]),
+        .i_lane_n    (u_lane_n[b]),
+        .o_cnt       (u_uc_r[b*UCQ_PER_BANK+:UCQ_PER_BANK]),
+        .o_cnt_nxt   (u_nxt[b*UCQ_PER_BANK+:UCQ_PER_BANK])
+    );
+
+    stf_adm_tab #(
+        .ENTRIES     (UCQ_PER_BANK),
+        .IDX_W       (UCB_W),
+        .W           (CNT_W),
+        .LANES       (UC_LANES),
+        .INC_W       (2),
+        .NARROW_LANES(~(UC_LANES'(1) << UC_CUT_LANE))
+    ) u_umin (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (umin_inc[b*UCQ_PER_BANK+:UCQ_PER_BANK]),
+        .i_lane_valid(umin_lane_valid[b]),
+        .i_lane_idx  (uc_lane_idx[b]),
+        .i_lane_n    (umin_lane_n[b]),
+        .o_cnt       (umin_r[b*UCQ_PER_BANK+:UCQ_PER_BANK]),
+        .o_cnt_nxt   (umin_nxt[b*UCQ_PER_BANK+:UCQ_PER_BANK])
+    );
+
+    stf_adm_tab #(
+        .ENTRIES     (MCQ_PER_BANK),
+        .IDX_W       (MCB_W),
+        .W           (UMC_W),
+        .LANES       (MC_LANES),
+        .INC_W       (1),
+        .ADD_LANES   (MC_LANES'(2'b11)),
+        .NARROW_LANES(~(MC_LANES'(1) << MC_CUT_LANE))
+    ) u_mc (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_inc       (mc_inc[b*MCQ_PER_BANK+:MCQ_PER_BANK]),
+        .i_lane_valid(mc_lane_valid[b]),
+        .i_lane_idx  (mc_lane_idx[b]),
+        .i_lane_n    (mc_lane_n[b]),
+        .o_cnt       (u_mc_r[b*MCQ_PER_BANK+:MCQ_PER_BANK]),
+        .o_cnt_nxt   (u_mc_nxt[b*MCQ_PER_BANK+:MCQ_PER_BANK])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -133,7 +229,8 @@ module stf_adm_q
 
   always_comb begin
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      adj_need[q] = qmin_shadow_r[q] != ((i_qmin[q] > umin_r[q]) ? i_qmin[q] : umin_r[q]);
+      // shadow == max(QMIN, Umin) when it equals QMIN (Umin <= shadow), or Umin >= QMIN
+      adj_need[q] = !shadow_is_qmin[q] && !(at_shadow[q] && !below_qmin[q]);
     end
   end
 
@@ -159,7 +256,7 @@ module stf_adm_q
     adj_lower   = adj_target < qmin_shadow_r[adj_q_r];
     adj_charged = 1'b0;
     for (int p = 0; p < NUM_PIPES; p++) begin
-      adj_charged = adj_charged || lossy_hit[p][adj_q_r];
+      adj_charged = adj_charged || (i_chg[p].valid && i_chg[p].lossy && chg_q[p] == adj_q_r);
     end
     adj_apply = adj_valid_r && !(adj_lower && adj_charged);
     adj_delta = adj_apply ?
@@ -178,9 +275,6 @@ module stf_adm_q
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      u_uc_r <= '0;
-      u_mc_r <= '0;
-      umin_r <= '0;
       for (int q = 0; q < NUM_UC_QUEUES; q++) begin
         qmin_shadow_r[q] <= cnt_t'(def_qmin(q % QUEUES_PER_PORT));
       end
@@ -190,11 +284,6 @@ module stf_adm_q
       adj_q_r <= '0;
       adj_delta_r <= '0;
     end else begin
-      for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-        u_uc_r[q] <= cnt_t'(u_uc_sum[q]);
-        umin_r[q] <= cnt_t'(umin_sum[q]);
-      end
-      for (int m = 0; m < NUM_MC_QUEUES; m++) u_mc_r[m] <= UMC_W'(u_mc_sum[m]);
       if (adj_apply) qmin_shadow_r[adj_q_r] <= adj_target;
       min_rsv_r <= RSV_W'(min_rsv_sum);
       adj_need_r <= adj_need;
@@ -213,67 +302,63 @@ module stf_adm_q
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam sum_t CNT_MAX = sum_t'((1 << CNT_W) - 1);
-  localparam sum_t UMC_MAX = sum_t'((1 << UMC_W) - 1);
+  localparam int REF_W = UMC_W + 5;  // wide enough for any cycle's events
+  localparam int CNT_MAX = (1 << CNT_W) - 1;
+  localparam int UMC_MAX = (1 << UMC_W) - 1;
 
+  typedef logic signed [REF_W-1:0] ref_t;
+
+  // Plain per-queue forms, event by event at full width, against the values written
   logic [NUM_UC_QUEUES-1:0] u_uc_bad;
-  logic [NUM_MC_QUEUES-1:0] u_mc_bad;
   logic [NUM_UC_QUEUES-1:0] umin_bad;
+  logic [NUM_MC_QUEUES-1:0] u_mc_bad;
+  logic [NUM_UC_QUEUES-1:0] range_bad;
+  logic [NUM_MC_QUEUES-1:0] mc_range_bad;
   logic [NUM_UC_QUEUES-1:0] shadow_bad;
-
   always_comb begin
+    ref_t u_ref;
+    ref_t umin_ref;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      u_uc_bad[q]   = (u_uc_sum[q] < 0) || (u_uc_sum[q] > CNT_MAX);
-      umin_bad[q]   = (umin_sum[q] < 0) || (umin_sum[q] > CNT_MAX);
-      shadow_bad[q] = umin_r[q] > qmin_shadow_r[q];
-    end
-    for (int m = 0; m < NUM_MC_QUEUES; m++) begin
-      u_mc_bad[m] = (u_mc_sum[m] < 0) || (u_mc_sum[m] > UMC_MAX);
-    end
-  end
-
-  // The masked counter sums against the releases and copies taken one by one
-  logic [NUM_UC_QUEUES-1:0] u_uc_ref_bad;
-  logic [NUM_UC_QUEUES-1:0] umin_ref_bad;
-  logic [NUM_MC_QUEUES-1:0] u_mc_ref_bad;
-  always_comb begin
-    sum_t u_ref;
-    sum_t umin_ref;
-    for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      u_ref = sum_t'(u_uc_r[q]);
-      umin_ref = sum_t'(umin_r[q]);
+      u_ref = ref_t'(u_uc_r[q]);
+      umin_ref = ref_t'(umin_r[q]);
       for (int p = 0; p < NUM_PIPES; p++) begin
-        u_ref = u_ref + sum_t'(chg_hit[p][q]);
-        umin_ref = umin_ref + sum_t'(min_take[p][q]);
+        if (i_chg[p].valid && i_chg[p].queue == queue_t'(q)) begin
+          u_ref = u_ref + ref_t'(1);
+          if (min_take[p]) umin_ref = umin_ref + ref_t'(1);
+        end
       end
       for (int r = 0; r < ADM_NUM_QREL; r++) begin
         if (i_rel[r].queue == queue_t'(q)) begin
-          if (i_rel[r].u_valid) u_ref = u_ref - sum_t'(i_rel[r].n);
-          if (i_rel[r].umin_valid) umin_ref = umin_ref - sum_t'(i_rel[r].a);
+          if (i_rel[r].u_valid) u_ref = u_ref - ref_t'(i_rel[r].n);
+          if (i_rel[r].umin_valid) umin_ref = umin_ref - ref_t'(i_rel[r].a);
         end
       end
-      u_uc_ref_bad[q] = u_uc_sum[q] != u_ref;
-      umin_ref_bad[q] = umin_sum[q] != umin_ref;
+      u_uc_bad[q] = ref_t'(u_nxt[q]) != u_ref;
+      umin_bad[q] = ref_t'(umin_nxt[q]) != umin_ref;
+      range_bad[q] = (u_ref < 0) || (u_ref > ref_t'(CNT_MAX)) || (umin_ref < 0) ||
+          (umin_ref > ref_t'(CNT_MAX));
+      shadow_bad[q] = umin_r[q] > qmin_shadow_r[q];
     end
     for (int m = 0; m < NUM_MC_QUEUES; m++) begin
-      u_ref = sum_t'(u_mc_r[m]);
+      u_ref = ref_t'(u_mc_r[m]);
       for (int k = 0; k < 2; k++) begin
         if (i_cpy_add_valid[k] && i_cpy_add[k].queue == queue_t'(NUM_UC_QUEUES + m)) begin
-          u_ref = u_ref + sum_t'(i_cpy_add[k].ncells);
+          u_ref = u_ref + ref_t'(i_cpy_add[k].ncells);
         end
       end
       for (int r = 0; r < ADM_NUM_QREL; r++) begin
         if (i_rel[r].u_valid && i_rel[r].queue == queue_t'(NUM_UC_QUEUES + m)) begin
-          u_ref = u_ref - sum_t'(i_rel[r].n);
+          u_ref = u_ref - ref_t'(i_rel[r].n);
         end
       end
-      u_mc_ref_bad[m] = u_mc_sum[m] != u_ref;
+      u_mc_bad[m] = ref_t'(u_mc_nxt[m]) != u_ref;
+      mc_range_bad[m] = (u_ref < 0) || (u_ref > ref_t'(UMC_MAX));
     end
   end
 
   a_counter_sums :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    u_uc_ref_bad == '0 && umin_ref_bad == '0 && u_mc_ref_bad == '0);
+    u_uc_bad == '0 && umin_bad == '0 && u_mc_bad == '0);
 
   // Reference for MIN_RSV: the sum of the shadows, one cycle late like it; and
   // the sum of max(QMIN, Umin) once no shadow differs from it.
@@ -306,12 +391,10 @@ module stf_adm_q
     end
   end
 
-  a_u_uc_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_uc_bad == '0);
+  a_u_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) range_bad == '0);
   a_u_mc_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_mc_bad == '0);
-  a_umin_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) umin_bad == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mc_range_bad == '0);
   a_umin_le_shadow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_bad == '0);
   a_min_rsv_range :
@@ -329,6 +412,22 @@ module stf_adm_q
   a_cpy1_mc_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cpy_add_valid[1] |-> int'(i_cpy_add[1].queue) >= NUM_UC_QUEUES);
+  // stf_ing's ports have no multicast lane, and stf_rd's none in the other pipe's
+  // bank; a MIN release is of a unicast queue
+  for (genvar r = 0; r < ADM_NUM_QREL; r++) begin : g_assert_rel
+    if (r < NUM_PIPES) begin : g_uc_only
+      a_uc_queue :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rel[r].u_valid |-> int'(i_rel[r].queue) < NUM_UC_QUEUES);
+    end else if (r < ADM_REL_QM) begin : g_own_pipe
+      a_own_bank :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rel[r].u_valid |-> queue_port(i_rel[r].queue) >> PPORT_W == PORT_W'(r - NUM_PIPES));
+    end
+    a_umin_uc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel[r].umin_valid |-> i_rel[r].u_valid && int'(i_rel[r].queue) < NUM_UC_QUEUES);
+  end
 `endif
 
 endmodule
