@@ -18,6 +18,14 @@ Failing tests
   releasing frames still held by a drain at a re-enable, not traced.
 * ``soak`` reduced seed 123016: ``o_pfc_xoff[0][1]`` stays low where the model sets XOFF
   (about cycle 40,700), with no drain holding cells; not traced, the faulty side unknown.
+* ``mc_node_limit`` default (seed 11): about 100 cycles into the storm the block takes a
+  64-byte job that the model refuses ``MC_FULL`` with 8 jobs waiting by the stated job
+  starts; read as replication stalls (copy-node map writes, not seen at the ports) in this
+  ``stf_mcr``; passes on reduced and on this tree with the reworked ``stf_mcr`` (node map
+  removed) merged.
+* ``watchdog_xoff_exit`` default and reduced (seed 15): the third storm entry comes one tick
+  (100 cycles) after the model's E, neither lane of the model predicting it; the first two
+  entries and exits and ``o_pfc_xoff`` through both exits match; not traced.
 
 Targets missed or not yet measured
 ----------------------------------
@@ -73,13 +81,16 @@ Verification limits
   release from ``QDEPTH`` reads, so ``o_pfc_xoff`` of a PG with held cells is checked
   between two bounds, and admission during a drain is predicted up to the poll lag (the
   decisions the lag could turn are counted on each test's ``DRAIN`` line).
-* Multicast: copy-node and packet-entry visibility lags, replication stalls, reset during
-  replication and ``PORT_EN`` writes against copy tests are not stated cycle-exact, so the
-  soak keeps multicast thresholds at alpha ≥ 2, and ``mc_overload`` seeds are chosen away
-  from the edges.
-* Reclaim backlog above ``RECLAIM_ALLOW``: SHFREE is not predicted (the specification's
-  excess rule is not modelled), so jumbo multicast storms on the small builds are not
-  checked.
+* Multicast: the model takes the copy-test lags of nodes, C[q], packet entries and
+  ``PORT_EN`` from the interface specification (Lags, copy tests; Egress, PORT_EN write);
+  replication stalls and the reclaim walker's context and table-bank waits are not
+  modelled, so packet-entry returns under walker backlog are not exact and the soak keeps
+  multicast thresholds at alpha ≥ 2.
+* Reclaim backlog above ``RECLAIM_ALLOW``: the walker's frees are not seen at the ports,
+  so the model takes the excess as 0 and a run passes only when its excess (RECLAIM peak
+  − ``RECLAIM_ALLOW``) is below the least SHFREE cut that turns one of its admission
+  tests (``mc_jumbo_reclaim`` keeps every test far from its limit); SHFREE reads under
+  the excess are checked between bounds only.
 * Watchdog: the model drains a stormed queue at entry; XOFF and SHFREE during the drain
   are checked against bounds, and storm entry is exact only while the queue is not being
   served when its pause rises.

@@ -578,18 +578,23 @@ class stf_env;
     $display("STATS %0d 64-bit counters read against the model", stats_checked);
   endtask
 
-  // The model takes RECLAIM as within RECLAIM_ALLOW (no SHFREE term): a run whose reclaim
-  // backlog passed it was not predicted, whatever else matched
+  // The model takes the RECLAIM excess as 0: a run whose excess (peak - RECLAIM_ALLOW) could
+  // have turned one of its SHFREE admission tests was not predicted, whatever else matched
   task check_reclaim_peak();
     bit [31:0] v;
     bit err;
+    int excess;
     csr_read('h009C, v, err);
-    $display("RECLAIM peak %0d cells (RECLAIM_ALLOW %0d)", v[31:16], model.RECLAIM_ALLOW);
-    if (int'(v[31:16]) > model.RECLAIM_ALLOW)
+    excess = int'(v[31:16]) - model.RECLAIM_ALLOW;
+    $display("RECLAIM peak %0d cells (RECLAIM_ALLOW %0d); least SHFREE cut that turns a test %0d (adm %0d)",
+             v[31:16], model.RECLAIM_ALLOW, model.sh_turn_min, model.sh_turn_at);
+    if (excess >= model.sh_turn_min)
       stf_status::soft_error($sformatf(
-                             "RECLAIM peak %0d passed RECLAIM_ALLOW %0d: SHFREE not predicted",
+                             "RECLAIM peak %0d passed RECLAIM_ALLOW %0d by as much as turns a SHFREE test (%0d at adm %0d): not predicted",
                              v[31:16],
-                             model.RECLAIM_ALLOW
+                             model.RECLAIM_ALLOW,
+                             model.sh_turn_min,
+                             model.sh_turn_at
                              ));
   endtask
 

@@ -34,6 +34,8 @@ class stf_ref_model;
   localparam int MC_EOP_DECISION = 6;
   localparam int MC_JOB_START = 7;
   localparam int MC_PAIR_STEP = 2;  // replicate() step of a job's first pair after its start
+  localparam int MC_NODE_RET_LAG = 4;  // a copy's node seen back by tests from its last beat + 4
+  localparam int MC_WALK_LAG = 4;  // walk start (entry seen back) after the packet's release
   localparam int MC_REP_START = MC_JOB_START + MC_PAIR_STEP - 1;
   localparam int MC_JOB_FIFO = 8;  // jobs, the one being replicated not counted
   localparam int PKT_REL_LAG = 5;  // a packet's release after its last copy's (stated)
@@ -47,6 +49,13 @@ class stf_ref_model;
 
   bit [NUM_PIPES-1:0] ig_en;
   bit [NUM_PORTS-1:0] port_en;
+  // PORT_EN as replication sees it: a write in cycle w from the copy tests at w + 2
+  bit [NUM_PORTS-1:0] port_en_rep_old;
+  longint port_en_w;
+  // tests at the edge of the last PORT_EN write, of a port it changed: copy tests at w + 1
+  // (old value) and w + 2 (new), unicast SOP decisions of first beats at w - 1 and w
+  int pe_copy_old, pe_copy_new, pe_sop_old, pe_sop_new;
+  longint uc_sop_first[NUM_PORTS];  // first beat of the last unicast SOP decision to a port
   bit [NUM_TC-1:0] lossless_tc;
   int tc_qmap[NUM_TC];
   bit tc_mcqmap[NUM_TC];
@@ -114,6 +123,24 @@ class stf_ref_model;
   stf_frame mc_jobs[$];  // mc_jobs[0] may be replicating
   int mc_next_port;  // next bitmap port of mc_jobs[0]
   int mc_nodes_held;  // copy nodes held by queued copies
+  // Copy nodes, C[q] and packet entries as the copy tests see them (interface
+  // specification, Lags: multicast job FIFO, copy tests): a node change by cycle
+  stf_event mc_view_q[$];  // .at: first test that sees it, .beat: queue, .frame unused
+  int mc_view_delta[$];  // +1 taken, -1 returned, one per mc_view_q entry
+  int mc_nodes_seen;
+  int mc_node_take_lag, mc_node_ret_lag;  // 2 and 4; +MC_NODE_TAKE_LAG=, +MC_NODE_RET_LAG= for probes
+  int mc_cq_seen[int];
+  longint mc_walk_q[$];  // walk start of each released packet not yet seen back
+  longint mc_last_walk;  // one walk starts a cycle
+  // SHFREE past the reclaim allowance (interface specification, Accounting): the excess
+  // max(0, RECLAIM - RECLAIM_ALLOW) comes out of SHFREE, at walker frees the ports do not
+  // show. The model takes it as 0 and keeps, over every admission test on SHFREE, the
+  // least SHFREE cut that would have turned an admit into a refusal: a run whose RECLAIM
+  // peak stays within that cut was predicted exactly.
+  int sh_turn_min;
+  longint sh_turn_at;  // adm cycle of that test
+  int mc_node_refused;  // copies refused by the node test (C[q] at alpha x free nodes)
+  longint mc_node_refused_first, mc_node_refused_last;
   int mc_dt_drops;  // multicast frames dropped at SOP by DT_LIMIT
   int mc_full_job, mc_full_pkt;  // MC_FULL by the job FIFO, by the packet table
   int ecn_marks_uc, ecn_marks_mc;  // frames and copies enqueued with the CE request
@@ -180,6 +207,10 @@ class stf_ref_model;
     mc_sh_lag = MC_SH_LAG;
     void'($value$plusargs("MC_REP_START=%d", mc_rep_start));
     void'($value$plusargs("MC_SH_LAG=%d", mc_sh_lag));
+    mc_node_take_lag = 2;
+    mc_node_ret_lag = MC_NODE_RET_LAG;
+    void'($value$plusargs("MC_NODE_TAKE_LAG=%d", mc_node_take_lag));
+    void'($value$plusargs("MC_NODE_RET_LAG=%d", mc_node_ret_lag));
     mc_u_lag = MC_U_LAG;
     void'($value$plusargs("MC_U_LAG=%d", mc_u_lag));
     mc_end_lag = MC_NOCOPY_BASE + 1 - mc_rep_start;
@@ -407,6 +438,10 @@ class stf_ref_model;
     apply_regs();
     if (addr >= 'h0400 && addr < 'h0410) wd_reg_written(addr);
     if (addr == 'h0018) begin
+      port_en_rep_old = old[NUM_PORTS-1:0];
+      port_en_w = adm_cycle;  // the access phase's edge: the last step was at w
+      foreach (uc_sop_first[i])
+        if (old[i] != port_en[i] && uc_sop_first[i] == port_en_w - 1) pe_sop_old++;
       drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
       drain_reenable(~old[NUM_PORTS-1:0] & port_en);
     end
@@ -432,24 +467,26 @@ class stf_ref_model;
       qs.push_back(NUM_UC_QUEUES + p * MC_QUEUES_PER_PORT + k);
       foreach (qs[k]) begin
         int qq = qs[k];
-        while (q[qq].size() > 0) begin
-          stf_exp e = q[qq].pop_front();
-          longint kk = key(e.port, e.frame.id);
-          by_key.delete(kk);
-          drained_key[kk] = e;
-          queued_frames--;
-          dq[qq].push_back(e);
-          dq_frames++;
-          drain_active = 1;
-          // held since an earlier disable: counted as drained then
-          if (drain_reenabled.exists(kk)) begin
-            drain_reenabled.delete(kk);
-            continue;
-          end
-          drain_count(e, 1);
-        end
+        while (q[qq].size() > 0) drain_take(q[qq].pop_front());
       end
     end
+  endfunction
+
+  // A held frame taken by a port's drain
+  function void drain_take(stf_exp e);
+    longint kk = key(e.port, e.frame.id);
+    by_key.delete(kk);
+    drained_key[kk] = e;
+    queued_frames--;
+    dq[e.queue].push_back(e);
+    dq_frames++;
+    drain_active = 1;
+    // held since an earlier disable: counted as drained then
+    if (drain_reenabled.exists(kk)) begin
+      drain_reenabled.delete(kk);
+      return;
+    end
+    drain_count(e, 1);
   endfunction
 
   function void drain_count(stf_exp e, int n);
@@ -754,12 +791,26 @@ class stf_ref_model;
     return (a > b) ? a : b;
   endfunction
 
-  // A lossless pool used past its size is taken from the shared pool. RECLAIM is assumed
-  // within RECLAIM_ALLOW, so its term is 0 (final checks fail on a RECLAIM peak past it).
+  // A lossless pool used past its size is taken from the shared pool. The RECLAIM term is
+  // taken as 0 (sh_turn_min bounds what it may have changed).
   function int shfree();
     int s = NUM_CELLS - max2(ll_pool, ll_used) - max2(hr_pool, hr_used) - min_rsv -
         shared_used - leaked - SKID;
     return (s < 0) ? 0 : s;
+  endfunction
+
+  // Least SHFREE cut that refuses a test admitted by scaled(k, sh) > used, recorded
+  function void sh_turn(int k, int sh, int used);
+    int s_min;  // least SHFREE that admits
+    int cut;
+    if (used < 0) return;  // admitted at SHFREE 0 too
+    s_min = (k >= 0) ? (used >>> k) + 1 : (used + 1) << (-k);
+    if (sh < s_min) return;  // refused already: a cut cannot admit it
+    cut = sh - s_min + 1;
+    if (cut < sh_turn_min) begin
+      sh_turn_min = cut;
+      sh_turn_at = adm_cycle;
+    end
   endfunction
 
   function int scaled(int k, int s);
@@ -797,7 +848,14 @@ class stf_ref_model;
     if (f.mc) begin
       shared_used -= n;
       mc_used -= n;
-      if (f.reason == DR_NONE) mc_packets--;  // a rolled-back frame never took an entry
+      if (f.reason == DR_NONE) begin  // a rolled-back frame never took an entry
+        // its walk starts 4 cycles after this release at the earliest, one walk a cycle
+        longint walk = adm_cycle + MC_WALK_LAG;
+        if (walk <= mc_last_walk) walk = mc_last_walk + 1;
+        mc_last_walk = walk;
+        mc_walk_q.push_back(walk);
+        mc_packets--;
+      end
     end else if (f.lossless) begin
       int hr_old = hr[src][tc] - hr_new[src][tc];
       int from_hr = (hr_old < n) ? hr_old : n;
@@ -901,6 +959,8 @@ class stf_ref_model;
       f.queue = uc_queue(dest, tc);
       // evaluated whatever the frame's fate, on the U of the DT_LIMIT test
       verdict = wred_eval(f.pipe, f.queue, u[f.queue]);
+      uc_sop_first[dest] = adm_cycle - 1;
+      if (port_en_rep_old[dest] != port_en[dest] && adm_cycle - 1 == port_en_w) pe_sop_new++;
       if (!port_en[dest]) begin
         count_drop(f, DR_PORT_DISABLED);
         return;
@@ -922,6 +982,7 @@ class stf_ref_model;
     end else if (!f.mc) begin
       int margin = scaled(alpha[f.queue], sh) - (u[f.queue] - umin[f.queue]);
       bit over_dt = margin <= 0;
+      sh_turn(alpha[f.queue], sh, u[f.queue] - umin[f.queue]);
       if (tracing())
         $display("MT %0d SOP id %0d queue %0d U %0d Umin %0d SHFREE(a-2) %0d margin %0d", adm_cycle,
                  f.id, f.queue, u[f.queue], umin[f.queue], sh, margin);
@@ -939,6 +1000,7 @@ class stf_ref_model;
       end
       f.min_only = over_dt;  // admitted by its MIN alone
     end else begin
+      sh_turn(alpha_mc, sh, mc_used);
       if (mc_used >= scaled(alpha_mc, sh)) begin
         mc_dt_drops++;
         count_drop(f, DR_DT_LIMIT);
@@ -1038,6 +1100,12 @@ class stf_ref_model;
       if (mc_jobs[j].eop_adm == adm_cycle) same_cycle++;
       else if (first[j] >= 0 && first[j] - MC_PAIR_STEP >= decision) waiting++;
     end
+    if (tracing()) begin
+      string sched = "";
+      foreach (mc_jobs[j]) sched = {sched, $sformatf(" %0d@%0d", mc_jobs[j].id, first[j])};
+      $display("MT %0d EOP decision (z + 6 = %0d): %0d jobs waiting, %0d this cycle; jobs:%s", adm_cycle,
+               decision, waiting, same_cycle, sched);
+    end
     if (waiting + NUM_PIPES > MC_JOB_FIFO) begin
       mc_full_job++;
       return 1;
@@ -1058,7 +1126,9 @@ class stf_ref_model;
     int waiting = 0;
     mc_schedule(first);
     foreach (mc_jobs[j]) if (first[j] > adm_cycle + 1) waiting++;
-    return mc_packets - waiting;
+    // released packets whose walk has not started still hold their entry
+    while (mc_walk_q.size() > 0 && mc_walk_q[0] <= adm_cycle) void'(mc_walk_q.pop_front());
+    return mc_packets - waiting + mc_walk_q.size();
   endfunction
 
   // One adm cycle of the replicator: up to two bitmap ports of the job at the head
@@ -1097,19 +1167,30 @@ class stf_ref_model;
   function void copy_check(stf_frame f, int p);
     int qq = mc_queue(p, f.sb.tc);
     int sh = shfree_hist[(adm_cycle-mc_sh_lag)%HIST];
-    int free_nodes = MC_NODES - mc_nodes_held;
-    int free_pkts = MC_PKTS - mc_entries_taken();
-    int c = q[qq].size();
-    int lim_u = scaled(alpha[qq], sh);
-    int lim_n = scaled(alpha[qq], free_nodes);
-    int lim_p = scaled(alpha[qq], free_pkts);
+    int free_nodes;
+    int free_pkts;
+    int c;
+    int lim_u;
+    int lim_n;
+    int lim_p;
     int verdict = WV_NONE;
     int bit_index = $countones(f.sb.bitmap & ((port_map_t'(1) << p) - 1));  // j, port order
+    mc_view_apply();
+    free_nodes = MC_NODES - mc_nodes_seen;
+    free_pkts = MC_PKTS - mc_entries_taken();
+    c = mc_cq_seen.exists(qq) ? mc_cq_seen[qq] : 0;
+    lim_u = scaled(alpha[qq], sh);
+    lim_n = scaled(alpha[qq], free_nodes);
+    lim_p = scaled(alpha[qq], free_pkts);
     if (p == f.sb.src) begin
       sup_src++;
       return;
     end
-    if (!port_en[p]) begin
+    if (port_en_rep_old[p] != port_en[p]) begin
+      if (adm_cycle == port_en_w + 1) pe_copy_old++;
+      if (adm_cycle == port_en_w + 2) pe_copy_new++;
+    end
+    if (!port_en_rep()[p]) begin
       sup_dis++;
       return;
     end
@@ -1119,6 +1200,7 @@ class stf_ref_model;
     if (tracing())
       $display("MT %0d copy id %0d port %0d queue %0d C %0d U %0d SHFREE(a-%0d) %0d nodes %0d pkts %0d",
                adm_cycle, f.id, p, qq, c, u[qq], mc_sh_lag, sh, free_nodes, free_pkts);
+    if (c < lim_n && c < lim_p) sh_turn(alpha[qq], sh, u[qq]);
     // evaluated past the node and entry tests, whatever the U test says
     if (c < lim_n && c < lim_p)
       verdict = wred_eval(2 + (bit_index & 1), qq, (u[qq] > DEPTH_MAX) ? DEPTH_MAX : u[qq]);
@@ -1126,6 +1208,16 @@ class stf_ref_model;
       if (c < lim_n && c < lim_p && u[qq] < lim_u) begin
         cpy_wred++;  // refused by WRED only after passing its U test
         wred_q_drops[qq]++;
+      end
+      // past the node and entry tests: holds its node and C[q] for the tests at a + 2 only
+      if (c < lim_n && c < lim_p) begin
+        mc_view_add(adm_cycle + 2, qq, 1);
+        mc_view_add(adm_cycle + 3, qq, -1);
+      end
+      if (c >= lim_n) begin
+        if (mc_node_refused == 0) mc_node_refused_first = adm_cycle;
+        mc_node_refused_last = adm_cycle;
+        mc_node_refused++;
       end
       cpy_drop++;
       stat_q(qq, QK_DROP_FRAMES, 1);  // refused by its queue check
@@ -1137,6 +1229,7 @@ class stf_ref_model;
       bit mark = verdict == WV_MARK;
       dirty = 1;
       mc_nodes_held++;
+      mc_view_add(adm_cycle + mc_node_take_lag, qq, 1);  // seen by the pair tested 2 cycles later
       if (mc_u_lag == 0) begin
         u[qq] += f.cells_stored();
       end else begin
@@ -1155,6 +1248,33 @@ class stf_ref_model;
       stat_q(qq, QK_ENQ_BYTES, stat_len(f));
       if (mark) stat_q(qq, QK_ECN_FRAMES, 1);
       enqueue(f, p, qq, 1, mark);
+      // a pair selected before a disable: enqueued, then drained
+      if (!port_en[p]) drain_take(q[qq].pop_back());
+    end
+  endfunction
+
+  function bit [NUM_PORTS-1:0] port_en_rep();
+    return (adm_cycle >= port_en_w + 2) ? port_en : port_en_rep_old;
+  endfunction
+
+  function void mc_view_add(longint at, int qq, int delta);
+    stf_event ev = new();
+    int i = mc_view_q.size();
+    ev.at = at;
+    ev.beat = qq;
+    while (i > 0 && mc_view_q[i-1].at > at) i--;
+    mc_view_q.insert(i, ev);
+    mc_view_delta.insert(i, delta);
+  endfunction
+
+  // Node and C[q] changes the copy tests of this adm cycle see
+  function void mc_view_apply();
+    while (mc_view_q.size() > 0 && mc_view_q[0].at <= adm_cycle) begin
+      int qq = mc_view_q.pop_front().beat;
+      int d = mc_view_delta.pop_front();
+      mc_nodes_seen += d;
+      if (!mc_cq_seen.exists(qq)) mc_cq_seen[qq] = 0;
+      mc_cq_seen[qq] += d;
     end
   endfunction
 
@@ -1214,6 +1334,7 @@ class stf_ref_model;
       if (e.copy) begin
         u[qq] -= e.frame.cells_stored();
         mc_nodes_held--;
+        mc_view_add(adm_cycle, qq, -1);  // cut: return lag not stated
         if (--e.frame.copies_left == 0) release_frame(e.frame);
       end else begin
         release_frame(e.frame);
@@ -1313,10 +1434,12 @@ class stf_ref_model;
       charge(ev.frame, ev.beat);
     end
     while (rel_q.size() > 0 && rel_q[0].at <= a - 1) begin
+      longint y = rel_q[0].at;
       stf_exp e = rel_q.pop_front().exp_entry;
       if (e.copy) begin
         u[e.queue] -= e.frame.cells_stored();
         mc_nodes_held--;
+        mc_view_add(y + mc_node_ret_lag, e.queue, -1);  // node and C[q] back at y + 4
         dirty = 1;
         if (--e.frame.copies_left == 0) begin
           if (e.frame.rep_end >= 0) begin
@@ -1866,6 +1989,17 @@ class stf_ref_model;
     cpy_q.delete();
     mc_next_port = 0;
     mc_nodes_held = 0;
+    mc_view_q.delete();
+    mc_view_delta.delete();
+    mc_nodes_seen = 0;
+    mc_cq_seen.delete();
+    mc_walk_q.delete();
+    mc_last_walk = 0;
+    mc_node_refused = 0;
+    sh_turn_min = NUM_CELLS + 1;
+    sh_turn_at = -1;
+    mc_node_refused_first = 0;
+    mc_node_refused_last = 0;
     mc_dt_drops = 0;
     mc_full_job = 0;
     mc_full_pkt = 0;
@@ -1874,6 +2008,12 @@ class stf_ref_model;
     copy_close_calls = 0;
     wred_reset();
     apply_regs();
+    port_en_rep_old = port_en;
+    port_en_w = -10;
+    pe_copy_old = 0;
+    pe_copy_new = 0;
+    pe_sop_old = 0;
+    pe_sop_new = 0;
     foreach (shfree_hist[h]) shfree_hist[h] = shfree();
   endfunction
   // ===================================================================== WRED and ECN

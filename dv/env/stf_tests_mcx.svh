@@ -13,6 +13,10 @@ class stf_tests_mcx extends stf_test_base;
     case (test)
       "mc_overload": mc_overload();
       "mc_full_rate": mc_full_rate();
+      "mc_node_limit": mc_node_limit();
+      "mc_jumbo_reclaim": mc_jumbo_reclaim();
+      "port_en_timing": port_en_timing();
+      "reset_mid_replication": reset_mid_replication();
       "mc_walk_leak": mc_walk_leak();
       "cut_lossless_incast": cut_lossless_incast();
       default: found = 0;
@@ -129,6 +133,230 @@ class stf_tests_mcx extends stf_test_base;
       stf_status::soft_error("no ECN mark on unicast or on copies");
     if (env.model.copy_close_calls < 20)
       stf_status::soft_error($sformatf("only %0d copy checks at a limit", env.model.copy_close_calls));
+    env.final_checks();
+  endtask
+
+  // 64-byte multicast storm from every port of both pipes to wide bitmaps: replication
+  // offers two copies a cycle against 16 egress ports at 25 Gb/s, so the multicast queues
+  // sit at their copy-node limit (C[q] against alpha x free nodes). Every copy test there
+  // must match the model (copy-test lags of the interface specification); the limit must
+  // refuse copies in every 1,000-cycle window for +MC_HOLD= cycles (default 20,000).
+  task mc_node_limit();
+    int hold = 20000;
+    int window = 1000;
+    int run = 0, best_run = 0;
+    int last_refused = 0;
+    int frames;
+    void'($value$plusargs("MC_HOLD=%d", hold));
+    // TC 0 multicast queues at alpha 1 on even ports, 1/2 on odd ones
+    for (int p = 0; p < NUM_PORTS; p++)
+      env.csr_write('h1000 + 'h10 * env.model.mc_queue(p, 0), (p % 2) ? 32'hF : 32'h0);
+    env.wait_cycles(50);
+    // a 64-byte frame takes 11.4 cycles at 25 Gb/s; 10,000 cycles more to fill the queues
+    frames = ((hold + 10000) * 10) / 114;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      int others[$];
+      for (int p = 0; p < NUM_PORTS; p++) if (p != src) others.push_back(p);
+      set_load(src, 100);
+      for (int n = 0; n < frames; n++) begin
+        port_map_t bm = pick_ports(others, urange(NUM_PORTS / 2, NUM_PORTS - 1), src, urange(0, 9) == 0);
+        env.send(env.new_frame(src, 0, bm, 64), src);
+      end
+    end
+    while (env.drivers_busy()) begin
+      env.wait_cycles(window);
+      if (env.model.mc_node_refused > last_refused) run++;
+      else run = 0;
+      if (run > best_run) best_run = run;
+      last_refused = env.model.mc_node_refused;
+    end
+    run_traffic();
+    env.print_drops();
+    $display("MC_NODE_LIMIT %0d frames a port: %0d copies planned, CPY_DROP %0d, %0d by the node test (adm %0d .. %0d), longest run at the limit %0d windows of %0d cycles, MC_FULL %0d, %0d copy checks at a limit",
+             frames, env.model.copies_planned, env.model.cpy_drop, env.model.mc_node_refused,
+             env.model.mc_node_refused_first, env.model.mc_node_refused_last, best_run, window,
+             env.model.drop_cnt[DR_MC_FULL], env.model.copy_close_calls);
+    if (best_run * window < hold)
+      stf_status::soft_error($sformatf("copy-node limit held %0d cycles, short of %0d", best_run * window, hold));
+    env.final_checks();
+  endtask
+
+  // Jumbo multicast released in step: sources k and k + NUM_PORTS / 2 both send to ports
+  // k + 1 and k + 1 + NUM_PORTS / 2, so each port pair holds the same packets in the same
+  // order. Copies wait behind an egress pause of their TC on every port; the pause clears
+  // on all ports at once and NUM_PORTS / 2 packets end together every frame time, their
+  // releases pushing RECLAIM past RECLAIM_ALLOW. The excess comes out of SHFREE
+  // (interface specification, Accounting): each SHFREE read lies between the model's less
+  // the excess so far (RECLAIM peak − RECLAIM_ALLOW) and the model's, and below the
+  // model's at least once; the final checks pass only if no admission test was nearer its
+  // limit than the excess.
+  task mc_jumbo_reclaim();
+    int half = NUM_PORTS / 2;
+    int tc = lossy_tc();
+    int per_src;
+    int reads = 0, below = 0, peak = 0;
+    int sh_model[$];
+    longint sh_cycle[$];
+    bit sampling = 1;
+    // the queued packets well inside SHFREE: no admission test near its limit
+    per_src = env.model.reset_shfree() / (4 * 72 * NUM_PORTS);
+    if (per_src < 1) per_src = 1;
+    if (per_src > 4) per_src = 4;
+    for (int p = 0; p < NUM_PORTS; p++) pause_tc_on(p, tc);
+    env.wait_cycles(20);
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      int k = src % half;
+      port_map_t bm = (port_map_t'(1) << ((k + 1) % half)) | (port_map_t'(1) << ((k + 1) % half + half));
+      set_load(src, 100);
+      for (int n = 0; n < per_src; n++) env.send(env.new_frame(src, tc, bm, 9216), src);
+    end
+    while (env.drivers_busy()) env.wait_cycles(10);
+    env.wait_cycles(200);  // every copy queued
+    // the model's SHFREE by cycle, for the reads below
+    fork
+      while (sampling) begin
+        sh_model.push_back(env.model.shfree());
+        sh_cycle.push_back(env.sys.cycle);
+        if (sh_model.size() > 64) begin
+          void'(sh_model.pop_front());
+          void'(sh_cycle.pop_front());
+        end
+        env.wait_cycles(1);
+      end
+    join_none
+    env.wait_cycles(70);
+    for (int p = 0; p < NUM_PORTS; p++) env.pause.set(p, tc, 0);
+    while (env.model.queued_frames > 0 && reads < 4000) begin
+      int sh_reg, rc_reg;
+      longint from = env.sys.cycle - 8;
+      int lo = NUM_CELLS, hi = 0;
+      bit [31:0] v;
+      bit err;
+      read_reg('h0080, sh_reg);
+      foreach (sh_model[i]) if (sh_cycle[i] >= from) begin
+        if (sh_model[i] < lo) lo = sh_model[i];
+        if (sh_model[i] > hi) hi = sh_model[i];
+      end
+      env.csr_read('h009C, v, err);
+      if (int'(v[31:16]) > peak) peak = v[31:16];
+      reads++;
+      if (sh_reg < lo) below++;
+      if (sh_reg > hi || sh_reg < lo - ((peak > env.model.RECLAIM_ALLOW) ? peak - env.model.RECLAIM_ALLOW : 0))
+        stf_status::soft_error($sformatf("SHFREE read %0d outside the model's %0d .. %0d less the excess (RECLAIM peak %0d)",
+                                         sh_reg, lo, hi, peak));
+    end
+    sampling = 0;
+    run_traffic();
+    env.print_drops();
+    $display("MC_JUMBO_RECLAIM %0d jumbo packets from each source, TC %0d: %0d SHFREE reads, %0d below the model's (excess taken from the pool), RECLAIM peak %0d (RECLAIM_ALLOW %0d)",
+             per_src, tc, reads, below, peak, env.model.RECLAIM_ALLOW);
+    if (peak <= env.model.RECLAIM_ALLOW)
+      stf_status::soft_error($sformatf("RECLAIM peak %0d within RECLAIM_ALLOW %0d: the excess was not reached",
+                                       peak, env.model.RECLAIM_ALLOW));
+    else if (below == 0) stf_status::soft_error("no SHFREE read showed the reclaim excess");
+    if (drops_other_than(DR_NONE) != 0 || env.model.cpy_drop != 0)
+      stf_status::soft_error("a frame or copy dropped");
+    if (env.model.copies_planned != 2 * per_src * NUM_PORTS)
+      stf_status::soft_error($sformatf("%0d copies planned, not %0d", env.model.copies_planned, 2 * per_src * NUM_PORTS));
+    env.final_checks();
+  endtask
+
+  // PORT_EN of one port cleared and set again 300 times while unicast and short multicast
+  // jobs (every bitmap holds the port) keep its SOP decisions and copy tests going, the
+  // port loaded 75 % so that no copy test nears a node or entry limit: each decision as
+  // the model has it (interface specification, Egress: PORT_EN write: SOP decisions from
+  // first beats at w, copy tests from w + 2). The run must hold copy tests of a changed
+  // port at w + 1 and w + 2 and unicast first beats at w - 1 and w.
+  task port_en_timing();
+    int target = urange(0, NUM_PORTS - 1);
+    int others[$];
+    int writes = 300;
+    bit [NUM_PORTS-1:0] all_on = '1;
+    for (int p = 0; p < NUM_PORTS; p++) if (p != target) others.push_back(p);
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      set_load(src, 5);
+      for (int n = 0; n < 90; n++) begin
+        if (src != target && urange(0, 1) == 0) begin
+          env.send(env.new_frame(src, lossy_tc(), port_map_t'(1) << target, urange(64, 600)), src);
+        end else begin
+          port_map_t bm = pick_ports(others, urange(1, 3), src, 0);
+          bm[target] = 1'b1;
+          env.send(env.new_frame(src, lossy_tc(), bm, urange(64, 256)), src);
+        end
+      end
+    end
+    env.wait_cycles(1000);
+    for (int k = 0; k < writes && env.drivers_busy(); k++) begin
+      bit [NUM_PORTS-1:0] en = all_on;
+      en[target] = k[0];  // cleared on even writes, set on odd ones
+      env.csr_write('h0018, 32'(en));
+      if (k[0]) env.sb.disable_cut_port.delete();  // the next disable may cut a frame again
+      env.wait_cycles(urange(100, 300));
+    end
+    env.csr_write('h0018, 32'(all_on));
+    env.sb.disable_cut_port.delete();
+    run_traffic();
+    env.print_drops();
+    $display("PORT_EN_TIMING port %0d, %0d writes: copy tests at w + 1 %0d, at w + 2 %0d; unicast first beats at w - 1 %0d, at w %0d; SUP_DIS %0d, DRAIN_DISABLED %0d",
+             target, writes, env.model.pe_copy_old, env.model.pe_copy_new, env.model.pe_sop_old,
+             env.model.pe_sop_new, env.model.sup_dis, env.model.drop_cnt[DR_DRAIN_DISABLED]);
+    if (env.model.pe_copy_old == 0 || env.model.pe_copy_new == 0 || env.model.pe_sop_old == 0 ||
+        env.model.pe_sop_new == 0)
+      stf_status::soft_error("a PORT_EN edge case (copy test at w + 1, w + 2, first beat at w - 1, w) did not occur");
+    env.final_checks();
+  endtask
+
+  // Reset while a wide multicast job is replicating and copies leave at egress; then a
+  // second phase of unicast and multicast, checked in full: every frame and copy, the
+  // counters, audit and every cell free after the drain (final checks).
+  task reset_mid_replication();
+    int waited = 0;
+    int held;
+    int checked0;
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      int others[$];
+      for (int p = 0; p < NUM_PORTS; p++) if (p != src) others.push_back(p);
+      set_load(src, 70);
+      for (int n = 0; n < 300; n++)
+        env.send(env.new_frame(src, lossy_tc(), pick_ports(others, urange(NUM_PORTS / 2, NUM_PORTS - 1), src, 0),
+                               urange(64, 1500)), src);
+    end
+    env.wait_cycles(2000 + urange(0, 1000));
+    // a job between its first and last pair, copies queued and delivered already
+    while (!(env.model.mc_jobs.size() > 1 && env.model.mc_next_port > 0 && env.model.mc_nodes_held > NUM_PORTS &&
+             env.sb.frames_checked > 0) && waited < 5000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    held = env.model.mc_nodes_held;
+    $display("reset at cycle %0d: %0d jobs waiting, next bitmap port %0d, %0d copies queued, %0d delivered",
+             env.sys.cycle, env.model.mc_jobs.size(), env.model.mc_next_port, held, env.sb.frames_checked);
+    if (waited >= 5000) stf_status::soft_error("no replication with copies in flight to reset in");
+    env.reset_dut(urange(1, 20));
+    env.sb.reset();
+    foreach (env.igdrv[p]) env.igdrv[p].flush();  // the first phase's frames not sent are dropped
+    checked0 = env.sb.frames_checked;
+    env.wait_cycles(200);
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      int others[$];
+      for (int p = 0; p < NUM_PORTS; p++) if (p != src) others.push_back(p);
+      // no egress port oversubscribed for long: no copy test near a node or entry limit
+      set_load(src, 25);
+      for (int n = 0; n < 150; n++) begin
+        if (urange(0, 1))
+          env.send(env.new_frame(src, lossy_tc(), port_map_t'(1) << others[urange(0, NUM_PORTS - 2)], urange(64, 3000)),
+                   src);
+        else
+          env.send(env.new_frame(src, lossy_tc(), pick_ports(others, urange(2, NUM_PORTS / 2), src, urange(0, 9) == 0),
+                                 urange(64, 1500)), src);
+      end
+    end
+    run_traffic();
+    env.print_drops();
+    $display("RESET_MID_REPLICATION second phase: %0d copies planned, %0d frames checked", env.model.copies_planned,
+             env.sb.frames_checked - checked0);
+    if (env.model.copies_planned == 0 || env.sb.frames_checked == checked0)
+      stf_status::soft_error("second phase delivered nothing");
     env.final_checks();
   endtask
 

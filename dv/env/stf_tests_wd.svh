@@ -21,6 +21,7 @@ class stf_tests_wd extends stf_test_base;
       "watchdog_enable_clear": watchdog_enable_clear();
       "watchdog_map_change": watchdog_map_change();
       "watchdog_cut": watchdog_cut();
+      "watchdog_xoff_exit": watchdog_xoff_exit();
       "env_wd_model": env_wd_model();
       default: found = 0;
     endcase
@@ -337,6 +338,65 @@ class stf_tests_wd extends stf_test_base;
   // Pause cleared for less than RESTORE then set again (storm holds); cleared for RESTORE
   // (exit, new frames whole and in order); pause held just short of DETECT and of RESTORE,
   // and toggling every 3 cycles, in both states.
+  // o_pfc_xoff through storm exits, three rounds: a lossless queue paused with two ports
+  // feeding it at line rate (its PGs in XOFF), storm, drain, pause cleared, exit at the
+  // model's X, then the same two ports at line rate again behind a pause shorter than
+  // DETECT, cleared: the feeding PGs must reach XOFF again after each exit, and
+  // o_pfc_xoff is checked against the model throughout (environment check)
+  task watchdog_xoff_exit();
+    int port = 2;
+    int tc = 3;
+    int qq = env.model.uc_queue(port, tc);
+    int srcs[2] = '{1, PORTS_PER_PIPE + 1};
+    int tick = 100, detect = 20, restore = 10;
+    int v;
+    longint x_pred;
+    env.csr_write('h0040 + 4 * tc, 32);  // XOFF_TH, XON_TH: XOFF within a short pause
+    env.csr_write('h0060 + 4 * tc, 16);
+    wd_config(tick, detect, restore);
+    for (int r = 0; r < 3; r++) begin
+      int xoff_after = 0;
+      string when = $sformatf("xoff exit round %0d", r);
+      pause_tc_on(port, tc);
+      foreach (srcs[k]) begin
+        set_load(srcs[k], 100);
+        void'(send_tc(srcs[k], port, tc, 40, 1500));
+      end
+      for (int c = 0; c < 5000 && model_depth(qq) < 4; c++) env.wait_cycles(1);
+      if (model_depth(qq) < 4) stf_status::fail("lossless frames not queued behind the pause");
+      if (r == 0) wd_enable();
+      expect_entry(qq, (detect + 4) * tick, when);
+      for (int c = 0; c < 40000; c += 20) begin
+        read_reg('h2000 + 4 * qq, v);
+        if (v == 0) break;
+        env.wait_cycles(20);
+      end
+      if (v != 0) stf_status::fail($sformatf("%s: stormed queue not drained", when));
+      wait_sent(0);  // no arrival near X (the model's limit)
+      env.wait_cycles(200);
+      env.pause.set(port, tc, 0);
+      x_pred = env.model.wd.predict(env.sys.cycle + 1, restore);
+      expect_exit(qq, int'(x_pred - env.sys.cycle) + 3 * tick, when);
+      check_wd_regs(when);
+      // traffic again, paused for half of DETECT: the PGs go back into XOFF
+      env.pause.set(port, tc, 1);
+      foreach (srcs[k]) void'(send_tc(srcs[k], port, tc, 30, 1500));
+      for (int c = 0; c < (detect / 2) * tick; c++) begin
+        foreach (srcs[k]) if (env.model.xoff[srcs[k]][tc]) xoff_after |= 1 << k;
+        env.wait_cycles(1);
+      end
+      env.pause.set(port, tc, 0);
+      wait_sent(0);
+      for (int c = 0; c < 20000 && model_depth(qq) > 0; c++) env.wait_cycles(1);
+      $display("WD %s: X %0d, feeding PGs in XOFF after the exit %0b", when, x_pred, xoff_after);
+      if (xoff_after != 3) stf_status::soft_error($sformatf("%s: the feeding PGs did not reach XOFF after the exit", when));
+      env.wait_cycles(500);
+    end
+    run_traffic();
+    env.print_drops();
+    env.final_checks();
+  endtask
+
   task watchdog_restore();
     int port = PORTS_PER_PIPE + 2;
     int tc = 4;
