@@ -9,20 +9,26 @@ contracts.
 Failing tests
 -------------
 
-* ``soak`` mixed_a seeds 123007, 123014, 123019 (60,000 cycles): the multicast reclaim
-  backlog passes ``RECLAIM_ALLOW`` (peaks 135 … 163 of 128), where the specification leaves
-  SHFREE unpredicted, so the run fails its own RECLAIM check (a test limit; 123007 and
-  123019 fail on the coverage binaries only, 123014 on the normal ones).
-* ``soak`` mixed_a seed 123015 (coverage binaries only): a lossy frame that the model drops
-  ``DT_LIMIT`` after the run's last port re-enable is admitted; read as the model's lag in
-  releasing frames still held by a drain at a re-enable, not traced.
-* ``soak`` reduced seed 123016: ``o_pfc_xoff[0][1]`` stays low where the model sets XOFF
-  (about cycle 40,700), with no drain holding cells; not traced, the faulty side unknown.
 * ``mc_node_limit`` default (seed 11): about 100 cycles into the storm the block takes a
   64-byte job that the model refuses ``MC_FULL`` with 8 jobs waiting by the stated job
   starts; read as replication stalls (copy-node map writes, not seen at the ports) in this
   ``stf_mcr``; passes on reduced and on this tree with the reworked ``stf_mcr`` (node map
   removed) merged.
+* ``mc_node_limit`` mixed_b (seed 11): a copy the model refuses at the packet-entry limit
+  (C[q] 145, alpha 1/2, 291 entries free) is taken by the block, which saw an entry back
+  sooner than the model's walk start (release + 4, one walk a cycle); walker contexts
+  and table banks are not modelled; not traced.
+* ``port_en_timing`` default (seed 13): about cycle 46,650 a frame of port 1 queue 10
+  leaves ahead of the model's head (a frame taken 240 cycles before), with writes every
+  100 … 300 cycles re-enabling the port while its drain still runs; read as the model's
+  drain and re-enable order (release time not stated), not traced.
+* ``port_en_timing`` reduced (seed 13): no copy test of the changed port fell at w + 1 in
+  300 writes (3 at w + 2, first beats at w − 1 and w seen), so its own edge check fails;
+  every fate matches the model; not traced why w + 1 is missed.
+* ``mc_overload`` default seed 2: with the stimulus drawn from generators seeded by +SEED
+  alone, 730 of its 889 multicast frames drop ``DT_LIMIT`` at SOP and the job FIFO never
+  fills, so its own check (at least one ``MC_FULL`` by the job FIFO) fails; every frame,
+  copy and counter matches the model (seed 4 passes).
 * ``watchdog_xoff_exit`` default and reduced (seed 15): the third storm entry comes one tick
   (100 cycles) after the model's E, neither lane of the model predicting it; the first two
   entries and exits and ``o_pfc_xoff`` through both exits match; not traced.
@@ -77,6 +83,12 @@ Targets missed or not yet measured
 Verification limits
 -------------------
 
+* Soak seeds mixed_a 123007, 123014, 123015, 123019 and reduced 123016 pass on the normal
+  binaries since the stimulus is drawn from generators seeded by +SEED alone (new frames,
+  RECLAIM peaks 72 … 125 of 128); their earlier failures (RECLAIM peaks past
+  ``RECLAIM_ALLOW``, a ``DT_LIMIT`` frame admitted after a re-enable, ``o_pfc_xoff[0][1]``
+  low at about cycle 40,700) were not traced and are not reproduced by this tree; not run
+  on the coverage binaries.
 * The port drain's release time is not stated; the model takes each drained frame's
   release from ``QDEPTH`` reads, so ``o_pfc_xoff`` of a PG with held cells is checked
   between two bounds, and admission during a drain is predicted up to the poll lag (the

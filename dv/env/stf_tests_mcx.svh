@@ -271,11 +271,13 @@ class stf_tests_mcx extends stf_test_base;
     int target = urange(0, NUM_PORTS - 1);
     int others[$];
     int writes = 300;
+    int load = 75 / (NUM_PORTS - 1) + 1;  // the port loaded about 75 % by all the others
+    int frames = (60000 * load) / 3600 + 10;  // about 36 cycles a frame at line rate
     bit [NUM_PORTS-1:0] all_on = '1;
     for (int p = 0; p < NUM_PORTS; p++) if (p != target) others.push_back(p);
     for (int src = 0; src < NUM_PORTS; src++) begin
-      set_load(src, 5);
-      for (int n = 0; n < 90; n++) begin
+      set_load(src, load);
+      for (int n = 0; n < frames; n++) begin
         if (src != target && urange(0, 1) == 0) begin
           env.send(env.new_frame(src, lossy_tc(), port_map_t'(1) << target, urange(64, 600)), src);
         end else begin
@@ -334,7 +336,8 @@ class stf_tests_mcx extends stf_test_base;
     if (waited >= 5000) stf_status::soft_error("no replication with copies in flight to reset in");
     env.reset_dut(urange(1, 20));
     env.sb.reset();
-    foreach (env.igdrv[p]) env.igdrv[p].flush();  // the first phase's frames not sent are dropped
+    // the first phase's frames not started are dropped (the frame in progress ends whole)
+    foreach (env.igdrv[p]) foreach (env.igdrv[p].pending[i]) env.igdrv[p].pending[i].delete();
     checked0 = env.sb.frames_checked;
     env.wait_cycles(200);
     for (int src = 0; src < NUM_PORTS; src++) begin
