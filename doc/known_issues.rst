@@ -40,40 +40,32 @@ Targets missed or not yet measured
   starved cycles, worst work gap 26), the other 15 at 25.00: ``stf_fcm`` frees that wait
   for a bank's bitmap hold the reader's free FIFO, so reads pause (20 cycles of gap and
   25.00 Gb/s on every port before the bitmap moved into RAM).
-* 425 MHz margin: ``make synth BUILD=reduced SYN_ONLY="stf_lnk stf_fcm"`` (the other
-  units' netlists from an earlier run of the same sources): +161.4 ps after
-  ``repair_design``, none failing as synthesized; worst paths ``stf_qm`` INFO write queue
-  to the ``stf_lnk`` INFO macros (stf_qm's write data and enables arrive at about
-  1,660 ps). ``stf_fcm`` after its steering change: +30.0 ps alone (``make synth-unit
-  UNIT=stf_fcm BUILD=reduced``, ``i_ing_free_valid`` to ``better_r``, 30 % input budget);
-  in the whole-design run above it is not among the 20 worst paths.
-* 425 MHz, default build: not synthesized as a whole; ``stf_adm`` (not reworked) has not
-  finished ``make synth`` in any run so far (over 40 min in ABC at 6.7 GB before), and the
-  run after the reworks was stopped for time.
-* Timing is before placement (``make synth``): no wire load, no clock tree, no hold check,
-  fast corner not reported for the whole design.
-* Area, reduced build (``make synth-unit … BUILD=reduced``, budgets of the area plan):
-  ``stf_qm`` 231,997 (60 k), ``stf_adm`` 168,139 (80 k, not reworked), ``stf_mcr`` 115,884
-  (50 k), ``stf_csr`` 105,552 (75 k), ``stf_buf`` 75,359 (55 k, not reworked), ``stf_ing``
-  29,007 a pipe (25 k), ``stf_sch`` 29,092 a pipe (20 k), ``stf_cng`` 18,109 (15 k). Met:
-  ``stf_rd`` 13,059 a pipe (20 k), ``stf_fcm`` 21,868 (30 k), ``stf_mcr`` 31,110 (50 k). Whole reduced build 903,805
-  (``make synth BUILD=reduced``) against 530,000.
-* Area, default build: measured for ``stf_mcr`` 133,971 (70 k), ``stf_csr`` 202,027
-  (100 k) and ``stf_fcm`` 135,341 (70 k; before its bitmap moved onto macros); the other
-  units not synthesized in the default build since their rework.
-* Remaining area by structure: ``stf_qm`` per-queue counts and ``stf_qm_llsum`` in flops
-  with adders per entry (151 k) and the write rings' node-id compares (73 k); ``stf_mcr``
-  refcounts in flops (50 k) and the copy-node map (38 k); ``stf_csr`` (reduced, units
-  kept apart for the reading) watermarks with a compare per entry (15 k), port and error
-  accumulators (17 k), copy-queue accumulators and their RAM lane (16.6 k), PFC counts
-  (10.6 k), the four queue RAM lanes (22 k), configuration registers and decode
-  (14.5 k); ``stf_ing`` skid FIFO (12.5 k); ``stf_sch`` token counters
-  in flops (20.8 k); ``stf_cng`` watchdog timer per unicast queue (10.6 k).
+* 425 MHz, reduced build: ``make synth BUILD=reduced`` meets the clock before placement
+  (+319.9 ps after ``repair_design``, no endpoint failing, none as synthesized), but the
+  fast corner and hold are not reported for the whole design.
+* 425 MHz, default build: not timed as a whole (``make synth`` of the default build not run
+  to the end on this tree). Units alone (``make synth-unit … BUILD=default``): ``stf_qm``
+  +43.0 ps, short of the +150 ps margin (``stf_qm_llsum`` enqueue lane: slot lookup, count
+  read, add and write-back in one cycle); the other reworked units +182.5 ps or more;
+  ``stf_fcm`` and ``stf_rd`` not timed alone in the default build.
+* Timing is before placement (``make synth``): no wire load, no clock tree, no hold check.
+* Area, reduced build (``make synth BUILD=reduced``): 601,751 standard cells against
+  530,000. Over their budgets: ``stf_qm`` 178,494 (60 k; write rings 72 k and per-queue
+  head state 59 k), ``stf_csr`` 105,552 (75 k; configuration registers, watermark compares
+  per entry, accumulators), ``stf_adm`` 99,901 (80 k; a read mux and a write-back per
+  update lane and entry), ``stf_sch`` 22,009 a pipe (20 k; the RATE/BURST register copy in
+  flops, which the register window reads in the setup cycle).
+* Area, default build (``make synth-unit … BUILD=default``): ``stf_qm`` 459,738 (150 k),
+  ``stf_adm`` 274,459 (200 k), ``stf_csr`` 202,027 (100 k), ``stf_sch`` 56,956 a pipe
+  (40 k); the sum of the units is about 1.28 M against 1,000,000 (``stf_fcm`` and
+  ``stf_rd`` from ``make synth``'s unit step of the default build before the SECDED encoder
+  change: 46,320 and 18,970 a pipe).
 * Layout (``make pnr``): no block is laid out clean yet. ``stf_cng`` reached global route
   (0 overflow, WC setup +27.4 ps, hold +95.1 / +42.6 ps WC / BC) on the netlist before
   its rework; detailed route ran out of its 7 GB cap at 20 % of the first pass.
-* Layout: more than 16 RAM macros a block in ``stf_csr`` (26); it needs merged arrays or
-  several layout blocks. ``stf_buf`` and ``stf_lnk`` are split into blocks of at most 16
+* Layout: more than 16 RAM macros a block in ``stf_csr`` (26) and ``stf_mcr`` (29 reduced,
+  30 default; 16 of them the two release tables at 13 … 14 of 64 bits a row); they need
+  packed rows or several layout blocks. ``stf_buf`` and ``stf_lnk`` are split into blocks of at most 16
   (unit contracts, "Layout blocks"), which ``make pnr`` does not list yet.
 * ``make coverage`` was not run on this tree; the last run (99.0 % lines, 95.6 %
   branches, 37 of 37 cover points) predates the area reworks, and the cover points for
@@ -146,9 +138,6 @@ Weaknesses
   ports' frees in the cycle; worst work gap of ``unicast_129`` 26 cycles (20 before).
 * ``stf_qm`` write rings take 99.7 % of offered copies at two a cycle in ``qm_rate``
   (the per-bank queues they replaced took every copy); measured in one traffic mix.
-* ``LOSSLESS_TC`` / ``TC_QMAP`` writes in the 4 cycles between a lossless frame's SOP
-  decision and its first charge are not refused, so that frame can take a third lossless
-  slot (reasoning, no test).
 * ``stf_mcr`` stalls replication when copy nodes run out instead of dropping copies; a
   copy completing during such a stall releases its packet at a lag the model does not
   predict.

@@ -59,18 +59,18 @@ bitwuzla, OpenROAD-flow-scripts with ASAP7 (`$FLOW_HOME`), Python 3, GNU make.
 
 | feature | state |
 |---|---|
-| Two ingress pipes: skid FIFO, SOP admission, a cell per beat with its link word, EOP checks (error, runt, giant, malformed sideband and `tkeep`), rollback of cells and tallies from a RAM ring | built, tested |
+| Two ingress pipes: one-beat skid register, SOP admission, a cell per beat with its link word, EOP checks (error, runt, giant, malformed sideband and `tkeep`), rollback of cells and tallies from a RAM ring | built, tested |
 | Free-cell manager: per-bank free lists behind prefetch caches, 2 allocations and 4 frees a cycle, bank steering, ownership bitmap in a RAM per bank (read-modify-write), audit | built, unit testbench, formal (bounded) |
-| Cell buffer: single-port bank RAMs, per-bank read queues, bank schedule | built, tested |
+| Cell buffer: single-port bank RAMs, per-bank read queues, bank schedule; a crossbar block and one block a data bank for layout | built, tested |
 | SECDED on link, NEXT, INFO and free-list words; counts, first-error logs, error injector | built, tested |
-| Buffer accounting: queue MIN, shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools, SHFREE from accounted cells with fixed lags, one drop reason per frame; reset pools that carry line-rate traffic in every build | built, tested |
+| Buffer accounting (counters updated by one lane per event source, banked by pipe): queue MIN, shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools, SHFREE from accounted cells with fixed lags, one drop reason per frame; reset pools that carry line-rate traffic in every build | built, tested |
 | PFC: XOFF/XON per port and lossless class, pause mask by the head frame's TC | built, tested |
 | Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes in one ring per enqueue source | built, unit testbench |
 | Scheduler: strict priority over DWRR per port (the queue at each port's pointer evaluated), port calendar, credits; token-bucket shapers per queue and port | built, tested |
 | Cell reader: chain walk, ROB per pipe in a two-port RAM, egress stream, drain reads for disabled ports; whole frames and re-enable at a port disable as specified | built, tested |
-| Multicast: replication two copies a cycle, suppression, refcounts with one update unit per lane, whole-packet release, 16-context reclaim walker | built, tested, formal (refcounts proved) |
+| Multicast: replication two copies a cycle, suppression, refcounts of ended packets in 1R1W tables (the packet in replication in registers), whole-packet release, 16-context reclaim walker | built, tested, formal (refcounts proved) |
 | WRED and ECN: eight shared profiles and a profile index per queue, one LFSR per evaluation point, lossless frames marked only | built, tested |
-| PFC watchdog: storm timer per unicast queue, `WATCHDOG` drops, drain without credits, restore after the pause clears | built, tested |
+| PFC watchdog: a storm timer per port and lossless TC, `WATCHDOG` drops, drain without credits, restore after the pause clears | built, tested |
 | Registers (APB4), 64-bit statistics in counter RAMs with software preload and clear, PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
 | Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; no block laid out clean yet |
 
@@ -115,34 +115,37 @@ synthesized and after `repair_design` (no placement). `make synth-unit UNIT=… 
 runs one unit alone the same way. RAMs over 4,096 bits (and a few smaller ones) are on
 ASAP7 fakeram and fakeregfile macros (tilings in `doc/microarchitecture.rst`).
 
-Reduced build, `make synth BUILD=reduced` on this tree before the last `stf_fcm` steering change: 22 min 0 s (2 jobs), peak
-3.0 GB (`stf_qm`).
+Cells per unit (standard cells; `make synth BUILD=reduced` for the reduced build, `make
+synth-unit UNIT=… BUILD=default` for the default build, each unit alone) against the area
+budgets:
 
-| unit | standard cells | budget | before the area rework |
-|---|---|---|---|
-| `stf_qm` | 231,997 | 60,000 | 470,581 |
-| `stf_adm` | 178,576 | 80,000 | 168,139 |
-| `stf_mcr` | 118,210 | 50,000 | 224,090 |
-| `stf_csr` | 105,384 | 75,000 | 226,790 |
-| `stf_buf` | 75,359 | 55,000 | 75,359 |
-| `stf_ing` (a pipe) | 29,008 | 25,000 | 37,488 |
-| `stf_sch` (a pipe) | 29,408 / 28,563 | 20,000 | 38,981 / 38,285 |
-| `stf_fcm` | 21,347 ¹ | 30,000 | 97,349 |
-| `stf_cng` | 18,109 | 15,000 | 35,014 |
-| `stf_rd` (a pipe) | 13,075 / 13,170 | 20,000 | 83,799 / 83,780 |
-| `stf_lnk` | 12,591 | — | 17,254 |
-| **total** | **903,805** | **530,000** | **1,634,397** |
+| unit | reduced | budget | default | budget |
+|---|---|---|---|---|
+| `stf_qm` | 178,494 | 60,000 | 459,738 | 150,000 |
+| `stf_csr` | 105,552 | 75,000 | 202,027 | 100,000 |
+| `stf_adm` | 99,901 | 80,000 | 274,459 | 200,000 |
+| `stf_buf` | 33,734 | 55,000 | 34,662 | 140,000 |
+| `stf_mcr` | 31,013 | 50,000 | 36,226 | 70,000 |
+| `stf_sch` (a pipe) | 22,009 / 21,886 | 20,000 | 56,956 | 40,000 |
+| `stf_fcm` | 21,869 | 30,000 | 46,320 ¹ | 70,000 |
+| `stf_ing` (a pipe) | 17,682 | 25,000 | 17,894 | 25,000 |
+| `stf_cng` | 14,059 | 15,000 | 26,153 | 30,000 |
+| `stf_rd` (a pipe) | 13,075 / 13,170 | 20,000 | 18,970 ¹ | 25,000 |
+| `stf_lnk` | 11,625 | — | 15,708 | — |
+| **total** | **601,751** | **530,000** | about 1.28 M | 1,000,000 |
 
-182 macros (310,845 µm²; 242 before). Slow corner: worst slack −94.4 ps as synthesized,
-**+20.8 ps after `repair_design`, no failing endpoint** (−343.7 ps and 5,070 failing
-endpoints before the rework); the worst paths run from `stf_adm`'s charge answer into
-`stf_lnk`'s link row. Before placement: ideal clock, no wire load, reset left out.
-¹ After the steering change, `make synth-unit UNIT=stf_fcm BUILD=reduced`: 21,868 cells,
-worst slack +30.0 ps alone (an input-port path with the SDC's input delay).
+¹ `make synth BUILD=default`, unit step, before the SECDED encoder change (the default
+build has not been synthesized to the end as a whole on this tree).
 
-Default build: not synthesized as a whole on this tree (the run was stopped for time;
-`stf_adm` is not reworked). `make synth-unit` in the default build: `stf_mcr` 133,971,
-`stf_csr` 201,563 (budgets 70,000 and 100,000).
+Reduced build, `make synth BUILD=reduced`: 195 macros (312,945 µm²); worst slack at the slow
+corner 0 failing as synthesized, **+319.9 ps after `repair_design`, no failing endpoint**;
+the worst paths run from `stf_adm`'s charge answer into `stf_fcm`'s bank steering, then
+`stf_qm`'s lossless sums. Run time 6 min 51 s with 3 jobs, three units' Yosys step reused
+from an earlier run of the same sources; peak 1.1 GB (`stf_qm`). Before placement: ideal
+clock, no wire load, reset left out, fast corner not reported. Units alone in the default
+build (`make synth-unit`): `stf_qm` +43.0 ps, the other reworked units +182.5 ps or more.
+Before the area rework the reduced build was 1,634,397 cells at −343.7 ps (5,070 failing
+endpoints).
 
 ## Layout
 
