@@ -181,17 +181,20 @@ synth-unit:
 # make pnr [BUILD=reduced] [BLOCK="stf_cng stf_ing_p0"]: each block from the netlist of
 # make synth (SYN_DIR) through floorplan, placement, CTS, routing and the final report
 # (build/pnr/<build>/<block>); PNR_JOBS runs side by side while memory allows, each run on
-# PNR_CORES threads and capped at PNR_MEM_MB of address space; PNR_STAGE=floorplan, pins,
+# PNR_CORES threads and capped at PNR_MEM_MB of address space, stopped (and resumed later)
+# while less than PNR_MIN_FREE_MB is free on the machine; PNR_STAGE=floorplan, pins,
 # place, cts, grt or route stops after that stage (the report then fails for the rest).
 BLOCK       ?=
 PNR_JOBS    ?= 1
 PNR_CORES   ?= 2
 PNR_MEM_MB  ?= 8000
+PNR_MIN_FREE_MB ?= 3000
 PNR_STAGE   ?= final
 PNR_DIR     := $(B)/pnr/$(BUILD)
 pnr:
 	python3 syn/pnr_run.py $(BUILD) $(SYN_DIR) $(PNR_DIR) --blocks "$(BLOCK)" \
-	  --jobs $(PNR_JOBS) --cores $(PNR_CORES) --mem-mb $(PNR_MEM_MB) --stage $(PNR_STAGE); \
+	  --jobs $(PNR_JOBS) --cores $(PNR_CORES) --mem-mb $(PNR_MEM_MB) \
+	  --min-free-mb $(PNR_MIN_FREE_MB) --stage $(PNR_STAGE); \
 	  run=$$?; \
 	  $(MAKE) --no-print-directory pnr-report BUILD=$(BUILD) BLOCK="$(BLOCK)"; report=$$?; \
 	  test $$run -eq 0 && test $$report -eq 0

@@ -73,16 +73,25 @@ export STF_SDC_SHARED      = $(STF_ROOT)/syn/constraints.sdc
 
 # Core utilization (% of the core taken by cells and macros). Pins sit on M4 (left,
 # right) and M5 (top, bottom), one every two tracks (0.096 um): a die of side s has about
-# 41 s slots. The pin-limited blocks get a larger die, sized for their port bits at about
-# 80 % of the slots: stf_cng 4,655 and stf_sch 4,651 port bits (3,965 and 4,610 um2 of
-# cells), stf_ing 4,369 (5,628 um2), stf_rd 4,347 (13,389 um2). The macro blocks (stf_buf,
+# 41 s slots, twice that with M6 and M7 added (STF_PIN_LAYERS_<unit> = 2). Detailed
+# route holds every worker of a checkerboard pass (a quarter of the die) until the pass
+# ends, so its peak memory grows with the die area and what lies on it: a die is no
+# larger than its port bits need. stf_rd: 4,347 port bits, 5,602 um2 of cells and 16
+# fakeregfile_64x64; stf_ing: 4,369 bits, 4,741 um2; stf_cng: 445 bits,
+# 2,085 um2 (stf_rd and stf_ing: two pin layers). stf_sch 4,651 bits (3,965 um2, older netlist). The macro blocks (stf_buf,
 # stf_lnk) leave room for the channels between macros.
-STF_UTIL_stf_cng = 20
+STF_UTIL_stf_cng = 50
 STF_UTIL_stf_sch = 22
-STF_UTIL_stf_ing = 30
-STF_UTIL_stf_rd  = 35
+STF_UTIL_stf_ing = 50
+STF_UTIL_stf_rd  = 40
 STF_UTIL_stf_lnk = 30
 STF_UTIL_stf_buf = 35
+STF_PIN_LAYERS_stf_ing = 2
+STF_PIN_LAYERS_stf_rd  = 2
+ifeq ($(STF_PIN_LAYERS_$(STF_UNIT)),2)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
 export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
@@ -92,14 +101,22 @@ export PLACE_DENSITY     = 0.60
 # M5 and 270 M3 tracks across it for the 138 pins on a fakeram's edge (a 2 um halo packed
 # the tiles of stf_lnk 4 um apart and its detailed route did not finish; a 10 um halo
 # left no room for its cells at 30 %, MPL-0065); the rows stop 2 um short of the macro.
-export MACRO_PLACE_HALO  = 5 5
+# stf_rd's fakeregfile_64x64 have their 208 pins on one 28 um edge at 0.135 um, each on
+# an M4 track of its own that runs straight out: 3 um is enough there.
+STF_HALO_stf_rd = 3 3
+export MACRO_PLACE_HALO  = $(or $(STF_HALO_$(STF_UNIT)),5 5)
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
 # Pins: none on the stretch of a die edge that a macro's pin side faces (within
 # STF_PIN_KEEPOUT um; syn/pnr_pins.tcl adds those -exclude regions after macro placement)
 export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks -corner_avoidance 2
-export STF_PIN_KEEPOUT     = 30
+# stf_rd: its macros sit 9 um in from the left and right edges with their pins outward,
+# and the 30 um keepout left only the top and bottom edges (4,342 slots for 4,347 bits,
+# PPL-0024); a 5 um keepout leaves that channel to the router, which crosses the macros
+# on M5-M7 (the fakeregfiles block M1-M4 only).
+STF_PIN_KEEPOUT_stf_rd = 5
+export STF_PIN_KEEPOUT     = $(or $(STF_PIN_KEEPOUT_$(STF_UNIT)),30)
 export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
 
 # Clock tree: macro clock pins clustered like flops (up to 30 within 50 um) so that the
