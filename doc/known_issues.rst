@@ -51,9 +51,10 @@ Targets missed or not yet measured
   refcounts in flops (50 k) and the copy-node map (38 k); ``stf_csr`` configuration
   registers and access path; ``stf_ing`` skid FIFO (12.5 k); ``stf_sch`` token counters
   in flops (20.8 k); ``stf_cng`` watchdog timer per unicast queue (10.6 k).
-* Layout (``make pnr``): no block is laid out clean yet. ``stf_cng`` reached global route
-  (0 overflow, WC setup +27.4 ps, hold +95.1 / +42.6 ps WC / BC) on the netlist before
-  its rework; detailed route ran out of its 7 GB cap at 20 % of the first pass.
+* Layout (``make pnr``): no block is laid out clean yet. ``stf_rd_p0`` (two attempts)
+  reached global route clean (0 overflow, WC setup +461.0 ps, hold +85.6 / +20.1 ps at WC
+  / BC) and ran out of its 7 GB cap at 80–90 % of detailed route's first pass: detailed
+  route holds a quarter of the die's workers at once and this die needs more than 7 GB.
 * Layout: more than 16 RAM macros a block in ``stf_buf`` (64 reduced), ``stf_lnk`` (28)
   and ``stf_csr`` (26); these need merged arrays or several layout blocks.
 * ``make coverage`` was not run on this tree; the last run (99.0 % lines, 95.6 %

@@ -10,42 +10,45 @@ Blocks
 
 A block is one unit of the build, a per-pipe unit once per pipe (``stf_ing_p0``,
 ``stf_ing_p1``, ``stf_sch_p*``, ``stf_rd_p*``), as ``make synth`` synthesizes them.
-Cells and macros from ``make synth BUILD=reduced`` (this tree, before placement):
+Cells and macros from ``make synth BUILD=reduced`` (RTL tree bd1f075, before placement):
 
-=========== ======= ====== ========= ====================================
+=========== ======= ====== ========= ==============================================
 block       cells   macros port bits layout
-=========== ======= ====== ========= ====================================
-stf_lnk     17,322  68     3,296     macro block, 30 % utilization
-stf_cng     35,014  0      4,655     pin-limited, 20 % (run, below)
-stf_ing_p*  37,488  0      4,369     pin-limited, 30 %
-stf_sch_p*  38,981  0      4,651     pin-limited, 22 %
-stf_buf     75,423  64     4,522     over 40,000 cells: needs sub-blocks
-stf_rd_p*   83,799  0      4,347     over 40,000 cells: needs sub-blocks
-stf_adm     168,139 0      4,965     over 40,000 cells: needs sub-blocks
-=========== ======= ====== ========= ====================================
+=========== ======= ====== ========= ==============================================
+stf_rd_p*   13,075  16     4,347     pin-limited, 40 %, pins on two layers (clean)
+stf_cng     18,109  0      445       50 %
+stf_ing_p*  29,008  1      4,369     pin-limited, 50 %, pins on two layers
+stf_sch_p*  29,408  0      1,125     22 % (sized for the older 4,651 port bits)
+stf_fcm     21,347  8      2,140     40 % (default), not run
+stf_lnk     12,591  28     3,296     macro block, 30 %
+stf_buf     75,359  64     4,522     over 40,000 cells: needs sub-blocks
+stf_csr     105,384 26     5,014     over 40,000 cells: needs sub-blocks
+stf_mcr     118,210 22     2,531     over 40,000 cells: needs sub-blocks
+stf_adm     178,576 0      4,965     over 40,000 cells: needs sub-blocks
+stf_qm      231,997 0      6,242     over 40,000 cells: needs sub-blocks
+=========== ======= ====== ========= ==============================================
 
-stf_qm, stf_mcr, stf_csr and stf_fcm had not finished synthesis when these were read.
-
-Units past about 40,000 cells take too long to route on this machine (about 30,000
-cells route in an hour, 60,000 take 18 GB; stf_cng's 35,014 already ran out of memory in
-detailed route, below); their sub-blocks (``stf_adm_pg``, ``stf_adm_q``, …) need their
-own netlists first, which ``make synth`` does not write yet.
+Units past about 40,000 cells take too long to route on this machine; their sub-blocks
+(``stf_adm_pg``, ``stf_adm_q``, …) need their own netlists first, which ``make synth``
+does not write yet.
 
 Running
 -------
 
-``make pnr [BUILD=reduced] [BLOCK="stf_cng stf_ing_p0"] [SYN_DIR=…] [PNR_STAGE=…]``
+``make pnr [BUILD=reduced] [BLOCK="stf_cng stf_ing_p0"] [SYN_DIR=…] [PNR_STAGE=…]
+[PNR_MEM_MB=…] [PNR_CORES=…] [PNR_MIN_FREE_MB=…]``
 (``PNR_STAGE`` floorplan, pins, place, cts, grt or route stops after that stage; the
 report then fails for the stages not run)
 
 * ``syn/pnr_run.py`` starts one flow run per block (``build/pnr/<build>/<block>``,
   ``flow.log``) to the final report (``6_report``), on ``PNR_CORES`` threads (2) under an
-  address-space cap of ``PNR_MEM_MB`` (8,000). A run starts with 6 GB free, a second one
-  beside it (``PNR_JOBS``, 1) only while another cap's worth is free too. When free memory
-  (``MemAvailable``) stays under 3 GB for 15 s the newest run is stopped and later resumed
-  at its first unfinished step (up to six times); a block that finds no 6 GB free within an
-  hour is not run and fails. A rerun of ``make pnr`` also resumes a block whose netlist is
-  unchanged; remove ``build/pnr/<build>/<block>`` to start it afresh.
+  address-space cap of ``PNR_MEM_MB`` (8,000). When free memory (``MemAvailable``) stays
+  under ``PNR_MIN_FREE_MB`` (3,000) for 15 s, the newest run is stopped and resumed later
+  at its first unfinished step, up to six times (a stopped detailed route starts again
+  from pin access). A run starts with twice that floor free, a second one beside it
+  (``PNR_JOBS``, 1) only while another cap's worth is free too; a block that does not
+  find that within an hour is not run and fails. A rerun of ``make pnr`` also resumes a
+  block whose netlist is unchanged; remove ``build/pnr/<build>/<block>`` to start afresh.
 * ``syn/config.mk`` takes the block as ``STF_BLOCK`` and the build as ``STF_BUILD``; the
   flow skips synthesis and reads ``SYNTH_NETLIST_FILES``.
 * ``syn/pnr.sdc`` sources ``syn/constraints.sdc`` (one clock of 2,353 ps, 30 % of it for
@@ -66,64 +69,89 @@ Settings
 --------
 
 ============== ===========================================================================
-floorplan      square core, 2 um margin; utilization per block, 40 % by default
+floorplan      square core, 2 um margin; utilization per block, 40 % by default; a die no
+               larger than its cells and port bits need (detailed-route memory, below)
 pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
-               41 slots per um of die side); none on an edge stretch that a macro's pin
-               side faces within 30 um (``syn/pnr_pins.tcl``, after macro placement)
-pin-limited    die sized for the port bits at about 80 % of the slots
+               41 slots per um of die side); stf_rd and stf_ing add M6 and M7 (about 74
+               slots per um); none on an edge stretch that a macro's pin side faces within
+               30 um, 5 um on stf_rd (``syn/pnr_pins.tcl``, after macro placement)
 macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across for the 138
-               pins on a fakeram edge), rows 2 um short of the macros
+               pins on a fakeram edge), 3 um on stf_rd's fakeregfiles (each of their 208
+               pins has an M4 track of its own); rows 2 um short of the macros
 clock tree     macro clock pins clustered (30 within 50 um) as the flops are; the balance
                of the macro and flop trees is not yet run on a macro block
 repair         setup and hold margin 20 ps
 routing        M2–M7 (the fakerams block M1–M4), clock from M4
 ============== ===========================================================================
 
+Detailed-route memory
+---------------------
+
+The first pass of detailed route makes a worker for each 7 × 7 gcell tile, runs them in
+four checkerboard groups, and writes back and frees a group's workers only when the whole
+group has run (``FlexDR::optimizationFlow``). Each worker keeps its nets, routes and check
+shapes until then, power rails and vias included, so the first quarter of the pass takes
+a quarter of the die's worth of workers at once, whatever the progress of routing. The
+later groups mostly reuse that memory, but not all of it: on stf_rd_p0 the pass grew
+again by 0.75 GB between 70 % and 80 % (violations 1,818 to 2,442) and then passed the
+7 GB cap. The die, what lies on it and the violations it collects set the peak.
+
+Measured growth in the first pass (resident MB at 10 %, 20 %, 30 % … of the workers, as
+the router prints it):
+
+==================================== ======= ======= ======= ======= =====================
+run                                  start   10 %    20 %    30 %    later
+==================================== ======= ======= ======= ======= =====================
+gcd, 137.6 um die, 0.2 % used        450     662     1,311   1,401   1,810 at 60 %
+gcd, same, power grid removed        114     328     410     329     (first group freed)
+stf_cng, older netlist, 144.8 um die 1,436   4,740   6,605   –       out of the 7 GB cap
+stf_rd_p0, 123.1 um die (below)      900     2,103   4,424   5,242   6,519 at 80 %; out of the cap
+==================================== ======= ======= ======= ======= =====================
+
+The gcd rows are hand runs of ``detailed_route -droute_end_iter 1`` (2 threads) on the
+flow's gcd example laid out on a 137.6 um die (``CORE_UTILIZATION=0.2``); the others are
+``make pnr``. glibc's ``MALLOC_MMAP_THRESHOLD_`` and ``MALLOC_TRIM_THRESHOLD_`` left the gcd
+growth as it was (881 / 1,460 MB at 10 / 20 % against 903 / 1,482, in the flow's own
+step), and so did ``-output_maze`` (649 / 1,261 with it): the memory is held, not
+fragmented. ``-droute_end_iter`` (``DETAILED_ROUTE_ARGS``) shortens only the later
+passes. The thread count (``NUM_CORES``), the routing layers (M2–M7) and
+``ROUTING_LAYER_ADJUSTMENT`` were not varied.
+
+stf_cng's older die had been sized for 4,655 port bits, 4,229 of which reached no cell, at
+20 % utilization: a quarter of that die held more than the 7 GB cap. Its netlist now has
+445 port bits and the die is sized by its cells. The pin-limited blocks (stf_rd, stf_ing)
+take pins on two layers a side, which halves the die their port bits need.
+
 Runs
 ----
 
-``make pnr BUILD=reduced BLOCK=stf_cng SYN_DIR=<make synth BUILD=reduced of this
-commit's RTL> PNR_MEM_MB=7000`` (2 threads), the only block run so far: stf_cng has the
-fewest cells of the blocks without macros (stf_lnk has fewer cells but 68 macros, and its
-RAM tiling is being changed). Slack in ps after each step (``make pnr-report``):
+No block is clean yet. Each run is ``make pnr BUILD=reduced BLOCK=<block>
+SYN_DIR=<make synth BUILD=reduced of RTL tree bd1f075> PNR_MEM_MB=7000 PNR_CORES=2``;
+slack in ps, from ``make pnr-report``:
 
 ========= ====== ========= ======== ======== ======== ======== ===== =====
-stage     cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+stf_rd_p0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
 ========= ====== ========= ======== ======== ======== ======== ===== =====
-floorplan 35,030           +242.2   +603.6   +98.0    +47.0    72    483
-place     35,505           +17.2    +485.5   +102.7   +49.6    689   917
-cts       35,805           +34.2    +496.6   +92.9    +40.4    259   850
-grt       35,807 0         +27.4    +486.6   +95.1    +42.6    847   1,230
+floorplan 14,167           +553.7   +896.7   +99.6    +43.0    228   391
+place     20,903           +278.8   +788.4   +78.8    +19.8    307   648
+cts       21,171           +574.4   +788.1   +86.2    +24.2    124   573
+grt       21,173 0         +461.0   +808.1   +85.6    +20.1    550   910
+drt       –      –         –        –        –        –        1,038 6,772
 ========= ====== ========= ======== ======== ======== ======== ===== =====
 
-The run is of commit 809de10 (RTL tree 7747058fc574, config 979113987a22, netlist
-7ca3bc53fbb9, as ``make pnr-report`` prints them); its floorplan, placement and clock
-tree ran on the config of 593524c, which differed for this block only in an obsolete
-``-balance_levels`` that this OpenROAD ignores. No total negative slack at any step. Die 144.8 × 144.8 um, core 19,758 um², 20.1 %
-utilization, 4,655 pins in 5,868 slots; global route 9.1 % of the M2–M7 resources, no
-overflow, 218,411 um of wire.
+stf_rd_p0 (2026-12-20, RTL tree 743e56d12b0c, config 885ae7f5c9c3, netlist 181cc364c819
+as the report prints them): die 123.1 × 123.1 um, core 14,146 um², 40.5 % utilization
+(19.0 % cells, 16 fakeregfile_64x64); 4,347 pins in 8,684 slots on M4–M7; no total
+negative slack at any step; global route 13.4 % of the M2–M7 resources, no overflow.
+Detailed route ran out of the 7,000 MB cap (``Error: out of memory``, 6,935 MB peak) at
+80–90 % of its first pass, with 2,442 violations counted at 80 %. Three earlier tries of
+that step were stopped by the memory guard at 30–60 % of the pass while other builds
+filled the machine (the last run used ``PNR_MIN_FREE_MB=1500``). The first attempt at
+the block stopped at pin placement: its macros sit 9 um from the left and right edges
+with their pins outward, and the 30 um keepout left 4,342 slots for 4,347 pins
+(``PPL-0024``); the 5 um keepout of ``syn/config.mk`` is the fix.
 
-Detailed route (709 s, 6,767 MB peak) ran out of the 7,000 MB cap (``Error: out of
-memory``) at 20 % of its first pass with no violation so far, growing about 1.9 GB per
-10 % (4,740 MB at 10 %, 6,605 MB at 20 %); at that rate the pass needs about 20 GB, more
-than this machine has free. So there is no detailed route, DRC count, routed-net count
-or final timing yet, and ``make pnr`` fails. The run was also stopped twice by the memory
-guard while other builds filled the machine (in CTS and in global route) and resumed; a
-step's time is that of its finished attempt.
-
-Of stf_cng's 4,655 port bits 4,229 reach no cell in its netlist (``PPL-0004``): 1,826 of
-the 1,834 bits of ``i_cfg``, 2,368 of the 2,496 of ``i_q_head``, 19 of ``i_csr_req`` and 16
-of ``i_q_ready``; the die is sized for those pins.
-
-The worst setup path after global route runs from ``i_csr_req`` to ``o_csr_rsp``
-through the block without a flop: it has the 40 % of the period left between the two
-port budgets.
-
-``make pnr BUILD=reduced BLOCK=stf_lnk PNR_STAGE=pins`` (same netlist source) took
-stf_lnk through macro and pin placement only: 17,854 cells and 68 macros on a 362.9 um
-die (30.1 %), WC setup +762.0 ps, BC hold +28.9 ps after the floorplan. The macro placer
-left at least 9.98 um between macros and put the edge macros 7 um from the die edge with
-their pins turned inward, so no edge stretch was excluded; 3,125 of the 3,298 pins then
-lie within 30 um of a macro's back. Excluding every edge stretch behind a macro left
-3,079 slots for 3,296 pins (``PPL-0024``); a 10 um halo left no room for the cells
-(``MPL-0065``). Not placed, routed or timed further.
+The older stf_cng netlist (35,014 cells, 4,655 port bits, 144.8 um die at 20 %) reached
+global route clean (WC setup +27.4 ps, hold +95.1 / +42.6 ps at WC / BC) and ran out of
+the 7 GB cap at 20 % of detailed route's first pass (table above). stf_lnk was taken
+through pin placement only, on an older netlist.
