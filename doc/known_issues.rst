@@ -51,7 +51,8 @@ Targets missed or not yet measured
   refcounts in flops (50 k) and the copy-node map (38 k); ``stf_csr`` configuration
   registers and access path; ``stf_ing`` skid FIFO (12.5 k); ``stf_sch`` token counters
   in flops (20.8 k); ``stf_cng`` watchdog timer per unicast queue (10.6 k).
-* Layout (``make pnr``): no block is laid out clean yet. ``stf_rd_p0`` (two attempts)
+* Layout (``make pnr``): only ``stf_cng`` is laid out clean; ``stf_ing_p*``, ``stf_sch_p*``,
+  ``stf_fcm`` and the macro blocks were not run. ``stf_rd_p0`` (two attempts)
   reached global route clean (0 overflow, WC setup +461.0 ps, hold +85.6 / +20.1 ps at WC
   / BC) and ran out of its 7 GB cap at 80–90 % of detailed route's first pass: detailed
   route holds a quarter of the die's workers at once and this die needs more than 7 GB.

@@ -15,8 +15,8 @@ Cells and macros from ``make synth BUILD=reduced`` (RTL tree bd1f075, before pla
 =========== ======= ====== ========= ==============================================
 block       cells   macros port bits layout
 =========== ======= ====== ========= ==============================================
-stf_rd_p*   13,075  16     4,347     pin-limited, 40 %, pins on two layers (clean)
-stf_cng     18,109  0      445       50 %
+stf_rd_p*   13,075  16     4,347     pin-limited, 40 %, pins on two layers
+stf_cng     18,109  0      445       50 %, clean (below)
 stf_ing_p*  29,008  1      4,369     pin-limited, 50 %, pins on two layers
 stf_sch_p*  29,408  0      1,125     22 % (sized for the older 4,651 port bits)
 stf_fcm     21,347  8      2,140     40 % (default), not run
@@ -106,6 +106,7 @@ gcd, 137.6 um die, 0.2 % used        450     662     1,311   1,401   1,810 at 60
 gcd, same, power grid removed        114     328     410     329     (first group freed)
 stf_cng, older netlist, 144.8 um die 1,436   4,740   6,605   –       out of the 7 GB cap
 stf_rd_p0, 123.1 um die (below)      900     2,103   4,424   5,242   6,519 at 80 %; out of the cap
+stf_cng, 68.6 um die (below)         787     1,884   3,164   3,483   4,385 at 100 %, 4,647 peak
 ==================================== ======= ======= ======= ======= =====================
 
 The gcd rows are hand runs of ``detailed_route -droute_end_iter 1`` (2 threads) on the
@@ -125,9 +126,10 @@ take pins on two layers a side, which halves the die their port bits need.
 Runs
 ----
 
-No block is clean yet. Each run is ``make pnr BUILD=reduced BLOCK=<block>
-SYN_DIR=<make synth BUILD=reduced of RTL tree bd1f075> PNR_MEM_MB=7000 PNR_CORES=2``;
-slack in ps, from ``make pnr-report``:
+stf_cng is clean; stf_rd_p0 is not (out of memory in detailed route). Each run is
+``make pnr BUILD=reduced BLOCK=<block> SYN_DIR=<make synth BUILD=reduced of RTL tree
+bd1f075> PNR_MEM_MB=7000 PNR_CORES=2``; slack in ps, from ``make pnr-report``; at drt
+the overflow column holds the unrouted nets:
 
 ========= ====== ========= ======== ======== ======== ======== ===== =====
 stf_rd_p0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
@@ -150,6 +152,26 @@ filled the machine (the last run used ``PNR_MIN_FREE_MB=1500``). The first attem
 the block stopped at pin placement: its macros sit 9 um from the left and right edges
 with their pins outward, and the 30 um keepout left 4,342 slots for 4,347 pins
 (``PPL-0024``); the 5 um keepout of ``syn/config.mk`` is the fix.
+
+========= ====== ========= ======== ======== ======== ======== ===== =====
+stf_cng   cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+========= ====== ========= ======== ======== ======== ======== ===== =====
+floorplan 18,125           +354.6   +655.4   +98.0    +47.1    24    391
+place     18,307           +192.2   +584.1   +101.8   +48.9    119   601
+cts       18,476           +192.0   +583.9   +100.4   +46.2    46    516
+grt       18,476 0         +163.8   +566.7   +97.4    +48.3    245   848
+drt       –      0         –        –        –        –        1,255 4,989
+final     18,476           +172.8   +586.4   +95.4    +46.4    62    817
+========= ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_cng, clean (``make pnr BUILD=reduced BLOCK=stf_cng … PNR_MIN_FREE_MB=1500``, run of
+2026-12-20 05:19 UTC: commit db9b0eb39f61, RTL tree 743e56d12b0c, config 885ae7f5c9c3,
+netlist e27010c67b46, as ``make pnr-report`` prints them; 1,751 s, 4,989 MB peak): die
+68.6 × 68.6 um, core 4,143 um², 50.3 % utilization, 445 pins in 2,692 slots; no total negative slack at any
+step; global route 17.0 % of the M2–M7 resources, no overflow. Detailed route's first
+pass peaked at 4,647 MB and left 3,559 violations, the second 339; the fourth pass left
+none (0 DRC), and all 18,037 nets are routed. Final WC setup +172.8 ps, BC setup
++586.4 ps, hold +95.4 / +46.4 ps, no total negative slack at either corner.
 
 The older stf_cng netlist (35,014 cells, 4,655 port bits, 144.8 um die at 20 %) reached
 global route clean (WC setup +27.4 ps, hold +95.1 / +42.6 ps at WC / BC) and ran out of
