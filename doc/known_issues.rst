@@ -60,9 +60,13 @@ Targets missed or not yet measured
   (40 k); the sum of the units is about 1.28 M against 1,000,000 (``stf_fcm`` and
   ``stf_rd`` from ``make synth``'s unit step of the default build before the SECDED encoder
   change: 46,320 and 18,970 a pipe).
-* Layout (``make pnr``): no block is laid out clean yet. ``stf_cng`` reached global route
-  (0 overflow, WC setup +27.4 ps, hold +95.1 / +42.6 ps WC / BC) on the netlist before
-  its rework; detailed route ran out of its 7 GB cap at 20 % of the first pass.
+* Layout (``make pnr``): only ``stf_cng`` has a clean result, on its sources before the
+  watchdog slot change of this tree (so it is to be run again); ``stf_ing_p*``,
+  ``stf_sch_p*``, ``stf_fcm`` and the macro blocks were not run. ``stf_rd_p0`` (two
+  attempts) reached global route clean (0 overflow, WC setup +461.0 ps, hold +85.6 /
+  +20.1 ps at WC / BC) and ran out of its 7 GB cap at 80–90 % of detailed route's first
+  pass: detailed route holds a quarter of the die's workers at once and this die needs
+  more than 7 GB.
 * Layout: more than 16 RAM macros a block in ``stf_csr`` (26) and ``stf_mcr`` (29 reduced,
   30 default; 16 of them the two release tables at 13 … 14 of 64 bits a row); they need
   packed rows or several layout blocks. ``stf_buf`` and ``stf_lnk`` are split into blocks of at most 16
