@@ -172,6 +172,8 @@ step; global route 17.0 % of the M2–M7 resources, no overflow. Detailed route'
 pass peaked at 4,647 MB and left 3,559 violations, the second 339; the fourth pass left
 none (0 DRC), and all 18,037 nets are routed. Final WC setup +172.8 ps, BC setup
 +586.4 ps, hold +95.4 / +46.4 ps, no total negative slack at either corner.
+The netlist is that of RTL tree bd1f075; ``stf_cng``'s sources have changed since (a
+watchdog timer per port and lossless TC), so the block is to be run again on this tree.
 
 The older stf_cng netlist (35,014 cells, 4,655 port bits, 144.8 um die at 20 %) reached
 global route clean (WC setup +27.4 ps, hold +95.1 / +42.6 ps at WC / BC) and ran out of
