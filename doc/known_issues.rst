@@ -36,10 +36,10 @@ Failing tests
 Targets missed or not yet measured
 ----------------------------------
 
-* Throughput at 129 B (``unicast_129``, default): one port 24.98 Gb/s while backlogged (11
-  starved cycles, worst work gap 26), the other 15 at 25.00: ``stf_fcm`` frees that wait
-  for a bank's bitmap hold the reader's free FIFO, so reads pause (20 cycles of gap and
-  25.00 Gb/s on every port before the bitmap moved into RAM).
+* Throughput at 129 B in the full mesh (``mesh_129``, default): one port 24.99 Gb/s while
+  backlogged (399.98 Gb/s in all), the other 15 at 25.00; not traced (the permutation at
+  129 B, ``unicast_129``, gives 25.00 on every port since the stimulus is drawn from
+  +SEED alone, worst work gap 25).
 * 425 MHz, reduced build: ``make synth BUILD=reduced`` meets the clock before placement
   (+319.9 ps after ``repair_design``, no endpoint failing, none as synthesized), but the
   fast corner and hold are not reported for the whole design.
@@ -139,7 +139,7 @@ Weaknesses
   steering moves allocation off a bank whose frees wait only when another bank is within
   4 free cells, so a bank's frees can still wait while it is allocated every cycle (up to
   137 cycles in the unit test's one-bank storm); free-port ready depends on the other
-  ports' frees in the cycle; worst work gap of ``unicast_129`` 26 cycles (20 before).
+  ports' frees in the cycle; worst work gap of ``mesh_64`` 32 cycles (proposed bound 50).
 * ``stf_qm`` write rings take 99.7 % of offered copies at two a cycle in ``qm_rate``
   (the per-bank queues they replaced took every copy); measured in one traffic mix.
 * ``stf_mcr`` stalls replication when copy nodes run out instead of dropping copies; a

@@ -81,19 +81,19 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 
 | target | requirement | measured | by |
 |---|---|---|---|
-| throughput, permutation of all 16 ports, 64 / 129 / 9,216 B / uniform 64 … 9,216 B | line rate, no drop | 25.00 Gb/s on every port while backlogged, except 24.98 on one port at 129 B (11 starved cycles); worst work gap 24 / 26 / 21 / 19 cycles (proposed bound 50); no drop | `unicast_64`, `unicast_129`, `unicast_9216`, `unicast_all`, `perm_uniform` |
-| throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | 25.00 Gb/s on every port while backlogged; worst gap 21 / 19 / 19 / 16; no drop | `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
+| throughput, permutation of all 16 ports, 64 / 129 / 9,216 B / uniform 64 … 9,216 B | line rate, no drop | 25.00 Gb/s on every port while backlogged; worst work gap 26 / 25 / 20 / 19 cycles (proposed bound 50); no drop | `unicast_64`, `unicast_129`, `unicast_9216`, `unicast_all`, `perm_uniform` |
+| throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | 25.00 Gb/s on every port while backlogged, except 24.99 on one port at 129 B; worst gap 32 / 21 / 19 / 18; no drop | `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
 | throughput, other builds | reported | reduced uniform 200.00 Gb/s (8 ports); mixed_a 9,216 B permutation 400.00 Gb/s from the reset configuration | `unicast_*`, `mesh_*` on reduced, mixed_a, mixed_b |
 | latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 17 … 20 cycles | `latency` |
 | pause bound | ≤ 50 counted cycles | worst 2 | `pause_tc` |
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts as the model, all cells free after the drain | met | `bad_input`, `mesh_bad` |
-| lossless incast 15-to-1, MAC at 25 Gb/s, peer stops 850 cycles after XOFF | no lossless drop, headroom ≤ 193 cells per port and class, lossy classes take the drops | 10 or more XOFF/XON cycles per PG (650,000 cycles, XOFF_TH 32): peak 93 cells (port 12, TC 4); 805 lossless frames sent, 805 delivered; the lossy TC took 10,517 `DT_LIMIT` drops; HR_USED peak 1,223 = model | `incast_line_rate` |
+| lossless incast 15-to-1, MAC at 25 Gb/s, peer stops 850 cycles after XOFF | no lossless drop, headroom ≤ 193 cells per port and class, lossy classes take the drops | 10 or more XOFF/XON cycles per PG (650,000 cycles, XOFF_TH 32): peak 86 cells (port 5, TC 4); 797 lossless frames sent, 797 delivered; the lossy TC took 10,286 `DT_LIMIT` drops; HR_USED peak 1,049 = model | `incast_line_rate` |
 | headroom, store-and-forward peer: a jumbo at XOFF, 850 cycles of 129 B frames, a jumbo finished after the stop | ≤ 193 cells, no drop | peak 156 cells = model, no drop | `hr_two_jumbo` |
-| PFC watchdog storm, a lossless queue paused forever | entry as specified, drained, other TCs served | entry cycle equal to the model's; 41 frames drained in 2,277 cycles; the port's lossy TCs 12.96 + 11.58 Gb/s meanwhile | `watchdog_storm` |
+| PFC watchdog storm, a lossless queue paused forever | entry as specified, drained, other TCs served | entry cycle equal to the model's; 37 frames drained in 2,231 cycles; the port's lossy TCs 11.60 + 12.86 Gb/s meanwhile | `watchdog_storm` |
 | PFC watchdog under 15-to-1 incast | no lossless drop before the entry | storm entry and exit at the model's cycles; only `WATCHDOG` drops after the entry; pools as the model after the drain | `watchdog_incast` |
 | lossy TC during a watchdog drain of 480 cells | line rate | 25.00 Gb/s during and after the drain | `wd_bringup_rate` |
 | shaper refill, 100 Mb/s … 25 Gb/s buckets (unit testbench) | ≤ 0.1 % error above 100 Mb/s | within 0.0320 % of the rate asked (seeds 1, 2), every window bound held | `unit stf_sch_shp` |
-| shaped queues 1 / 5 / 12.5 Gb/s; shaped port 10 Gb/s | within a frame plus the refresh bound | 0.907 / 5.028 / 12.566 Gb/s (each within its bound); 9.975 Gb/s; SP/DWRR shares within 184 bytes | `shaper_queue_rate`, `shaper_port_rate`, `shaper_sp_dwrr` |
+| shaped queues 1 / 5 / 12.5 Gb/s; shaped port 10 Gb/s | within a frame plus the refresh bound | 1.031 / 5.016 / 12.447 Gb/s (each within its bound); 9.947 Gb/s; SP/DWRR shares within 1,291 bytes | `shaper_queue_rate`, `shaper_port_rate`, `shaper_sp_dwrr` |
 | statistics at peak event rate (64 B on 16 ports, 10 % bad, two-copy multicast) | no event lost | every counter equal to the model's | `counters_full_rate` |
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
