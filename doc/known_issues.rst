@@ -139,7 +139,7 @@ Weaknesses
   steering moves allocation off a bank whose frees wait only when another bank is within
   4 free cells, so a bank's frees can still wait while it is allocated every cycle (up to
   137 cycles in the unit test's one-bank storm); free-port ready depends on the other
-  ports' frees in the cycle; worst work gap of ``mesh_64`` 32 cycles (proposed bound 50).
+  ports' frees in the cycle.
 * ``stf_qm`` write rings take 99.7 % of offered copies at two a cycle in ``qm_rate``
   (the per-bank queues they replaced took every copy); measured in one traffic mix.
 * ``stf_mcr`` stalls replication when copy nodes run out instead of dropping copies; a
