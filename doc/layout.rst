@@ -172,8 +172,13 @@ step; global route 17.0 % of the M2–M7 resources, no overflow. Detailed route'
 pass peaked at 4,647 MB and left 3,559 violations, the second 339; the fourth pass left
 none (0 DRC), and all 18,037 nets are routed. Final WC setup +172.8 ps, BC setup
 +586.4 ps, hold +95.4 / +46.4 ps, no total negative slack at either corner.
-The netlist is that of RTL tree bd1f075; ``stf_cng``'s sources have changed since (a
-watchdog timer per port and lossless TC), so the block is to be run again on this tree.
+That netlist is of RTL tree bd1f075. On this tree (a watchdog timer per port and lossless
+TC), ``make pnr BUILD=reduced BLOCK=stf_cng PNR_MEM_MB=7000 PNR_CORES=2
+PNR_MIN_FREE_MB=1500`` from this tree's ``make synth BUILD=reduced`` (run of 2026-12-20
+05:52 UTC: RTL ea0ae7a428da, config 885ae7f5c9c3, netlist 4306952bd507) is clean too:
+14,457 cells, 469 pins, core 3,224 um² at 51.4 %, 0 unrouted, 0 DRC, WC / BC setup
++172.6 / +574.4 ps, hold +94.9 / +46.5 ps, no total negative slack; 1,541 s, 4,260 MB
+peak (detailed route).
 
 The older stf_cng netlist (35,014 cells, 4,655 port bits, 144.8 um die at 20 %) reached
 global route clean (WC setup +27.4 ps, hold +95.1 / +42.6 ps at WC / BC) and ran out of

@@ -72,7 +72,7 @@ bitwuzla, OpenROAD-flow-scripts with ASAP7 (`$FLOW_HOME`), Python 3, GNU make.
 | WRED and ECN: eight shared profiles and a profile index per queue, one LFSR per evaluation point, lossless frames marked only | built, tested |
 | PFC watchdog: a storm timer per port and lossless TC, `WATCHDOG` drops, drain without credits, restore after the pause clears | built, tested |
 | Registers (APB4), 64-bit statistics in counter RAMs with software preload and clear, PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
-| Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; one block clean (on earlier sources), the others open |
+| Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; one block clean, the others open |
 
 ## Measured results
 
@@ -156,8 +156,8 @@ block being one unit as `make synth` synthesizes it; `make pnr-report` prints th
 
 | block | date | sources | result |
 |---|---|---|---|
-| `stf_cng` | 2026-12-20 | netlist of RTL tree bd1f075 (report: RTL 743e56d12b0c, config 885ae7f5c9c3); the block's sources changed since | clean: 0 unrouted, 0 DRC; WC / BC setup +172.8 / +586.4 ps, hold +95.4 / +46.4 ps; 1,751 s, 4,989 MB (`make pnr BUILD=reduced BLOCK=stf_cng`) |
-| `stf_rd_p0` | 2026-12-20 | same netlist and config | global route clean (WC +461.0 ps, hold +85.6 / +20.1 ps); detailed route out of its 7 GB cap at 80–90 % of the first pass: fails |
+| `stf_cng` | 2026-12-20 | RTL ea0ae7a428da (this tree), config 885ae7f5c9c3, netlist of `make synth BUILD=reduced` | clean: 0 unrouted, 0 DRC; WC / BC setup +172.6 / +574.4 ps, hold +94.9 / +46.5 ps; 14,457 cells, 469 pins, 51.4 % of 3,224 µm²; 1,541 s, 4,260 MB (`make pnr BUILD=reduced BLOCK=stf_cng`) |
+| `stf_rd_p0` | 2026-12-20 | RTL 743e56d12b0c (earlier sources, `stf_rd` unchanged since), config 885ae7f5c9c3 | global route clean (WC +461.0 ps, hold +85.6 / +20.1 ps); detailed route out of its 7 GB cap at 80–90 % of the first pass: fails |
 
 No other block has been run on these netlists; the gate-level checks (`make gls`) are not
 built.
