@@ -60,8 +60,7 @@ Targets missed or not yet measured
   (40 k); the sum of the units is about 1.28 M against 1,000,000 (``stf_fcm`` and
   ``stf_rd`` from ``make synth``'s unit step of the default build before the SECDED encoder
   change: 46,320 and 18,970 a pipe).
-* Layout (``make pnr``): only ``stf_cng`` has a clean result, on its sources before the
-  watchdog slot change of this tree (so it is to be run again); ``stf_ing_p*``,
+* Layout (``make pnr``): only ``stf_cng`` is clean on this tree; ``stf_ing_p*``,
   ``stf_sch_p*``, ``stf_fcm`` and the macro blocks were not run. ``stf_rd_p0`` (two
   attempts) reached global route clean (0 overflow, WC setup +461.0 ps, hold +85.6 /
   +20.1 ps at WC / BC) and ran out of its 7 GB cap at 80–90 % of detailed route's first
