@@ -98,12 +98,13 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
 | formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction, depth 8); free-list properties bounded (depth 18, three at 16) | `make formal` |
-| coverage: 90 % of lines and branches, every cover point | met | not run on this tree | `make coverage` |
+| coverage: 90 % of lines and branches, every cover point | met | 99.3 % of lines, 96.6 % of branches, 44 of 44 cover points (153 top-level runs of `make test`, four builds) | `make coverage` |
 | soak, fresh seeds | clean | normal binaries: default 13 of 13, reduced 19 of 20, mixed_a 19 of 20, mixed_b 20 of 20; failing seeds listed | `make soak` |
 
-`.ci/run` (`make -j8 lint test elab mutants formal`) on a clean clone: passed in 18 min 5 s on this 8-core machine, 133 core-minutes (user and
-system time), a one-unit synthesis beside it for part of the run; 163 tests and unit testbenches on four builds,
-30 mutants, the formal proofs.
+`.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone: passed in 24 min 57 s
+on this 8-core machine, 182 core-minutes (user and system time), a niced default-build
+synthesis beside it; 174 tests and unit testbenches on four builds (7 listed known failures),
+30 mutants, the formal proofs, coverage from the same pass.
 
 ## Synthesis and timing
 
@@ -165,10 +166,11 @@ built.
 ## Release status
 
 Release 1.0 is not declared. Of the release checks, `make lint`, `make test`, `make elab`,
-`make mutants` and `make formal` pass in CI on this tree; still open: `make coverage` (not
-run on this tree), `make synth` of the default build (not run to the end), the area
-budgets, timing margin, `make pnr` (no block routed clean) and the gate-level checks
-(`doc/known_issues.rst`).
+`make mutants`, `make formal` and `make coverage` pass in CI on this tree, and `make synth
+BUILD=reduced` meets the clock before placement; still open: `make synth` of the default
+build (not run to the end), the area budgets of four units and both totals, `make pnr`
+(one block clean of the reduced build's blocks), the gate-level checks, and the listed
+test failures (`doc/known_issues.rst`).
 
 ## Known issues
 
