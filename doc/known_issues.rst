@@ -70,11 +70,11 @@ Targets missed or not yet measured
   30 default; 16 of them the two release tables at 13 … 14 of 64 bits a row); they need
   packed rows or several layout blocks. ``stf_buf`` and ``stf_lnk`` are split into blocks of at most 16
   (unit contracts, "Layout blocks"), which ``make pnr`` does not list yet.
-* ``make coverage`` was not run on this tree; the last run (99.0 % lines, 95.6 %
-  branches, 37 of 37 cover points) predates the area reworks, and the cover points for
-  the watchdog, shapers, WRED and counter forwarding are not written yet.
-* Fresh soak seeds (``make soak``, seeds from 123000): default 13 on the normal and 11 on
-  the coverage binaries, short of 20 for time; the other builds 20 each.
+* Cover points of the test plan not written yet: shaper non-conformance (SP and DWRR
+  queue, port bucket empty) and the counter RAM read forwarding (inside units reworked by
+  the area work); ``make coverage`` passes without them.
+* Fresh soak seeds on this tree: 5 a build (``make soak N=5 SOAK_BASE=128000``, all pass),
+  short of the 20 a build asked, for time.
 * ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
   32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
   allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
@@ -83,12 +83,11 @@ Targets missed or not yet measured
 Verification limits
 -------------------
 
-* Soak seeds mixed_a 123007, 123014, 123015, 123019 and reduced 123016 pass on the normal
-  binaries since the stimulus is drawn from generators seeded by +SEED alone (new frames,
-  RECLAIM peaks 72 … 125 of 128); their earlier failures (RECLAIM peaks past
-  ``RECLAIM_ALLOW``, a ``DT_LIMIT`` frame admitted after a re-enable, ``o_pfc_xoff[0][1]``
-  low at about cycle 40,700) were not traced and are not reproduced by this tree; not run
-  on the coverage binaries.
+* Soak seeds mixed_a 123007, 123014, 123015, 123019 and reduced 123016 pass since the
+  stimulus is drawn from generators seeded by +SEED alone (new frames, RECLAIM peaks 72 …
+  125 of 128); their earlier failures (RECLAIM peaks past ``RECLAIM_ALLOW``, a
+  ``DT_LIMIT`` frame admitted after a re-enable, ``o_pfc_xoff[0][1]`` low at about cycle
+  40,700) were not traced and are not reproduced by this tree.
 * The port drain's release time is not stated; the model takes each drained frame's
   release from ``QDEPTH`` reads, so ``o_pfc_xoff`` of a PG with held cells is checked
   between two bounds, and admission during a drain is predicted up to the poll lag (the
