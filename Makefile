@@ -104,7 +104,8 @@ formal:
 
 # ---- synth: OpenROAD flow synthesis (Yosys, slang) and slow-corner timing (OpenSTA) --
 # make synth [BUILD=reduced] [SYN_JOBS=n]: each unit through the flow's synthesis step,
-# then stf_top with the units as black boxes, one netlist, timing (build/synth/<build>).
+# then stf_top with the units as black boxes, one netlist, timing at WC and BC
+# (build/synth/<build>).
 # SYN_ONLY="stf_adm stf_qm" reruns those units and reuses the other units' netlists.
 BUILD     ?= default
 SYN_JOBS  ?= 3
@@ -131,6 +132,7 @@ synth-timing:
 	libs="$$(flow_var WC_LIB_FILES)"; \
 	echo "$$libs" > $(SYN_DIR)/timing/libs; \
 	STF_NETLIST=$(SYN_DIR)/stf_$(BUILD).v STF_RPT=$(SYN_DIR)/timing STF_LIBS="$$libs" \
+	  STF_BC_LIBS="$$(flow_var BC_LIB_FILES)" \
 	  STF_SDC=syn/constraints.sdc \
 	  STF_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
 	  STF_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
@@ -155,6 +157,7 @@ synth-unit:
 	libs="$$(flow_var WC_LIB_FILES)"; \
 	echo "$$libs" > $(UNIT_DIR)/timing/libs; \
 	STF_TOP=$(UNIT) STF_NETLIST=$(UNIT_DIR)/$(UNIT).v STF_RPT=$(UNIT_DIR)/timing STF_LIBS="$$libs" \
+	  STF_BC_LIBS="$$(flow_var BC_LIB_FILES)" \
 	  STF_SDC=syn/constraints.sdc \
 	  STF_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
 	  STF_DONT_USE="$$(flow_var DONT_USE_CELLS)" \

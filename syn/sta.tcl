@@ -8,8 +8,13 @@ set rpt $::env(STF_RPT)
 foreach lef $::env(STF_LEFS) {
   read_lef $lef
 }
+# Two corners: WC (slow) for setup, BC (fast) reported beside it; hold with an ideal clock
+define_corners WC BC
 foreach lib $::env(STF_LIBS) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(STF_BC_LIBS) {
+  read_liberty -corner BC $lib
 }
 read_verilog $::env(STF_NETLIST)
 set top stf_top
@@ -29,8 +34,19 @@ report_tns -digits 1 > $rpt/raw_tns.rpt
 set_dont_use $::env(STF_DONT_USE)
 repair_design
 
-report_worst_slack -max -digits 1 > $rpt/wns.rpt
+set wns_file [open $rpt/wns.rpt w]
+puts $wns_file [format "worst slack %.1f" [sta::worst_slack -corner WC -max]]
+close $wns_file
 report_tns -digits 1 > $rpt/tns.rpt
+set corners [open $rpt/corners.rpt w]
+foreach corner {WC BC} {
+  puts $corners [format "%s setup_ws %.1f setup_tns %.1f hold_ws %.1f hold_tns %.1f" $corner \
+    [sta::worst_slack -corner $corner -max] \
+    [sta::total_negative_slack -corner $corner -max] \
+    [sta::worst_slack -corner $corner -min] \
+    [sta::total_negative_slack -corner $corner -min]]
+}
+close $corners
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format summary > $rpt/worst20.rpt
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \

@@ -178,13 +178,42 @@ def main():
     ends = timing / "failing_endpoints.rpt"
     if not ends.exists():
         fail(f"missing {ends}")
-    n_fail = sum(1 for line in ends.read_text().splitlines() if line.endswith("(VIOLATED)"))
+    fail_units = {}
+    for line in ends.read_text().splitlines():
+        if line.endswith("(VIOLATED)"):
+            unit = unit_of(line.split()[0], top_insts, top)
+            fail_units[unit] = fail_units.get(unit, 0) + 1
+    n_fail = sum(fail_units.values())
     print("Slow corner (WC), 2,353 ps clock, before placement (no wire load), data pins only")
     print(f"as synthesized:      worst negative slack {min(raw_wns, 0.0):.1f} ps, "
           f"total {min(raw_tns, 0.0):.1f} ps")
     print(f"after repair_design: worst negative slack {min(wns, 0.0):.1f} ps, "
           f"total {min(tns, 0.0):.1f} ps, failing endpoints {n_fail}")
-    print(f"worst slack {wns:.1f} ps\n")
+    print(f"worst slack {wns:.1f} ps")
+    if fail_units:
+        print("failing endpoints per unit: " +
+              ", ".join(f"{u} {n}" for u, n in sorted(fail_units.items(), key=lambda r: -r[1])))
+    else:
+        print("failing endpoints per unit: none")
+
+    corners_rpt = timing / "corners.rpt"
+    if not corners_rpt.exists():
+        fail(f"missing {corners_rpt}")
+    corners = {}
+    for line in corners_rpt.read_text().splitlines():
+        m = re.match(r"^(WC|BC) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$", line)
+        if not m:
+            fail(f"unparsed line in {corners_rpt}: {line}")
+        corners[m.group(1)] = [float(v) for v in m.groups()[1:]]
+    if set(corners) != {"WC", "BC"}:
+        fail(f"{corners_rpt}: WC and BC rows expected")
+    print("\nAfter repair_design, both corners (ideal clock: hold before the clock tree)")
+    print(f"{'corner':<7} {'setup WNS ps':>13} {'setup TNS ps':>13} {'hold WNS ps':>12} "
+          f"{'hold TNS ps':>12}")
+    for corner in ("WC", "BC"):
+        sw, st, hw, ht = corners[corner]
+        print(f"{corner:<7} {sw:>13.1f} {st:>13.1f} {hw:>12.1f} {ht:>12.1f}")
+    print()
 
     worst = timing / "worst20.rpt"
     if not worst.exists():
