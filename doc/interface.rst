@@ -1074,7 +1074,8 @@ counters (Statistics). ``W1C``: write 1 to clear.
 =======================  =====  ======================================  =============
 address                  type   fields                                  reset
 =======================  =====  ======================================  =============
-0x0000 ID                RO     0x5354_4D01                             0x5354_4D01
+0x0000 ID                RO     [31:8] 0x53544D ("STM"), [7:4] major,   0x5354_4D01
+                                [3:0] minor version (0.1)
 0x0004 BUILD             RO     [3:0] log2 PPP, [7:4] QPP, [11:8] NB,   per build
                                 [16:12] log2 NC, [19:17] pipes
 0x0008 CTRL              RW     [1:0] IG_EN per pipe                    0x3

@@ -41,6 +41,9 @@
 /* ---- System -------------------------------------------------------------- */
 #define STF_ID                  0x0000u
 #define STF_ID_RESET            0x53544D01u
+#define STF_ID_TAG_SHIFT        8           /* [31:8] 0x53544D, "STM" */
+#define STF_ID_MAJOR_SHIFT      4           /* [7:4] major version */
+#define STF_ID_MINOR_SHIFT      0           /* [3:0] minor version: 0x01 is 0.1 */
 
 #define STF_BUILD               0x0004u
 #define STF_BUILD_LOG2_PPP_SHIFT 0
