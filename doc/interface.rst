@@ -118,7 +118,8 @@ Egress AXI4-Stream
   block (uncorrectable link word, or its port disabled while it was being sent; the rest
   of it is then drained without credits): the beats sent are the frame's first cells.
 * Port disable (``PORT_EN`` bit cleared, access phase in cycle w): the port's frames are
-  dequeued as drains from w + 1 on. The disable reaches the port's read context in w + 1,
+  dequeued as drains from w + 1 on, those enqueued after w too (admitted by SOP decisions
+  of first beats before w, or copies of pairs selected before w + 1). The disable reaches the port's read context in w + 1,
   or in the first later cycle with no read grant or read return for the port. A frame
   whose cells have all been read for sending by then is sent whole, without ``err``, and
   counted as sent (``TX_FRAMES``, ``TX_BYTES``, not ``DRAIN_DISABLED``); so is one with
@@ -138,6 +139,42 @@ Egress AXI4-Stream
   Software that needs the port empty waits for ``QDEPTH`` 0 of its queues first.
 * ``tvalid`` does not wait for ``tready``; payload and sideband are held while ``tvalid``
   and not ``tready``.
+
+Port drain
+~~~~~~~~~~
+
+A disabled port's frames leave through its read context as drains: chosen as for sending
+(SP over DWRR, deficits charged) with pause and shapers ignored, one frame at a time, each
+cell read along its chain with one read in flight, without credit, reorder-buffer slot or
+egress beat. A pipe grants one read a cycle, sent or drained, in calendar order. With w the
+access phase of the write that clears the bit, and no wait:
+
+=========================  ==================================================================
+event                      earliest cycle
+=========================  ==================================================================
+first drain dequeue d      w + 2 (none of the port in w + 1), and after the cycle in which
+                           the port's frame in progress had its last read granted
+next dequeue of the port   the cycle after the last read grant of the frame before, and d + 4
+first read grant           d + 2
+next read grant            return of the frame's previous read + 1; return = grant + 5, so
+                           6 cycles a cell
+last read grant            also after the return of the previous frame's last read
+release x                  r + 2 (unicast), r + 1 (copy), r the return of the last read
+=========================  ==================================================================
+
+* Release in cycle x: the frame's whole charge leaves as an egress release whose last beat
+  is accepted in x, with every lag of that release (Lags: SOP decisions from t = x, SHFREE
+  from t = x + 2, ``o_pfc_xoff`` and ``QDEPTH`` likewise; a copy completes then). x is the
+  first cycle from r + 2 (r + 1) in which the pipe has no egress release, a unicast frame's
+  last free has been taken by the free-cell manager in an earlier cycle, and the pipe's earlier
+  drained frames have released: a pipe releases its drained frames in the order of their
+  last returns, a port in its drain order, a queue in queue order.
+* So in a pipe with no other read and no cell write to the frame's banks, the first
+  drained frame of n cells, its port idle at w, releases at x = w + 6n + 5.
+* Waits, none seen at the ports: a grant waits for the pipe's other ports and for room in
+  the bank's read queue; a read waits in its bank for cell writes and older reads of the
+  pipe; a free waits for the free-cell manager. Each delays the events after it, so the
+  figures are lower bounds and the order is exact; ``QDEPTH`` shows each release.
 
 Credits
 ~~~~~~~
@@ -408,17 +445,11 @@ decision sees:
   cycles after it reaches the free-cell manager, so SHFREE 4. A walk starts 3 cycles after
   the release at the earliest; its frees are not seen at the ports. A leak report lowers
   RECLAIM as LEAKED takes its cells, which SHFREE sees 2 cycles before RECLAIM's drop.
-* A disabled port's drain reads each queued frame's cells along its chain, one read in
-  flight per frame (about 6 cycles a cell, like the watchdog drain; no credits), and
-  releases a drained frame's whole charge (U, P, HR, LL_USED or SHARED) when its last cell
-  is freed, in the first cycle after without an egress release. A port holding N cells at
-  the disable keeps them accounted for about 6 × N cycles: P, HR and XOFF of their PGs,
-  ``LL_POOL − LL_USED`` against ``LL_FLOOR`` (XOFF of every lossless PG) and SHFREE follow
-  the drain, which the ports do not show, so they are not predicted exactly meanwhile.
-* A drained copy completes when its last drain read is back (its release then leaves in
-  the first cycle without an egress release), which the ports do not show:
-  admission that depends on SHFREE while a port is draining multicast copies is not
-  predicted exactly.
+* A disabled port's drained frames release as Port drain says: in a known order, each as an
+  egress release in a cycle at or after a stated earliest one, the waits not seen at the
+  ports. P, HR and XOFF of their PGs, ``LL_POOL − LL_USED`` against ``LL_FLOOR`` (XOFF of
+  every lossless PG) and SHFREE follow the releases, so between that cycle and the
+  ``QDEPTH`` read that shows a release they are known only between bounds.
 
 A beat's charge happens 5 cycles after it is accepted; its bucket uses the counters as
 they stand at the start of that cycle (including the same frame's earlier cells, and pipe
@@ -748,8 +779,9 @@ Watch condition
 ``W(q, c)`` holds in cycle ``c`` when all of these hold in that cycle:
 
 * ``ENABLE`` set and ``PORT_EN`` of q's port set;
-* q holds a frame whose INFO is at its head (from at most 8 cycles after the frame's last
-  ingress beat is accepted, for a frame enqueued into an empty queue);
+* q holds a frame whose INFO is at its head: for a frame enqueued into an empty queue,
+  from cycle z + 7 on, z the cycle its last ingress beat is accepted (enqueue at z + 6,
+  head registered a cycle later);
 * that head frame is lossless (its TC was in ``LOSSLESS_TC`` at its SOP);
 * ``i_pfc_pause[port][tc]`` is high for q's port and the head frame's TC (the TC of the
   pause mask).
