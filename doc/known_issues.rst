@@ -18,20 +18,23 @@ Failing tests
   (C[q] 145, alpha 1/2, 291 entries free) is taken by the block, which saw an entry back
   sooner than the model's walk start (release + 4, one walk a cycle); walker contexts
   and table banks are not modelled; not traced.
-* ``port_en_timing`` default (seed 13): about cycle 46,650 a frame of port 1 queue 10
-  leaves ahead of the model's head (a frame taken 240 cycles before), with writes every
-  100 … 300 cycles re-enabling the port while its drain still runs; read as the model's
-  drain and re-enable order (release time not stated), not traced.
-* ``port_en_timing`` reduced (seed 13): no copy test of the changed port fell at w + 1 in
-  300 writes (3 at w + 2, first beats at w − 1 and w seen), so its own edge check fails;
-  every fate matches the model; not traced why w + 1 is missed.
+* ``port_en_timing`` default (seed 13): frame 840 of port 1 queue 10, first beat before a
+  ``PORT_EN`` clear and enqueued after it, is drained by the block as specified (Egress,
+  port disable); the model enqueues it to be sent, so frame 408, sent after the re-enable,
+  leaves "ahead" of it (about cycle 46,650): a model fault.
+* ``port_en_timing`` reduced (seed 13): every fate matches the model; its own edge check
+  fails: no copy test of the changed port at w + 1 in 300 writes (3 at w + 2), which at
+  about one such test in 100 cycles is chance: the stimulus does not aim writes at copy
+  tests.
 * ``mc_overload`` default seed 2: with the stimulus drawn from generators seeded by +SEED
   alone, 730 of its 889 multicast frames drop ``DT_LIMIT`` at SOP and the job FIFO never
   fills, so its own check (at least one ``MC_FULL`` by the job FIFO) fails; every frame,
   copy and counter matches the model (seed 4 passes).
-* ``watchdog_xoff_exit`` default and reduced (seed 15): the third storm entry comes one tick
-  (100 cycles) after the model's E, neither lane of the model predicting it; the first two
-  entries and exits and ``o_pfc_xoff`` through both exits match; not traced.
+* ``watchdog_xoff_exit`` default and reduced (seed 15): the third storm entry comes one
+  tick (100 cycles) after the model's E; the block sees a head enqueued into an empty
+  queue from z + 7 (Watch condition), the model's early lane from z + 1, so a tick in
+  z + 2 … z + 7 counts for it alone, and its drain at that entry takes the late lane's
+  head: a model fault.
 
 Targets missed or not yet measured
 ----------------------------------
@@ -88,7 +91,8 @@ Verification limits
   125 of 128); their earlier failures (RECLAIM peaks past ``RECLAIM_ALLOW``, a
   ``DT_LIMIT`` frame admitted after a re-enable, ``o_pfc_xoff[0][1]`` low at about cycle
   40,700) were not traced and are not reproduced by this tree.
-* The port drain's release time is not stated; the model takes each drained frame's
+* The port drain's release is specified by its order and earliest cycle (Port drain), the
+  waits after that not being seen at the ports; the model takes each drained frame's
   release from ``QDEPTH`` reads, so ``o_pfc_xoff`` of a PG with held cells is checked
   between two bounds, and admission during a drain is predicted up to the poll lag (the
   decisions the lag could turn are counted on each test's ``DRAIN`` line).
