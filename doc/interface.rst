@@ -171,8 +171,9 @@ release x                  r + 2 (unicast), r + 1 (copy), r the return of the la
   last returns, a port in its drain order, a queue in queue order.
 * So in a pipe with no other read and no cell write to the frame's banks, the first
   drained frame of n cells, its port idle at w, releases at x = w + 6n + 5.
-* Waits, none seen at the ports: a grant waits for the pipe's other ports and for room in
-  the bank's read queue; a read waits in its bank for cell writes and older reads of the
+* Waits, none seen at the ports: a dequeue waits for the pipe's other ports (one a cycle)
+  and for DWRR visits (a cycle each) and the next head of a queue; a grant waits for the
+  pipe's other ports and for room in the bank's read queue; a read waits in its bank for cell writes and older reads of the
   pipe; a free waits for the free-cell manager. Each delays the events after it, so the
   figures are lower bounds and the order is exact; ``QDEPTH`` shows each release.
 
