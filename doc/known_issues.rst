@@ -9,11 +9,11 @@ contracts.
 Failing tests
 -------------
 
-* ``mc_node_limit`` default (seed 11): about 100 cycles into the storm the block takes a
-  64-byte job that the model refuses ``MC_FULL`` with 8 jobs waiting by the stated job
-  starts; read as replication stalls (copy-node map writes, not seen at the ports) in this
-  ``stf_mcr``; passes on reduced and on this tree with the reworked ``stf_mcr`` (node map
-  removed) merged.
+* ``mc_node_limit`` default (seed 11): a one-cycle replication stall (allowed and not seen
+  at the ports: Lags, copy tests) moves the pair of frame 26241 from the model's test cycle
+  31,398 to 31,399, when a completion has brought C[q] to 157 under a limit of 159 (319
+  free nodes): the block takes the copy the model refuses; the model and the test assume
+  no stall.
 * ``mc_node_limit`` mixed_b (seed 11): a copy the model refuses at the packet-entry limit
   (C[q] 145, alpha 1/2, 291 entries free) is taken by the block, which saw an entry back
   sooner than the model's walk start (release + 4, one walk a cycle); walker contexts
