@@ -119,8 +119,9 @@ Egress AXI4-Stream
   of it is then drained without credits): the beats sent are the frame's first cells.
 * Port disable (``PORT_EN`` bit cleared, access phase in cycle w): the port's frames are
   dequeued as drains from w + 1 on, those enqueued after w too (admitted by SOP decisions
-  of first beats before w, or copies of pairs selected before w + 1). The disable reaches the port's read context in w + 1,
-  or in the first later cycle with no read grant or read return for the port. A frame
+  of first beats before w, or copies of pairs selected before w + 1). The disable reaches
+  the port's read context in w + 1, or in the first later cycle with no read grant or read
+  return for the port. A frame
   whose cells have all been read for sending by then is sent whole, without ``err``, and
   counted as sent (``TX_FRAMES``, ``TX_BYTES``, not ``DRAIN_DISABLED``); so is one with
   only its last cell unread and none of its beats still in the read reorder buffer. Such
@@ -165,17 +166,18 @@ release x                  r + 2 (unicast), r + 1 (copy), r the return of the la
 * Release in cycle x: the frame's whole charge leaves as an egress release whose last beat
   is accepted in x, with every lag of that release (Lags: SOP decisions from t = x, SHFREE
   from t = x + 2, ``o_pfc_xoff`` and ``QDEPTH`` likewise; a copy completes then). x is the
-  first cycle from r + 2 (r + 1) in which the pipe has no egress release, a unicast frame's
-  last free has been taken by the free-cell manager in an earlier cycle, and the pipe's earlier
-  drained frames have released: a pipe releases its drained frames in the order of their
-  last returns, a port in its drain order, a queue in queue order.
+  first cycle from r + 2 (r + 1) in which the pipe has no egress release, a unicast
+  frame's last free has been taken by the free-cell manager in an earlier cycle, and the
+  pipe's earlier drained frames have released: a pipe releases its drained frames in the
+  order of their last returns, a port in its drain order, a queue in queue order.
 * So in a pipe with no other read and no cell write to the frame's banks, the first
   drained frame of n cells, its port idle at w, releases at x = w + 6n + 5.
 * Waits, none seen at the ports: a dequeue waits for the pipe's other ports (one a cycle)
   and for DWRR visits (a cycle each) and the next head of a queue; a grant waits for the
-  pipe's other ports and for room in the bank's read queue; a read waits in its bank for cell writes and older reads of the
-  pipe; a free waits for the free-cell manager. Each delays the events after it, so the
-  figures are lower bounds and the order is exact; ``QDEPTH`` shows each release.
+  pipe's other ports and for room in the bank's read queue; a read waits in its bank for
+  cell writes and older reads of the pipe; a free waits for the free-cell manager. Each
+  delays the events after it, so the figures are lower bounds and the order is exact;
+  ``QDEPTH`` shows each release.
 
 Credits
 ~~~~~~~
