@@ -39,10 +39,12 @@ Failing tests
 Targets missed or not yet measured
 ----------------------------------
 
-* Throughput at 129 B in the full mesh (``mesh_129``, default): one port 24.99 Gb/s while
-  backlogged (399.98 Gb/s in all), the other 15 at 25.00; not traced (the permutation at
-  129 B, ``unicast_129``, gives 25.00 on every port since the stimulus is drawn from
-  +SEED alone, worst work gap 25).
+* Throughput at 129 B in the full mesh (``mesh_129``, default): ports 1 and 6 at 24.99 Gb/s
+  while backlogged (399.98 Gb/s in all), 4 wire-idle cycles each in about 12,320 busy ones,
+  worst work gap 18 and 20 (bound 50); the check counts an idle wire once the port has had
+  work for over 34 cycles, a frame still at egress included, so a frame reaching an empty
+  queue as the one before ends may count; not traced to the cycle (the permutation at
+  129 B, ``unicast_129``, gives 25.00 on every port, worst work gap 25).
 * 425 MHz, reduced build: ``make synth BUILD=reduced`` meets the clock before placement
   (+319.9 ps after ``repair_design``, no endpoint failing, none as synthesized), but the
   fast corner and hold are not reported for the whole design.
