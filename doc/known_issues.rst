@@ -14,10 +14,11 @@ Failing tests
   31,398 to 31,399, when a completion has brought C[q] to 157 under a limit of 159 (319
   free nodes): the block takes the copy the model refuses; the model and the test assume
   no stall.
-* ``mc_node_limit`` mixed_b (seed 11): a copy the model refuses at the packet-entry limit
-  (C[q] 145, alpha 1/2, 291 entries free) is taken by the block, which saw an entry back
-  sooner than the model's walk start (release + 4, one walk a cycle); walker contexts
-  and table banks are not modelled; not traced.
+* ``mc_node_limit`` mixed_b (seed 11): the copy of frame 3017 to queue 74 tested at cycle
+  6,483 (no stall) sees 290 free packet entries in the block, 289 in the model (limit 144
+  against C[q] 144, alpha 1/2): a reclaim walk started at 6,481 with the walker idle, so
+  the entry came back at least a cycle before the model's release + 4; which of the
+  packet's release cycle and the walk lag the model has wrong is not traced.
 * ``port_en_timing`` default (seed 13): frame 840 of port 1 queue 10, first beat before a
   ``PORT_EN`` clear and enqueued after it, is drained by the block as specified (Egress,
   port disable); the model enqueues it to be sent, so frame 408, sent after the re-enable,
