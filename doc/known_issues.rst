@@ -13,7 +13,7 @@ Failing tests
   at the ports: Lags, copy tests) moves the pair of frame 26241 from the model's test cycle
   31,398 to 31,399, when a completion has brought C[q] to 157 under a limit of 159 (319
   free nodes): the block takes the copy the model refuses; the model and the test assume
-  no stall.
+  no stall. The stall: ``stf_qm``'s copy ready low for a cycle (write rings near full).
 * ``mc_node_limit`` mixed_b (seed 11): the copy of frame 3017 to queue 74 tested at cycle
   6,483 (no stall) sees 290 free packet entries in the block, 289 in the model (limit 144
   against C[q] 144, alpha 1/2): a reclaim walk started at 6,481 with the walker idle, so
@@ -41,11 +41,10 @@ Targets missed or not yet measured
 ----------------------------------
 
 * Throughput at 129 B in the full mesh (``mesh_129``, default): ports 1 and 6 at 24.99 Gb/s
-  while backlogged (399.98 Gb/s in all), 4 wire-idle cycles each in about 12,320 busy ones,
-  worst work gap 18 and 20 (bound 50); the check counts an idle wire once the port has had
-  work for over 34 cycles, a frame still at egress included, so a frame reaching an empty
-  queue as the one before ends may count; not traced to the cycle (the permutation at
-  129 B, ``unicast_129``, gives 25.00 on every port, worst work gap 25).
+  while backlogged (399.98 Gb/s in all), from 4 wire-idle cycles each, all at the start
+  (cycles 2,145 … 2,148 and 2,166 … 2,169): the port's first frame reaches the wire 1 … 4
+  cycles past the 40-cycle latency target (stated for an idle block) while all 16 ports
+  start at once; the check counts them as starvation, the ports run at 25.00 after it.
 * 425 MHz, reduced build: ``make synth BUILD=reduced`` meets the clock before placement
   (+319.9 ps after ``repair_design``, no endpoint failing, none as synthesized), but the
   fast corner and hold are not reported for the whole design.
