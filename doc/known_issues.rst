@@ -9,37 +9,42 @@ contracts.
 Failing tests
 -------------
 
-* ``mc_node_limit`` default (seed 11): about 100 cycles into the storm the block takes a
-  64-byte job that the model refuses ``MC_FULL`` with 8 jobs waiting by the stated job
-  starts; read as replication stalls (copy-node map writes, not seen at the ports) in this
-  ``stf_mcr``; passes on reduced and on this tree with the reworked ``stf_mcr`` (node map
-  removed) merged.
-* ``mc_node_limit`` mixed_b (seed 11): a copy the model refuses at the packet-entry limit
-  (C[q] 145, alpha 1/2, 291 entries free) is taken by the block, which saw an entry back
-  sooner than the model's walk start (release + 4, one walk a cycle); walker contexts
-  and table banks are not modelled; not traced.
-* ``port_en_timing`` default (seed 13): about cycle 46,650 a frame of port 1 queue 10
-  leaves ahead of the model's head (a frame taken 240 cycles before), with writes every
-  100 … 300 cycles re-enabling the port while its drain still runs; read as the model's
-  drain and re-enable order (release time not stated), not traced.
-* ``port_en_timing`` reduced (seed 13): no copy test of the changed port fell at w + 1 in
-  300 writes (3 at w + 2, first beats at w − 1 and w seen), so its own edge check fails;
-  every fate matches the model; not traced why w + 1 is missed.
+* ``mc_node_limit`` default (seed 11): a one-cycle replication stall (allowed and not seen
+  at the ports: Lags, copy tests) moves the pair of frame 26241 from the model's test cycle
+  31,398 to 31,399, when a completion has brought C[q] to 157 under a limit of 159 (319
+  free nodes): the block takes the copy the model refuses; the model and the test assume
+  no stall. The stall: ``stf_qm``'s copy ready low for a cycle (write rings near full).
+* ``mc_node_limit`` mixed_b (seed 11): the copy of frame 3017 to queue 74 tested at cycle
+  6,483 (no stall) sees 290 free packet entries in the block, 289 in the model (limit 144
+  against C[q] 144, alpha 1/2): a reclaim walk started at 6,481 with the walker idle, so
+  the entry came back at least a cycle before the model's release + 4; which of the
+  packet's release cycle and the walk lag the model has wrong is not traced.
+* ``port_en_timing`` default (seed 13): frame 840 of port 1 queue 10, first beat before a
+  ``PORT_EN`` clear and enqueued after it, is drained by the block as specified (Egress,
+  port disable); the model enqueues it to be sent, so frame 408, sent after the re-enable,
+  leaves "ahead" of it (about cycle 46,650): a model fault.
+* ``port_en_timing`` reduced (seed 13): every fate matches the model; its own edge check
+  fails: no copy test of the changed port at w + 1 in 300 writes (3 at w + 2), which at
+  about one such test in 100 cycles is chance: the stimulus does not aim writes at copy
+  tests.
 * ``mc_overload`` default seed 2: with the stimulus drawn from generators seeded by +SEED
   alone, 730 of its 889 multicast frames drop ``DT_LIMIT`` at SOP and the job FIFO never
   fills, so its own check (at least one ``MC_FULL`` by the job FIFO) fails; every frame,
   copy and counter matches the model (seed 4 passes).
-* ``watchdog_xoff_exit`` default and reduced (seed 15): the third storm entry comes one tick
-  (100 cycles) after the model's E, neither lane of the model predicting it; the first two
-  entries and exits and ``o_pfc_xoff`` through both exits match; not traced.
+* ``watchdog_xoff_exit`` default and reduced (seed 15): the third storm entry comes one
+  tick (100 cycles) after the model's E; the block sees a head enqueued into an empty
+  queue from z + 7 (Watch condition), the model's early lane from z + 1, so a tick in
+  z + 2 … z + 7 counts for it alone, and its drain at that entry takes the late lane's
+  head: a model fault.
 
 Targets missed or not yet measured
 ----------------------------------
 
-* Throughput at 129 B in the full mesh (``mesh_129``, default): one port 24.99 Gb/s while
-  backlogged (399.98 Gb/s in all), the other 15 at 25.00; not traced (the permutation at
-  129 B, ``unicast_129``, gives 25.00 on every port since the stimulus is drawn from
-  +SEED alone, worst work gap 25).
+* Throughput at 129 B in the full mesh (``mesh_129``, default): ports 1 and 6 at 24.99 Gb/s
+  while backlogged (399.98 Gb/s in all), from 4 wire-idle cycles each, all at the start
+  (cycles 2,145 … 2,148 and 2,166 … 2,169): the port's first frame reaches the wire 1 … 4
+  cycles past the 40-cycle latency target (stated for an idle block) while all 16 ports
+  start at once; the check counts them as starvation, the ports run at 25.00 after it.
 * 425 MHz, reduced build: ``make synth BUILD=reduced`` meets the clock before placement
   (+319.9 ps after ``repair_design``, no endpoint failing, none as synthesized), but the
   fast corner and hold are not reported for the whole design.
@@ -88,7 +93,8 @@ Verification limits
   125 of 128); their earlier failures (RECLAIM peaks past ``RECLAIM_ALLOW``, a
   ``DT_LIMIT`` frame admitted after a re-enable, ``o_pfc_xoff[0][1]`` low at about cycle
   40,700) were not traced and are not reproduced by this tree.
-* The port drain's release time is not stated; the model takes each drained frame's
+* The port drain's release is specified by its order and earliest cycle (Port drain), the
+  waits after that not being seen at the ports; the model takes each drained frame's
   release from ``QDEPTH`` reads, so ``o_pfc_xoff`` of a PG with held cells is checked
   between two bounds, and admission during a drain is predicted up to the poll lag (the
   decisions the lag could turn are counted on each test's ``DRAIN`` line).
