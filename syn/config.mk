@@ -5,8 +5,15 @@
 STF_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 STF_BUILD ?= default
 STF_FLIST := $(STF_ROOT)/rtl/stf_$(STF_BUILD).f
-# A layout block (make pnr) is a unit, or a per-pipe unit with its pipe: stf_ing_p0
-ifneq ($(STF_BLOCK),)
+# A layout block (make pnr) is a unit, a per-pipe unit with its pipe (stf_ing_p0), or a
+# sub-block of stf_buf or stf_lnk: the module, and for stf_lnk_mem its instance
+# (stf_lnk_mem_next is u_lnk.u_next)
+STF_SUB_BLOCKS = stf_buf_xbar stf_buf_bank stf_lnk_mem_link stf_lnk_mem_next \
+                 stf_lnk_mem_info_lo stf_lnk_mem_info_hi
+ifneq ($(filter $(STF_BLOCK),$(STF_SUB_BLOCKS)),)
+STF_TOP   := $(if $(filter stf_lnk_mem_%,$(STF_BLOCK)),stf_lnk_mem,$(STF_BLOCK))
+STF_UNIT  := $(STF_TOP)
+else ifneq ($(STF_BLOCK),)
 STF_PIPE  := $(filter 0 1,$(lastword $(subst _p, ,$(STF_BLOCK))))
 STF_TOP   := $(patsubst %_p$(STF_PIPE),%,$(STF_BLOCK))
 STF_UNIT  := $(STF_TOP)
@@ -26,6 +33,9 @@ export DESIGN_NICKNAME = stf_$(STF_BUILD)_$(STF_TOP)_p$(STF_PIPE)
 export VERILOG_TOP_PARAMS = PIPE $(STF_PIPE)
 else
 export DESIGN_NICKNAME = stf_$(STF_BUILD)_$(STF_TOP)
+endif
+ifneq ($(STF_BLOCK),)
+export DESIGN_NICKNAME = stf_$(STF_BUILD)_$(STF_BLOCK)
 endif
 
 # Defines from the build's file list, sources from rtl/stf_files.f and syn/stf_syn.f
@@ -78,10 +88,11 @@ export STF_SDC_SHARED      = $(STF_ROOT)/syn/constraints.sdc
 # ends, so its peak memory grows with the die area and what lies on it: a die is no
 # larger than its port bits need. stf_rd: 4,347 port bits, 5,602 um2 of cells and 16
 # fakeregfile_64x64; stf_ing: 4,369 bits, 4,741 um2; stf_cng: 445 bits,
-# 2,085 um2 (stf_rd and stf_ing: two pin layers). stf_sch 4,651 bits (3,965 um2, older netlist). The macro blocks (stf_buf,
+# 2,085 um2 (stf_rd and stf_ing: two pin layers). stf_sch: 1,125 bits now (4,651 when it
+# was sized at 22 %), so its cells set the die as stf_cng's do. The macro blocks (stf_buf,
 # stf_lnk) leave room for the channels between macros.
 STF_UTIL_stf_cng = 50
-STF_UTIL_stf_sch = 22
+STF_UTIL_stf_sch = 50
 STF_UTIL_stf_ing = 50
 STF_UTIL_stf_rd  = 40
 STF_UTIL_stf_lnk = 30

@@ -20,6 +20,18 @@ PIPE_UNITS = ["stf_ing", "stf_sch", "stf_rd"]
 UNITS = ["stf_adm", "stf_qm", "stf_lnk", "stf_cng", "stf_buf", "stf_mcr", "stf_csr",
          "stf_fcm"]
 NUM_PIPES = 2
+# Layout sub-blocks (microarchitecture, Layout blocks): block, its unit, and the module
+# of the instance in the unit's netlist (kept by syn/keep_units.tcl). Each gets a netlist
+# of its own cut from the unit's, top renamed to the RTL module name, for make pnr; the
+# joined netlist is made from the unit netlists as before.
+SUB_BLOCKS = [
+    ("stf_buf_xbar", "stf_buf", "stf_buf_xbar$stf_buf.u_xbar"),
+    ("stf_buf_bank", "stf_buf", "stf_buf_bank$stf_buf.g_bank[0].g_slice[0].u_bank"),
+    ("stf_lnk_mem_link", "stf_lnk", "stf_lnk_mem$stf_lnk.u_link"),
+    ("stf_lnk_mem_next", "stf_lnk", "stf_lnk_mem$stf_lnk.u_next"),
+    ("stf_lnk_mem_info_lo", "stf_lnk", "stf_lnk_mem$stf_lnk.u_info_lo"),
+    ("stf_lnk_mem_info_hi", "stf_lnk", "stf_lnk_mem$stf_lnk.u_info_hi"),
+]
 
 
 def fail(msg):
@@ -86,6 +98,48 @@ def rename_modules(text, suffix):
             line = m.group(1) + new[m.group(2)] + line[m.end(2):]
         out.append(line)
     return "".join(out)
+
+
+def split_modules(text):
+    """Module name (no leading backslash) -> its text, from 'module' to 'endmodule'."""
+    mods = {}
+    for m in re.finditer(r"^module\s+(\\\S+|[\w$]+)\s*\(.*?^endmodule\n?", text, re.M | re.S):
+        mods[m.group(1).lstrip("\\")] = m.group(0)
+    return mods
+
+
+def sub_netlist(text, module, top):
+    """The module and the netlist modules under it, the module renamed to top."""
+    mods = split_modules(text)
+    if module not in mods:
+        return None
+    order, todo = [], [module]
+    while todo:
+        name = todo.pop()
+        if name in order:
+            continue
+        order.append(name)
+        for inst in re.findall(r"^\s+(\\\S+|[\w$]+)\s+(?:\\\S+|[\w$]+)\s*\(", mods[name], re.M):
+            if inst.lstrip("\\") in mods:
+                todo.append(inst.lstrip("\\"))
+    head = re.match(r"^module\s+(\\\S+|[\w$]+)", mods[module])
+    first = f"module {top}" + mods[module][head.end():]
+    return "".join([first] + [mods[n] for n in order[1:]])
+
+
+def write_sub_blocks(build, work, results):
+    """Netlists of the layout sub-blocks, where make pnr looks for a block's netlist."""
+    for block, unit, module in SUB_BLOCKS:
+        netlist = next((n for (top, _), _, n, *_ in results if top == unit), None)
+        top = module.split("$")[0]
+        text = sub_netlist(netlist.read_text(), module, top) if netlist else None
+        if text is None:
+            fail(f"no module {module} in the netlist of {unit} for layout block {block}")
+        nick = f"stf_{build}_{block}"
+        out = work / nick / "results/asap7" / nick / "base/1_2_yosys.v"
+        out.parent.mkdir(parents=True, exist_ok=True)
+        out.write_text(f"// {nick}: module {module} of {unit}'s netlist, as {top}\n{text}")
+        print(f"netlist of layout block {block}: {out}")
 
 
 def top_netlist(text, units):
@@ -182,6 +236,7 @@ def main():
     out = work / f"stf_{build}.v"
     out.write_text("".join(parts))
     print(f"netlist of the whole design: {out}")
+    write_sub_blocks(build, work, results)
 
 
 if __name__ == "__main__":
