@@ -10,7 +10,7 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
 B           := build
 
 .PHONY: all lint test elab mutants clean sim soak coverage formal synth synth-timing synth-unit \
-        pnr pnr-report
+        pnr pnr-report gls gls-netlist gls-smoke gls-reset
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -191,6 +191,58 @@ pnr-report:
 	@mkdir -p $(PNR_DIR)
 	python3 syn/pnr_report.py $(BUILD) $(PNR_DIR) $(BLOCK) > $(PNR_DIR)/report.txt; \
 	  status=$$?; cat $(PNR_DIR)/report.txt; exit $$status
+
+# ---- gls: gate-level simulation of make synth's netlist (outside CI) ---------------------
+# make gls [GLS_BUILD=reduced]: the joined netlist of make synth (GLS_SYN_DIR) with the
+# platform's standard-cell models and the macro models of dv/gls (build/gls/<build>):
+# gls-smoke runs one top-level test (GLS_TEST, GLS_SEED) under Verilator; gls-reset starts
+# the netlist from X under Icarus and fails on an unknown control output after reset.
+GLS_BUILD   ?= reduced
+GLS_SYN_DIR ?= $(B)/synth/$(GLS_BUILD)
+GLS_NETLIST  = $(GLS_SYN_DIR)/stf_$(GLS_BUILD).v
+GLS_TEST    ?= smoke
+GLS_SEED    ?= 11
+GLS_DIR      = $(B)/gls/$(GLS_BUILD)
+GLS_DEFINES  = $(shell sed -n 's|^\(+define+[^ ]*\).*|\1|p' rtl/stf_$(GLS_BUILD).f)
+CELL_SIM    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+# Verilator has no UDPs: the flow's flop models (dff.v) and dv/gls/asap7_dffhqx4.sv stand in
+# for the SEQ library
+GLS_COMB     = $(addprefix $(CELL_SIM)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
+               OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
+GLS_MODELS   = dv/gls/stf_gls_ram_sp.sv dv/gls/stf_gls_ram_rf.sv $(GLS_DIR)/macros/*.sv
+TIME        := /usr/bin/time -f "%e s, %M KB peak"
+
+gls: gls-smoke gls-reset
+
+gls-netlist:
+	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST) (make synth BUILD=$(GLS_BUILD))"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	python3 dv/gls/macro_models.py $(GLS_DIR)/macros
+
+gls-smoke: gls-netlist
+	$(TIME) -o $(GLS_DIR)/smoke_build.time \
+	  $(VERILATOR) --binary $(VFLAGS) --timescale-override 1ps/1ps $(GLS_DEFINES) \
+	  rtl/common/stf_pkg.sv $(GLS_NETLIST) $(GLS_COMB) $(CELL_SIM)/dff.v dv/gls/asap7_dffhqx4.sv \
+	  $(CELL_SIM)/empty.v $(GLS_MODELS) -f dv/dv_files.f --top-module tb_top -Mdir $(GLS_DIR)/vl \
+	  -o Vtb_gls \
+	  > $(GLS_DIR)/smoke_build.log 2>&1 || { tail -30 $(GLS_DIR)/smoke_build.log; exit 1; }
+	@cat $(GLS_DIR)/smoke_build.time
+	$(TIME) -o $(GLS_DIR)/smoke.time $(GLS_DIR)/vl/Vtb_gls +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) > $(GLS_DIR)/smoke.log 2>&1; \
+	  status=$$?; tail -5 $(GLS_DIR)/smoke.log; cat $(GLS_DIR)/smoke.time; \
+	  test $$status -eq 0 && grep -q "^TEST PASS $(GLS_TEST)" $(GLS_DIR)/smoke.log && \
+	  ! grep -Eq "%Error|Assertion failed|TEST FAIL|%Fatal" $(GLS_DIR)/smoke.log
+
+gls-reset: gls-netlist
+	$(TIME) -o $(GLS_DIR)/reset_build.time \
+	  iverilog -g2012 $(subst +define+,-D,$(GLS_DEFINES)) -s tb_gls_reset -o $(GLS_DIR)/reset.vvp \
+	  rtl/common/stf_pkg.sv $(GLS_NETLIST) $(CELL_SIM)/asap7sc7p5t_*.v $(CELL_SIM)/empty.v \
+	  $(GLS_MODELS) dv/gls/tb_gls_reset.sv > $(GLS_DIR)/reset_build.log 2>&1 \
+	  || { tail -30 $(GLS_DIR)/reset_build.log; exit 1; }
+	@cat $(GLS_DIR)/reset_build.time
+	$(TIME) -o $(GLS_DIR)/reset.time vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; \
+	  status=$$?; tail -5 $(GLS_DIR)/reset.log; cat $(GLS_DIR)/reset.time; \
+	  test $$status -eq 0 && grep -q "^GLS RESET PASS" $(GLS_DIR)/reset.log
 
 clean:
 	rm -rf $(B)

@@ -32,6 +32,28 @@ Units past about 40,000 cells take too long to route on this machine; their sub-
 (``stf_adm_pg``, ``stf_adm_q``, …) need their own netlists first, which ``make synth``
 does not write yet.
 
+The layout sub-blocks of ``stf_buf`` and ``stf_lnk`` (unit contracts, Layout blocks) are
+blocks too. ``make synth`` cuts each one's netlist from its unit's (the module and what it
+instantiates, top renamed to the RTL module name; ``syn/synth_units.py``, ``SUB_BLOCKS``)
+and leaves the joined netlist as it was (same SHA-1 after the cut). ``stf_buf_bank`` is
+``g_bank[0].g_slice[0]`` (the banks are the same module); ``stf_lnk_mem_<name>`` is the
+instance ``u_<name>`` of ``stf_lnk_mem``. From ``make synth BUILD=reduced`` of this tree:
+
+===================== ======= ====== ========= ===========================================
+block                 cells   macros port bits layout
+===================== ======= ====== ========= ===========================================
+stf_buf_xbar          19,518  0      12,762    pin-limited: about 172 um a side with two
+                                               pin layers; not run
+stf_buf_bank          3,554   16     2,061     macro block, 35 %; not run
+stf_lnk_mem_link      1,351   4      184       macro block, 30 %; not run
+stf_lnk_mem_next      2,769   8      352       macro block, 30 %; not run
+stf_lnk_mem_info_lo   3,708   8      504       macro block, 30 %; not run
+stf_lnk_mem_info_hi   3,621   8      504       macro block, 30 %; not run
+===================== ======= ====== ========= ===========================================
+
+``stf_sch_p*`` is now sized by its cells at 50 % (it was 22 % for an older netlist's
+4,651 port bits).
+
 Running
 -------
 
