@@ -60,16 +60,18 @@ Targets missed or not yet measured
   (40 k); the sum of the units is about 1.28 M against 1,000,000 (``stf_fcm`` and
   ``stf_rd`` from ``make synth``'s unit step of the default build before the SECDED encoder
   change: 46,320 and 18,970 a pipe).
-* Layout (``make pnr``): only ``stf_cng`` is clean on this tree; ``stf_ing_p*``,
-  ``stf_sch_p*``, ``stf_fcm`` and the macro blocks were not run. ``stf_rd_p0`` (two
+* Layout (``make pnr``): only ``stf_cng`` is clean on this tree; ``stf_ing_p0`` stopped
+  three times by the memory guard on the shared machine, no result (reached detailed
+  placement); ``stf_ing_p1``, ``stf_sch_p*``, ``stf_fcm`` and the macro blocks were not run. ``stf_rd_p0`` (two
   attempts) reached global route clean (0 overflow, WC setup +461.0 ps, hold +85.6 /
   +20.1 ps at WC / BC) and ran out of its 7 GB cap at 80–90 % of detailed route's first
   pass: detailed route holds a quarter of the die's workers at once and this die needs
   more than 7 GB.
 * Layout: more than 16 RAM macros a block in ``stf_csr`` (26) and ``stf_mcr`` (29 reduced,
   30 default; 16 of them the two release tables at 13 … 14 of 64 bits a row); they need
-  packed rows or several layout blocks. ``stf_buf`` and ``stf_lnk`` are split into blocks of at most 16
-  (unit contracts, "Layout blocks"), which ``make pnr`` does not list yet.
+  packed rows or several layout blocks. The blocks of ``stf_buf`` and ``stf_lnk`` (at most
+  16 macros each) are listed by ``make pnr`` but not run; ``stf_buf_xbar`` has 12,762
+  port bits (a die of about 172 um a side with two pin layers).
 * Cover points of the test plan not written yet: shaper non-conformance (SP and DWRR
   queue, port bucket empty) and the counter RAM read forwarding (inside units reworked by
   the area work); ``make coverage`` passes without them.
@@ -78,7 +80,11 @@ Targets missed or not yet measured
 * ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
   32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
   allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
-* Gate-level checks (``make gls``) are not built.
+* Gate-level checks (``make gls``): built, not passed. ``gls-smoke`` (Verilator, test
+  ``smoke``) did not finish verilating the 601,751-cell netlist (35 min, 5.96 GB, stopped
+  for memory); ``gls-reset`` (Icarus from X) passed in an earlier form of its bench (300
+  cycles, 0 unknown control outputs), the committed bench (through ``o_init_done`` and two
+  APB reads) not yet run to the end (its elaboration, 6.7 GB, was killed for memory once).
 
 Verification limits
 -------------------

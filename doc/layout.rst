@@ -44,11 +44,11 @@ block                 cells   macros port bits layout
 ===================== ======= ====== ========= ===========================================
 stf_buf_xbar          19,518  0      12,762    pin-limited: about 172 um a side with two
                                                pin layers; not run
-stf_buf_bank          3,554   16     2,061     macro block, 35 %; not run
-stf_lnk_mem_link      1,351   4      184       macro block, 30 %; not run
-stf_lnk_mem_next      2,769   8      352       macro block, 30 %; not run
-stf_lnk_mem_info_lo   3,708   8      504       macro block, 30 %; not run
-stf_lnk_mem_info_hi   3,621   8      504       macro block, 30 %; not run
+stf_buf_bank          3,554   16     2,061     macro block, 40 % (default); not run
+stf_lnk_mem_link      1,351   4      184       macro block, 40 % (default); not run
+stf_lnk_mem_next      2,769   8      352       macro block, 40 % (default); not run
+stf_lnk_mem_info_lo   3,708   8      504       macro block, 40 % (default); not run
+stf_lnk_mem_info_hi   3,621   8      504       macro block, 40 % (default); not run
 ===================== ======= ====== ========= ===========================================
 
 ``stf_sch_p*`` is now sized by its cells at 50 % (it was 22 % for an older netlist's
@@ -145,10 +145,64 @@ stf_cng's older die had been sized for 4,655 port bits, 4,229 of which reached n
 445 port bits and the die is sized by its cells. The pin-limited blocks (stf_rd, stf_ing)
 take pins on two layers a side, which halves the die their port bits need.
 
+Gate-level simulation
+---------------------
+
+``make gls [GLS_BUILD=reduced] [GLS_SYN_DIR=…]`` (outside CI) simulates the joined netlist
+that ``make synth`` left (``build/synth/<build>/stf_<build>.v``) with the platform's
+standard-cell models (``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and models of the
+RAM macros (``dv/gls``); it fails when the netlist or a tool is missing.
+
+* Macro models: ``dv/gls/macro_models.py`` writes one module per black-box stub of
+  ``syn/macros`` (same name and pins as the netlist's macro instances, which the
+  platform's ``fakeram*.v`` do not all have) on ``stf_gls_ram_sp`` (one port: read data
+  the next cycle, held over writes and idle cycles) or ``stf_gls_ram_rf`` (fakeregfile:
+  write mask, a read of the row written in the same cycle returns the old word), the
+  behavior the synthesis views of the RAM wrappers assume. An unknown enable, write
+  enable or address loses the array.
+* ``gls-smoke``: the top-level bench (``tb_top``) and test ``GLS_TEST`` (``smoke``: unicast
+  traffic on both pipes, six multicast frames, an errored and a runt frame; expected
+  values from the reference model) under Verilator, the netlist in place of the RTL. The
+  SEQ library is built on UDPs, which Verilator does not take: the flow's ``dff.v`` and
+  ``dv/gls/asap7_dffhqx4.sv`` model the flops (the netlist uses ``DFFHQx4`` only).
+* ``gls-reset``: ``dv/gls/tb_gls_reset.sv`` under Icarus, the whole SEQ library with its
+  UDPs, so every flop and macro starts at X. Reset is held 16 cycles with idle inputs;
+  every control output (``o_ig_tready``, ``o_eg_tvalid``, ``o_pfc_xoff``, ``o_pready``,
+  ``o_pslverr``, ``o_init_done``, ``o_irq``) must be 0 or 1 from the last reset cycle
+  on, ``o_init_done`` must rise within NC / NB + 200 cycles, and two APB reads after it
+  (``ID``, ``STATUS``) must complete with known data, the ID value and the init bit.
+  Timing checks and delays are off (zero-delay models).
+
+Runs on this tree (``make synth BUILD=reduced SYN_JOBS=2``: 30 min 35 s, 2.75 GB peak,
+601,751 cells, 195 macros; ``make gls`` with a machine shared by other builds):
+
+=================== ============================================ ==========================
+step                result                                       time, peak memory
+=================== ============================================ ==========================
+gls-reset, bench of pass: 0 unknown samples in 300 cycles after   iverilog 118 s, 6.76 GB;
+an earlier form     reset (``o_init_done`` still 0 there); no     vvp 146 s, 2.45 GB
+                    init wait, no APB reads
+gls-reset, this     not finished: ``iverilog`` killed for memory  –
+bench               by the machine once (6.7 GB at elaboration);
+                    a second run was on at the time of writing
+gls-smoke           not finished: Verilator still verilating     35 min wall (18 min CPU),
+                    the netlist, stopped to give the memory to   5.96 GB, no C++ yet
+                    a layout run
+=================== ============================================ ==========================
+
+So ``make gls`` does not pass yet. Verilator takes about 15 KB a netlist cell (0.33 GB
+for the 17,682 cells of ``stf_ing_p0``), about 9 GB for the whole reduced netlist, and
+its build and run do not fit beside the other builds on this machine; a run needs the
+machine to itself or a larger one. Icarus needs 6.7 GB to elaborate the netlist.
+
 Runs
 ----
 
-stf_cng is clean; stf_rd_p0 is not (out of memory in detailed route). Each run is
+stf_cng is clean; stf_rd_p0 is not (out of memory in detailed route). stf_ing_p0
+(``make pnr BUILD=reduced BLOCK=stf_ing_p0 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=7000
+PNR_MIN_FREE_MB=1500`` on this tree's netlist) was stopped three times by the memory guard
+(other builds and the gate-level runs filling the machine) and reached detailed placement;
+it has no result yet. stf_sch_p0 and stf_fcm were not run. Each run is
 ``make pnr BUILD=reduced BLOCK=<block> SYN_DIR=<make synth BUILD=reduced of RTL tree
 bd1f075> PNR_MEM_MB=7000 PNR_CORES=2``; slack in ps, from ``make pnr-report``; at drt
 the overflow column holds the unrouted nets:

@@ -160,8 +160,21 @@ block being one unit as `make synth` synthesizes it; `make pnr-report` prints th
 | `stf_cng` | 2026-12-20 | RTL ea0ae7a428da (this tree), config 885ae7f5c9c3, netlist of `make synth BUILD=reduced` | clean: 0 unrouted, 0 DRC; WC / BC setup +172.6 / +574.4 ps, hold +94.9 / +46.5 ps; 14,457 cells, 469 pins, 51.4 % of 3,224 µm²; 1,541 s, 4,260 MB (`make pnr BUILD=reduced BLOCK=stf_cng`) |
 | `stf_rd_p0` | 2026-12-20 | RTL 743e56d12b0c (earlier sources, `stf_rd` unchanged since), config 885ae7f5c9c3 | global route clean (WC +461.0 ps, hold +85.6 / +20.1 ps); detailed route out of its 7 GB cap at 80–90 % of the first pass: fails |
 
-No other block has been run on these netlists; the gate-level checks (`make gls`) are not
-built.
+`stf_ing_p0` was started on this tree's netlist and stopped three times by the memory
+guard on the shared machine (reached detailed placement, no result); no other block has been
+run on these netlists. The sub-blocks of `stf_buf` and `stf_lnk` are listed as blocks
+(`stf_buf_xbar`, `stf_buf_bank`, `stf_lnk_mem_link`, `_next`, `_info_lo`, `_info_hi`),
+none run yet.
+
+## Gate-level simulation
+
+`make gls` (outside CI) runs the joined netlist of `make synth BUILD=reduced` with the
+platform's cell models and the RAM macro models of `dv/gls`: `gls-smoke`, test `smoke`
+under Verilator, and `gls-reset`, an Icarus bench from X that fails on an unknown control
+output after reset (`doc/layout.rst`, Gate-level simulation). Not passed yet: the
+Verilator build did not finish (35 min, 5.96 GB, stopped for memory); the reset check
+passed in an earlier form of its bench (300 cycles, 0 unknown samples; iverilog 118 s and
+6.76 GB, vvp 146 s), the committed bench is not yet run to the end.
 
 ## Release status
 
