@@ -82,9 +82,7 @@ Targets missed or not yet measured
   allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
 * Gate-level checks (``make gls``): built, not passed. ``gls-smoke`` (Verilator, test
   ``smoke``) did not finish verilating the 601,751-cell netlist (35 min, 5.96 GB, stopped
-  for memory); ``gls-reset`` (Icarus from X) passed in an earlier form of its bench (300
-  cycles, 0 unknown control outputs), the committed bench (through ``o_init_done`` and two
-  APB reads) not yet run to the end (its elaboration, 6.7 GB, was killed for memory once).
+  for memory), so ``make gls`` fails; ``gls-reset`` (Icarus from X) passes.
 
 Verification limits
 -------------------

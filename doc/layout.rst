@@ -179,21 +179,19 @@ Runs on this tree (``make synth BUILD=reduced SYN_JOBS=2``: 30 min 35 s, 2.75 GB
 =================== ============================================ ==========================
 step                result                                       time, peak memory
 =================== ============================================ ==========================
-gls-reset, bench of pass: 0 unknown samples in 300 cycles after   iverilog 118 s, 6.76 GB;
-an earlier form     reset (``o_init_done`` still 0 there); no     vvp 146 s, 2.45 GB
-                    init wait, no APB reads
-gls-reset, this     not finished: ``iverilog`` killed for memory  –
-bench               by the machine once (6.7 GB at elaboration);
-                    a second run was on at the time of writing
+gls-reset           pass: 0 unknown samples from the last reset  iverilog 1,045 s, 6.75 GB
+                    cycle to 1,129 cycles after it;              (machine short of memory;
+                    ``o_init_done`` at cycle 1,025 (NC / NB =    118 s on the same netlist
+                    1,024); ID and STATUS read as specified      earlier); vvp 415 s, 2.45 GB
 gls-smoke           not finished: Verilator still verilating     35 min wall (18 min CPU),
                     the netlist, stopped to give the memory to   5.96 GB, no C++ yet
                     a layout run
 =================== ============================================ ==========================
 
-So ``make gls`` does not pass yet. Verilator takes about 15 KB a netlist cell (0.33 GB
-for the 17,682 cells of ``stf_ing_p0``), about 9 GB for the whole reduced netlist, and
-its build and run do not fit beside the other builds on this machine; a run needs the
-machine to itself or a larger one. Icarus needs 6.7 GB to elaborate the netlist.
+So ``make gls`` does not pass yet: ``gls-reset`` passes, ``gls-smoke`` has not run.
+Verilator took about 15 KB a netlist cell on ``stf_ing_p0`` alone (0.33 GB for 17,682
+cells), about 9 GB for the whole reduced netlist by that rate; its build does not fit
+beside the other builds on this machine. Icarus needs 6.7 GB to elaborate the netlist.
 
 Runs
 ----

@@ -171,10 +171,11 @@ none run yet.
 `make gls` (outside CI) runs the joined netlist of `make synth BUILD=reduced` with the
 platform's cell models and the RAM macro models of `dv/gls`: `gls-smoke`, test `smoke`
 under Verilator, and `gls-reset`, an Icarus bench from X that fails on an unknown control
-output after reset (`doc/layout.rst`, Gate-level simulation). Not passed yet: the
-Verilator build did not finish (35 min, 5.96 GB, stopped for memory); the reset check
-passed in an earlier form of its bench (300 cycles, 0 unknown samples; iverilog 118 s and
-6.76 GB, vvp 146 s), the committed bench is not yet run to the end.
+output after reset (`doc/layout.rst`, Gate-level simulation). `make gls` does not
+pass yet: `gls-reset` passes (0 unknown control outputs from reset through
+`o_init_done` at cycle 1,025 and two APB reads; iverilog 1,045 s and 6.75 GB on a machine
+short of memory, vvp 415 s and 2.45 GB); the `gls-smoke` Verilator build did not finish
+(35 min, 5.96 GB, stopped for memory).
 
 ## Release status
 
