@@ -196,11 +196,29 @@ beside the other builds on this machine. Icarus needs 6.7 GB to elaborate the ne
 Runs
 ----
 
-stf_cng is clean; stf_rd_p0 is not (out of memory in detailed route). stf_ing_p0
-(``make pnr BUILD=reduced BLOCK=stf_ing_p0 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=7000
-PNR_MIN_FREE_MB=1500`` on this tree's netlist) was stopped three times by the memory guard
-(other builds and the gate-level runs filling the machine) and reached detailed placement;
-it has no result yet. stf_sch_p0 and stf_fcm were not run. Each run is
+stf_cng is clean; stf_rd_p0 is not (out of memory in detailed route); stf_ing_p0 has
+no routed result (below). stf_sch_p0 and stf_fcm were not run.
+
+stf_ing_p0 (``make pnr BUILD=reduced BLOCK=stf_ing_p0 PNR_JOBS=1 PNR_CORES=2
+PNR_MEM_MB=7000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 08:40 UTC: commit 77227319ca9e,
+RTL ea0ae7a428da, config 3ad03ed3efee, netlist b2d834ed0499, as ``make pnr-report``
+prints them): stopped three times by the memory guard while other builds and the
+gate-level runs filled the machine; the last stop left its flow running outside the
+guard, which got through CTS clean and into global route before the time ran out. No
+total negative slack at any stage reached:
+
+========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_ing_p0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan  17,835           +518.2   +735.6   +91.6    +16.0    324   404
+place      20,522           +433.1   +696.0   +96.9    +31.1    1,650 636
+cts        21,103           +431.9   +695.5   +81.9    +26.1    316   575
+GRT_ROW========== ====== ========= ======== ======== ======== ======== ===== =====
+
+Core 6,844 um² at 50.3 % (55.0 % after CTS), 4,369 pins on M4–M7, one macro; placement's
+1,650 s include the steps redone after the stops on a machine short of memory.
+
+Each run is
 ``make pnr BUILD=reduced BLOCK=<block> SYN_DIR=<make synth BUILD=reduced of RTL tree
 bd1f075> PNR_MEM_MB=7000 PNR_CORES=2``; slack in ps, from ``make pnr-report``; at drt
 the overflow column holds the unrouted nets:
