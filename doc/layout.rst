@@ -213,7 +213,7 @@ stf_ing_p0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
 floorplan  17,835           +518.2   +735.6   +91.6    +16.0    324   404
 place      20,522           +433.1   +696.0   +96.9    +31.1    1,650 636
 cts        21,103           +431.9   +695.5   +81.9    +26.1    316   575
-GRT_ROW========== ====== ========= ======== ======== ======== ======== ===== =====
+========== ====== ========= ======== ======== ======== ======== ===== =====
 
 Core 6,844 um² at 50.3 % (55.0 % after CTS), 4,369 pins on M4–M7, one macro; placement's
 1,650 s include the steps redone after the stops on a machine short of memory.
