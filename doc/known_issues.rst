@@ -26,10 +26,6 @@ Failing tests
   fails: no copy test of the changed port at w + 1 in 300 writes (3 at w + 2), which at
   about one such test in 100 cycles is chance: the stimulus does not aim writes at copy
   tests.
-* ``mc_overload`` default seed 2: with the stimulus drawn from generators seeded by +SEED
-  alone, 730 of its 889 multicast frames drop ``DT_LIMIT`` at SOP and the job FIFO never
-  fills, so its own check (at least one ``MC_FULL`` by the job FIFO) fails; every frame,
-  copy and counter matches the model (seed 4 passes).
 * ``watchdog_xoff_exit`` default and reduced (seed 15): the third storm entry comes one
   tick (100 cycles) after the model's E; the block sees a head enqueued into an empty
   queue from z + 7 (Watch condition), the model's early lane from z + 1, so a tick in

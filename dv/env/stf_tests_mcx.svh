@@ -34,6 +34,20 @@ class stf_tests_mcx extends stf_test_base;
     return bm;
   endfunction
 
+  // wide_jobs 64-byte jobs to every port pushed ahead of each busy source's queued frames
+  function void wide_burst(int wide_jobs, ref int burst);
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      int lport = src % PORTS_PER_PIPE;
+      if (env.igdrv[pipe_of(src)].pending[lport].size() == 0) continue;  // the destinations
+      for (int b = 0; b < wide_jobs; b++) begin
+        stf_frame f = env.new_frame(src, 0, '1, 64);
+        f.pipe = pipe_of(src);
+        env.igdrv[pipe_of(src)].pending[lport].push_front(f);
+        burst++;
+      end
+    end
+  endfunction
+
   // Mixed unicast and multicast overload on four egress ports: lossy unicast at its DT
   // limit, copies refused by their queue checks, multicast frames dropped by DT_LIMIT at
   // SOP, jobs refused by the full job FIFO (MC_FULL), ECN marks on unicast and copies.
@@ -83,21 +97,15 @@ class stf_tests_mcx extends stf_test_base;
         end
       end
     end
-    // every 1,500 cycles a burst of wide one-cell jobs from every source at once, ahead of
-    // its queued frames: 16-port jobs take 8 cycles each, the job FIFO fills (MC_FULL)
+    // Bursts of wide one-cell jobs from every source at once, ahead of its queued frames:
+    // 16-port jobs take 8 cycles each, the job FIFO fills (MC_FULL). The first goes before
+    // any frame, with the shared pool empty, so that it is admitted at SOP on every seed;
+    // then one every 1,500 cycles, admitted or not as the pool stands.
+    wide_burst(wide_jobs, burst);
     fork
       while (env.drivers_busy()) begin
         env.wait_cycles(1500);
-        for (int src = 0; src < NUM_PORTS; src++) begin
-          int lport = src % PORTS_PER_PIPE;
-          if (env.igdrv[pipe_of(src)].pending[lport].size() == 0) continue;
-          for (int b = 0; b < wide_jobs; b++) begin
-            stf_frame f = env.new_frame(src, 0, '1, 64);
-            f.pipe = pipe_of(src);
-            env.igdrv[pipe_of(src)].pending[lport].push_front(f);
-            burst++;
-          end
-        end
+        wide_burst(wide_jobs, burst);
       end
     join_none
     if ($test$plusargs("MC_DIAG")) stf_status::expect_errors = 1;  // list every mismatch
