@@ -18,19 +18,10 @@ Failing tests
   (C[q] 145, alpha 1/2, 291 entries free) is taken by the block, which saw an entry back
   sooner than the model's walk start (release + 4, one walk a cycle); walker contexts
   and table banks are not modelled; not traced.
-* ``port_en_timing`` default (seed 13): frame 840 of port 1 queue 10, first beat before a
-  ``PORT_EN`` clear and enqueued after it, is drained by the block as specified (Egress,
-  port disable); the model enqueues it to be sent, so frame 408, sent after the re-enable,
-  leaves "ahead" of it (about cycle 46,650): a model fault.
 * ``port_en_timing`` reduced (seed 13): every fate matches the model; its own edge check
   fails: no copy test of the changed port at w + 1 in 300 writes (3 at w + 2), which at
   about one such test in 100 cycles is chance: the stimulus does not aim writes at copy
   tests.
-* ``watchdog_xoff_exit`` default and reduced (seed 15): the third storm entry comes one
-  tick (100 cycles) after the model's E; the block sees a head enqueued into an empty
-  queue from z + 7 (Watch condition), the model's early lane from z + 1, so a tick in
-  z + 2 … z + 7 counts for it alone, and its drain at that entry takes the late lane's
-  head: a model fault.
 
 Targets missed or not yet measured
 ----------------------------------
@@ -72,8 +63,10 @@ Targets missed or not yet measured
 * Cover points of the test plan not written yet: shaper non-conformance (SP and DWRR
   queue, port bucket empty) and the counter RAM read forwarding (inside units reworked by
   the area work); ``make coverage`` passes without them.
-* Fresh soak seeds on this tree: 5 a build (``make soak N=5 SOAK_BASE=128000``, all pass),
-  short of the 20 a build asked, for time.
+* Fresh soak seeds on this tree: 5 a build (``make soak N=5 SOAK_BASE=128000``, all pass);
+  seeds 130000 … 130005 on the default build, coverage and plain bench, all pass (the
+  ``make soak N=20 SOAK_BASE=130000 BUILD=default`` recipe, stopped after 6 seeds); the
+  other builds not run on seeds 130000 on, short of the 20 a build asked, for time.
 * ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
   32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
   allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
@@ -89,9 +82,12 @@ Verification limits
   40,700) were not traced and are not reproduced by this tree.
 * The port drain's release is specified by its order and earliest cycle (Port drain), the
   waits after that not being seen at the ports; the model takes each drained frame's
-  release from ``QDEPTH`` reads, so ``o_pfc_xoff`` of a PG with held cells is checked
-  between two bounds, and admission during a drain is predicted up to the poll lag (the
-  decisions the lag could turn are counted on each test's ``DRAIN`` line).
+  release from ``QDEPTH`` reads, checks that none comes before its earliest cycle (chained
+  within its queue only: the order across a port's queues needs DWRR deficits the model
+  does not keep), and keeps ``o_pfc_xoff`` of a PG exact until its first held frame's
+  earliest release, between two bounds after it; admission during a drain is predicted up
+  to the poll lag (the decisions the lag could turn are counted on each test's ``DRAIN``
+  line).
 * Multicast: the model takes the copy-test lags of nodes, C[q], packet entries and
   ``PORT_EN`` from the interface specification (Lags, copy tests; Egress, PORT_EN write);
   replication stalls and the reclaim walker's context and table-bank waits are not

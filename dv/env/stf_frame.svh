@@ -99,6 +99,11 @@ class stf_exp;
   int queue;
   bit copy;
   bit ecn;
+  // held by a port drain: earliest cycles by the Port drain table (no wait); dr_known 0
+  // for a frame whose drain may have begun before the last disable
+  bit dr_known;
+  longint dr_avail;  // its own earliest dequeue
+  longint dr_grant_last, dr_ret, dr_min;  // last read grant, its return, the release
 endclass
 
 // Contiguous keep of n bytes from byte 0

@@ -216,6 +216,7 @@ class stf_ref_model;
   longint drain_bound_cycles, drain_any_cycles;  // PG-cycles checked between bounds / not at all
   int drain_polls, drain_unresolved, drain_released, drain_whole_frames, drain_resent;
   int drain_ambig_buckets, drain_sop_close;
+  int drain_early_ok;  // releases seen by QDEPTH, each checked against its earliest cycle
   longint drain_worst;  // most cycles from a disable write to a release seen
 
   function new();
@@ -499,9 +500,14 @@ class stf_ref_model;
   // A held frame taken by a port's drain
   function void drain_take(stf_exp e);
     longint kk = key(e.port, e.frame.id);
+    stf_exp prev = (dq[e.queue].size() > 0) ? dq[e.queue][$] : null;
     by_key.delete(kk);
     drained_key[kk] = e;
     queued_frames--;
+    // at the write from w + 2; enqueued after it, not before its enqueue
+    e.dr_avail = max2l(dq_write[e.port] + 2, adm_cycle);
+    e.dr_known = !drain_reenabled.exists(kk);
+    drain_earliest(e, prev);
     dq[e.queue].push_back(e);
     dq_frames++;
     drain_active = 1;
@@ -511,6 +517,43 @@ class stf_ref_model;
       return;
     end
     drain_count(e, 1);
+  endfunction
+
+  function longint max2l(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Earliest drain cycles of held frame e behind prev in its queue (interface specification,
+  // Port drain, no wait). A queue drains in order, whatever the port's order across its
+  // queues, so the chain of its own queue is a lower bound. A queue's first held frame may
+  // be the port's frame in progress at the write: one cell left, read from w + 1. Behind it:
+  // dequeue after the last read grant of the frame before, a first grant a cycle later (at
+  // the least), 6 cycles a cell, the last grant after the frame before's last return,
+  // return 5 after the grant, release r + 2 (copy r + 1), releases in order.
+  function void drain_earliest(stf_exp e, stf_exp prev);
+    int n = (drain_cells(e) > 0) ? drain_cells(e) : 1;
+    longint grant;
+    if (prev == null || !prev.dr_known) begin
+      e.dr_grant_last = e.dr_avail - 1;
+      e.dr_ret = e.dr_grant_last + 5;
+      e.dr_min = e.dr_ret + (e.copy ? 1 : 2);
+    end else begin
+      grant = max2l(e.dr_avail, prev.dr_grant_last + 1) + 1;
+      e.dr_grant_last = max2l(grant + 6 * (n - 1), prev.dr_ret + 1);
+      e.dr_ret = e.dr_grant_last + 5;
+      e.dr_min = max2l(e.dr_ret + (e.copy ? 1 : 2), prev.dr_min);
+    end
+    if (!e.dr_known) e.dr_min = 0;  // its drain may have run since an earlier disable
+  endfunction
+
+  // Earliest cycles of queue qq's held frames again (a frame left it other than by the drain)
+  function void drain_rechain(int qq);
+    foreach (dq[qq][i]) drain_earliest(dq[qq][i], (i > 0) ? dq[qq][i-1] : null);
+  endfunction
+
+  // A held frame the drain may have released by now: its earliest release has come
+  function bit drain_may_release(stf_exp e);
+    return !e.dr_known || adm_cycle >= e.dr_min;
   endfunction
 
   function void drain_count(stf_exp e, int n);
@@ -617,6 +660,11 @@ class stf_ref_model;
       stf_exp e = held[i];
       longint kk = key(e.port, e.frame.id);
       if (dq[qq].size() > 0) begin
+        if (!drain_may_release(e))
+          errors.push_back($sformatf(
+                           "QDEPTH[%0d] read at %0d shows frame id %0d (port %0d, %0d cells) released by the port drain, earliest %0d (disable at %0d)",
+                           qq, adm_cycle, e.frame.id, e.port, drain_cells(e), e.dr_min, dq_write[e.port]));
+        drain_early_ok++;
         void'(dq[qq].pop_front());
         dq_frames--;
       end else begin
@@ -659,6 +707,7 @@ class stf_ref_model;
     end
     whole_any[port] = 1;
     void'(dq[e.queue].pop_front());
+    drain_rechain(e.queue);  // the frames behind it wait for no drain of it
     dq_frames--;
     drained_key.delete(key(port, id));
     drain_count(e, -1);
@@ -697,15 +746,15 @@ class stf_ref_model;
     int held_sh = 0;
     for (int k = 0; k < NUM_UC_QUEUES; k++)
     foreach (dq[k][i])
-    if (!dq[k][i].copy && !dq[k][i].frame.lossless)
+    if (!dq[k][i].copy && !dq[k][i].frame.lossless && drain_may_release(dq[k][i]))
       held_sh += dq[k][i].frame.charged - dq[k][i].frame.cnt_a;
     return held_sh > 0 && margin > 0 - (scaled(alpha[qq], sh + held_sh) - scaled(alpha[qq], sh)) && margin <= 0;
   endfunction
 
   function string drain_report();
     return $sformatf(
-        "DRAIN %0d QDEPTH reads (%0d matching no release), %0d frames released by the port drain (latest %0d cycles after the write), %0d sent whole after the write, %0d sent after a re-enable; o_pfc_xoff between bounds %0d PG-cycles, unchecked %0d PG-cycles (%0d lossless frames whose bucket the drain left open); %0d lossy SOP decisions a held drain could turn",
-        drain_polls, drain_unresolved, drain_released, drain_worst, drain_whole_frames, drain_resent,
+        "DRAIN %0d QDEPTH reads (%0d matching no release), %0d frames released by the port drain (latest %0d cycles after the write; %0d seen by QDEPTH, none before its earliest cycle), %0d sent whole after the write, %0d sent after a re-enable; o_pfc_xoff between bounds %0d PG-cycles, unchecked %0d PG-cycles (%0d lossless frames whose bucket the drain left open); %0d lossy SOP decisions a held drain could turn",
+        drain_polls, drain_unresolved, drain_released, drain_worst, drain_early_ok, drain_whole_frames, drain_resent,
         drain_bound_cycles, drain_any_cycles, drain_ambig_buckets, drain_sop_close);
   endfunction
 
@@ -722,7 +771,7 @@ class stf_ref_model;
       drain_held(qq, held);
       foreach (held[i]) begin
         stf_frame f = held[i].frame;
-        if (!f.lossless) continue;
+        if (!f.lossless || !drain_may_release(held[i])) continue;
         ph[f.sb.src][f.sb.tc] += f.charged;
         ll_all += f.charged;
       end
@@ -1072,6 +1121,8 @@ class stf_ref_model;
       int dest = 0;
       for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;
       enqueue(f, dest, f.queue, 0, f.ecn);
+      // admitted before a disable and enqueued after it: drained (Egress, port disable)
+      if (!port_en[dest]) drain_take(q[f.queue].pop_back());
       if (f.ecn) ecn_marks_uc++;
       wd_enqueued(f.queue);
       // its last cells are charged up to 5 cycles from now: one may still cut it
@@ -1332,10 +1383,21 @@ class stf_ref_model;
         int idx[$];
         for (int p = 0; p < NUM_PORTS; p++) if (f.sb.bitmap[p]) dest = p;
         idx = q[f.queue].find_first_index(x) with (x.frame == f);
-        if (idx.size() > 0) q[f.queue].delete(idx[0]);
-        else errors.push_back($sformatf("model: MIN-only frame id %0d left its queue", f.id));
-        by_key.delete(key(dest, f.id));
-        queued_frames--;
+        if (idx.size() > 0) begin
+          q[f.queue].delete(idx[0]);
+          by_key.delete(key(dest, f.id));
+          queued_frames--;
+        end else begin
+          // taken by a port drain meanwhile: rolled back, not drained
+          idx = dq[f.queue].find_first_index(x) with (x.frame == f);
+          if (idx.size() > 0) begin
+            drain_count(dq[f.queue][idx[0]], -1);
+            dq[f.queue].delete(idx[0]);
+            drain_rechain(f.queue);
+            drained_key.delete(key(dest, f.id));
+            dq_frames--;
+          end else errors.push_back($sformatf("model: MIN-only frame id %0d left its queue", f.id));
+        end
         frames_kept--;
         count_drop(f, DR_DT_LIMIT);
         ev.frame = f;
@@ -2012,6 +2074,7 @@ class stf_ref_model;
     drain_resent = 0;
     drain_ambig_buckets = 0;
     drain_sop_close = 0;
+    drain_early_ok = 0;
     drain_worst = 0;
     dropped.delete();
     cut_watch.delete();

@@ -178,7 +178,7 @@ class stf_tests_wd extends stf_test_base;
 
   // The watchdog model alone against cycles worked from the specification: ENABLE
   // written in cycle 100, TICK 10, DETECT 3, RESTORE 2, one lossless frame queued (head
-  // seen from cycle 8); ticks at 111, 121, ...
+  // seen from cycle 7); ticks at 111, 121, ...
   //   pause high to 199: W from 101, E = 132 (window 123 .. 132)
   //   pause low from 200: X = 212 (window 212 .. 221)
   //   high 300 .. 319, low in 320, high from 321: no entry at 321, E = 352 (window 343 .. 352)

@@ -3,11 +3,11 @@
 // Cycles are the environment's edge numbers: a value "in cycle c" is sampled at edge c.
 
 class stf_wd_model;
-  // A frame enqueued into an empty queue is at its head 1 to 8 cycles after its last
-  // ingress beat: lane 0 takes the earliest, lane 1 the latest; where they disagree on
-  // a frame's fate the run is not predicted and the model reports it
-  localparam int HEAD_EARLY = 1;
-  localparam int HEAD_LATE = 8;
+  // A frame enqueued into an empty queue is at its head from z + 7, z its last ingress
+  // beat (Watch condition). Both lanes take that cycle, so they agree; where they still
+  // disagree on a frame's fate the model reports it.
+  localparam int HEAD_EARLY = 7;
+  localparam int HEAD_LATE = 7;
   localparam int LANES = 2;
 
   bit enable;
