@@ -997,7 +997,8 @@ Configuration rules
 
 * ``LOSSLESS_TC``: the queue manager accounts at most ``QM_LL_SLOTS`` = 2 lossless queues
   per port. A write that would leave more than two bits set (after the ``PSTRB`` merge)
-  is refused (``PSLVERR``, old value kept).
+  is refused (``PSLVERR``, old value kept), as is one that would map two lossless TCs to
+  one queue (a lossless queue carries one TC).
   A write to ``LOSSLESS_TC`` or ``TC_QMAP`` that changes the queue of a lossless TC, or
   the lossless set, is refused while ``LL_USED`` or ``HR_USED`` is not 0, and while a
   lossless frame is on its way to them: with ``f`` the write's first access cycle, a

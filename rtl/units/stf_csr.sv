@@ -377,10 +377,22 @@ module stf_csr
       ll_image = merge(32'(lossless_tc_r), i_pwdata, i_pstrb);
       ll_refuse = ($countones(ll_image[NUM_TC-1:0]) > LL_TC_MAX) ||
           (ll_busy && ll_image[NUM_TC-1:0] != lossless_tc_r);
+      // stf_qm keeps one TC per lossless queue: two lossless TCs never share a queue
+      for (int k = 0; k < NUM_TC; k++) begin
+        for (int j = k + 1; j < NUM_TC; j++) begin
+          if (ll_image[k] && ll_image[j] && tc_qmap_r[k] == tc_qmap_r[j]) ll_refuse = 1'b1;
+        end
+      end
     end else begin
       ll_image = merge(tc_qmap_image(tc_qmap_r), i_pwdata, i_pstrb);
       for (int k = 0; k < NUM_TC; k++) begin
         if (ll_busy && lossless_tc_r[k] && ll_image[3*k+:QPP_W] != tc_qmap_r[k]) ll_refuse = 1'b1;
+        for (int j = k + 1; j < NUM_TC; j++) begin
+          if (lossless_tc_r[k] && lossless_tc_r[j] &&
+              ll_image[3*k+:QPP_W] == ll_image[3*j+:QPP_W]) begin
+            ll_refuse = 1'b1;
+          end
+        end
       end
     end
   end
