@@ -1730,11 +1730,12 @@ class stf_ref_model;
     return 0;
   endfunction
 
-  // LOSSLESS_TC rule: more than two lossless TCs, or a change of the lossless set or of a
-  // lossless TC's queue while LL_USED or HR_USED is not 0 or a lossless SOP is on its way,
-  // is refused (PSLVERR). Taken in the write's first access cycle: LL_USED and HR_USED as
-  // they stand then (the counters two cycles before), and the SOP requests of that cycle
-  // and the LL_REQ_WINDOW - 1 before (their first cell is not in LL_USED yet).
+  // LOSSLESS_TC rule: more than two lossless TCs, two lossless TCs on one queue, or a change
+  // of the lossless set or of a lossless TC's queue while LL_USED or HR_USED is not 0 or a
+  // lossless SOP is on its way, is refused (PSLVERR). Taken in the write's first access
+  // cycle: LL_USED and HR_USED as they stand then (the counters two cycles before), and the
+  // SOP requests of that cycle and the LL_REQ_WINDOW - 1 before (their first cell is not in
+  // LL_USED yet).
 
   // A LOSSLESS_TC or TC_QMAP write whose first access cycle is at: decided and applied
   // at the end of that cycle's step
@@ -1754,23 +1755,34 @@ class stf_ref_model;
 
   function bit write_refused(int addr, bit [31:0] merged);
     bit [NUM_TC-1:0] set_new = lossless_tc;
+    int qmap_new[NUM_TC] = tc_qmap;
     bit moved = 0;
     if (addr != 'h001C && addr != 'h0020) return 0;
     if (addr == 'h001C) begin
       set_new = merged[NUM_TC-1:0];
-      if ($countones(set_new) > 2) begin
-        refused_writes++;
-        return 1;
-      end
-      moved = set_new != lossless_tc;
+      moved   = set_new != lossless_tc;
     end else begin
-      for (int k = 0; k < NUM_TC; k++)
-      if (lossless_tc[k] && ((merged >> (3 * k)) & ((1 << QPP_W) - 1)) != tc_qmap[k]) moved = 1;
+      for (int k = 0; k < NUM_TC; k++) begin
+        qmap_new[k] = (merged >> (3 * k)) & ((1 << QPP_W) - 1);
+        if (lossless_tc[k] && qmap_new[k] != tc_qmap[k]) moved = 1;
+      end
+    end
+    // At any time: more than two lossless TCs, or two lossless TCs on one queue
+    if ($countones(set_new) > 2 || ll_queue_shared(set_new, qmap_new)) begin
+      refused_writes++;
+      return 1;
     end
     if (moved && ll_window_busy()) begin
       refused_writes++;
       return 1;
     end
+    return 0;
+  endfunction
+
+  // A lossless queue carries one TC: two TCs of the set that the map puts on one queue
+  function bit ll_queue_shared(bit [NUM_TC-1:0] set, int qmap[NUM_TC]);
+    for (int k = 0; k < NUM_TC; k++)
+    for (int j = k + 1; j < NUM_TC; j++) if (set[k] && set[j] && qmap[k] == qmap[j]) return 1;
     return 0;
   endfunction
 

@@ -354,6 +354,14 @@ void test_rw() {
       check_reg(r, "RO write");
     }
     if (r.kind != RW || r.addr == STF_LOSSLESS_TC) continue;  // test_lossless
+    // no lossless TC while TC_QMAP takes any map (two lossless TCs never share a queue)
+    Reg* ll = find(STF_LOSSLESS_TC);
+    bool ll_cleared = r.addr == STF_TC_QMAP;
+    if (ll_cleared) {
+      wr(STF_LOSSLESS_TC, 0);
+      ll->cur = 0;
+      check_reg(*ll, "cleared for TC_QMAP");
+    }
     uint32_t pats[4] = {0xFFFFFFFFu, 0u, (uint32_t)rng(), (uint32_t)rng()};
     for (uint32_t p : pats) {
       wr(r.addr, p);
@@ -372,6 +380,11 @@ void test_rw() {
     check_reg(r, "strobe 0x0");
     wr(r.addr, r.reset);
     r.cur = r.reset;
+    if (ll_cleared) {
+      wr(STF_LOSSLESS_TC, ll->reset);
+      ll->cur = ll->reset;
+      check_reg(*ll, "restored after TC_QMAP");
+    }
   }
 }
 
@@ -457,8 +470,9 @@ void test_lossless_window() {
   }
 }
 
-// LOSSLESS_TC: more than two bits refused; while lossless cells are held, a change of the
-// lossless set or of a lossless TC's queue is refused (PSLVERR, old value kept)
+// LOSSLESS_TC: more than two bits, or two lossless TCs on one queue, refused; while lossless
+// cells are held, a change of the lossless set or of a lossless TC's queue is refused
+// (PSLVERR, old value kept)
 void test_lossless() {
   Reg* ll = find(STF_LOSSLESS_TC);
   Reg* qmap = find(STF_TC_QMAP);
@@ -497,6 +511,31 @@ void test_lossless() {
   qmap->cur = qmap->reset;
   set_bits(dut->i_adm_status, 5 * CNT_W, CNT_W, 0);
   settle();
+  check_reg(*qmap, "restored");
+  // Idle: two lossless TCs never share a queue, through either register
+  const uint32_t q3 = (qmap->cur >> 9) & 7u;
+  uint32_t share = (qmap->cur & ~(7u << 12)) | (q3 << 12);  // TC 4 onto TC 3's queue
+  w = apb(true, STF_TC_QMAP, share);
+  if (!w.err) fail("TC_QMAP puts lossless TC 3 and 4 on one queue", STF_TC_QMAP, 1, 0);
+  check_reg(*qmap, "share refused");
+  check_reg(*ll, "share refused");
+  uint32_t lossy_share = (qmap->cur & ~7u) | q3;  // lossy TC 0 onto TC 3's queue
+  w = apb(true, STF_TC_QMAP, lossy_share);
+  if (w.err) fail("TC_QMAP puts lossy TC 0 on lossless TC 3's queue", STF_TC_QMAP, 0, 1);
+  qmap->cur = lossy_share & qmap->mask;
+  check_reg(*qmap, "lossy share");
+  w = apb(true, STF_LOSSLESS_TC, 0x09u);  // TC 0 and 3, now on one queue
+  if (!w.err) fail("LOSSLESS_TC with TC 0 and 3 on one queue", STF_LOSSLESS_TC, 1, 0);
+  check_reg(*ll, "share refused");
+  w = apb(true, STF_LOSSLESS_TC, 0x11u);  // TC 0 and 4, two queues
+  if (w.err) fail("LOSSLESS_TC with TC 0 and 4 on two queues", STF_LOSSLESS_TC, 0, 1);
+  ll->cur = 0x11u;
+  check_reg(*ll, "two queues");
+  wr(STF_LOSSLESS_TC, 0x18u);
+  ll->cur = 0x18u;
+  wr(STF_TC_QMAP, qmap->reset);
+  qmap->cur = qmap->reset;
+  check_reg(*ll, "restored");
   check_reg(*qmap, "restored");
   test_lossless_window();
 }
