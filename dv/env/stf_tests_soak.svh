@@ -53,9 +53,18 @@ class stf_soak_cfg;
   function void post_randomize();
     int min_sum = 0;
     int skid = 2 * (72 + 4 + 2) + 4 + 2 * 78 + NUM_CELLS / 32;
+    int ll_first;
     lossless = '0;
     while ($countones(lossless) < lossless_count) lossless[urange(0, NUM_TC - 1)] = 1'b1;
     foreach (tc_qmap[k]) tc_qmap[k] = urange(0, QUEUES_PER_PORT - 1);
+    // a lossless queue carries one TC: the second lossless TC moves off the first's queue
+    ll_first = -1;
+    foreach (lossless[k]) begin
+      if (!lossless[k]) continue;
+      if (ll_first < 0) ll_first = k;
+      else if (tc_qmap[k] == tc_qmap[ll_first])
+        tc_qmap[k] = (tc_qmap[k] + urange(1, QUEUES_PER_PORT - 1)) % QUEUES_PER_PORT;
+    end
     foreach (tc_mcqmap[k]) tc_mcqmap[k] = urange(0, 1);
     foreach (xoff_th[g]) xoff_th[g] = urange(xoff_lo, xoff_hi);
     foreach (alpha_q[i]) alpha_q[i] = (i < NUM_UC_QUEUES) ? urange(alpha_lo, alpha_hi) : urange(1, 3);
@@ -99,9 +108,15 @@ class stf_soak_cfg;
       env.csr_write('h0040 + 4 * g, xoff_th[g]);
       env.csr_write('h0060 + 4 * g, xoff_th[g] / 2);
     end
-    env.csr_write('h001C, lossless);
+    // Through the empty set: the reset set may share a queue under the drawn map and the
+    // drawn set under the reset map, and either write would be refused
+    env.csr_write('h001C, 0);
     for (int k = 0; k < NUM_TC; k++) qmap[3*k+:3] = 3'(tc_qmap[k]);
     env.csr_write('h0020, qmap);
+    env.csr_write('h001C, lossless);
+    if (env.model.reg_value('h001C) != 32'(lossless) || env.model.reg_value('h0020) != qmap)
+      stf_status::fail($sformatf("soak configuration refused: LOSSLESS_TC 0x%02h TC_QMAP 0x%06h",
+                                 lossless, qmap));
     env.csr_write('h0024, tc_mcqmap);
     env.csr_write('h0028, 4'(alpha_mc));
     for (int qq = 0; qq < NUM_QUEUES; qq++) begin

@@ -1,5 +1,5 @@
 // Top-level tests: Statistics (64-bit counters, watermarks, audit with known leaks,
-// LOSSLESS_TC rule, lag of pool and threshold writes).
+// LOSSLESS_TC rules, lag of pool and threshold writes).
 
 class stf_tests_stats extends stf_test_base;
   localparam int HIST = 256;
@@ -20,6 +20,7 @@ class stf_tests_stats extends stf_test_base;
       "audit_known_leak": audit_known_leak();
       "lossless_tc_limit": lossless_tc_limit();
       "lossless_tc_window": lossless_tc_window();
+      "lossless_share_queue": lossless_share_queue();
       "reg_write_lag": reg_write_lag();
       default: found = 0;
     endcase
@@ -383,7 +384,7 @@ class stf_tests_stats extends stf_test_base;
     qmap[3*3+:3] = 3'(env.model.tc_qmap[0]);
     expect_write('h0020, qmap, 4'hF, 1, qmap0, "TC 3 moved, LL_USED > 0");
     qmap = qmap0;
-    qmap[3*4+:3] = 3'(env.model.tc_qmap[3]);
+    qmap[3*4+:3] = 3'(env.model.tc_qmap[0]);  // off TC 3's queue: refused for LL_USED alone
     expect_write('h0020, qmap, 4'hF, 1, qmap0, "TC 4 moved, LL_USED > 0");
     qmap = qmap0;
     qmap[0+:3] = 3'(env.model.tc_qmap[1]);
@@ -397,6 +398,121 @@ class stf_tests_stats extends stf_test_base;
     expect_write('h001C, 32'h18, 4'hF, 0, 32'h18, "TC 3 and 4, drained");
     $display("LOSSLESS_TC %0d writes refused by the model's rule", env.model.refused_writes);
     env.final_checks();
+  endtask
+
+  // LOSSLESS_TC and TC_QMAP writes, idle, that would put two lossless TCs on one queue:
+  // refused with both registers kept, through either register and in either order of a
+  // two-register change; the legal ones are taken. The maps use queues 0 ... 3 (every build).
+  task lossless_share_queue();
+    int reset_map[NUM_TC] = env.model.tc_qmap;
+    int m1[NUM_TC] = '{0, 0, 3, 3, 1, 2, 1, 2};  // TC 0/1 and TC 2/3 share; TC 3 and 4 apart
+    int m2[NUM_TC];
+    int m[NUM_TC];
+    int dst = 2;
+    int srcs[2] = '{1, PORTS_PER_PIPE + 1};
+    int sent = 0;
+    int out0 = env.sb.frames_checked;
+    n_share_built = 0;
+    n_share_refused = 0;
+    n_share_taken = 0;
+    share_write('h0020, map_image(m1), 4'hF, 0, "map M1, set {3,4}");
+    // LOSSLESS_TC under M1
+    share_write('h001C, 32'h03, 4'hF, 1, "set {0,1}: both on queue 0");
+    share_write('h001C, 32'h48, 4'hF, 0, "set {3,6}");
+    share_write('h001C, 32'h50, 4'hF, 1, "set {4,6}: both on queue 1");
+    share_write('h001C, 32'h0303, 4'h2, 0, "set {0,1} in byte 0, PSTRB byte 1 only");
+    share_write('h001C, 32'h01, 4'hF, 0, "set {0}");
+    share_write('h001C, 32'h03, 4'hF, 1, "set {0,1} from {0}");
+    share_write('h001C, 32'h00, 4'hF, 0, "no lossless TC");
+    share_write('h001C, 32'h18, 4'hF, 0, "set {3,4} again");
+    // TC_QMAP with set {3,4}
+    m = m1;
+    m[4] = m1[3];
+    share_write('h0020, map_image(m), 4'hF, 1, "TC 4 onto TC 3's queue");
+    share_write('h0020, map_image(m), 4'h1, 0, "the same, PSTRB byte 0 only (TC 3 and 4 in byte 1)");
+    share_write('h0020, map_image(m), 4'h2, 1, "the same, PSTRB byte 1 only");
+    m = m1;
+    m[3] = m1[4];
+    share_write('h0020, map_image(m), 4'hF, 1, "TC 3 onto TC 4's queue");
+    m = '{default: m1[3]};
+    m[4] = m1[4];
+    share_write('h0020, map_image(m), 4'hF, 0, "every lossy TC onto TC 3's queue");
+    m = m1;
+    m[3] = m1[4];
+    m[4] = m1[3];
+    share_write('h0020, map_image(m), 4'hF, 0, "TC 3 and 4 swap queues");
+    share_write('h0020, map_image(m1), 4'hF, 0, "map M1 again");
+    // Set {3,4} under M1 to set {2,3} under M2, LOSSLESS_TC first: refused until the map
+    // moves TC 2 off TC 3's queue
+    m2 = m1;
+    m2[2] = 0;
+    share_write('h001C, 32'h0C, 4'hF, 1, "set {2,3} under M1 (TC 2 and 3 on queue 3)");
+    share_write('h0020, map_image(m2), 4'hF, 0, "map M2 (TC 2 on queue 0), set {3,4}");
+    share_write('h001C, 32'h0C, 4'hF, 0, "set {2,3} under M2");
+    // the new configuration carries traffic: lossless TC 2 and 3, lossy TC 0 on TC 2's queue
+    foreach (srcs[k]) begin
+      foreach (m2[tc]) begin
+        if (tc != 0 && tc != 2 && tc != 3) continue;
+        for (int n = 0; n < 4; n++) begin
+          env.send(env.new_frame(srcs[k], tc, port_map_t'(1) << dst, urange(64, 1500)), srcs[k]);
+          sent++;
+        end
+      end
+    end
+    run_traffic();
+    env.wait_cycles(50);
+    if (env.sb.frames_checked - out0 != sent)
+      stf_status::soft_error($sformatf("%0d frames sent under set {2,3}, %0d delivered", sent,
+                                       env.sb.frames_checked - out0));
+    // and back, TC_QMAP first: refused until the set leaves TC 2
+    share_write('h0020, map_image(m1), 4'hF, 1, "map M1 under set {2,3}");
+    share_write('h001C, 32'h18, 4'hF, 0, "set {3,4} under M2");
+    share_write('h0020, map_image(m1), 4'hF, 0, "map M1 under set {3,4}");
+    // the reset map puts TC 2 and 3 on one queue when a port has 4 queues
+    share_write('h0020, map_image(reset_map), 4'hF, 0, "reset map, set {3,4}");
+    share_write('h001C, 32'h0C, 4'hF, reset_map[2] == reset_map[3],
+                "set {2,3} under the reset map");
+    share_write('h001C, 32'h18, 4'hF, 0, "reset set");
+    $display("LL_SHARE %0d writes refused, %0d taken; %0d frames under set {2,3}",
+             n_share_refused, n_share_taken, sent);
+    if (n_share_refused != n_share_built)
+      stf_status::fail($sformatf("%0d writes refused, %0d built to share a queue", n_share_refused,
+                                 n_share_built));
+    env.final_checks();
+  endtask
+
+  int n_share_built, n_share_refused, n_share_taken;
+
+  function bit [31:0] map_image(int m[NUM_TC]);
+    bit [31:0] v = '0;
+    foreach (m[k]) v[3*k+:3] = 3'(m[k]);
+    return v;
+  endfunction
+
+  // One LOSSLESS_TC or TC_QMAP write: PSLVERR as the model's rule says and as the case
+  // was built (shares: two lossless TCs on one queue); both registers read back as the
+  // model has them, and unchanged when refused
+  task share_write(int addr, bit [31:0] data, bit [3:0] strb, bit shares, string what);
+    bit [31:0] ll_before = env.model.reg_value('h001C);
+    bit [31:0] map_before = env.model.reg_value('h0020);
+    bit want_err = env.model.write_would_refuse(addr, data, strb);
+    n_share_built += shares;
+    if (want_err != shares)
+      stf_status::soft_error($sformatf("%s: the model's rule says PSLVERR %0d, the case %s",
+                                       what, want_err, shares ? "shares a queue" : "is legal"));
+    env.csr_write(addr, data, strb);
+    $display("LL_SHARE %s: write 0x%06h to 0x%04h PSTRB 0x%h: PSLVERR %0d (model %0d)", what,
+             data, addr, strb, env.last_write_err, want_err);
+    if (env.last_write_err != want_err)
+      stf_status::soft_error($sformatf("%s: PSLVERR %0d, expected %0d", what, env.last_write_err,
+                                       want_err));
+    if (env.last_write_err) n_share_refused++;
+    else n_share_taken++;
+    if (want_err && (env.model.reg_value('h001C) != ll_before ||
+                     env.model.reg_value('h0020) != map_before))
+      stf_status::soft_error($sformatf("%s: refused, but the model's registers changed", what));
+    env.check_reg('h001C, env.model.reg_value('h001C), {what, ": LOSSLESS_TC"}, '1);
+    env.check_reg('h0020, env.model.reg_value('h0020), {what, ": TC_QMAP"}, '1);
   endtask
 
   // LOSSLESS_TC rule around one lossless SOP: a write that takes TC 3 out of the set, its
