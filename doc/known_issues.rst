@@ -75,8 +75,9 @@ Targets missed or not yet measured
   the area work); ``make coverage`` passes without them.
 * Fresh soak seeds: 5 a build (``make soak N=5 SOAK_BASE=128000``, all pass), short of the
   20 a build asked, for time; run before the soak drew its lossless TCs on distinct queues
-  and wrote them through the empty set. Since that change neither the listed soak seeds
-  nor ``make soak N=5 SOAK_BASE=131000`` have run.
+  and wrote them through the empty set. Since that change only reduced seed 131000 has run
+  (``make soak N=1 SOAK_BASE=131000 BUILD=reduced``, pass); the listed soak seeds and the
+  other fresh seeds have not.
 * ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
   32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
   allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
