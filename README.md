@@ -99,7 +99,7 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
 | formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction, depth 8); free-list properties bounded (depth 18, three at 16) | `make formal` |
 | coverage: 90 % of lines and branches, every cover point | met | 99.3 % of lines, 96.6 % of branches, 44 of 44 cover points (153 top-level runs of `make test`, four builds) | `make coverage` |
-| soak, fresh seeds | clean | 5 of 5 on each build (default, reduced, mixed_a, mixed_b; seeds 128000 … 128004), before the soak's lossless TCs were drawn on distinct queues; since then reduced seed 131000 only (pass) | `make soak N=5 SOAK_BASE=128000` |
+| soak, fresh seeds | clean | 5 of 5 on each build (default, reduced, mixed_a, mixed_b; seeds 128000 … 128004), before the soak's lossless TCs were drawn on distinct queues; since then reduced seed 131000 only, pass (`make soak N=1 SOAK_BASE=131000 BUILD=reduced`) | `make soak N=5 SOAK_BASE=128000` |
 
 `.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone: passed in 24 min 57 s
 on this 8-core machine, 182 core-minutes (user and system time), a niced default-build
