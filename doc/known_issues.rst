@@ -67,10 +67,9 @@ Targets missed or not yet measured
 * Cover points of the test plan not written yet: shaper non-conformance (SP and DWRR
   queue, port bucket empty) and the counter RAM read forwarding (inside units reworked by
   the area work); ``make coverage`` passes without them.
-* Fresh soak seeds on this tree: 5 a build (``make soak N=5 SOAK_BASE=128000``, all pass);
-  seeds 130000 … 130005 on the default build, coverage and plain bench, all pass (the
-  ``make soak N=20 SOAK_BASE=130000 BUILD=default`` recipe, stopped after 6 seeds); the
-  other builds not run on seeds 130000 on, short of the 20 a build asked, for time.
+* Fresh soak seeds: fewer than the 20 a build asked, for time: 5 a build (``make soak N=5
+  SOAK_BASE=128000``, all pass) and default 130000 … 130005 on both benches (pass) before
+  the soak drew its lossless TCs on distinct queues; since then reduced 131000 (pass).
 * ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
   32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
   allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
