@@ -699,3 +699,25 @@ is the directed test of the design.
      - ``make synth-unit UNIT=stf_adm BUILD=reduced`` (and ``BUILD=default``); the lane
        sums against the per-entry forms (``a_p_sum``, ``a_hr_sum``, ``a_counter_sums``) in
        the accounting tests on both builds.
+   * - 72
+     - Counter area, second plan: HR and XOFF per lossless slot and the pipe-1 MIN room
+       priced in Yosys generic gates and taken off the ASAP7 total: about 82.5 k reduced
+       and 233 k default once both sides are in ASAP7 cells, both over budget.
+     - serious
+     - HR of a slot kept at ``ADM_HR_W`` = 10 bits (HR_LIMIT ≤ 511, plus the 3 cells the
+       SOP sample misses and one frame in progress), asserted by ``a_hr_bound``; figures
+       only from the synthesis report. The default build stays over its budget (known
+       issues).
+     - ``make synth-unit UNIT=stf_adm BUILD=reduced`` and ``BUILD=default``;
+       ``a_hr_bound``, ``a_hr_sum`` (slot table against the per-PG form) in the accounting
+       tests of every build.
+   * - 73
+     - Landing checks of the same plan: only the default and reduced suites and the unit
+       synthesis; no lint, elaboration, mixed builds or ``stf_adm`` mutants, though the
+       slot index (``PPORT_W`` + 1) and the new assertions reach every build.
+     - minor
+     - Lint (Verilator and slang) and elaboration of every build, the mixed_a and mixed_b
+       suites and the ``stf_adm`` mutants run before landing; m08's ``o_pfc_xoff`` line
+       kept as written.
+     - ``make lint``, ``make elab``; ``dv/run_tests.py`` on all four builds;
+       ``run_mutants.py --only 'm0[89]|m10'``.

@@ -55,8 +55,12 @@ Targets missed or not yet measured
   per entry, accumulators), ``stf_adm`` 99,901 (80 k; a read mux and a write-back per
   update lane and entry), ``stf_sch`` 22,009 a pipe (20 k; the RATE/BURST register copy in
   flops, which the register window reads in the setup cycle).
+* ``stf_adm`` alone (``make synth-unit UNIT=stf_adm BUILD=reduced``): 80,441 standard
+  cells against 80,000 with HR and XOFF per lossless slot (the P table: a read mux and a
+  write-back per update lane and entry); the default build not re-run with the slots
+  (274,459 per PG below), and the slots' tests not run (Verilator builds unfinished).
 * Area, default build (``make synth-unit … BUILD=default``): ``stf_qm`` 459,738 (150 k),
-  ``stf_adm`` 274,459 (200 k), ``stf_csr`` 202,027 (100 k), ``stf_sch`` 56,956 a pipe
+  ``stf_adm`` 274,459 (200 k; HR and XOFF per PG), ``stf_csr`` 202,027 (100 k), ``stf_sch`` 56,956 a pipe
   (40 k); the sum of the units is about 1.28 M against 1,000,000 (``stf_fcm`` and
   ``stf_rd`` from ``make synth``'s unit step of the default build before the SECDED encoder
   change: 46,320 and 18,970 a pipe).

@@ -77,7 +77,8 @@ stf_adm timing
   sees pipe 0's charge when both go to the same queue or PG).
 * ``o_chg_bucket[p]`` is registered, valid the cycle after ``i_chg_valid[p]``.
 * XOFF(i,g) is a register computed from the counters of the previous cycle;
-  ``o_pfc_xoff`` is that register. The SOP decision reads it in cycle 3
+  ``o_pfc_xoff`` is that register. It is evaluated per lossless slot (below): P of the
+  slot's TC, the slot's HR and the TC's thresholds; a lossy TC's XOFF is 0. The SOP decision reads it in cycle 3
   (``stf_adm_pg`` ``o_sop_xoff``, the PG registered from cycle 2), so it sees XOFF of the
   cycle-2 counters, the same sample as P and HR: charges of beats accepted up to
   ``t − 4``. A lossless frame's bucket is that XOFF (the same as the ``HEADROOM`` test's),
@@ -134,8 +135,8 @@ stf_adm timing
   table        per bank               lanes, first to last
   ===========  =====================  ====================================================
   P            PGs of the pipe        its stf_ing, stf_rd 0/1, stf_qm, stf_mcr 0-2 (−n)
-  HR           PGs of the pipe        its stf_ing, stf_rd 0/1, stf_qm (lossless −n, HEADROOM
-                                      first)
+  HR           2 lossless slots a     its stf_ing, stf_rd 0/1, stf_qm (lossless −n, HEADROOM
+               port of the pipe       first)
   U, Umin      unicast queues         stf_ing 0/1, its stf_rd, stf_qm (−n; Umin −cnt_a)
   multicast U  multicast queues       copies 0/1 (+ncells), its stf_rd, stf_qm (−n)
   ===========  =====================  ====================================================
@@ -150,12 +151,29 @@ stf_adm timing
   cells are summed at ``CCNT_W`` bits (``a_narrow``). One-cycle read-modify-write of flops:
   nothing is forwarded and no update is in flight at a cut or reset.
   Checked against the plain per-entry forms: ``a_p_sum``, ``a_hr_sum``,
-  ``a_split_take_sum`` (stf_adm_pg), ``a_counter_sums`` (stf_adm_q), ``a_one_writer`` (each
-  table).
-  ``make synth-unit UNIT=stf_adm BUILD=reduced``: 99,901 standard cells (``stf_adm_pg``
-  51,186, ``stf_adm_q`` 32,108, the rest 16,607; 80,000 budgeted), worst slack +324.0 ps
-  after ``repair_design``; ``BUILD=default``: 274,459 (``stf_adm_q`` 122,593,
-  ``stf_adm_pg`` 112,229, the rest 39,637; 200,000 budgeted), +185.9 ps.
+  ``a_split_take_sum``, ``a_xoff_per_pg`` (stf_adm_pg), ``a_counter_sums``,
+  ``a_min_choice`` (stf_adm_q), ``a_one_writer`` (each table).
+* Lossless slots. ``LOSSLESS_TC`` has at most two bits and changes only while no cell is
+  LOSSLESS or HEADROOM (configuration rules), so HR is 0 for a lossy TC and no HR is
+  nonzero when the TCs move. HR is kept per port and slot (slot 0: the lowest lossless
+  TC, slot 1: the other), ``ADM_HR_W`` = 10 bits: a HEADROOM frame is admitted with HR
+  below ``HR_LIMIT`` (≤ 511) as its SOP sees it, which misses at most 3 cells of the pipe,
+  and one frame (≤ 72 cells) is in progress a pipe. XOFF is evaluated per slot (P of the
+  slot's TC by an 8:1 mux, one subtract P − HR for both the XOFF and the XON test, the
+  slot's thresholds muxed once for all ports) into the per-PG XOFF register, so threshold
+  and ``LOSSLESS_TC`` writes act in the same cycles as with a test per PG. ``o_pg_hr``
+  expands the slots per PG through the previous cycle's slot map (every slot is 0 in a
+  cycle whose map changed). Checked: ``a_ll_slots``, ``a_ll_change_empty``,
+  ``a_hr_chg_lossless``, ``a_hr_lane_lossless``, ``a_slot_unused``, ``a_hr_bound``,
+  ``a_sop_hr``.
+* MIN room for a second MIN cell (both pipes' lossy charges to one queue) is computed at
+  pipe 1's queue only (its Umin, shadow and QMIN read by index), not per queue.
+  ``make synth-unit UNIT=stf_adm BUILD=reduced``: 80,441 standard cells (``stf_adm_pg``
+  36,943, ``stf_adm_q`` 29,863, the rest 13,635; 80,000 budgeted), worst slack +282.3 ps
+  after ``repair_design``; 99,901 (``stf_adm_pg`` 51,186) with HR and XOFF per PG.
+  ``BUILD=default`` not run with the lossless slots: 274,459 (``stf_adm_q`` 122,593,
+  ``stf_adm_pg`` 112,229, the rest 39,637; 200,000 budgeted), +185.9 ps with HR and XOFF
+  per PG.
 * QMIN: the accounting uses a shadow copy, max(QMIN, Umin), updated one queue a cycle. A
   lowered QMIN applies at once to the MIN bucket and the SOP test; a raised one applies,
   and MIN_RSV (the sum of the shadows) follows either change, 3 cycles after ``cfg_t``

@@ -761,6 +761,10 @@ package stf_pkg;
   localparam int ADM_NUM_LEAK = 5;  // leak reports: qm, rd 0/1, mcr, fcm
   localparam int ADM_NUM_QREL = 5;  // the first five can release queue and lossless cells
   localparam int ADM_REL_QM = 2 * NUM_PIPES;  // the stf_qm port (cuts), after ing 0/1 and rd 0/1
+  localparam int ADM_LL_SLOTS = QM_LL_SLOTS;  // LOSSLESS_TC bits at most: HR and XOFF slots a port
+  // HR of a PG: admitted HEADROOM frames see HR < HR_LIMIT (<= 511), plus the 3 cells of
+  // the pipe the SOP sample misses and the one frame in progress (<= 72): below 1024
+  localparam int ADM_HR_W = 10;
   localparam int NUM_PG = NUM_PORTS * NUM_TC;
   localparam int PG_W = PORT_W + TC_W;
   localparam int ADM_MCQ_W = $clog2(NUM_MC_QUEUES);
@@ -771,6 +775,7 @@ package stf_pkg;
   localparam int RSV_W = CNT_W + UCQ_W;      // MIN_RSV: MIN space of all queues
 
   typedef logic [PG_W-1:0] pg_t;  // {ingress port, TC}
+  typedef logic [ADM_HR_W-1:0] adm_hr_t;  // HR of a lossless slot
 
   // A charge as seen by the per-queue counters
   typedef struct packed {

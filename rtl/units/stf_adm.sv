@@ -78,6 +78,7 @@ module stf_adm
   logic [NUM_PG-1:0] xoff;
   pg_t [NUM_PIPES-1:0] s2_pg_r;  // SOP cycle 2: the frame's PG
   logic [NUM_PIPES-1:0] s3_xoff;  // SOP cycle 3: its XOFF from the cycle-2 counters
+  cnt_t [NUM_PIPES-1:0] s2_hr;  // SOP cycle 2: HR of the frame's PG
   cnt_t [NUM_PG-1:0] hr;
   cnt_t ll_used;
   cnt_t hr_used;
@@ -229,6 +230,7 @@ module stf_adm
       .i_chg        (pg_chg),
       .i_rel        (pg_rel),
       .i_sop_pg     (s2_pg_r),
+      .o_sop_hr     (s2_hr),
       .o_sop_xoff   (s3_xoff),
       .o_xoff       (xoff),
       .o_hr         (hr),
@@ -472,7 +474,7 @@ module stf_adm
         s3_min_full_r[p] <= !min_open[ucq_t'(s2_r[p].dest_queue)];
         s3_alpha_r[p] <= alpha_t'(i_cfg.alpha[s2_r[p].dest_queue]);
         s3_shfree_r[p] <= shfree_r;
-        s3_hr_r[p] <= hr[s2_pg_r[p]];
+        s3_hr_r[p] <= s2_hr[p];
         s3_storm_r[p] <= !s2_r[p].mc && i_storm[ucq_t'(s2_r[p].dest_queue)];
         s4_storm_r[p] <= s3_storm_r[p];
         s4_headroom_r[p] <= s3_headroom[p];

@@ -1,11 +1,12 @@
-// HR table of stf_adm in flops: HEADROOM cells per PG. Lossless releases take HEADROOM
-// first, as it stood at the start of the cycle; a HEADROOM charge adds after the take.
+// HR table of stf_adm in flops: HEADROOM cells per lossless slot. Lossless releases take
+// HEADROOM first, as it stood at the start of the cycle; a HEADROOM charge adds after it.
 
 module stf_adm_hr
   import stf_pkg::*;
 #(
     parameter int ENTRIES = 2,
     parameter int IDX_W = 1,
+    parameter int W = CNT_W,  // HR width: HR never reaches 2^W (asserted by the enclosing block)
     parameter int LANES = 1,
     // lanes whose cells fit CCNT_W bits (one frame; not a queue cut)
     parameter logic [LANES-1:0] NARROW_LANES = '0
@@ -16,17 +17,18 @@ module stf_adm_hr
     input  logic [  LANES-1:0]            i_lane_valid,  // lossless release
     input  logic [  LANES-1:0][IDX_W-1:0] i_lane_idx,
     input  cnt_t [  LANES-1:0]            i_lane_n,
-    output cnt_t [ENTRIES-1:0]            o_hr,
+    output logic [ENTRIES-1:0][    W-1:0] o_hr,
     // Cells each group leader takes from HEADROOM, min(HR, the group's cells); 0 elsewhere
-    output cnt_t [  LANES-1:0]            o_take,
-    output cnt_t [ENTRIES-1:0]            o_hr_nxt
+    output logic [  LANES-1:0][    W-1:0] o_take,
+    output logic [ENTRIES-1:0][    W-1:0] o_hr_nxt
 );
 
   // HR - released, signed at CNT_W + 1 bits: a cycle's lossless releases of one PG never
   // pass its P (asserted in stf_adm_pg)
   typedef logic signed [CNT_W:0] sum_t;
+  typedef logic [W-1:0] hr_t;
 
-  cnt_t [ENTRIES-1:0] hr_r;
+  hr_t [ENTRIES-1:0] hr_r;
 
   logic [LANES-1:0] leader;
   logic [LANES-1:0][LANES-1:0] member;
@@ -42,12 +44,12 @@ module stf_adm_hr
   );
 
   // HR - released and HR - released + charge side by side; the first one's sign picks
-  cnt_t [LANES-1:0] lane_hr;
+  hr_t  [LANES-1:0] lane_hr;
   logic [LANES-1:0] lane_inc;
   sum_t [LANES-1:0] lane_rel;
   sum_t [LANES-1:0] lane_keep;
   sum_t [LANES-1:0] lane_keep_inc;
-  cnt_t [LANES-1:0] lane_new;
+  hr_t  [LANES-1:0] lane_new;
 
   cnt_t [LANES-1:0] lane_n;
 
@@ -62,28 +64,28 @@ module stf_adm_hr
       for (int j = l; j < LANES; j++) begin
         lane_rel[l] = lane_rel[l] + sum_t'({1'b0, lane_n[j] & {CNT_W{member[l][j]}}});
       end
-      lane_keep[l] = sum_t'({1'b0, lane_hr[l]}) - lane_rel[l];
+      lane_keep[l] = sum_t'({1'b0, CNT_W'(lane_hr[l])}) - lane_rel[l];
       lane_keep_inc[l] = lane_keep[l] + sum_t'(lane_inc[l]);
-      lane_new[l] = (lane_keep[l] < 0) ? cnt_t'(lane_inc[l]) : cnt_t'(lane_keep_inc[l]);
-      o_take[l] = '0;
-      if (leader[l]) o_take[l] = (lane_keep[l] < 0) ? lane_hr[l] : cnt_t'(lane_rel[l]);
+      lane_new[l] = (lane_keep[l] < 0) ? hr_t'(lane_inc[l]) : hr_t'(lane_keep_inc[l]);
+      o_take[l] = '0;  // min(HR, released) <= HR fits W bits
+      if (leader[l]) o_take[l] = (lane_keep[l] < 0) ? lane_hr[l] : hr_t'(lane_rel[l]);
     end
   end
 
   // Write-back: the leader of an entry's index, else the entry's own HEADROOM charge
   logic [ENTRIES-1:0][LANES-1:0] sel;
   logic [ENTRIES-1:0] lane_we;
-  cnt_t [ENTRIES-1:0] lane_wdata;
+  hr_t [ENTRIES-1:0] lane_wdata;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       lane_wdata[e] = '0;
       for (int l = 0; l < LANES; l++) begin
         sel[e][l] = leader[l] && (i_lane_idx[l] == IDX_W'(e));
-        lane_wdata[e] = lane_wdata[e] | (lane_new[l] & {CNT_W{sel[e][l]}});
+        lane_wdata[e] = lane_wdata[e] | (lane_new[l] & {W{sel[e][l]}});
       end
       lane_we[e]  = sel[e] != '0;
-      o_hr_nxt[e] = lane_we[e] ? lane_wdata[e] : hr_r[e] + cnt_t'(i_inc[e]);
+      o_hr_nxt[e] = lane_we[e] ? lane_wdata[e] : hr_r[e] + hr_t'(i_inc[e]);
     end
   end
 

@@ -54,7 +54,7 @@ module stf_adm_q
   // stay per queue; each charge reads its queue's bits. Pipe 1 sees pipe 0's MIN cell
   // when both charge the same queue.
   // ---------------------------------------------------------------------------
-  logic [NUM_UC_QUEUES-1:0] min_open2;  // room for two MIN cells
+  logic min_open2;  // room for two MIN cells at pipe 1's queue
   logic [NUM_UC_QUEUES-1:0] at_shadow;  // Umin == shadow: no MIN room
   logic [NUM_UC_QUEUES-1:0] below_qmin;  // Umin < QMIN
   logic [NUM_UC_QUEUES-1:0] shadow_is_qmin;
@@ -63,22 +63,23 @@ module stf_adm_q
   logic chg_same_q;
 
   // MIN room is min(shadow, QMIN) - Umin with Umin <= shadow, so equalities and one
-  // compare per queue give room >= 1 and room >= 2
+  // compare per queue give room >= 1; room >= 2 is needed only at pipe 1's queue
   always_comb begin
     cnt_t umin_next;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      umin_next = umin_r[q] + 1'b1;
       at_shadow[q] = umin_r[q] == qmin_shadow_r[q];
       below_qmin[q] = umin_r[q] < i_qmin[q];
       shadow_is_qmin[q] = qmin_shadow_r[q] == i_qmin[q];
       o_min_open[q] = !at_shadow[q] && below_qmin[q];
-      min_open2[q] = o_min_open[q] && (umin_next != qmin_shadow_r[q]) && (umin_next != i_qmin[q]);
     end
     for (int p = 0; p < NUM_PIPES; p++) chg_q[p] = ucq_t'(i_chg[p].queue);
+    umin_next = umin_r[chg_q[1]] + 1'b1;
+    min_open2 = o_min_open[chg_q[1]] && (umin_next != qmin_shadow_r[chg_q[1]]) &&
+        (umin_next != i_qmin[chg_q[1]]);
     chg_same_q = i_chg[0].valid && i_chg[1].valid && (chg_q[0] == chg_q[1]);
     min_take[0] = i_chg[0].valid && i_chg[0].lossy && o_min_open[chg_q[0]];
     min_take[1] = i_chg[1].valid && i_chg[1].lossy &&
-        ((min_take[0] && chg_same_q) ? min_open2[chg_q[1]] : o_min_open[chg_q[1]]);
+        ((min_take[0] && chg_same_q) ? min_open2 : o_min_open[chg_q[1]]);
     o_chg_min = min_take;
   end
 
@@ -359,6 +360,23 @@ module stf_adm_q
   a_counter_sums :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     u_uc_bad == '0 && umin_bad == '0 && u_mc_bad == '0);
+
+  // MIN choice from the plain room, min(QMIN, shadow) - Umin, of each charge's queue
+  logic [NUM_PIPES-1:0] min_take_ref;
+  always_comb begin
+    ref_t room;
+    ref_t need;
+    min_take_ref = '0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      room = ((i_qmin[chg_q[p]] < qmin_shadow_r[chg_q[p]]) ? ref_t'(i_qmin[chg_q[p]]) :
+          ref_t'(qmin_shadow_r[chg_q[p]])) - ref_t'(umin_r[chg_q[p]]);
+      need = ref_t'(1) + ((p == 1 && min_take_ref[0] && chg_same_q) ? ref_t'(1) : ref_t'(0));
+      min_take_ref[p] = i_chg[p].valid && i_chg[p].lossy && (room >= need);
+    end
+  end
+
+  a_min_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) min_take == min_take_ref);
 
   // Reference for MIN_RSV: the sum of the shadows, one cycle late like it; and
   // the sum of max(QMIN, Umin) once no shadow differs from it.
