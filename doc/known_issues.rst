@@ -58,7 +58,8 @@ Targets missed or not yet measured
 * ``stf_adm`` alone (``make synth-unit UNIT=stf_adm BUILD=reduced``): 80,441 standard
   cells against 80,000 with HR and XOFF per lossless slot (the P table: a read mux and a
   write-back per update lane and entry); the default build not re-run with the slots
-  (274,459 per PG below), and the slots' tests not run (Verilator builds unfinished).
+  (274,459 per PG below). Of the suites only reduced was run on the slots (34 pass, the 2
+  known as listed); default, mixed_a and mixed_b and the ``stf_adm`` mutants were not.
 * Area, default build (``make synth-unit … BUILD=default``): ``stf_qm`` 459,738 (150 k),
   ``stf_adm`` 274,459 (200 k; HR and XOFF per PG), ``stf_csr`` 202,027 (100 k), ``stf_sch`` 56,956 a pipe
   (40 k); the sum of the units is about 1.28 M against 1,000,000 (``stf_fcm`` and
