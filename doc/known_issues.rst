@@ -80,6 +80,12 @@ Targets missed or not yet measured
   allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
 * Gate-level checks (``make gls``) are not built.
 
+* Cover points ``c_shaper_sp_queue_held``, ``c_shaper_dwrr_queue_held``,
+  ``c_shaper_port_held``, ``c_stat_fwd_event``, ``c_stat_fwd_read`` and the test
+  ``counter_read_forward``: built (Verilator elaborates the bench with them) but not run,
+  so neither hit nor pass is measured; the shaper points are meant to be hit by
+  ``shaper_sp_dwrr``, ``shaper_queue_rate`` and ``shaper_port_rate``, the forwarding
+  points by ``counter_read_forward``.
 Verification limits
 -------------------
 

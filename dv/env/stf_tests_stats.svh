@@ -4,6 +4,7 @@
 class stf_tests_stats extends stf_test_base;
   localparam int HIST = 256;
   longint rx_hist[HIST];  // counter_read_atomic: the model's RX_BYTES[0] by cycle
+  longint enq_hist[HIST];  // counter_read_forward: the model's Q_ENQ_FRAMES of its queue
   longint target_bytes;
 
   function new(stf_env env);
@@ -16,6 +17,7 @@ class stf_tests_stats extends stf_test_base;
     case (test)
       "counters_full_rate": counters_full_rate();
       "counter_read_atomic": counter_read_atomic();
+      "counter_read_forward": counter_read_forward();
       "hr_watermark": hr_watermark();
       "audit_known_leak": audit_known_leak();
       "lossless_tc_limit": lossless_tc_limit();
@@ -185,6 +187,55 @@ class stf_tests_stats extends stf_test_base;
     if (carries_seen != 2)
       stf_status::soft_error($sformatf(
                              "%0d of 2 counters read across the 2^32 carry", carries_seen));
+    env.final_checks();
+  endtask
+
+  // Q_ENQ_FRAMES of one queue read at random gaps while four sources of pipe 0 send it
+  // 64-byte frames back to back (its egress port at line rate, no drop): reads and events
+  // meet on the queue's row in the counter RAM. Each read lies in the model's count window
+  // of counter_read_atomic and never goes down; the counters end equal to the model's.
+  task counter_read_forward();
+    localparam int SOURCES = 4;
+    localparam int FRAMES_PER_SOURCE = 400;
+    int target = NUM_PORTS - 1;
+    int tc = lossy_tc();
+    int qq = env.model.uc_queue(target, tc);
+    int addr = 'h6000 + 'h40 * qq + 8 * env.model.QK_ENQ_FRAMES;
+    int reads = 0;
+    longint last_val = 0;
+    foreach (enq_hist[i]) enq_hist[i] = 0;
+    for (int src = 0; src < SOURCES; src++) begin
+      set_load(src, 100 / SOURCES - 1);  // the sum just under the egress line rate
+      for (int n = 0; n < FRAMES_PER_SOURCE; n++)
+        env.send(env.new_frame(src, tc, port_map_t'(1) << target, 64), src);
+    end
+    fork
+      forever begin
+        @(negedge env.sys.clk);
+        #2;
+        enq_hist[env.sys.cycle%HIST] = env.model.q_cnt[qq][env.model.QK_ENQ_FRAMES];
+      end
+    join_none
+    while (env.drivers_busy()) begin
+      longint t0 = env.sys.cycle;
+      longint v, lo_bound, hi_bound;
+      read64(addr, v);
+      reads++;
+      lo_bound = enq_hist[(t0+1-18)%HIST];
+      env.wait_cycles(8);
+      hi_bound = enq_hist[(t0+8)%HIST];
+      if (v < lo_bound || v > hi_bound || v < last_val)
+        stf_status::error($sformatf("Q_ENQ_FRAMES[%0d] read at cycle %0d = %0d, model %0d .. %0d, last read %0d",
+                                    qq, t0, v, lo_bound, hi_bound, last_val));
+      last_val = v;
+      env.wait_cycles(urange(0, 7));  // reads meet the events at every phase
+    end
+    disable fork;
+    run_traffic();
+    $display("FORWARD %0d reads of Q_ENQ_FRAMES[%0d] under traffic, last %0d, model %0d at the end",
+             reads, qq, last_val, env.model.q_cnt[qq][env.model.QK_ENQ_FRAMES]);
+    if (reads < 100) stf_status::soft_error($sformatf("only %0d reads under traffic", reads));
+    env.print_drops();
     env.final_checks();
   endtask
 

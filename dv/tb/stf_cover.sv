@@ -60,7 +60,19 @@ module stf_cover
     input queue_t      [3:0]                          cng_queue,
     input logic        [3:0]                          cng_mark,
     input logic        [3:0]                          cng_drop,
-    input logic        [NUM_UC_QUEUES-1:0]            cng_q_lossless
+    input logic        [NUM_UC_QUEUES-1:0]            cng_q_lossless,
+    // Shapers (stf_sch, stf_sch_shp of each pipe): queue k of local port p
+    input logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_ready,
+    input logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_sp,
+    input logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_storm,
+    input tc_t         [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_tc,
+    input logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][NUM_TC-1:0]              sch_pause,
+    input logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0]                          sch_port_en,
+    input logic        [NUM_PIPES-1:0][SHP_BUCKETS-1:0]                             shp_conform,
+    // Statistics counter lanes (stf_csr_ctr): FQ of pipe 0 and 1, then EQ of pipe 0 and 1
+    input logic        [2*NUM_PIPES-1:0]              stat_op_read,     // S0 slot is a register read
+    input logic        [2*NUM_PIPES-1:0]              stat_s1_valid,
+    input logic        [2*NUM_PIPES-1:0]              stat_fwd          // S1 base from the write before
 );
 
   localparam int TOGGLE_CYCLES = 10;  // a received pause off and on again within this
@@ -181,6 +193,49 @@ module stf_cover
     end
   end
 
+  // Shapers: a queue with a ready head, unpaused and not in storm, on an enabled port,
+  // held back by its own bucket (the port's conforms), or by its port's bucket alone
+  localparam int QA = QUEUES_PER_PORT_ALL;
+
+  logic sp_held_by_queue;
+  logic dwrr_held_by_queue;
+  logic held_by_port;
+
+  always_comb begin
+    logic wants;
+    logic queue_ok;
+    logic port_ok;
+    sp_held_by_queue = 1'b0;
+    dwrr_held_by_queue = 1'b0;
+    held_by_port = 1'b0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      for (int i = 0; i < PORTS_PER_PIPE; i++) begin
+        port_ok = shp_conform[p][SHP_QBUCKETS+i];
+        for (int k = 0; k < QA; k++) begin
+          wants = sch_port_en[p][i] && sch_q_ready[p][i][k] && !sch_q_storm[p][i][k] &&
+              !sch_pause[p][i][sch_q_tc[p][i][k]];
+          queue_ok = shp_conform[p][i*QA+k];
+          sp_held_by_queue = sp_held_by_queue || (wants && sch_q_sp[p][i][k] && !queue_ok && port_ok);
+          dwrr_held_by_queue = dwrr_held_by_queue ||
+              (wants && !sch_q_sp[p][i][k] && !queue_ok && port_ok);
+          held_by_port = held_by_port || (wants && queue_ok && !port_ok);
+        end
+      end
+    end
+  end
+
+  // Statistics: the counter RAM's word replaced by the forward path (the previous slot
+  // wrote the row in the cycle of this slot's read), for an event and for a register read
+  logic [2*NUM_PIPES-1:0] stat_op_read_s1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_op_read_s1_r <= '0;
+    end else begin
+      stat_op_read_s1_r <= stat_op_read;
+    end
+  end
+
   // Admission and buffer
   c_both_pipes_sop_last_shared_cell: cover property (@(posedge i_clk) disable iff (!i_rst_n) adm_sop_test == '1 && adm_sop_shfree <= cnt_t'(1));
   c_two_allocations: cover property (@(posedge i_clk) disable iff (!i_rst_n) fcm_alloc == '1);
@@ -230,6 +285,12 @@ module stf_cover
   c_wred_drop: cover property (@(posedge i_clk) disable iff (!i_rst_n) wred_hit[0]);
   c_wred_mark: cover property (@(posedge i_clk) disable iff (!i_rst_n) wred_hit[1]);
   c_wred_mark_lossless: cover property (@(posedge i_clk) disable iff (!i_rst_n) wred_hit[2]);
+  // Shapers and statistics
+  c_shaper_sp_queue_held: cover property (@(posedge i_clk) disable iff (!i_rst_n) sp_held_by_queue);
+  c_shaper_dwrr_queue_held: cover property (@(posedge i_clk) disable iff (!i_rst_n) dwrr_held_by_queue);
+  c_shaper_port_held: cover property (@(posedge i_clk) disable iff (!i_rst_n) held_by_port);
+  c_stat_fwd_event: cover property (@(posedge i_clk) disable iff (!i_rst_n) (stat_s1_valid & stat_fwd & ~stat_op_read_s1_r) != '0);
+  c_stat_fwd_read: cover property (@(posedge i_clk) disable iff (!i_rst_n) (stat_s1_valid & stat_fwd & stat_op_read_s1_r) != '0);
   // Reset under traffic
   c_reset_under_traffic: cover property (@(posedge i_clk) !i_rst_n && $past(i_rst_n) && $past(i_ig_tvalid != '0 || o_eg_tvalid != '0));
 
@@ -290,5 +351,26 @@ bind stf_top stf_cover u_cover (
     .cng_queue       (cng_queue),
     .cng_mark        (cng_mark),
     .cng_drop        (cng_drop),
-    .cng_q_lossless  (cng_q_lossless)
+    .cng_q_lossless  (cng_q_lossless),
+    .sch_q_ready     ({g_pipe[1].u_sch.i_q_ready, g_pipe[0].u_sch.i_q_ready}),
+    .sch_q_sp        ({g_pipe[1].u_sch.q_sp, g_pipe[0].u_sch.q_sp}),
+    .sch_q_storm     ({g_pipe[1].u_sch.q_storm, g_pipe[0].u_sch.q_storm}),
+    .sch_q_tc        ({g_pipe[1].u_sch.i_q_tc, g_pipe[0].u_sch.i_q_tc}),
+    .sch_pause       ({g_pipe[1].u_sch.pause_r, g_pipe[0].u_sch.pause_r}),
+    .sch_port_en     ({g_pipe[1].u_sch.port_en, g_pipe[0].u_sch.port_en}),
+    .shp_conform     ({g_pipe[1].u_sch.u_shp.conform, g_pipe[0].u_sch.u_shp.conform}),
+    .stat_op_read    ({u_csr.u_stats.g_pipe_lane[1].u_eq.i_op_valid && u_csr.u_stats.g_pipe_lane[1].u_eq.i_op_force == '0,
+                       u_csr.u_stats.g_pipe_lane[0].u_eq.i_op_valid && u_csr.u_stats.g_pipe_lane[0].u_eq.i_op_force == '0,
+                       u_csr.u_stats.g_pipe_lane[1].u_fq.i_op_valid && u_csr.u_stats.g_pipe_lane[1].u_fq.i_op_force == '0,
+                       u_csr.u_stats.g_pipe_lane[0].u_fq.i_op_valid && u_csr.u_stats.g_pipe_lane[0].u_fq.i_op_force == '0}),
+    .stat_s1_valid   ({u_csr.u_stats.g_pipe_lane[1].u_eq.s1_valid_r, u_csr.u_stats.g_pipe_lane[0].u_eq.s1_valid_r,
+                       u_csr.u_stats.g_pipe_lane[1].u_fq.s1_valid_r, u_csr.u_stats.g_pipe_lane[0].u_fq.s1_valid_r}),
+    .stat_fwd        ({u_csr.u_stats.g_pipe_lane[1].u_eq.last_valid_r &&
+                           u_csr.u_stats.g_pipe_lane[1].u_eq.last_row_r == u_csr.u_stats.g_pipe_lane[1].u_eq.s1_row_r,
+                       u_csr.u_stats.g_pipe_lane[0].u_eq.last_valid_r &&
+                           u_csr.u_stats.g_pipe_lane[0].u_eq.last_row_r == u_csr.u_stats.g_pipe_lane[0].u_eq.s1_row_r,
+                       u_csr.u_stats.g_pipe_lane[1].u_fq.last_valid_r &&
+                           u_csr.u_stats.g_pipe_lane[1].u_fq.last_row_r == u_csr.u_stats.g_pipe_lane[1].u_fq.s1_row_r,
+                       u_csr.u_stats.g_pipe_lane[0].u_fq.last_valid_r &&
+                           u_csr.u_stats.g_pipe_lane[0].u_fq.last_row_r == u_csr.u_stats.g_pipe_lane[0].u_fq.s1_row_r})
 );
