@@ -9,6 +9,16 @@ VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique
                -CFLAGS $(COPT) --build-jobs $(VJOBS)
 B           := build
 
+# Compiler cache for every Verilator build when ccache is installed (.ci/run installs it):
+# one cache in the tree's build folder, paths relative to the tree, so the mutants' copies
+# (make -C <copy>, environment inherited) share the objects their fault leaves unchanged
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE       := $(if $(shell command -v ccache),ccache)
+endif
+CCACHE_DIR     ?= $(abspath $(B))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+
 .PHONY: all lint test elab mutants clean sim soak coverage formal synth synth-timing synth-unit \
         pnr pnr-report
 all: lint test elab
@@ -41,7 +51,7 @@ RTL_SRC := $(wildcard rtl/*.sv rtl/*.f rtl/common/*.sv rtl/units/*.sv)
 DV_SRC  := $(wildcard dv/dv_files.f dv/tb/*.sv dv/env/*.sv dv/env/*.svh)
 
 # The top-level benches carry line, branch and cover-point coverage (stf_cover.sv bound in),
-# so one pass of the suite serves test and coverage; TB_COV=0 builds them plain (mutants)
+# so one pass of the suite serves test and coverage; TB_COV=0 builds them plain
 TB_COV    ?= 1
 TB_FLAGS   = $(VFLAGS) $(if $(filter 1,$(TB_COV)),--coverage-line --coverage-user)
 TB_EXTRA   = $(if $(filter 1,$(TB_COV)),dv/tb/stf_cover.sv)
@@ -70,7 +80,8 @@ test: $(TB_BINS) $(UNIT_BINS)
 	  --coverage-dir $(COV)/dat
 
 # ---- mutants: the one-line faults of dv/mutants/mutants.tsv, each in a copy --------
-# Each test also runs on the binaries above; each mutant's copy is built at -O0; the
+# Each test also runs on the binaries above; each mutant's copy is built with the same
+# flags, so it compiles only the objects its fault changes (compiler cache); the
 # equivalent ones are proved by eqy instead.
 MUT_JOBS ?= 3
 mutants: $(TB_BINS) $(UNIT_BINS)

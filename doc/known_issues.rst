@@ -80,12 +80,19 @@ Targets missed or not yet measured
   allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
 * Gate-level checks (``make gls``) are not built.
 
+* CI core time with the compiler cache: ``.ci/run`` not measured end to end; started on a
+  clean clone under a machine load average of 40 … 70, it had not finished the bench
+  builds after 35 minutes and was stopped. Budget 200 core-minutes, aim 150; last
+  measured 182 before the cache.
 * Cover points ``c_shaper_sp_queue_held``, ``c_shaper_dwrr_queue_held``,
   ``c_shaper_port_held``, ``c_stat_fwd_event``, ``c_stat_fwd_read`` and the test
   ``counter_read_forward``: built (Verilator elaborates the bench with them) but not run,
   so neither hit nor pass is measured; the shaper points are meant to be hit by
   ``shaper_sp_dwrr``, ``shaper_queue_rate`` and ``shaper_port_rate``, the forwarding
   points by ``counter_read_forward``.
+* ``make mutants`` with the copies built at ``make test``'s flags (``-O1``, coverage
+  bench): run for ``m20`` (killed) only; the other kills are of ``-O0`` plain copies.
+
 Verification limits
 -------------------
 
@@ -138,6 +145,10 @@ Verification limits
 
 Weaknesses
 ----------
+
+* ``make formal`` limits each SymbiYosys task by wall-clock time (``timeout`` 1,800 s and
+  600 s): run alone under a machine load average of 40 … 70, ten properties timed out and
+  the target failed after 50 minutes (25.3 core-minutes), so CI fails on a loaded machine.
 
 * ``stf_fcm``: one bitmap read-modify-write a bank a cycle, shared by frees and claims;
   steering moves allocation off a bank whose frees wait only when another bank is within

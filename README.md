@@ -104,7 +104,13 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 `.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone: passed in 24 min 57 s
 on this 8-core machine, 182 core-minutes (user and system time), a niced default-build
 synthesis beside it; 174 tests and unit testbenches on four builds (7 listed known failures),
-30 mutants, the formal proofs, coverage from the same pass.
+30 mutants, the formal proofs, coverage from the same pass. Those figures are of the tree
+before the compiler cache: every Verilator build now goes through ccache (`build/ccache`,
+installed by `.ci/run`), and each mutant's copy is built with `make test`'s flags, so it
+compiles only the objects its fault changes (2 of 21 in a `unit stf_sch_shp` copy; 9 of
+218 generated files differ between two default-build copies). `.ci/run` has not been
+measured with it (`doc/known_issues.rst`); `.ci/time_shell` and `.ci/coretime.py` give the
+core time per make target of a run.
 
 ## Synthesis and timing
 
