@@ -107,10 +107,11 @@ synthesis beside it; 174 tests and unit testbenches on four builds (7 listed kno
 30 mutants, the formal proofs, coverage from the same pass. Those figures are of the tree
 before the compiler cache: every Verilator build now goes through ccache (`build/ccache`,
 installed by `.ci/run`), and each mutant's copy is built with `make test`'s flags, so it
-compiles only the objects its fault changes (2 of 21 in a `unit stf_sch_shp` copy; 9 of
-218 generated files differ between two default-build copies). `.ci/run` has not been
-measured with it (`doc/known_issues.rst`); `.ci/time_shell` and `.ci/coretime.py` give the
-core time per make target of a run.
+compiles only the objects its fault changes (2 of about 10 compiles missed the cache in
+each of two `unit stf_sch_shp` copies; 9 of 218 generated files differ between two
+default-build copies). `.ci/run` has not been measured with it (Known issues, "Targets
+missed or not yet measured"); `.ci/time_shell` and `.ci/coretime.py` give the core time
+per make target of a run.
 
 ## Synthesis and timing
 
