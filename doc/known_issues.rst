@@ -91,7 +91,8 @@ Targets missed or not yet measured
   ``shaper_sp_dwrr``, ``shaper_queue_rate`` and ``shaper_port_rate``, the forwarding
   points by ``counter_read_forward``.
 * ``make mutants`` with the copies built at ``make test``'s flags (``-O1``, coverage
-  bench): run for ``m20`` (killed) only; the other kills are of ``-O0`` plain copies.
+  bench): run for ``m20``, ``m21`` and ``m26`` … ``m29`` (all killed); the other kills
+  are of ``-O0`` plain copies.
 
 Verification limits
 -------------------
