@@ -84,12 +84,13 @@ Targets missed or not yet measured
   clean clone under a machine load average of 40 … 70, it had not finished the bench
   builds after 35 minutes and was stopped. Budget 200 core-minutes, aim 150; last
   measured 182 before the cache.
-* Cover points ``c_shaper_sp_queue_held``, ``c_shaper_dwrr_queue_held``,
-  ``c_shaper_port_held``, ``c_stat_fwd_event``, ``c_stat_fwd_read`` and the test
-  ``counter_read_forward``: built (Verilator elaborates the bench with them) but not run,
-  so neither hit nor pass is measured; the shaper points are meant to be hit by
-  ``shaper_sp_dwrr``, ``shaper_queue_rate`` and ``shaper_port_rate``, the forwarding
-  points by ``counter_read_forward``.
+* Cover points ``c_stat_fwd_event``, ``c_stat_fwd_read`` and the test
+  ``counter_read_forward``: not yet run to the end (its first run, mixed_b seed 74, read
+  the block a few frames ahead of the model's count within 8 cycles; the window is now
+  64 cycles after the read, not yet rerun). The shaper points are hit on mixed_b by
+  ``shaper_sp_dwrr`` (``c_shaper_sp_queue_held``), ``shaper_queue_rate``
+  (``c_shaper_dwrr_queue_held``) and ``shaper_port_rate`` (``c_shaper_port_held``);
+  ``make coverage`` of the whole suite not run.
 * ``make mutants`` with the copies built at ``make test``'s flags (``-O1``, coverage
   bench): run for ``m20``, ``m21`` and ``m26`` … ``m29`` (all killed); the other kills
   are of ``-O0`` plain copies.

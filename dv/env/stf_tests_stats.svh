@@ -4,7 +4,6 @@
 class stf_tests_stats extends stf_test_base;
   localparam int HIST = 256;
   longint rx_hist[HIST];  // counter_read_atomic: the model's RX_BYTES[0] by cycle
-  longint enq_hist[HIST];  // counter_read_forward: the model's Q_ENQ_FRAMES of its queue
   longint target_bytes;
 
   function new(stf_env env);
@@ -192,45 +191,56 @@ class stf_tests_stats extends stf_test_base;
 
   // Q_ENQ_FRAMES of one queue read at random gaps while four sources of pipe 0 send it
   // 64-byte frames back to back (its egress port at line rate, no drop): reads and events
-  // meet on the queue's row in the counter RAM. Each read lies in the model's count window
-  // of counter_read_atomic and never goes down; the counters end equal to the model's.
+  // meet on the queue's row in the counter RAM. Each read lies within the model's count
+  // from 18 cycles before the read to FWD_LAG cycles after it (the model counts a frame at
+  // its enqueue, after the block's fate event) and never goes down; the counters end equal
+  // to the model's.
   task counter_read_forward();
     localparam int SOURCES = 4;
     localparam int FRAMES_PER_SOURCE = 400;
+    localparam int FWD_LAG = 64;
     int target = NUM_PORTS - 1;
     int tc = lossy_tc();
     int qq = env.model.uc_queue(target, tc);
     int addr = 'h6000 + 'h40 * qq + 8 * env.model.QK_ENQ_FRAMES;
     int reads = 0;
     longint last_val = 0;
-    foreach (enq_hist[i]) enq_hist[i] = 0;
+    longint hist[$];  // the model's count by cycle from the start of the reads
+    longint start;
+    longint read_from[$], read_to[$], read_val[$];
     for (int src = 0; src < SOURCES; src++) begin
       set_load(src, 100 / SOURCES - 1);  // the sum just under the egress line rate
       for (int n = 0; n < FRAMES_PER_SOURCE; n++)
         env.send(env.new_frame(src, tc, port_map_t'(1) << target, 64), src);
     end
+    start = env.sys.cycle;
     fork
       forever begin
         @(negedge env.sys.clk);
         #2;
-        enq_hist[env.sys.cycle%HIST] = env.model.q_cnt[qq][env.model.QK_ENQ_FRAMES];
+        hist.push_back(env.model.q_cnt[qq][env.model.QK_ENQ_FRAMES]);
       end
     join_none
     while (env.drivers_busy()) begin
       longint t0 = env.sys.cycle;
-      longint v, lo_bound, hi_bound;
+      longint v;
       read64(addr, v);
       reads++;
-      lo_bound = enq_hist[(t0+1-18)%HIST];
-      env.wait_cycles(8);
-      hi_bound = enq_hist[(t0+8)%HIST];
-      if (v < lo_bound || v > hi_bound || v < last_val)
-        stf_status::error($sformatf("Q_ENQ_FRAMES[%0d] read at cycle %0d = %0d, model %0d .. %0d, last read %0d",
-                                    qq, t0, v, lo_bound, hi_bound, last_val));
-      last_val = v;
+      read_from.push_back(t0);
+      read_to.push_back(env.sys.cycle);
+      read_val.push_back(v);
       env.wait_cycles(urange(0, 7));  // reads meet the events at every phase
     end
+    env.wait_cycles(FWD_LAG + 2);
     disable fork;
+    foreach (read_val[i]) begin
+      longint lo = hist[(read_from[i] - start > 18) ? read_from[i] - start - 18 : 0];
+      longint hi = hist[read_to[i] - start + FWD_LAG];
+      if (read_val[i] < lo || read_val[i] > hi || read_val[i] < last_val)
+        stf_status::error($sformatf("Q_ENQ_FRAMES[%0d] read at cycle %0d = %0d, model %0d .. %0d, last read %0d",
+                                    qq, read_from[i], read_val[i], lo, hi, last_val));
+      last_val = read_val[i];
+    end
     run_traffic();
     $display("FORWARD %0d reads of Q_ENQ_FRAMES[%0d] under traffic, last %0d, model %0d at the end",
              reads, qq, last_val, env.model.q_cnt[qq][env.model.QK_ENQ_FRAMES]);
