@@ -82,6 +82,21 @@ Targets missed or not yet measured
   ``smoke``) did not finish verilating the 601,751-cell netlist (35 min, 5.96 GB, stopped
   for memory), so ``make gls`` fails; ``gls-reset`` (Icarus from X) passes.
 
+* CI core time with the compiler cache: ``.ci/run`` not measured end to end; started on a
+  clean clone under a machine load average of 40 … 70, it had not finished the bench
+  builds after 35 minutes and was stopped. Budget 200 core-minutes, aim 150; last
+  measured 182 before the cache.
+* Cover points ``c_stat_fwd_event``, ``c_stat_fwd_read`` and the test
+  ``counter_read_forward``: not yet run to the end (its first run, mixed_b seed 74, read
+  the block a few frames ahead of the model's count within 8 cycles; the window is now
+  64 cycles after the read, not yet rerun). The shaper points are hit on mixed_b by
+  ``shaper_sp_dwrr`` (``c_shaper_sp_queue_held``), ``shaper_queue_rate``
+  (``c_shaper_dwrr_queue_held``) and ``shaper_port_rate`` (``c_shaper_port_held``);
+  ``make coverage`` of the whole suite not run.
+* ``make mutants`` with the copies built at ``make test``'s flags (``-O1``, coverage
+  bench): run for ``m20``, ``m21`` and ``m26`` … ``m29`` (all killed); the other kills
+  are of ``-O0`` plain copies.
+
 Verification limits
 -------------------
 
@@ -138,6 +153,10 @@ Verification limits
 
 Weaknesses
 ----------
+
+* ``make formal`` limits each SymbiYosys task by wall-clock time (``timeout`` 1,800 s and
+  600 s): run alone under a machine load average of 40 … 70, ten properties timed out and
+  the target failed after 50 minutes (25.3 core-minutes), so CI fails on a loaded machine.
 
 * ``stf_fcm``: one bitmap read-modify-write a bank a cycle, shared by frees and claims;
   steering moves allocation off a bank whose frees wait only when another bank is within
