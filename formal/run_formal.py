@@ -16,9 +16,11 @@ VERILATOR_FLAGS = ["--binary", "--assert", "--timing", "-Wno-fatal", "--x-assign
 
 FCM_BMC = "formal/fcm/fl_bmc.sby"
 RC_SBY = "formal/rc/rc_prove.sby"
+QM_SBY = "formal/qm/qm_bmc.sby"
+SCH_SBY = "formal/sch/sch_prove.sby"
 
 # (name, sby file, task, kind, properties, expected: "pass" or the failing property);
-# a bounded task's depth is read from its .sby file
+# kind "bmc" and "cover" read their depth from the .sby file, "prove" its k
 SBY_RUNS = [
     ("fl_cover", FCM_BMC, "cover", "cover", ["c_fl_traffic"], "pass"),
     ("fl_no_handout_held", FCM_BMC, "no_handout_held", "bmc", ["p_fl_no_handout_held"], "pass"),
@@ -29,21 +31,36 @@ SBY_RUNS = [
     ("fl_audit_quiet", FCM_BMC, "audit_quiet", "bmc", ["p_fl_audit_quiet"], "pass"),
     ("fl_owned_free", FCM_BMC, "owned_free", "bmc",
      ["p_fl_refusal_exact (unit's own cells freed)"], "pass"),
-    ("rc_prove", RC_SBY, "prove", "proof, k-induction 8", None, "pass"),
-    ("rc_cover", RC_SBY, "cover", "cover, depth 12", None, "pass"),
+    ("rc_prove", RC_SBY, "prove", "prove", None, "pass"),
+    ("rc_cover", RC_SBY, "cover", "cover", None, "pass"),
+    ("qm_order", QM_SBY, "order", "bmc", None, "pass"),
+    ("qm_cover", QM_SBY, "cover", "cover", None, "pass"),
+    ("sch_pause", SCH_SBY, "pause", "prove", ["p_sch_pause_bound", "p_sch_deq_ready"], "pass"),
+    ("sch_progress", SCH_SBY, "progress", "bmc", ["p_sch_progress"], "pass"),
+    ("sch_cover", SCH_SBY, "cover", "cover", None, "pass"),
 ]
+
+UNIT_OF = {FCM_BMC: "stf_fcm", RC_SBY: "stf_mcr_rc", QM_SBY: "stf_qm", SCH_SBY: "stf_sch"}
 
 
 def sby_unit(sby):
-    return "stf_fcm" if sby == FCM_BMC else "stf_mcr_rc"
+    return UNIT_OF[sby]
 
 
-def task_depth(sby, task):
+def task_depth(sby, task, kind):
+    """The task's depth from its .sby file: "<tasks>: depth N", else a plain "depth N"."""
     with open(os.path.join(ROOT, sby)) as f:
-        for tasks, depth in re.findall(r"^([\w ]+): depth (\d+)$", f.read(), re.M):
-            if task in tasks.split():
-                return "bounded, depth " + depth
-    return "bounded, depth unknown"
+        text = f.read()
+    depth = None
+    for tasks, value in re.findall(r"^([\w ]+): depth (\d+)$", text, re.M):
+        if task in tasks.split():
+            depth = value
+    if depth is None:
+        plain = re.search(r"^depth (\d+)$", text, re.M)
+        depth = plain.group(1) if plain else "unknown"
+    if kind == "prove":
+        return "proof (k-induction %s)" % depth
+    return ("cover, " if kind == "cover" else "") + "bounded, depth " + depth
 
 # (name, harness, testbench, top, unit, plusargs, file list and sources beyond it)
 SIM_RUNS = [
@@ -51,6 +68,10 @@ SIM_RUNS = [
      ["+CYCLES=200000"], ["-f", "rtl/stf_formal_fcm.f"]),
     ("rc", "formal/rc/stf_mcr_rc_fv.sv", "formal/rc/tb_stf_mcr_rc_fv.sv", "tb_stf_mcr_rc_fv",
      "stf_mcr_rc", ["+CYCLES=20000"], ["-f", "rtl/stf_formal.f", "rtl/common/stf_ram_tp.sv"]),
+    ("qm", "formal/qm/stf_qm_fv.sv", "formal/qm/tb_stf_qm_fv.sv", "tb_stf_qm_fv", "stf_qm",
+     ["+CYCLES=200000"], ["-f", "rtl/stf_formal_qm.f"]),
+    ("sch", "formal/sch/stf_sch_fv.sv", "formal/sch/tb_stf_sch_fv.sv", "tb_stf_sch_fv", "stf_sch",
+     ["+CYCLES=200000"], ["-f", "rtl/stf_formal_sch.f"]),
 ]
 
 
@@ -103,7 +124,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build-dir", default="build/formal")
     ap.add_argument("--jobs", type=int, default=4)
-    ap.add_argument("--only", choices=("stf_fcm", "stf_mcr_rc"), help="one unit's runs")
+    ap.add_argument("--only", choices=sorted(UNIT_OF.values()), help="one unit's runs")
     args = ap.parse_args()
     sby_runs = [r for r in SBY_RUNS if args.only in (None, sby_unit(r[1]))]
     sim_runs = [r for r in SIM_RUNS if args.only in (None, r[4])]
@@ -122,11 +143,11 @@ def main():
     ok = True
     sim_of = {r[4]: sim_res[r[0]] for r in sim_runs}
     print("%-46s %-11s %-22s %-30s %s" % ("property", "unit", "kind", "formal", "Verilator"))
+    harness_of = {r[4]: r[1] for r in SIM_RUNS}
     for name, sby, task, kind, props, expect in sby_runs:
-        if kind in ("bmc", "cover"):
-            kind = ("cover, " if kind == "cover" else "") + task_depth(sby, task)
+        kind = task_depth(sby, task, kind)
         unit = sby_unit(sby)
-        harness = SIM_RUNS[0][1] if unit == "stf_fcm" else SIM_RUNS[1][1]
+        harness = harness_of[unit]
         if props is None:
             props = labels(harness, "c" if task == "cover" else "p")
         result, secs = sby_res[name]

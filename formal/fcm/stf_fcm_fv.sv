@@ -333,6 +333,205 @@ module stf_fcm_fv
     sym_freed && seen_refused_r && seen_ret_r);
 
 
+  // ---------------------------------------------------------------------------
+  // Invariants for the induction (also checked in simulation). Each built cell is in
+  // exactly one place: its bank's cache, RAM stack, spill register, RAM read or fill
+  // stage, claim in M, a candidate, the free path (S1 and M if accepted or returned, S2),
+  // a pre-allocation entry or a neighbour. Its bitmap bit, with the write in W and the
+  // operation in M applied, is set exactly while it is claimed or allocated. Each bank's
+  // bitmap holds one word (ROWS_PER_BANK <= 32).
+  // ---------------------------------------------------------------------------
+  localparam int CACHE_DEPTH = 16;
+  localparam int CPTR_W = $clog2(CACHE_DEPTH);
+  localparam int BANK_SLOT_W = $clog2(SLOTS + 2 * NUM_PIPES + CACHE_DEPTH + ROWS_PER_BANK + 16);
+
+  logic [SLOTS-1:0] acc_1_r;  // S1 entry accepted or a returned cell
+  logic [SLOTS-1:0] acc_2_r;  // M entry accepted or a returned cell
+  logic [SLOTS-1:0] acc_0;
+
+  always_comb begin
+    acc_0 = ok;
+    for (int p = 0; p < NUM_PIPES; p++) acc_0[NUM_PIPES+p] = ok[NUM_PIPES+p] || u_fcm.ret[p];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_1_r <= '0;
+      acc_2_r <= '0;
+    end else begin
+      acc_1_r <= acc_0;
+      acc_2_r <= acc_1_r;
+    end
+  end
+
+  logic [NUM_BANKS-1:0][ROWS_PER_BANK-1:0] inv_cells_ok;  // the cell in one place
+  logic [NUM_BANKS-1:0][ROWS_PER_BANK-1:0] inv_bits_ok;  // its bitmap bit as its place says
+  logic [NUM_BANKS-1:0] inv_bank_ok;  // cache pointers, counts, clean RAM words
+  logic [SLOTS-1:0] inv_slot_ok;  // the unit's check of each free as the harness's
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inv
+    localparam int CODE_W = ROW_W + secded_check_bits(ROW_W);
+    logic [CODE_W-1:0] ram_word[ROWS_PER_BANK];
+    logic [ROWS_PER_BANK-1:0][ROW_W-1:0] ram_row;
+    logic [ROWS_PER_BANK-1:0] ram_corr;
+    logic [ROWS_PER_BANK-1:0] ram_uncorr;
+    logic [ROWS_PER_BANK-1:0] own_word;
+    logic [ROWS_PER_BANK-1:0] own_eff;  // the word with W's write and M's operation
+
+`ifdef SYNTHESIS
+    assign ram_word = u_fcm.g_bank[b].u_bank.u_ram.g_flops.mem_r;
+    assign own_word = ROWS_PER_BANK'(u_fcm.g_bank[b].u_own.u_ram.g_flops.mem_r[0]);
+`else
+    assign ram_word = u_fcm.g_bank[b].u_bank.u_ram.mem_r;
+    assign own_word = ROWS_PER_BANK'(u_fcm.g_bank[b].u_own.u_ram.mem_r[0]);
+`endif
+
+    for (genvar a = 0; a < ROWS_PER_BANK; a++) begin : g_row
+      stf_secded_dec #(
+          .DATA_W(ROW_W)
+      ) u_dec (
+          .i_code  (ram_word[a]),
+          .o_data  (ram_row[a]),
+          .o_corr  (ram_corr[a]),
+          .o_uncorr(ram_uncorr[a])
+      );
+    end
+
+    always_comb begin
+      logic [ROWS_PER_BANK-1:0] word;
+      word = u_fcm.g_bank[b].u_own.w_valid_r ?
+          ROWS_PER_BANK'(u_fcm.g_bank[b].u_own.w_data_r) : own_word;
+      if (u_fcm.g_bank[b].u_own.m_set_r) word[u_fcm.g_bank[b].u_own.m_bit_r] = 1'b1;
+      if (u_fcm.g_bank[b].u_own.m_clr_r) word[u_fcm.g_bank[b].u_own.m_bit_r] = 1'b0;
+      own_eff = word;
+    end
+
+    always_comb begin
+      logic [CPTR_W-1:0] tail;
+      logic [ROWS_PER_BANK-1:0] pw;  // the word as W leaves it, M not applied
+      int ones;
+      tail = u_fcm.g_bank[b].u_bank.head_r + CPTR_W'(u_fcm.g_bank[b].u_bank.cnt_r);
+      pw = u_fcm.g_bank[b].u_own.w_valid_r ?
+          ROWS_PER_BANK'(u_fcm.g_bank[b].u_own.w_data_r) : own_word;
+      ones = $countones(pw);
+      inv_bank_ok[b] = (int'(u_fcm.g_bank[b].u_bank.cnt_r) <= CACHE_DEPTH) &&
+          (u_fcm.g_bank[b].u_bank.tail_r == tail) &&
+          (int'(u_fcm.g_bank[b].u_bank.ram_cnt_r) <= ROWS_PER_BANK) &&
+          (!u_fcm.g_bank[b].u_own.o_ready || (ones == int'(u_fcm.g_bank[b].u_own.cnt_r))) &&
+          (!u_fcm.g_bank[b].u_bank.rd_pend_r ||
+           (!u_fcm.g_bank[b].u_bank.dec_corr && !u_fcm.g_bank[b].u_bank.dec_uncorr)) &&
+          (!u_fcm.g_bank[b].u_bank.fill_valid_r ||
+           (!u_fcm.g_bank[b].u_bank.fill_corr_r && !u_fcm.g_bank[b].u_bank.fill_uncorr_r)) &&
+          (u_fcm.g_bank[b].u_own.o_ready || (!u_fcm.init_done_r && (u_fcm.build_row_r == '0))) &&
+          (((u_fcm.g_bank[b].u_bank.cand_valid_r + 1'b1) & u_fcm.g_bank[b].u_bank.cand_valid_r)
+           == '0) &&
+          // One bitmap word: every address is word 0
+          (u_fcm.g_bank[b].u_own.m_addr_r == '0) && (u_fcm.g_bank[b].u_own.w_addr_r == '0) &&
+          (u_fcm.g_bank[b].u_own.w2_addr_r == '0) && (u_fcm.g_bank[b].u_own.scan_r == '0) &&
+          // The bank's free count is its cells on the free side
+          (int'(u_fcm.g_bank[b].u_bank.free_cnt_r) == int'(u_fcm.g_bank[b].u_bank.cnt_r) +
+           int'(u_fcm.g_bank[b].u_bank.ram_cnt_r) + $countones(u_fcm.g_bank[b].u_bank.cand_valid_r) +
+           int'(u_fcm.g_bank[b].u_bank.claim_m_r) + int'(u_fcm.g_bank[b].u_bank.spill_valid_r) +
+           int'(u_fcm.g_bank[b].u_bank.rd_pend_r) + int'(u_fcm.g_bank[b].u_bank.fill_valid_r));
+      for (int a = 0; a < ROWS_PER_BANK; a++) begin
+        if ((a < int'(u_fcm.g_bank[b].u_bank.ram_cnt_r)) && (ram_corr[a] || ram_uncorr[a])) begin
+          inv_bank_ok[b] = 1'b0;
+        end
+      end
+    end
+
+    for (genvar r = 0; r < ROWS_PER_BANK; r++) begin : g_cell
+      localparam cell_ptr_t CELL = '{row: ROW_W'(r), bank: BANK_W'(b)};
+      logic built;
+      logic [BANK_SLOT_W-1:0] n_free;
+      logic [BANK_SLOT_W-1:0] n_alloc;
+      logic [BANK_SLOT_W-1:0] n_path;  // accepted frees past the bitmap clear (M, S2)
+
+      assign built = u_fcm.init_done_r || (int'(u_fcm.build_row_r) > r);
+
+      always_comb begin
+        n_free = '0;
+        for (int i = 0; i < CACHE_DEPTH; i++) begin
+          if ((CPTR_W'(i - int'(u_fcm.g_bank[b].u_bank.head_r)) <
+               u_fcm.g_bank[b].u_bank.cnt_r) ||
+              (int'(u_fcm.g_bank[b].u_bank.cnt_r) == CACHE_DEPTH)) begin
+            if (u_fcm.g_bank[b].u_bank.cache_r[i] == ROW_W'(r)) n_free = n_free + 1'b1;
+          end
+        end
+        for (int a = 0; a < ROWS_PER_BANK; a++) begin
+          if ((a < int'(u_fcm.g_bank[b].u_bank.ram_cnt_r)) && (ram_row[a] == ROW_W'(r))) begin
+            n_free = n_free + 1'b1;
+          end
+        end
+        if (u_fcm.g_bank[b].u_bank.spill_valid_r && (u_fcm.g_bank[b].u_bank.spill_row_r == ROW_W'(r)))
+          n_free = n_free + 1'b1;
+        if (u_fcm.g_bank[b].u_bank.rd_pend_r && (u_fcm.g_bank[b].u_bank.dec_row == ROW_W'(r)))
+          n_free = n_free + 1'b1;
+        if (u_fcm.g_bank[b].u_bank.fill_valid_r && (u_fcm.g_bank[b].u_bank.fill_row_r == ROW_W'(r)))
+          n_free = n_free + 1'b1;
+        n_alloc = '0;
+        if (u_fcm.g_bank[b].u_bank.claim_m_r && (u_fcm.g_bank[b].u_bank.claim_row_m_r == ROW_W'(r)))
+          n_alloc = n_alloc + 1'b1;
+        for (int e = 0; e < 4; e++) begin
+          if (u_fcm.g_bank[b].u_bank.cand_valid_r[e] &&
+              (u_fcm.g_bank[b].u_bank.cand_row_r[e] == ROW_W'(r))) begin
+            n_alloc = n_alloc + 1'b1;
+          end
+        end
+        for (int p = 0; p < NUM_PIPES; p++) begin
+          if (pa_head_valid[p] && (pa_head[p] == CELL)) n_alloc = n_alloc + 1'b1;
+          if (pa_next_valid[p] && (pa_next[p] == CELL)) n_alloc = n_alloc + 1'b1;
+        end
+        if (held_r[CELL]) n_alloc = n_alloc + 1'b1;
+        n_path = '0;
+        for (int k = 0; k < SLOTS; k++) begin
+          if (u_fcm.s1_valid_r[k] && acc_1_r[k] && (u_fcm.s1_ptr_r[k] == CELL)) begin
+            n_alloc = n_alloc + 1'b1;
+          end
+          if (u_fcm.m_valid_r[k] && acc_2_r[k] && (u_fcm.m_ptr_r[k] == CELL)) begin
+            n_path = n_path + 1'b1;
+          end
+          if (u_fcm.s2_valid_r[k] && (u_fcm.s2_ptr_r[k] == CELL)) n_path = n_path + 1'b1;
+        end
+      end
+
+      assign inv_cells_ok[b][r] = (int'(n_free) + int'(n_alloc) + int'(n_path) == int'(built));
+      // The bitmap words are cleared in the first build cycle
+      assign inv_bits_ok[b][r] = !u_fcm.g_bank[b].u_own.o_ready ||
+          (own_eff[r] == (n_alloc != '0));
+    end
+  end
+
+  // The unit's M check of each free is the harness's: accepted or returned cells are
+  // found set, and refused frees are refused
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      inv_slot_ok[k] = !u_fcm.m_valid_r[k] || (u_fcm.m_ok[k] == acc_2_r[k]);
+    end
+  end
+
+  // Counts: the harness's held count, the unit's free total, nothing leaked or injected
+  logic inv_counts_ok;
+  always_comb begin
+    int free_sum;
+    free_sum = 0;
+    for (int b = 0; b < NUM_BANKS; b++) free_sum += int'(u_fcm.bank_free_cnt[b]);
+    inv_counts_ok = (int'(held_cnt_r) == $countones(held_r)) &&
+        (int'(u_fcm.free_total_r) == free_sum) && (leaked_r == '0) &&
+        (u_fcm.uncorr_lost_r == '0) && !u_fcm.inj_pend_r && !u_fcm.leak_valid_r;
+  end
+
+  p_fl_inv_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_counts_ok);
+  p_fl_inv_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_cells_ok == '1);
+  p_fl_inv_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_bits_ok == '1);
+  p_fl_inv_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_bank_ok == '1);
+  p_fl_inv_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_slot_ok == '1);
+
 `ifdef FORMAL
   // Reset in the first cycle; free afterwards (reset under traffic)
   logic fv_first_r = 1'b1;

@@ -1,0 +1,33 @@
+# stf_qm at 16 queues and 40 nodes: the scoreboard properties bounded from reset, and a
+# cover run that reaches a tracked entry leaving behind two others
+[tasks]
+order
+cover
+
+[options]
+order: mode bmc
+order: depth 6
+cover: mode cover
+cover: depth 10
+vcd_sim on
+timeout 900
+
+[engines]
+order: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_qm.f stf_qm_fv.sv --top stf_qm_fv
+prep -top stf_qm_fv
+
+[files]
+rtl/stf_formal_qm.f ../../rtl/stf_formal_qm.f
+rtl/common/stf_pkg.sv ../../rtl/common/stf_pkg.sv
+rtl/common/stf_rr_arb.sv ../../rtl/common/stf_rr_arb.sv
+rtl/units/stf_qm_wq.sv ../../rtl/units/stf_qm_wq.sv
+rtl/units/stf_qm_node.sv ../../rtl/units/stf_qm_node.sv
+rtl/units/stf_qm_cnt.sv ../../rtl/units/stf_qm_cnt.sv
+rtl/units/stf_qm_llsum.sv ../../rtl/units/stf_qm_llsum.sv
+rtl/units/stf_qm_cut.sv ../../rtl/units/stf_qm_cut.sv
+rtl/units/stf_qm.sv ../../rtl/units/stf_qm.sv
+stf_qm_fv.sv
