@@ -77,7 +77,17 @@ Targets missed or not yet measured
   short of the 20 a build asked, for time.
 * ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
   32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
-  allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
+  allocated again; the k-induction invariants are written and hold in simulation, but the
+  inductive step did not finish, so reuse is checked by the Verilator run only.
+* ``make formal``: stf_qm order is bounded at depth 6 (deeper runs took over 11 minutes a
+  step), too short for an entry to leave behind two others; long queues are checked by
+  the Verilator run only.
+* ``make formal``: stf_sch progress is bounded (depth 50, past its bound of 42) with two of
+  each port's four queues loaded; the four-queue bound (110) is checked by the Verilator
+  run only.
+* ``make formal``: its total wall and core time are not measured with the stf_qm and
+  stf_sch runs (about 7 solver minutes more, on a loaded machine); it is expected over
+  the budget of 8 minutes with 4 jobs and 25 core-minutes while the free list is bounded.
 * Gate-level checks (``make gls``) are not built.
 
 Verification limits

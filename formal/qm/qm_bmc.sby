@@ -10,7 +10,7 @@ order: depth 6
 cover: mode cover
 cover: depth 10
 vcd_sim on
-timeout 900
+timeout 1800
 
 [engines]
 order: smtbmc bitwuzla

@@ -13,7 +13,7 @@ progress: depth 50
 cover: mode cover
 cover: depth 30
 vcd_sim on
-timeout 900
+timeout 1800
 
 [engines]
 pause: smtbmc bitwuzla

@@ -29,7 +29,7 @@ clock, 425 MHz, ASAP7.
 | `doc/` | `interface.rst` (ports and registers: the specification), `microarchitecture.rst` (unit contracts), `layout.rst`, `design_review.rst`, `known_issues.rst` |
 | `sw/stf_regs.h` | register header for software |
 | `syn/` | elaboration check; OpenROAD flow config, SDC, synthesis, timing and layout scripts and reports; black-box stubs of the ASAP7 macros |
-| `formal/` | SymbiYosys harnesses of the free list and the refcounts |
+| `formal/` | SymbiYosys harnesses of the free list, the refcounts, queue order and the scheduler's pause and progress bounds |
 | `lint/` | Verilator waivers, each with its reason |
 
 ## Builds
@@ -65,8 +65,8 @@ bitwuzla, OpenROAD-flow-scripts with ASAP7 (`$FLOW_HOME`), Python 3, GNU make.
 | SECDED on link, NEXT, INFO and free-list words; counts, first-error logs, error injector | built, tested |
 | Buffer accounting (counters updated by one lane per event source, banked by pipe): queue MIN, shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools, SHFREE from accounted cells with fixed lags, one drop reason per frame; reset pools that carry line-rate traffic in every build | built, tested |
 | PFC: XOFF/XON per port and lossless class, pause mask by the head frame's TC | built, tested |
-| Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes in one ring per enqueue source | built, unit testbench |
-| Scheduler: strict priority over DWRR per port (the queue at each port's pointer evaluated), port calendar, credits; token-bucket shapers per queue and port | built, tested |
+| Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes in one ring per enqueue source | built, unit testbench, formal (order bounded) |
+| Scheduler: strict priority over DWRR per port (the queue at each port's pointer evaluated), port calendar, credits; token-bucket shapers per queue and port | built, tested, formal (pause bound proved, progress bounded) |
 | Cell reader: chain walk, ROB per pipe in a two-port RAM, egress stream, drain reads for disabled ports; whole frames and re-enable at a port disable as specified | built, tested |
 | Multicast: replication two copies a cycle, suppression, refcounts of ended packets in 1R1W tables (the packet in replication in registers), whole-packet release, 16-context reclaim walker | built, tested, formal (refcounts proved) |
 | WRED and ECN: eight shared profiles and a profile index per queue, one LFSR per evaluation point, lossless frames marked only | built, tested |
@@ -97,7 +97,7 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | statistics at peak event rate (64 B on 16 ports, 10 % bad, two-copy multicast) | no event lost | every counter equal to the model's | `counters_full_rate` |
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
-| formal, free list and refcounts at small sizes | proofs | refcounts proved (k-induction, depth 8); free-list properties bounded (depth 18, three at 16) | `make formal` |
+| formal, free list, refcounts, queue order, scheduler at small sizes | proofs | refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); free-list properties bounded (depth 18, three at 16), stf_qm order (depth 6), stf_sch progress (depth 50, bound 42) | `make formal` |
 | coverage: 90 % of lines and branches, every cover point | met | 99.3 % of lines, 96.6 % of branches, 44 of 44 cover points (153 top-level runs of `make test`, four builds) | `make coverage` |
 | soak, fresh seeds | clean | 5 of 5 on each build (default, reduced, mixed_a, mixed_b; seeds 128000 … 128004) | `make soak N=5 SOAK_BASE=128000` |
 
