@@ -82,6 +82,8 @@ Targets missed or not yet measured
 * ``make formal``: stf_qm order is bounded at depth 6 (deeper runs took over 11 minutes a
   step), too short for an entry to leave behind two others; long queues are checked by
   the Verilator run only.
+* ``stf_qm_cnt`` does not elaborate below 256 cells: its sums (``CNT_W + 1`` bits) are
+  narrower than a frame's delta (``CCNT_W + 3``), so the stf_qm formal build has 256.
 * ``make formal``: stf_sch progress is bounded (depth 50, past its bound of 42) with two of
   each port's four queues loaded; the four-queue bound (110) is checked by the Verilator
   run only.
