@@ -77,7 +77,19 @@ Targets missed or not yet measured
   the soak drew its lossless TCs on distinct queues; since then reduced 131000 (pass).
 * ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
   32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
-  allocated again; no k-induction invariants; reuse is checked by the Verilator run only.
+  allocated again; the k-induction invariants are written and hold in simulation, but the
+  inductive step did not finish, so reuse is checked by the Verilator run only.
+* ``make formal``: stf_qm order is bounded at depth 6 (deeper runs took over 11 minutes a
+  step), too short for an entry to leave behind two others; long queues are checked by
+  the Verilator run only.
+* ``stf_qm_cnt`` does not elaborate below 256 cells: its sums (``CNT_W + 1`` bits) are
+  narrower than a frame's delta (``CCNT_W + 3``), so the stf_qm formal build has 256.
+* ``make formal``: stf_sch progress is bounded (depth 50, past its bound of 42) with two of
+  each port's four queues loaded; the four-queue bound (110) is checked by the Verilator
+  run only.
+* ``make formal``: its total wall and core time are not measured with the stf_qm and
+  stf_sch runs (about 7 solver minutes more, on a loaded machine); it is expected over
+  the budget of 8 minutes with 4 jobs and 25 core-minutes while the free list is bounded.
 * Gate-level checks (``make gls``): built, not passed. ``gls-smoke`` (Verilator, test
   ``smoke``) did not finish verilating the 601,751-cell netlist (35 min, 5.96 GB, stopped
   for memory), so ``make gls`` fails; ``gls-reset`` (Icarus from X) passes.
