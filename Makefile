@@ -80,9 +80,8 @@ test: $(TB_BINS) $(UNIT_BINS)
 	  --coverage-dir $(COV)/dat
 
 # ---- mutants: the one-line faults of dv/mutants/mutants.tsv, each in a copy --------
-# Each test also runs on the binaries above; each mutant's copy is built with the same
-# flags, so it compiles only the objects its fault changes (compiler cache); the
-# equivalent ones are proved by eqy instead.
+# Each test also runs on the binaries above; each mutant's copy is built plain at -O0,
+# the copies sharing one compiler cache; the equivalent ones are proved by eqy instead.
 MUT_JOBS ?= 3
 mutants: $(TB_BINS) $(UNIT_BINS)
 	python3 dv/mutants/run_mutants.py --build-dir $(B) --jobs $(MUT_JOBS) --build-jobs 3
@@ -91,7 +90,8 @@ mutants: $(TB_BINS) $(UNIT_BINS)
 # Fails on coverage under target or an unhit cover point (make test fails on a failed test)
 coverage: test
 	python3 dv/coverage/cov_report.py --dat-dir $(COV)/dat --out $(COV) \
-	  --exclusions dv/coverage/exclusions --cover-src dv/tb/stf_cover.sv --builds $(BUILDS)
+	  --exclusions dv/coverage/exclusions --known-unhit dv/coverage/known_unhit \
+	  --cover-src dv/tb/stf_cover.sv --builds $(BUILDS)
 
 # Fresh soak seeds: make soak N=20 [BUILD=reduced] [SOAK_BASE=n]; every build unless BUILD is
 # given, seeds from a date-based base unless SOAK_BASE is

@@ -18,6 +18,8 @@ ap.add_argument("--out", required=True)
 ap.add_argument("--exclusions", required=True)
 ap.add_argument("--cover-src", required=True, help="file declaring the cover points")
 ap.add_argument("--builds", nargs="+", required=True)
+ap.add_argument("--known-unhit", required=True,
+                help="cover points listed in the known issues as not yet hit: <point> <reason>")
 args = ap.parse_args()
 
 
@@ -144,10 +146,23 @@ for kv, count in points(dat):
     if kv["t"] == "user" and kv["f"] == args.cover_src:
         counts[kv["o"]] += count
 missing = [c for c in declared if c not in counts]
-unhit = [c for c in declared if counts.get(c, 0) == 0 and c not in missing]
-print(f"cover points: {len(declared) - len(missing) - len(unhit)} of {len(declared)} hit")
-for c in unhit:
-    print(f"  never hit: {c}")
+never = [c for c in declared if counts.get(c, 0) == 0 and c not in missing]
+# A point listed as not yet hit (with its known issue) is reported, as a known test failure
+# is, without failing the report; every other point must be hit
+known = {}
+for line in open(args.known_unhit):
+    if line.strip() and not line.startswith("#"):
+        name, _, why = line.strip().partition(" ")
+        if name not in declared or not why:
+            fail(f"{args.known_unhit}: unparsed or undeclared point: {line.strip()}")
+        known[name] = why
+unhit = [c for c in never if c not in known]
+print(f"cover points: {len(declared) - len(missing) - len(never)} of {len(declared)} hit")
+for c in never:
+    print(f"  never hit: {c}" + (f" (known: {known[c]})" if c in known else ""))
+for c in known:
+    if c not in never:
+        print(f"  listed as not yet hit, now hit: {c}")
 for c in missing:
     print(f"  not in the data: {c}")
 

@@ -193,14 +193,15 @@ def mutant(row):
     if row["verdict"] == "waive" and not args.run_waived:
         return row, "waived", f"{where}: not run: {row['reason']}", time.time() - start
     target = os.path.join("build", binary(test))
-    # The copy's binary takes make test's flags, so that the compiler cache (Makefile) holds
-    # every object the fault leaves unchanged; only the changed ones are compiled
+    # Copies are built plain at -O0: a top-level bench with coverage at -O1 takes over 25
+    # minutes a copy (its class files miss the cache). The copies share one compiler cache
+    # (Makefile), so objects a fault leaves unchanged are compiled once for all of them.
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", os.path.join(os.path.abspath(args.build_dir), "ccache"))
     env.setdefault("CCACHE_BASEDIR", ROOT)
     with open(log, "w") as lf:
-        rc = subprocess.run(["make", "-C", os.path.join(work, "src"), "B=build",
-                             f"VJOBS={args.build_jobs}", target],
+        rc = subprocess.run(["make", "-C", os.path.join(work, "src"), "B=build", "COPT=-O0",
+                             "TB_COV=0", f"VJOBS={args.build_jobs}", target],
                             stdout=lf, stderr=subprocess.STDOUT, env=env).returncode
     if rc != 0:
         return row, "error", f"build of the mutant failed (not a kill), log {log}", time.time() - start
