@@ -23,6 +23,9 @@ Failing tests
   fails: no copy test of the changed port at w + 1 in 300 writes (3 at w + 2), which at
   about one such test in 100 cycles is chance: the stimulus does not aim writes at copy
   tests.
+* ``counter_read_forward`` default (seed 74): ``Q_ENQ_FRAMES[125]`` read at cycle 2,059 as 0
+  where the model's window gives 1 … 36 frames (the model counts at enqueue, up to 64
+  cycles after the read); which side is wrong is not traced.
 
 Targets missed or not yet measured
 ----------------------------------
@@ -33,16 +36,19 @@ Targets missed or not yet measured
   cycles past the 40-cycle latency target (stated for an idle block) while all 16 ports
   start at once; the check counts them as starvation, the ports run at 25.00 after it.
 * 425 MHz, reduced build: ``make synth BUILD=reduced`` meets the clock before placement
-  (+319.9 ps after ``repair_design``, no endpoint failing, none as synthesized), but the
-  fast corner and hold are not reported for the whole design.
+  (+319.9 ps after ``repair_design``, no endpoint failing, none as synthesized) on the
+  tree before the ``stf_adm`` slots and the queue-sharing rule in ``stf_csr``; not rerun
+  since, so the fast corner and hold that its report now gives are not measured for the
+  whole design.
 * 425 MHz, default build: not timed as a whole (``make synth`` of the default build not run
   to the end on this tree). Units alone (``make synth-unit … BUILD=default``): ``stf_qm``
   +43.0 ps, short of the +150 ps margin (``stf_qm_llsum`` enqueue lane: slot lookup, count
   read, add and write-back in one cycle); the other reworked units +182.5 ps or more;
   ``stf_fcm`` and ``stf_rd`` not timed alone in the default build.
-* Timing is before placement (``make synth``): no wire load, no clock tree, no hold check.
-* Area, reduced build (``make synth BUILD=reduced``): 601,751 standard cells against
-  530,000. Over their budgets: ``stf_qm`` 178,494 (60 k; write rings 72 k and per-queue
+* Timing is before placement (``make synth``): no wire load, no clock tree; hold with an
+  ideal clock only.
+* Area, reduced build (``make synth BUILD=reduced``, the tree before the ``stf_adm`` slots):
+  601,751 standard cells against 530,000. Over their budgets: ``stf_qm`` 178,494 (60 k; write rings 72 k and per-queue
   head state 59 k), ``stf_csr`` 105,552 (75 k; configuration registers, watermark compares
   per entry, accumulators), ``stf_adm`` 99,901 (80 k; a read mux and a write-back per
   update lane and entry), ``stf_sch`` 22,009 a pipe (20 k; the RATE/BURST register copy in
@@ -50,8 +56,7 @@ Targets missed or not yet measured
 * ``stf_adm`` alone (``make synth-unit UNIT=stf_adm BUILD=reduced``): 80,441 standard
   cells against 80,000 with HR and XOFF per lossless slot (the P table: a read mux and a
   write-back per update lane and entry); the default build not re-run with the slots
-  (274,459 per PG below). Of the suites only reduced was run on the slots (34 pass, the 2
-  known as listed); default, mixed_a and mixed_b and the ``stf_adm`` mutants were not.
+  (274,459 per PG below); second attempt, missed by 441 cells.
 * Area, default build (``make synth-unit … BUILD=default``): ``stf_qm`` 459,738 (150 k),
   ``stf_adm`` 274,459 (200 k; HR and XOFF per PG), ``stf_csr`` 202,027 (100 k), ``stf_sch`` 56,956 a pipe
   (40 k); the sum of the units is about 1.28 M against 1,000,000 (``stf_fcm`` and
@@ -69,9 +74,6 @@ Targets missed or not yet measured
   packed rows or several layout blocks. The blocks of ``stf_buf`` and ``stf_lnk`` (at most
   16 macros each) are listed by ``make pnr`` but not run; ``stf_buf_xbar`` has 12,762
   port bits (a die of about 172 um a side with two pin layers).
-* Cover points of the test plan not written yet: shaper non-conformance (SP and DWRR
-  queue, port bucket empty) and the counter RAM read forwarding (inside units reworked by
-  the area work); ``make coverage`` passes without them.
 * Fresh soak seeds: fewer than the 20 a build asked, for time: 5 a build (``make soak N=5
   SOAK_BASE=128000``, all pass) and default 130000 … 130005 on both benches (pass) before
   the soak drew its lossless TCs on distinct queues; since then reduced 131000 (pass).
@@ -87,27 +89,19 @@ Targets missed or not yet measured
 * ``make formal``: stf_sch progress is bounded (depth 50, past its bound of 42) with two of
   each port's four queues loaded; the four-queue bound (110) is checked by the Verilator
   run only.
-* ``make formal``: its total wall and core time are not measured with the stf_qm and
-  stf_sch runs (about 7 solver minutes more, on a loaded machine); it is expected over
-  the budget of 8 minutes with 4 jobs and 25 core-minutes while the free list is bounded.
 * Gate-level checks (``make gls``): built, not passed. ``gls-smoke`` (Verilator, test
   ``smoke``) did not finish verilating the 601,751-cell netlist (35 min, 5.96 GB, stopped
   for memory), so ``make gls`` fails; ``gls-reset`` (Icarus from X) passes.
-
-* CI core time with the compiler cache: ``.ci/run`` not measured end to end; started on a
-  clean clone under a machine load average of 40 … 70, it had not finished the bench
-  builds after 35 minutes and was stopped. Budget 200 core-minutes, aim 150; last
-  measured 182 before the cache.
-* Cover points ``c_stat_fwd_event``, ``c_stat_fwd_read`` and the test
-  ``counter_read_forward``: not yet run to the end (its first run, mixed_b seed 74, read
-  the block a few frames ahead of the model's count within 8 cycles; the window is now
-  64 cycles after the read, not yet rerun). The shaper points are hit on mixed_b by
-  ``shaper_sp_dwrr`` (``c_shaper_sp_queue_held``), ``shaper_queue_rate``
-  (``c_shaper_dwrr_queue_held``) and ``shaper_port_rate`` (``c_shaper_port_held``);
-  ``make coverage`` of the whole suite not run.
-* ``make mutants`` with the copies built at ``make test``'s flags (``-O1``, coverage
-  bench): run for ``m20``, ``m21`` and ``m26`` … ``m29`` (all killed); the other kills
-  are of ``-O0`` plain copies.
+* CI core time: ``.ci/run`` on a clean clone of this tree took 200.5 core-minutes without
+  its mutants (benches 58.8 from a cold compiler cache, test runs 99.0, formal 27.6), with
+  a layout and two synthesis runs beside it; with the mutants (about 3.5 minutes each,
+  built plain at ``-O0``) it is over the 200 core-minute budget.
+* ``make formal``: 603 s and 27.6 core-minutes inside ``.ci/run``, over its aim of 8 minutes
+  and 25 core-minutes.
+* Cover point ``c_stat_fwd_read`` (a register read of a counter entry written the cycle
+  before, taken from the forward path): no test hits it; ``counter_read_forward``,
+  written for it, fails (above); listed in ``dv/coverage/known_unhit``, which ``make
+  coverage`` reports without failing.
 
 Verification limits
 -------------------

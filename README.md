@@ -98,20 +98,19 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
 | formal, free list, refcounts, queue order, scheduler at small sizes | proofs | refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); free-list properties bounded (depth 18, three at 16), stf_qm order (depth 6), stf_sch progress (depth 50, bound 42) | `make formal` |
-| coverage: 90 % of lines and branches, every cover point | met | 99.3 % of lines, 96.6 % of branches, 44 of 44 cover points (153 top-level runs of `make test`, four builds) | `make coverage` |
+| coverage: 90 % of lines and branches, every cover point | met but for one point | 99.3 % of lines, 96.6 % of branches, 48 of 49 cover points (159 top-level runs of `make test`, four builds); `c_stat_fwd_read` not hit, listed (`dv/coverage/known_unhit`, known issues) | `make coverage` |
 | soak, fresh seeds | clean | 5 of 5 on each build (default, reduced, mixed_a, mixed_b; seeds 128000 … 128004), before the soak's lossless TCs were drawn on distinct queues; since then reduced seed 131000 only, pass (`make soak N=1 SOAK_BASE=131000 BUILD=reduced`) | `make soak N=5 SOAK_BASE=128000` |
 
-`.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone: passed in 24 min 57 s
-on this 8-core machine, 182 core-minutes (user and system time), a niced default-build
-synthesis beside it; 174 tests and unit testbenches on four builds (7 listed known failures),
-30 mutants, the formal proofs, coverage from the same pass. Those figures are of the tree
-before the compiler cache: every Verilator build now goes through ccache (`build/ccache`,
-installed by `.ci/run`), and each mutant's copy is built with `make test`'s flags, so it
-compiles only the objects its fault changes (2 of about 10 compiles missed the cache in
-each of two `unit stf_sch_shp` copies; 9 of 218 generated files differ between two
-default-build copies). `.ci/run` has not been measured with it (Known issues, "Targets
-missed or not yet measured"); `.ci/time_shell` and `.ci/coretime.py` give the core time
-per make target of a run.
+`.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of this tree,
+with a niced layout run and two niced synthesis runs beside it: lint, elab, test (180 passed,
+0 failed, 4 listed known failures), formal (603 s) passed; core time without the mutants
+200.5 core-minutes (user and system: benches 58.8 from a cold compiler cache, test runs 99.0,
+formal 27.6, unit benches 9.2, elab 4.0, lint 1.8; `.ci/time_shell`, `.ci/coretime.py`),
+48 min 14 s wall. Its mutants were stopped (copies then built with coverage at `-O1`, over
+25 minutes each) and rerun alone with the copies built plain at `-O0`, as now; `make
+coverage` was run on the same pass's data after the not-yet-hit list was added. The whole
+`.ci/run` is over its 200 core-minute budget (known issues). Every Verilator build goes
+through ccache (`build/ccache`, installed by `.ci/run`).
 
 ## Synthesis and timing
 
@@ -131,7 +130,7 @@ budgets:
 |---|---|---|---|---|
 | `stf_qm` | 178,494 | 60,000 | 459,738 | 150,000 |
 | `stf_csr` | 105,552 | 75,000 | 202,027 | 100,000 |
-| `stf_adm` | 99,901 | 80,000 | 274,459 | 200,000 |
+| `stf_adm` | 80,441 ² | 80,000 | 274,459 ³ | 200,000 |
 | `stf_buf` | 33,734 | 55,000 | 34,662 | 140,000 |
 | `stf_mcr` | 31,013 | 50,000 | 36,226 | 70,000 |
 | `stf_sch` (a pipe) | 22,009 / 21,886 | 20,000 | 56,956 | 40,000 |
@@ -144,13 +143,20 @@ budgets:
 
 ¹ `make synth BUILD=default`, unit step, before the SECDED encoder change (the default
 build has not been synthesized to the end as a whole on this tree).
+² `make synth-unit UNIT=stf_adm BUILD=reduced` with HR and XOFF per lossless slot (the
+reduced total above, 601,751, has the per-PG `stf_adm` of 99,901). ³ Per PG, before the
+slots.
 
-Reduced build, `make synth BUILD=reduced`: 195 macros (312,945 µm²); worst slack at the slow
+Reduced build, `make synth BUILD=reduced` (the tree before the `stf_adm` slots and the
+`LOSSLESS_TC` queue-sharing rule): 195 macros (312,945 µm²); worst slack at the slow
 corner 0 failing as synthesized, **+319.9 ps after `repair_design`, no failing endpoint**;
 the worst paths run from `stf_adm`'s charge answer into `stf_fcm`'s bank steering, then
-`stf_qm`'s lossless sums. Run time 6 min 51 s with 3 jobs, three units' Yosys step reused
-from an earlier run of the same sources; peak 1.1 GB (`stf_qm`). Before placement: ideal
-clock, no wire load, reset left out, fast corner not reported. Units alone in the default
+`stf_qm`'s lossless sums. Run time 30 min 35 s with 2 jobs from scratch on a loaded
+machine, peak 2.75 GB (the timing step). Before placement: ideal clock, no wire load,
+reset left out. The report now also gives setup and hold at the fast corner (BC) and the
+failing endpoints per unit (`syn/sta.tcl`, `syn/synth_report.py`); of the whole design it
+has not run yet (`make synth-unit UNIT=stf_cng BUILD=reduced`: WC / BC setup +384.0 /
++668.8 ps, hold +98.2 / +47.0 ps). Units alone in the default
 build (`make synth-unit`): `stf_qm` +43.0 ps, the other reworked units +182.5 ps or more.
 Before the area rework the reduced build was 1,634,397 cells at −343.7 ps (5,070 failing
 endpoints).
