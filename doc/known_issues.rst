@@ -94,8 +94,9 @@ Targets missed or not yet measured
   for memory), so ``make gls`` fails; ``gls-reset`` (Icarus from X) passes.
 * CI core time: ``.ci/run`` on a clean clone of this tree took 200.5 core-minutes without
   its mutants (benches 58.8 from a cold compiler cache, test runs 99.0, formal 27.6), with
-  a layout and two synthesis runs beside it; with the mutants (about 3.5 minutes each,
-  built plain at ``-O0``) it is over the 200 core-minute budget.
+  a layout and two synthesis runs beside it, and ``make mutants`` alone on the same
+  clone 58.9 (copies built plain at ``-O0``): about 259 in all, over the 200 core-minute
+  budget.
 * ``make formal``: 603 s and 27.6 core-minutes inside ``.ci/run``, over its aim of 8 minutes
   and 25 core-minutes.
 * Cover point ``c_stat_fwd_read`` (a register read of a counter entry written the cycle

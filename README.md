@@ -107,9 +107,10 @@ with a niced layout run and two niced synthesis runs beside it: lint, elab, test
 200.5 core-minutes (user and system: benches 58.8 from a cold compiler cache, test runs 99.0,
 formal 27.6, unit benches 9.2, elab 4.0, lint 1.8; `.ci/time_shell`, `.ci/coretime.py`),
 48 min 14 s wall. Its mutants were stopped (copies then built with coverage at `-O1`, over
-25 minutes each) and rerun alone with the copies built plain at `-O0`, as now; `make
+25 minutes each) and rerun alone with the copies built plain at `-O0`, as now: 27 killed,
+`m03` proved, `m12`/`m15` waived, 0 survived, 14 min 38 s, 58.9 core-minutes; `make
 coverage` was run on the same pass's data after the not-yet-hit list was added. The whole
-`.ci/run` is over its 200 core-minute budget (known issues). Every Verilator build goes
+`.ci/run` is over its 200 core-minute budget, about 259 (known issues). Every Verilator build goes
 through ccache (`build/ccache`, installed by `.ci/run`).
 
 ## Synthesis and timing
