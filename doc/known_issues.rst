@@ -26,6 +26,10 @@ Failing tests
 * ``counter_read_forward`` default (seed 74): ``Q_ENQ_FRAMES[125]`` read at cycle 2,059 as 0
   where the model's window gives 1 … 36 frames (the model counts at enqueue, up to 64
   cycles after the read); which side is wrong is not traced.
+* ``soak`` mixed_a (fresh seed 132001): the RECLAIM backlog peaks at 145 against
+  ``RECLAIM_ALLOW`` 128, and the excess, which the model takes as 0 (Verification limits,
+  reclaim backlog), can turn one SHFREE admission test (cycle 41,931), so the environment
+  stops the run as not predicted; not traced further.
 
 Targets missed or not yet measured
 ----------------------------------
