@@ -78,9 +78,9 @@ Targets missed or not yet measured
   packed rows or several layout blocks. The blocks of ``stf_buf`` and ``stf_lnk`` (at most
   16 macros each) are listed by ``make pnr`` but not run; ``stf_buf_xbar`` has 12,762
   port bits (a die of about 172 um a side with two pin layers).
-* Fresh soak seeds: fewer than the 20 a build asked, for time: 5 a build (``make soak N=5
-  SOAK_BASE=128000``, all pass) and default 130000 … 130005 on both benches (pass) before
-  the soak drew its lossless TCs on distinct queues; since then reduced 131000 (pass).
+* Fresh soak seeds on this tree: 5 a build, short of the 20 a build asked, for time
+  (seeds 132000 … 132004, coverage benches: 19 pass, mixed_a 132001 fails as listed above);
+  the plain benches not run on them.
 * ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
   32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
   allocated again; the k-induction invariants are written and hold in simulation, but the
