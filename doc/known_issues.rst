@@ -66,9 +66,10 @@ Targets missed or not yet measured
   (40 k); the sum of the units is about 1.28 M against 1,000,000 (``stf_fcm`` and
   ``stf_rd`` from ``make synth``'s unit step of the default build before the SECDED encoder
   change: 46,320 and 18,970 a pipe).
-* Layout (``make pnr``): only ``stf_cng`` is clean on this tree; ``stf_ing_p0`` stopped
-  three times by the memory guard on the shared machine, no routed result (through CTS
-  clean: WC setup +431.9 ps, hold +81.9 / +26.1 ps at WC / BC); ``stf_ing_p1``, ``stf_sch_p*``, ``stf_fcm`` and the macro blocks were not run. ``stf_rd_p0`` (two
+* Layout (``make pnr``): only ``stf_cng`` is clean on this tree; ``stf_ing_p0`` (first
+  attempt) reached global route clean (0 overflow, WC setup +412.7 ps, hold +87.7 / +36.3
+  ps at WC / BC) and ran out of its 7 GB cap in detailed route after 63 minutes;
+  ``stf_ing_p1``, ``stf_sch_p*``, ``stf_fcm`` and the macro blocks were not run. ``stf_rd_p0`` (two
   attempts) reached global route clean (0 overflow, WC setup +461.0 ps, hold +85.6 /
   +20.1 ps at WC / BC) and ran out of its 7 GB cap at 80–90 % of detailed route's first
   pass: detailed route holds a quarter of the die's workers at once and this die needs

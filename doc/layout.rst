@@ -196,16 +196,15 @@ beside the other builds on this machine. Icarus needs 6.7 GB to elaborate the ne
 Runs
 ----
 
-stf_cng is clean; stf_rd_p0 is not (out of memory in detailed route); stf_ing_p0 has
-no routed result (below). stf_sch_p0 and stf_fcm were not run.
+stf_cng is clean; stf_rd_p0 and stf_ing_p0 are not (out of memory in detailed route).
+stf_sch_p0 and stf_fcm were not run.
 
 stf_ing_p0 (``make pnr BUILD=reduced BLOCK=stf_ing_p0 PNR_JOBS=1 PNR_CORES=2
-PNR_MEM_MB=7000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 08:40 UTC: commit 77227319ca9e,
+PNR_MEM_MB=7000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 09:46 UTC: commit ae3ee07bd664,
 RTL ea0ae7a428da, config 3ad03ed3efee, netlist b2d834ed0499, as ``make pnr-report``
-prints them): stopped three times by the memory guard while other builds and the
-gate-level runs filled the machine; the last stop left its flow running outside the
-guard, which got through CTS clean and into global route before the time ran out. No
-total negative slack at any stage reached:
+prints them; resumed from the stages of an 08:40 run that the memory guard had stopped
+three times): global route clean, detailed route out of its 7 GB cap after 3,774 s
+(peak 6,693 MB in the report, 6,854 MB in the flow log):
 
 ========== ====== ========= ======== ======== ======== ======== ===== =====
 stf_ing_p0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
@@ -213,6 +212,8 @@ stf_ing_p0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
 floorplan  17,835           +518.2   +735.6   +91.6    +16.0    324   404
 place      20,522           +433.1   +696.0   +96.9    +31.1    1,650 636
 cts        21,103           +431.9   +695.5   +81.9    +26.1    316   575
+grt        21,103 0         +412.7   +687.9   +87.7    +36.3    1,114 844
+drt        fails                                                3,774 6,693
 ========== ====== ========= ======== ======== ======== ======== ===== =====
 
 Core 6,844 um² at 50.3 % (55.0 % after CTS), 4,369 pins on M4–M7, one macro; placement's
