@@ -14,6 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = ["--binary", "--assert", "--timing", "-Wno-fatal", "--x-assign", "unique",
                    "--x-initial", "unique", "-CFLAGS", "-O1", "--build-jobs", "2"]
 
+FCM_PROVE = "formal/fcm/fl_prove.sby"
 FCM_BMC = "formal/fcm/fl_bmc.sby"
 RC_SBY = "formal/rc/rc_prove.sby"
 QM_SBY = "formal/qm/qm_bmc.sby"
@@ -22,15 +23,11 @@ SCH_SBY = "formal/sch/sch_prove.sby"
 # (name, sby file, task, kind, properties, expected: "pass" or the failing property);
 # kind "bmc" and "cover" read their depth from the .sby file, "prove" its k
 SBY_RUNS = [
-    ("fl_cover", FCM_BMC, "cover", "cover", ["c_fl_traffic"], "pass"),
-    ("fl_no_handout_held", FCM_BMC, "no_handout_held", "bmc", ["p_fl_no_handout_held"], "pass"),
-    ("fl_handout_single", FCM_BMC, "handout_single", "bmc", ["p_fl_handout_single"], "pass"),
-    ("fl_refusal_exact", FCM_BMC, "refusal_exact", "bmc", ["p_fl_refusal_exact"], "pass"),
-    ("fl_cells_conserved", FCM_BMC, "cells_conserved", "bmc", ["p_fl_cells_conserved"], "pass"),
-    ("fl_no_dbl_alloc", FCM_BMC, "no_dbl_alloc", "bmc", ["p_fl_no_dbl_alloc"], "pass"),
-    ("fl_audit_quiet", FCM_BMC, "audit_quiet", "bmc", ["p_fl_audit_quiet"], "pass"),
-    ("fl_owned_free", FCM_BMC, "owned_free", "bmc",
-     ["p_fl_refusal_exact (unit's own cells freed)"], "pass"),
+    ("fl_prove", FCM_PROVE, "prove", "prove", None, "pass"),
+    ("fl_owned_free", FCM_PROVE, "owned_free", "prove",
+     ["p_fl_* (unit's own cells freed)"], "pass"),
+    ("fl_cover", FCM_PROVE, "cover", "cover", None, "pass"),
+    ("fl_bmc32", FCM_BMC, "bmc", "bmc", ["p_fl_* but p_fl_inv_* (32 cells)"], "pass"),
     ("rc_prove", RC_SBY, "prove", "prove", None, "pass"),
     ("rc_cover", RC_SBY, "cover", "cover", None, "pass"),
     ("qm_order", QM_SBY, "order", "bmc", None, "pass"),
@@ -40,7 +37,7 @@ SBY_RUNS = [
     ("sch_cover", SCH_SBY, "cover", "cover", None, "pass"),
 ]
 
-UNIT_OF = {FCM_BMC: "stf_fcm", RC_SBY: "stf_mcr_rc", QM_SBY: "stf_qm", SCH_SBY: "stf_sch"}
+UNIT_OF = {FCM_PROVE: "stf_fcm", FCM_BMC: "stf_fcm", RC_SBY: "stf_mcr_rc", QM_SBY: "stf_qm", SCH_SBY: "stf_sch"}
 
 
 def sby_unit(sby):

@@ -1,5 +1,5 @@
-// Formal build of stf_fcm: 32 cells in 4 banks of 8 rows, so the free-list build takes
-// 8 cycles and a bounded run covers a freed cell allocated again
+// Bounded formal build of stf_fcm and its Verilator run: 32 cells in 4 banks of 8 rows,
+// 2 rows a bank built into the RAM stack
 +define+STF_PORTS_PER_PIPE=4
 +define+STF_NUM_CELLS=32
 +define+STF_QUEUES_PER_PORT=4

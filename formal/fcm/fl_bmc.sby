@@ -1,46 +1,22 @@
-# Free list of stf_fcm at 32 cells, 4 banks of 8 rows: bounded from reset, one task a
-# property. Init takes 9 cycles, so depth 18 (16) leaves 9 (7) cycles of traffic (a
-# freed cell is not yet allocated again). owned_free lets the sources free the unit's own cells,
-# which the unit refuses; cover reaches the cases.
+# Free list of stf_fcm at 32 cells, 4 banks of 8 rows, bounded from reset: the properties
+# proved on the proof build, here on a build whose bank lists also use the RAM stack
+# (2 rows a bank built into it, then filled back). Init takes 9 cycles, so depth 18
+# leaves 9 cycles of traffic. The invariants are left to the proof and the Verilator run.
 [tasks]
-no_handout_held
-handout_single
-refusal_exact
-cells_conserved
-no_dbl_alloc
-audit_quiet
-owned_free
-cover
+bmc
 
 [options]
-~cover: mode bmc
-cover: mode cover
-cover: depth 18
-vcd_sim on
-no_handout_held: depth 18
-handout_single: depth 18
-audit_quiet: depth 18
-refusal_exact: depth 16
-cells_conserved: depth 16
-no_dbl_alloc: depth 18
-owned_free: depth 16
+mode bmc
+depth 18
 timeout 1800
 
 [engines]
-~cover: abc bmc3
-cover: smtbmc bitwuzla
+abc bmc3
 
 [script]
-~owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_fcm.f stf_fcm_fv.sv --top stf_fcm_fv
-owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_fcm.f stf_fcm_fv.sv -G FREE_UNIT_CELLS=1 --top stf_fcm_fv
+read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_fcm.f stf_fcm_fv.sv --top stf_fcm_fv
 prep -top stf_fcm_fv
-no_handout_held: delete t:$check n:p_* %i n:p_fl_no_handout_held %d
-handout_single: delete t:$check n:p_* %i n:p_fl_handout_single %d
-refusal_exact: delete t:$check n:p_* %i n:p_fl_refusal_exact %d
-cells_conserved: delete t:$check n:p_* %i n:p_fl_cells_conserved %d
-no_dbl_alloc: delete t:$check n:p_* %i n:p_fl_no_dbl_alloc %d
-audit_quiet: delete t:$check n:p_* %i n:p_fl_audit_quiet %d
-owned_free: delete t:$check n:p_* %i n:p_fl_refusal_exact %d
+delete t:$check n:p_fl_inv_* %i
 
 [files]
 rtl/stf_formal_fcm.f ../../rtl/stf_formal_fcm.f

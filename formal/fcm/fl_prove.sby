@@ -1,24 +1,30 @@
-# Free list of stf_fcm at 32 cells, 4 banks of 8 rows: every property with the harness's
-# invariants by k-induction. Not run by make formal: the induction has not been closed.
+# Free list of stf_fcm on its proof build (8 cells, 2 banks of 4 rows): every property and
+# the harness's invariants by k-induction; owned_free also lets the sources free the
+# unit's own cells. cover reaches traffic (step 10) and a cell allocated, freed and
+# allocated again (step 15).
 [tasks]
 prove
 owned_free
+cover
 
 [options]
-mode prove
-depth 4
-timeout 1200
+~cover: mode prove
+~cover: depth 4
+cover: mode cover
+cover: depth 16
+vcd_sim on
+timeout 1800
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_fcm.f stf_fcm_fv.sv --top stf_fcm_fv
-owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_fcm.f stf_fcm_fv.sv -G FREE_UNIT_CELLS=1 --top stf_fcm_fv
+~owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_fcm_proof.f stf_fcm_fv.sv --top stf_fcm_fv
+owned_free: read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_fcm_proof.f stf_fcm_fv.sv -G FREE_UNIT_CELLS=1 --top stf_fcm_fv
 prep -top stf_fcm_fv
 
 [files]
-rtl/stf_formal_fcm.f ../../rtl/stf_formal_fcm.f
+rtl/stf_formal_fcm_proof.f ../../rtl/stf_formal_fcm_proof.f
 rtl/common/stf_pkg.sv ../../rtl/common/stf_pkg.sv
 rtl/common/stf_ram_sp.sv ../../rtl/common/stf_ram_sp.sv
 rtl/common/stf_ram_tp.sv ../../rtl/common/stf_ram_tp.sv

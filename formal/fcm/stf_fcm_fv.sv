@@ -313,24 +313,36 @@ module stf_fcm_fv
   // Reachability within the bounded window, one trace: the symbolic cell popped and
   // freed, after a refused free and a pre-allocated cell returned
   logic sym_freed;
+  logic sym_popped;
   logic seen_refused_r;
   logic seen_ret_r;
+  logic sym_popped_r;  // the symbolic cell popped once ...
+  logic sym_back_r;  // ... and freed since: the next pop has come round its list
   always_comb begin
     sym_freed = 1'b0;
     for (int k = 0; k < SLOTS; k++) sym_freed = sym_freed || (ok[k] && (hs_ptr[k] == sym_r));
+    sym_popped = 1'b0;
+    for (int p = 0; p < NUM_PIPES; p++) sym_popped = sym_popped || (pop[p] && (pa_head[p] == sym_r));
   end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_refused_r <= 1'b0;
       seen_ret_r <= 1'b0;
+      sym_popped_r <= 1'b0;
+      sym_back_r <= 1'b0;
     end else begin
       seen_refused_r <= seen_refused_r || any_refused;
       seen_ret_r <= seen_ret_r || (n_ret != '0);
+      sym_popped_r <= sym_popped_r || sym_popped;
+      sym_back_r <= sym_back_r || (sym_popped_r && sym_freed);
     end
   end
   c_fl_traffic :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     sym_freed && seen_refused_r && seen_ret_r);
+  // A cell allocated, freed and allocated again
+  c_fl_reuse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sym_back_r && sym_popped);
 
 
   // ---------------------------------------------------------------------------
@@ -339,7 +351,8 @@ module stf_fcm_fv
   // stage, claim in M, a candidate, the free path (S1 and M if accepted or returned, S2),
   // a pre-allocation entry or a neighbour. Its bitmap bit, with the write in W and the
   // operation in M applied, is set exactly while it is claimed or allocated. Each bank's
-  // bitmap holds one word (ROWS_PER_BANK <= 32).
+  // bitmap holds one word (ROWS_PER_BANK <= 32); the bitmap pipeline, the free path's
+  // per-bank stages, the harness's delayed counts and the audits agree with the unit.
   // ---------------------------------------------------------------------------
   localparam int CACHE_DEPTH = 16;
   localparam int CPTR_W = $clog2(CACHE_DEPTH);
@@ -433,6 +446,51 @@ module stf_fcm_fv
            int'(u_fcm.g_bank[b].u_bank.ram_cnt_r) + $countones(u_fcm.g_bank[b].u_bank.cand_valid_r) +
            int'(u_fcm.g_bank[b].u_bank.claim_m_r) + int'(u_fcm.g_bank[b].u_bank.spill_valid_r) +
            int'(u_fcm.g_bank[b].u_bank.rd_pend_r) + int'(u_fcm.g_bank[b].u_bank.fill_valid_r));
+      // No stack read during the build; one in flight is of the word just above the stack,
+      // as the RAM holds it
+      if (!u_fcm.init_done_r &&
+          (u_fcm.g_bank[b].u_bank.rd_pend_r || u_fcm.g_bank[b].u_bank.fill_valid_r)) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      if (u_fcm.g_bank[b].u_bank.rd_pend_r &&
+          ((int'(u_fcm.g_bank[b].u_bank.rd_addr_r) != int'(u_fcm.g_bank[b].u_bank.ram_cnt_r)) ||
+           (u_fcm.g_bank[b].u_bank.ram_rdata != ram_word[u_fcm.g_bank[b].u_bank.rd_addr_r]))) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      // Bitmap pipeline: the last write is in the word, and M sees the word as W leaves it
+      if (u_fcm.g_bank[b].u_own.w2_valid_r &&
+          (ROWS_PER_BANK'(u_fcm.g_bank[b].u_own.w2_data_r) != own_word)) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      if ((u_fcm.g_bank[b].u_own.m_set_r || u_fcm.g_bank[b].u_own.m_clr_r ||
+           u_fcm.g_bank[b].u_own.m_sweep_r) &&
+          (ROWS_PER_BANK'(u_fcm.g_bank[b].u_own.m_word) != pw)) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      // The bitmap's M operation is the bank's claim in M or its checked free in M
+      if (u_fcm.g_bank[b].u_own.m_set_r != u_fcm.g_bank[b].u_bank.claim_m_r) inv_bank_ok[b] = 1'b0;
+      if (u_fcm.g_bank[b].u_own.m_set_r &&
+          (u_fcm.g_bank[b].u_own.m_bit_r != u_fcm.g_bank[b].u_bank.claim_row_m_r)) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      ones = 0;
+      for (int k = 0; k < SLOTS; k++) begin
+        if (u_fcm.m_valid_r[k] && !u_fcm.m_held_r[k] && (int'(u_fcm.m_ptr_r[k].bank) == b)) begin
+          ones++;
+          if (u_fcm.g_bank[b].u_own.m_bit_r != u_fcm.m_ptr_r[k].row) inv_bank_ok[b] = 1'b0;
+        end
+      end
+      if (u_fcm.g_bank[b].u_own.m_clr_r != (ones != 0)) inv_bank_ok[b] = 1'b0;
+      if (u_fcm.g_bank[b].u_own.m_set_r && u_fcm.g_bank[b].u_own.m_clr_r) inv_bank_ok[b] = 1'b0;
+      // One free of the bank in each stage of the free path
+      if ((int'(u_fcm.bank_s1_hits[b]) > 1) || (int'(u_fcm.bank_m_hits[b]) > 1)) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      ones = 0;
+      for (int k = 0; k < SLOTS; k++) begin
+        if (u_fcm.s2_valid_r[k] && (int'(u_fcm.s2_ptr_r[k].bank) == b)) ones++;
+      end
+      if (ones > 1) inv_bank_ok[b] = 1'b0;
       for (int a = 0; a < ROWS_PER_BANK; a++) begin
         if ((a < int'(u_fcm.g_bank[b].u_bank.ram_cnt_r)) && (ram_corr[a] || ram_uncorr[a])) begin
           inv_bank_ok[b] = 1'b0;
@@ -510,15 +568,48 @@ module stf_fcm_fv
     end
   end
 
+  // The refusal record in flight: S1 and M hold the refusals the harness delayed
+  logic inv_refused_ok;
+  always_comb begin
+    logic found_1;
+    logic found_2;
+    found_1 = 1'b0;
+    found_2 = 1'b0;
+    inv_refused_ok =
+        (int'(refused_1_r) == $countones(u_fcm.s1_valid_r & ~acc_1_r)) &&
+        (int'(refused_2_r) == $countones(u_fcm.m_valid_r & ~acc_2_r)) &&
+        // ... and the frees in flight the harness counts are those S1, M and S2 hold
+        (int'(flight_a) == $countones(u_fcm.s1_valid_r & acc_1_r)) &&
+        (int'(flight_b_r) == $countones(u_fcm.m_valid_r & acc_2_r)) &&
+        (int'(flight_c_r) == $countones(u_fcm.s2_valid_r));
+    for (int k = 0; k < SLOTS; k++) begin
+      if (u_fcm.s1_valid_r[k] && !acc_1_r[k] && !found_1) begin
+        found_1 = 1'b1;
+        if (u_fcm.s1_ptr_r[k] != refused_ptr_1_r) inv_refused_ok = 1'b0;
+      end
+      if (u_fcm.m_valid_r[k] && !acc_2_r[k] && !found_2) begin
+        found_2 = 1'b1;
+        if (u_fcm.m_ptr_r[k] != refused_ptr_2_r) inv_refused_ok = 1'b0;
+      end
+    end
+  end
+
   // Counts: the harness's held count, the unit's free total, nothing leaked or injected
   logic inv_counts_ok;
+  logic [NUM_BANKS-1:0] sweep_bad;
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_sweep
+    assign sweep_bad[b] = u_fcm.g_bank[b].u_own.bad_r;
+  end
   always_comb begin
     int free_sum;
     free_sum = 0;
     for (int b = 0; b < NUM_BANKS; b++) free_sum += int'(u_fcm.bank_free_cnt[b]);
     inv_counts_ok = (int'(held_cnt_r) == $countones(held_r)) &&
         (int'(u_fcm.free_total_r) == free_sum) && (leaked_r == '0) &&
-        (u_fcm.uncorr_lost_r == '0) && !u_fcm.inj_pend_r && !u_fcm.leak_valid_r;
+        (u_fcm.uncorr_lost_r == '0) && !u_fcm.inj_pend_r && !u_fcm.leak_valid_r &&
+        // Audits: the holders' sum matches and no sweep has mismatched
+        !u_fcm.held_mis && !u_fcm.held_err_r;
+    if ((u_fcm.own_audit_err != '0) || (sweep_bad != '0)) inv_counts_ok = 1'b0;
   end
 
   p_fl_inv_counts :
@@ -531,6 +622,8 @@ module stf_fcm_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_bank_ok == '1);
   p_fl_inv_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_slot_ok == '1);
+  p_fl_inv_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_refused_ok);
 
 `ifdef FORMAL
   // Reset in the first cycle; free afterwards (reset under traffic)
