@@ -82,10 +82,10 @@ Targets missed or not yet measured
 * Fresh soak seeds on this tree: 5 a build, short of the 20 a build asked, for time
   (seeds 132000 … 132004, coverage benches: 19 pass, mixed_a 132001 fails as listed above);
   the plain benches not run on them.
-* ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
-  32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
-  allocated again; the k-induction invariants are written and hold in simulation, but the
-  inductive step did not finish, so reuse is checked by the Verilator run only.
+* ``make formal``: the free-list proof runs on 8 cells in 2 banks of 4 rows, which never
+  use a bank's RAM stack; the stack and its fill are checked by the 32-cell bounded run
+  (depth 15, 6 cycles of traffic) and the formal Verilator run only, and none of the
+  formal runs reaches a spill (a bank of 8 rows never caches more than 8 cells).
 * ``make formal``: stf_qm order is bounded at depth 6 (deeper runs took over 11 minutes a
   step), too short for an entry to leave behind two others; long queues are checked by
   the Verilator run only.

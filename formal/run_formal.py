@@ -45,12 +45,13 @@ def sby_unit(sby):
 
 
 def task_depth(sby, task, kind):
-    """The task's depth from its .sby file: "<tasks>: depth N", else a plain "depth N"."""
+    """The task's depth from its .sby file: "<task>: depth N" or "~<other task>: depth N",
+    else a plain "depth N"."""
     with open(os.path.join(ROOT, sby)) as f:
         text = f.read()
     depth = None
-    for tasks, value in re.findall(r"^([\w ]+): depth (\d+)$", text, re.M):
-        if task in tasks.split():
+    for neg, tasks, value in re.findall(r"^(~?)([\w ]+): depth (\d+)$", text, re.M):
+        if (task in tasks.split()) != bool(neg):
             depth = value
     if depth is None:
         plain = re.search(r"^depth (\d+)$", text, re.M)

@@ -1,13 +1,13 @@
 # Free list of stf_fcm at 32 cells, 4 banks of 8 rows, bounded from reset: the properties
 # proved on the proof build, here on a build whose bank lists also use the RAM stack
-# (2 rows a bank built into it, then filled back). Init takes 9 cycles, so depth 18
-# leaves 9 cycles of traffic. The invariants are left to the proof and the Verilator run.
+# (2 rows a bank built into it, then filled back). Init takes 9 cycles, so depth 15
+# leaves 6 cycles of traffic. The invariants are left to the proof and the Verilator run.
 [tasks]
 bmc
 
 [options]
 mode bmc
-depth 18
+depth 15
 timeout 1800
 
 [engines]

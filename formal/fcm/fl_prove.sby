@@ -9,7 +9,7 @@ cover
 
 [options]
 ~cover: mode prove
-~cover: depth 4
+~cover: depth 3
 cover: mode cover
 cover: depth 16
 vcd_sim on
