@@ -102,8 +102,10 @@ Targets missed or not yet measured
   a layout and two synthesis runs beside it, and ``make mutants`` alone on the same
   clone 58.9 (copies built plain at ``-O0``): about 259 in all, over the 200 core-minute
   budget.
-* ``make formal``: 603 s and 27.6 core-minutes inside ``.ci/run``, over its aim of 8 minutes
-  and 25 core-minutes.
+* ``make formal``: 1,064 s wall (18.3 core-minutes, within its 25) run alone under a
+  machine load of 22 to 26 from other runs, over its aim of 8 minutes: its four jobs got
+  one core between them (103 % CPU). Not yet timed inside ``.ci/run`` since the
+  free-list proof (before it: 603 s, 27.6 core-minutes).
 * Cover point ``c_stat_fwd_read`` (a register read of a counter entry written the cycle
   before, taken from the forward path): no test hits it; ``counter_read_forward``,
   written for it, fails (above); listed in ``dv/coverage/known_unhit``, which ``make

@@ -97,7 +97,7 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | statistics at peak event rate (64 B on 16 ports, 10 % bad, two-copy multicast) | no event lost | every counter equal to the model's | `counters_full_rate` |
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
-| formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 3, 8 cells in 2 banks of 4 rows; a cell allocated, freed and allocated again is covered at step 15) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); MAKE_FORMAL_TIME | `make formal` |
+| formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 3, 8 cells in 2 banks of 4 rows; a cell allocated, freed and allocated again is covered at step 15) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); 1,064 s wall and 18.3 core-minutes alone under a machine load of about 24 (`/usr/bin/time -v make formal`) | `make formal` |
 | coverage: 90 % of lines and branches, every cover point | met but for one point | 99.3 % of lines, 96.6 % of branches, 48 of 49 cover points (159 top-level runs of `make test`, four builds); `c_stat_fwd_read` not hit, listed (`dv/coverage/known_unhit`, known issues) | `make coverage` |
 | soak, fresh seeds | clean | 19 of 20: seeds 132000 … 132004 on each build pass but mixed_a 132001 (reclaim backlog past the model's limit, listed known) | `make soak N=1 SOAK_BASE=132000`, `make soak N=4 SOAK_BASE=132001` |
 
