@@ -322,7 +322,9 @@ module stf_fcm_fv
     sym_freed = 1'b0;
     for (int k = 0; k < SLOTS; k++) sym_freed = sym_freed || (ok[k] && (hs_ptr[k] == sym_r));
     sym_popped = 1'b0;
-    for (int p = 0; p < NUM_PIPES; p++) sym_popped = sym_popped || (pop[p] && (pa_head[p] == sym_r));
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      sym_popped = sym_popped || (pop[p] && (pa_head[p] == sym_r));
+    end
   end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
