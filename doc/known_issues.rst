@@ -42,11 +42,12 @@ Targets missed or not measured
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
 * Fresh soak seeds: 5 a build on the coverage benches, short of 20 a build on both.
-* ``make formal``: free-list properties bounded (depth 18, three at 16), too short for a
-  freed cell to come round again; the k-induction step did not finish.
+* ``make formal``: the free-list proof's 8-cell build never uses a bank's RAM stack; the
+  stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
   depth 50 with two of four queues loaded.
-* ``make formal``: 603 s and 27.6 core-minutes in CI, over its aim of 8 minutes.
+* ``make formal``: 1,064 s wall alone on a loaded machine (18.3 core-minutes), over its
+  aim of 8 minutes.
 * CI core time: about 259 core-minutes for ``.ci/run``, over the 200 budget.
 * Cover point ``c_stat_fwd_read``: no test hits it (``counter_read_forward`` fails);
   ``dv/coverage/known_unhit`` reports it without failing.
