@@ -4,9 +4,15 @@ UNITS       := stf_fcm stf_qm stf_cng_wred stf_sch_shp stf_csr_stats stf_ing stf
 JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
 COPT        ?= -O1
+# Verilator's slow code (constructors, initial and settle, coverage set-up) runs once
+COPT_SLOW   ?= -O0
 VJOBS       ?= 4
+# VGROUPS=0 compiles each generated file alone (the mutants' copies: ccache then misses
+# only the files a fault changes); unset, Verilator joins them into --build-jobs groups
+VGROUPS     ?=
 VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
-               -CFLAGS $(COPT) --build-jobs $(VJOBS)
+               -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=$(COPT_SLOW) OPT_GLOBAL=$(COPT)" \
+               --build-jobs $(VJOBS) $(if $(VGROUPS),--output-groups $(VGROUPS))
 B           := build
 
 # Compiler cache for every Verilator build when ccache is installed (.ci/run installs it):
@@ -17,7 +23,10 @@ OBJCACHE       := $(if $(shell command -v ccache),ccache)
 endif
 CCACHE_DIR     ?= $(abspath $(B))/ccache
 CCACHE_BASEDIR ?= $(CURDIR)
-export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+# Verilator's precompiled header is rewritten by each build: without these ccache misses
+# every object that includes it (the header's own compile is then cached, byte for byte)
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 
 .PHONY: all lint test elab mutants clean sim soak coverage formal synth synth-timing synth-unit \
         pnr pnr-report gls gls-netlist gls-smoke gls-reset
@@ -53,11 +62,12 @@ DV_SRC  := $(wildcard dv/dv_files.f dv/tb/*.sv dv/env/*.sv dv/env/*.svh)
 # The top-level benches carry line, branch and cover-point coverage (stf_cover.sv bound in),
 # so one pass of the suite serves test and coverage; TB_COV=0 builds them plain
 TB_COV    ?= 1
-TB_FLAGS   = $(VFLAGS) $(if $(filter 1,$(TB_COV)),--coverage-line --coverage-user)
+TB_FLAGS   = $(VFLAGS) \
+             $(if $(filter 1,$(TB_COV)),--coverage-line --coverage-user dv/coverage/scope.vlt)
 TB_EXTRA   = $(if $(filter 1,$(TB_COV)),dv/tb/stf_cover.sv)
 COV       := $(B)/cov
 
-$(B)/dv/%/Vtb_top: $(RTL_SRC) $(DV_SRC) dv/tb/stf_cover.sv
+$(B)/dv/%/Vtb_top: $(RTL_SRC) $(DV_SRC) dv/tb/stf_cover.sv dv/coverage/scope.vlt
 	@mkdir -p $(B)/dv/$*
 	$(VERILATOR) --binary $(TB_FLAGS) -f rtl/stf_$*.f -f dv/dv_files.f $(TB_EXTRA) --top-module tb_top \
 	  -Mdir $(B)/dv/$* -o Vtb_top > $(B)/dv/$*.build.log 2>&1 || { tail -30 $(B)/dv/$*.build.log; exit 1; }

@@ -194,14 +194,16 @@ def mutant(row):
         return row, "waived", f"{where}: not run: {row['reason']}", time.time() - start
     target = os.path.join("build", binary(test))
     # Copies are built plain at -O0: a top-level bench with coverage at -O1 takes over 25
-    # minutes a copy (its class files miss the cache). The copies share one compiler cache
-    # (Makefile), so objects a fault leaves unchanged are compiled once for all of them.
+    # minutes a copy. The copies share one compiler cache (Makefile) and compile each
+    # generated file alone (VGROUPS=0), so a copy compiles only the files its fault changes.
+    # Slow code at -Og: with the fast code's flags its precompiled header would be the same
+    # cache entry, built twice at once and kept in one version only, so half the objects miss
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", os.path.join(os.path.abspath(args.build_dir), "ccache"))
     env.setdefault("CCACHE_BASEDIR", ROOT)
     with open(log, "w") as lf:
         rc = subprocess.run(["make", "-C", os.path.join(work, "src"), "B=build", "COPT=-O0",
-                             "TB_COV=0", f"VJOBS={args.build_jobs}", target],
+                             "COPT_SLOW=-Og", "TB_COV=0", "VGROUPS=0", f"VJOBS={args.build_jobs}", target],
                             stdout=lf, stderr=subprocess.STDOUT, env=env).returncode
     if rc != 0:
         return row, "error", f"build of the mutant failed (not a kill), log {log}", time.time() - start
@@ -234,21 +236,46 @@ def main():
     with cf.ThreadPoolExecutor(max_workers=2) as plain, \
             cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
         unmutated = {t: plain.submit(run_test, t, args.build_dir, "unmutated run") for t in tests}
+
+        def job(r):
+            return prove(r) if r["verdict"] == "eqy" else mutant(r)
+
         # Top-level builds of the default build are the longest: start them first
         def cost(r):
             build = r["test"].split()[0]
             return 0 if build == "default" else 1 if build != "unit" else 2
-        for row, result, detail, secs in ex.map(lambda r: prove(r) if r["verdict"] == "eqy"
-                                                else mutant(r), sorted(rows, key=cost)):
-            counts[result] += 1
-            u = per_unit.setdefault(row["unit"], {"killed": 0, "other": 0})
-            u["killed" if result == "killed" else "other"] += 1
-            if result == "killed" and row["verdict"] == "waive":
-                errors.append(f"{row['id']}: killed but listed as {row['verdict']}")
-            if result == "error":
-                errors.append(f"{row['id']}: {detail}")
-            print(f"{row['id']:4s} {row['unit']:8s} {row['class']:7s} {row['test']:34s} "
-                  f"{secs:6.0f}s  {result.upper():8s} {detail[:150]}", flush=True)
+
+        def builds(r):
+            return r["verdict"] == "kill" or (r["verdict"] == "waive" and args.run_waived)
+
+        # The first copy of each binary fills the cache alone; the other copies of that
+        # binary start when it is done and compile only what their fault changes
+        followers, leads, pending = {}, {}, set()
+        for r in sorted(rows, key=cost):
+            key = binary(r["test"]) if builds(r) else None
+            if key in followers:
+                followers[key].append(r)
+                continue
+            fut = ex.submit(job, r)
+            pending.add(fut)
+            if key:
+                followers[key] = []
+                leads[fut] = key
+        while pending:
+            done, pending = cf.wait(pending, return_when=cf.FIRST_COMPLETED)
+            for fut in done:
+                for r in followers.pop(leads.get(fut), []):
+                    pending.add(ex.submit(job, r))
+                row, result, detail, secs = fut.result()
+                counts[result] += 1
+                u = per_unit.setdefault(row["unit"], {"killed": 0, "other": 0})
+                u["killed" if result == "killed" else "other"] += 1
+                if result == "killed" and row["verdict"] == "waive":
+                    errors.append(f"{row['id']}: killed but listed as {row['verdict']}")
+                if result == "error":
+                    errors.append(f"{row['id']}: {detail}")
+                print(f"{row['id']:4s} {row['unit']:8s} {row['class']:7s} {row['test']:34s} "
+                      f"{secs:6.0f}s  {result.upper():8s} {detail[:150]}", flush=True)
         for test, fut in unmutated.items():
             state, line = fut.result()
             if state != "pass":
