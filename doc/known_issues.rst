@@ -97,11 +97,10 @@ Targets missed or not yet measured
 * Gate-level checks (``make gls``): built, not passed. ``gls-smoke`` (Verilator, test
   ``smoke``) did not finish verilating the 601,751-cell netlist (35 min, 5.96 GB, stopped
   for memory), so ``make gls`` fails; ``gls-reset`` (Icarus from X) passes.
-* CI core time: ``.ci/run`` on a clean clone of this tree took 200.5 core-minutes without
-  its mutants (benches 58.8 from a cold compiler cache, test runs 99.0, formal 27.6), with
-  a layout and two synthesis runs beside it, and ``make mutants`` alone on the same
-  clone 58.9 (copies built plain at ``-O0``): about 259 in all, over the 200 core-minute
-  budget.
+* CI core time: ``.ci/run`` took about 259 core-minutes (200.5 without its mutants,
+  ``make mutants`` alone 58.9); with the cheaper bench and mutant builds since then it is
+  estimated at about 220 from single builds (Stonefish-TM, "Measured results"), over the
+  200 core-minute budget, and not rerun end to end; the test runs (99.0) are unchanged.
 * ``make formal``: 603 s and 27.6 core-minutes inside ``.ci/run``, over its aim of 8 minutes
   and 25 core-minutes.
 * Cover point ``c_stat_fwd_read`` (a register read of a counter entry written the cycle

@@ -280,6 +280,13 @@ def main():
             state, line = fut.result()
             if state != "pass":
                 errors.append(f"test '{test}' does not pass without a fault: {line}")
+    # The copies' share of cached objects: low when a copy rebuilds what it should reuse
+    cache = os.environ.get("CCACHE_DIR", os.path.join(os.path.abspath(args.build_dir), "ccache"))
+    if shutil.which("ccache") and os.path.isdir(cache):
+        stats = subprocess.run(["ccache", "-s"], capture_output=True, text=True,
+                               env=dict(os.environ, CCACHE_DIR=cache)).stdout
+        hits = next((l.strip() for l in stats.splitlines() if l.strip().startswith("Hits:")), "")
+        print(f"compiler cache {cache}: {hits or 'no statistics'}")
     if counts["waived"] > MAX_WAIVED:
         errors.append(f"{counts['waived']} mutants waived, at most {MAX_WAIVED} allowed")
     print("per unit (killed / not killed): " +

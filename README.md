@@ -110,8 +110,23 @@ formal 27.6, unit benches 9.2, elab 4.0, lint 1.8; `.ci/time_shell`, `.ci/coreti
 25 minutes each) and rerun alone with the copies built plain at `-O0`, as now: 27 killed,
 `m03` proved, `m12`/`m15` waived, 0 survived, 14 min 38 s, 58.9 core-minutes; `make
 coverage` was run on the same pass's data after the not-yet-hit list was added. The whole
-`.ci/run` is over its 200 core-minute budget, about 259 (known issues). Every Verilator build goes
+`.ci/run` was over its 200 core-minute budget, about 259. Every Verilator build goes
 through ccache (`build/ccache`, installed by `.ci/run`).
+
+The builds were then made cheaper; `.ci/run` has not been rerun, so the figures below are
+single builds on this machine (loaded, `VJOBS=2`, no cache) scaled to the run above:
+
+| part | change | measured | CI estimate, core-min |
+|---|---|---|---|
+| benches | slow code (constructors, initial, coverage set-up) at `-O0`; no coverage counters in `dv/env` and `tb_top.sv` (`dv/coverage/scope.vlt`) | default bench 1039.8 → 581.8 core-s (`make build/dv/default/Vtb_top VJOBS=2 OBJCACHE=`); same `rtl/` and cover-point data on `multicast_basic` 32; 0.1 % of a soak's profile in the slow code | 58.8 → about 33 |
+| mutants | copies compile file by file (`VGROUPS=0`), one first copy per binary before the others, precompiled header kept by the cache | first copies 441 (default), 345 (reduced), 34 (`stf_csr`) core-s; later copies 70–90, 40, 10 (`run_mutants.py --only`) | 58.9 → about 45 |
+| unit benches | slow code at `-O0` | `stf_qm` bench 192 core-s (the run above: 195, `VJOBS=4`) | 9.2 |
+| test runs, formal, elab, lint | none | | 99.0, 27.6, 4.0, 1.8 |
+| total | | | about 220 (budget 200) |
+
+Tried and not taken: `-O2` (stf_qm unit bench: 335 against 192 core-s to build, the same
+run time); each file compiled alone in the benches too (651 against 582 core-s). The test
+runs are the largest part left: about 77 % of a run's profile is the design's own evaluation.
 
 ## Synthesis and timing
 
