@@ -203,7 +203,8 @@ def mutant(row):
     env.setdefault("CCACHE_BASEDIR", ROOT)
     with open(log, "w") as lf:
         rc = subprocess.run(["make", "-C", os.path.join(work, "src"), "B=build", "COPT=-O0",
-                             "COPT_SLOW=-Og", "TB_COV=0", "VGROUPS=0", f"VJOBS={args.build_jobs}", target],
+                             "COPT_SLOW=-Og", "TB_COV=0", "VGROUPS=0", f"VJOBS={args.build_jobs}",
+                             target],
                             stdout=lf, stderr=subprocess.STDOUT, env=env).returncode
     if rc != 0:
         return row, "error", f"build of the mutant failed (not a kill), log {log}", time.time() - start
