@@ -48,7 +48,8 @@ Targets missed or not measured
   depth 50 with two of four queues loaded.
 * ``make formal``: 1,064 s wall alone on a loaded machine (18.3 core-minutes), over its
   aim of 8 minutes.
-* CI core time: about 259 core-minutes for ``.ci/run``, over the 200 budget.
+* CI core time: estimated at about 220 core-minutes for ``.ci/run`` from single builds,
+  over the 200 budget; the test runs (99.0) are the part not cut.
 * Cover point ``c_stat_fwd_read``: no test hits it (``counter_read_forward`` fails);
   ``dv/coverage/known_unhit`` reports it without failing.
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
