@@ -721,3 +721,42 @@ is the directed test of the design.
        kept as written.
      - ``make lint``, ``make elab``; ``dv/run_tests.py`` on all four builds;
        ``run_mutants.py --only 'm0[89]|m10'``.
+   * - 74
+     - ``mc_node_limit`` default, seed 11: ``stf_qm`` refuses copies for a cycle (write
+       rings near full); with only 5 pairs allowed from selection to hand-off, selection
+       stalls a cycle and the pair of frame 26241 is tested at 31,399
+       instead of 31,398, when C[q] = 157 under a limit of 159: the block takes a copy the
+       model refuses. The specification left the stalled case open.
+     - serious
+     - Outcomes wait in a 16-pair hand-off FIFO (``MC_OUT_DEPTH``) in front of
+       ``stf_qm``; selection stalls only with 16 pairs in the tests and the FIFO, which
+       needs 12 refused cycles since the FIFO was last empty, each seen at the ports as
+       ``tready`` low at both pipes (Lags, copy tests; assertions
+       ``a_handoff_stall_refused``, ``a_cpy_refusal_tready``).
+     - ``mc_node_limit`` default, reduced and mixed_b; the multicast tests of
+       ``tests.list``.
+   * - 75
+     - ``mc_node_limit`` mixed_b, seed 11: the copy of frame 3017 to queue 74, the second
+       copy of the pair tested at 6,483, sees 289 free packet entries in the model, 290 in
+       the block; the pair's first copy sees 290 in the model too. The model counted the
+       job's pairs left from the port after the pair's first copy, so with an odd count of
+       ports left the next job's start, and its entry, came a cycle early for the second
+       copy. Neither the release cycle nor the walk lag was wrong.
+     - minor
+     - The model moves to the next port only after both copies of a pair are tested, so
+       both see the schedule of the pair's start (both copies of a pair see the same
+       counts).
+     - ``mc_node_limit`` mixed_b; the multicast tests of ``tests.list``.
+   * - 76
+     - ``mc_node_limit`` mixed_b, seed 11, past row 75: the copy of frame 397 to queue 66
+       at 6,598 sees one packet entry fewer in the block (limit 141 against C[q] 141, the
+       model's 142). The entry came back at the walk start, and the walk waited a cycle
+       because the job starting then had to write the table bank it read (the other
+       bank's pool empty, as it is most of the time in a 64-byte storm); the
+       specification allowed the wait, not seen at the ports.
+     - serious
+     - The copy tests count a released packet's entry free 4 cycles after its release
+       (the earliest walk start's lag) whatever the walker's wait; the table and
+       ``MC_FULL`` still take it back at the walk start (Lags, copy tests: free packet
+       entries; ``a_pkts_free_ahead``). The model drops its one-walk-a-cycle order.
+     - ``mc_node_limit`` mixed_b; the multicast tests of ``tests.list``.

@@ -278,7 +278,7 @@ port is suppressed (``SUP_SRC``, ``SUP_DIS``); a copy whose queue check fails is
 check is: C[q] < alpha[q] × free copy nodes, C[q] <
 alpha[q] × free packet entries, and U[q] < alpha[q] × SHFREE, with C[q] the copies queued
 in q (a copy holds its node until its last egress beat; a packet holds its entry from
-replication until its reclaim walk starts; the cycles each test sees: Lags, copy tests).
+its job start until its release; the cycles each test sees: Lags, copy tests).
 
 Accounting contract
 -------------------
@@ -425,19 +425,23 @@ decision sees:
                        node and its C[q] until c' + 2, free from c' + 3; a sent copy's node and
                        C[q] back when its last egress beat was at c − 4 or before
   free packet          taken at job start s, seen from s + 1 (a job's pairs see their own entry
-  entries              taken); back when the packet's reclaim walk starts: at the earliest,
-                       last copy's last egress beat at c − 10 or before, or, for a packet with
-                       no copy enqueued, its last pair tested at c − 8 or before; later while
-                       released packets wait for the walker (one walk starts a cycle, when 2
-                       of its 16 contexts are idle and no job start writes that table bank)
+  entries              taken); back 4 cycles after the packet's release: last copy's last
+                       egress beat at c − 10 or before, or, for a packet with no copy
+                       enqueued, its last pair tested at c − 8 or before, however long the
+                       packet waits for the reclaim walker (the table itself takes the entry
+                       back when the walk starts)
   ===================  =========================================================================
 
-  Replication stalls, and no pair is selected, while 5 pairs are between selection and their
-  copies' hand-off to the queue manager (its write queue holding copies back), or while
-  fewer copy nodes are free than this pair and the one before it may take; a job start also
-  waits for a free packet entry in the table bank it writes. None of these is
-  seen at the ports, so the figures above time replication only when none occurs (as
-  ``MC_NOCOPY_LAG`` does).
+  Replication stalls, and no pair is selected, while fewer copy nodes are free than this
+  pair and the one before it may take, or while 16 pairs are between selection and their
+  copies' hand-off to the queue manager; a job start also waits for a free packet entry in
+  the table bank it writes. The figures above time replication only when none occurs (as
+  ``MC_NOCOPY_LAG`` does). Outcomes wait for the queue manager in a hand-off FIFO, so a
+  copy it refuses (write queues near full) moves no test: the hand-off stall needs 12
+  cycles of such refusals since the FIFO was last empty, and each refusal holds ``tready``
+  low at both ingress pipes the cycle after. A run in which both pipes' ``tready`` are low
+  together in fewer than 12 cycles after ``o_init_done`` has no hand-off stall. The other
+  two stalls are not seen at the ports.
 * The reclaim walker frees a released packet's cells afterwards (RECLAIM above). A
   packet's release raises RECLAIM by its cells in the cycle its SHARED_USED release
   reaches SHFREE (SOP decision at t: last copy's last beat at t − 7 or before), so SHFREE

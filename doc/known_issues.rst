@@ -9,16 +9,6 @@ contracts.
 Failing tests
 -------------
 
-* ``mc_node_limit`` default (seed 11): a one-cycle replication stall (allowed and not seen
-  at the ports: Lags, copy tests) moves the pair of frame 26241 from the model's test cycle
-  31,398 to 31,399, when a completion has brought C[q] to 157 under a limit of 159 (319
-  free nodes): the block takes the copy the model refuses; the model and the test assume
-  no stall. The stall: ``stf_qm``'s copy ready low for a cycle (write rings near full).
-* ``mc_node_limit`` mixed_b (seed 11): the copy of frame 3017 to queue 74 tested at cycle
-  6,483 (no stall) sees 290 free packet entries in the block, 289 in the model (limit 144
-  against C[q] 144, alpha 1/2): a reclaim walk started at 6,481 with the walker idle, so
-  the entry came back at least a cycle before the model's release + 4; which of the
-  packet's release cycle and the walk lag the model has wrong is not traced.
 * ``port_en_timing`` reduced (seed 13): every fate matches the model; its own edge check
   fails: no copy test of the changed port at w + 1 in 300 writes (3 at w + 2), which at
   about one such test in 100 cycles is chance: the stimulus does not aim writes at copy
@@ -51,6 +41,10 @@ Targets missed or not yet measured
   ``stf_fcm`` and ``stf_rd`` not timed alone in the default build.
 * Timing is before placement (``make synth``): no wire load, no clock tree; hold with an
   ideal clock only.
+* ``stf_mcr`` alone (``make synth-unit UNIT=stf_mcr``): hold at BC −0.6 ps reduced, −0.7 ps
+  default, with an ideal clock: S3's packet-index flop drives the refcount table's read
+  address (``fakeregfile``, library hold 50 ps) with no gate between. The path predates
+  the copy hand-off FIFO; the figure before it was not measured.
 * Area, reduced build (``make synth BUILD=reduced``, the tree before the ``stf_adm`` slots):
   601,751 standard cells against 530,000. Over their budgets: ``stf_qm`` 178,494 (60 k; write rings 72 k and per-queue
   head state 59 k), ``stf_csr`` 105,552 (75 k; configuration registers, watermark compares
@@ -127,9 +121,10 @@ Verification limits
   line).
 * Multicast: the model takes the copy-test lags of nodes, C[q], packet entries and
   ``PORT_EN`` from the interface specification (Lags, copy tests; Egress, PORT_EN write);
-  replication stalls and the reclaim walker's context and table-bank waits are not
-  modelled, so packet-entry returns under walker backlog are not exact and the soak keeps
-  multicast thresholds at alpha ≥ 2.
+  replication stalls (copy nodes; the hand-off FIFO full, which needs both pipes'
+  ``tready`` low together in 12 cycles; a job start with both table banks empty, as under
+  a long walker backlog) are not modelled, and the soak keeps multicast thresholds at
+  alpha ≥ 2.
 * Reclaim backlog above ``RECLAIM_ALLOW``: the walker's frees are not seen at the ports,
   so the model takes the excess as 0 and a run passes only when its excess (RECLAIM peak
   − ``RECLAIM_ALLOW``) is below the least SHFREE cut that turns one of its admission

@@ -558,6 +558,31 @@ Multicast (stf_mcr)
   packet table. stf_ing checks it at EOP.
 * Copy enqueues (``o_cpy_valid``, ``i_cpy_ready``) carry a copy node id
   ``NUM_CELLS + k`` and the packet's ``info_t`` with ``mc`` set and ``pkt`` = table index.
+* Hand-off: S3 pushes a pair with a passing copy into a ``stf_fifo`` of ``MC_OUT_DEPTH``
+  = 16 pairs; the head's copies go to stf_qm and the pair retires when both are taken, so
+  a queue sees jobs in order. S0 stalls while 16 pairs are in S1 … S3 and the FIFO
+  (credits), so stf_qm's ready moves the tests only once 13 pairs wait.
+
+  =============================  ==========================================================
+  figure                         value
+  =============================  ==========================================================
+  refusal                        stf_qm refuses both lanes together (``o_cpy_ready`` =
+                                 not ``o_near_full``), so each cycle it takes copies
+                                 retires the head
+  FIFO level                     at most 1 + cycles refused since the FIFO was last empty
+                                 (``a_handoff_stall_refused``: a stall needs 12)
+  seen at the ports              ``o_near_full`` lowers both pipes' ``tready`` the cycle
+                                 after (``a_cpy_refusal_tready`` in stf_top)
+  depth                          stf_qm bounds each ring (copy ring 8, unicast 15) but
+                                 not how long or how often ``o_near_full`` is high (bank
+                                 conflicts with reads), so no depth rules the stall out;
+                                 ``qm_rate`` has it high in at most 2 % of the cycles
+  cost                           16 pairs of about 90 bits in flops, a 16:1 head mux:
+                                 7,130 / 7,896 cells (reduced / default) of 35,789 /
+                                 41,660, worst slack +666.9 / +556.7 ps at WC (``make
+                                 synth-unit UNIT=stf_mcr BUILD=reduced``, ``…=default``)
+  =============================  ==========================================================
+
 * Refcount = copies that pass + 1; the extra reference is dropped at the job's last pair
   in S3. A packet whose count reaches zero releases its whole charge at once: ``REL_MC``
   with its cells, ``src`` and ``tc``, on a fixed lane of ``o_rel`` per source, so no
@@ -615,8 +640,15 @@ Multicast (stf_mcr)
   first pair in S0 8, last pair in S0 7 + k (k = ⌈n/2⌉ pairs for n bitmap ports), its S3
   10 + k, ``REL_MC`` at stf_adm 12 + k, counted by the counters from 13 + k. A SOP decision
   samples at t + 2 for a first beat at t, so it sees the release when 13 + k ≤ t + 2:
-  ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` (12 for two ports, 19 for sixteen). Stalls (output queue
+  ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` (12 for two ports, 19 for sixteen). Stalls (hand-off FIFO
   full, copy nodes) and jobs ahead in the FIFO make it later.
+* Free packet entries for the copy tests (``free_pkts_r``): − 1 at a job start, + the
+  packets released (``o_rel_valid``, up to 3) 3 cycles later, so a test at R + 4 sees a
+  release at R whatever the walker's wait. The table's pools and ``MC_FULL``'s credit
+  take the entry back at the walk start (R + 3 at the earliest), so the count leads the
+  table by the packets waiting for a walk (``a_pkts_free_ahead``). A walk waits a cycle
+  whenever a job start must write the bank it reads (the other bank's pool empty), which
+  in the 64-byte storm of ``mc_node_limit`` is most of the time.
 * The released packet then goes to the reclaim walker, which only frees cells (free ports
   2/3) and moves no accounting. A walk stopped by an uncorrectable link word reports the
   unread rest on ``o_leak_valid``/``o_leak_cells`` (to LEAKED) the cycle after it is seen.

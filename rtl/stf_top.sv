@@ -629,4 +629,15 @@ module stf_top
     .i_ursp         (csr_ursp)
   );
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // A copy refused at the hand-off is seen at the ports: both pipes' tready low the cycle
+  // after (write queues near full), which bounds replication's hand-off stall
+  a_cpy_refusal_tready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((cpy_valid & ~cpy_ready) != '0) |=> (o_ig_tready == '0));
+`endif
+
 endmodule

@@ -35,7 +35,7 @@ class stf_ref_model;
   localparam int MC_JOB_START = 7;
   localparam int MC_PAIR_STEP = 2;  // replicate() step of a job's first pair after its start
   localparam int MC_NODE_RET_LAG = 4;  // a copy's node seen back by tests from its last beat + 4
-  localparam int MC_WALK_LAG = 4;  // walk start (entry seen back) after the packet's release
+  localparam int MC_ENTRY_RET_LAG = 4;  // a released packet's entry seen free by copy tests
   localparam int MC_REP_START = MC_JOB_START + MC_PAIR_STEP - 1;
   localparam int MC_JOB_FIFO = 8;  // jobs, the one being replicated not counted
   localparam int PKT_REL_LAG = 5;  // a packet's release after its last copy's (stated)
@@ -147,8 +147,7 @@ class stf_ref_model;
   int mc_nodes_seen;
   int mc_node_take_lag, mc_node_ret_lag;  // 2 and 4; +MC_NODE_TAKE_LAG=, +MC_NODE_RET_LAG= for probes
   int mc_cq_seen[int];
-  longint mc_walk_q[$];  // walk start of each released packet not yet seen back
-  longint mc_last_walk;  // one walk starts a cycle
+  longint mc_entry_ret_q[$];  // cycle each released packet's entry is seen free
   // SHFREE past the reclaim allowance (interface specification, Accounting): the excess
   // max(0, RECLAIM - RECLAIM_ALLOW) comes out of SHFREE, at walker frees the ports do not
   // show. The model takes it as 0 and keeps, over every admission test on SHFREE, the
@@ -922,11 +921,9 @@ class stf_ref_model;
       shared_used -= n;
       mc_used -= n;
       if (f.reason == DR_NONE) begin  // a rolled-back frame never took an entry
-        // its walk starts 4 cycles after this release at the earliest, one walk a cycle
-        longint walk = adm_cycle + MC_WALK_LAG;
-        if (walk <= mc_last_walk) walk = mc_last_walk + 1;
-        mc_last_walk = walk;
-        mc_walk_q.push_back(walk);
+        // copy tests count its entry free 4 cycles after this release, whatever the
+        // reclaim walker's wait
+        mc_entry_ret_q.push_back(adm_cycle + MC_ENTRY_RET_LAG);
         mc_packets--;
       end
     end else if (f.lossless) begin
@@ -1203,26 +1200,32 @@ class stf_ref_model;
     int waiting = 0;
     mc_schedule(first);
     foreach (mc_jobs[j]) if (first[j] > adm_cycle + 1) waiting++;
-    // released packets whose walk has not started still hold their entry
-    while (mc_walk_q.size() > 0 && mc_walk_q[0] <= adm_cycle) void'(mc_walk_q.pop_front());
-    return mc_packets - waiting + mc_walk_q.size();
+    // a released packet holds its entry for the tests until 4 cycles after its release
+    while (mc_entry_ret_q.size() > 0 && mc_entry_ret_q[0] <= adm_cycle)
+      void'(mc_entry_ret_q.pop_front());
+    return mc_packets - waiting + mc_entry_ret_q.size();
   endfunction
 
   // One adm cycle of the replicator: up to two bitmap ports of the job at the head
   function void replicate();
     stf_frame f;
     int lanes = 0;
+    int port;
     if (mc_jobs.size() == 0) return;
     f = mc_jobs[0];
     if (f.rep_at > adm_cycle) return;
-    while (lanes < 2 && mc_next_port < NUM_PORTS) begin
-      if (f.sb.bitmap[mc_next_port]) begin
-        copy_check(f, mc_next_port);
+    // mc_next_port moves only after the pair: both its copies see the schedule (and so
+    // the packet entries) of the pair's start
+    port = mc_next_port;
+    while (lanes < 2 && port < NUM_PORTS) begin
+      if (f.sb.bitmap[port]) begin
+        copy_check(f, port);
         lanes++;
       end
-      mc_next_port++;
+      port++;
     end
-    while (mc_next_port < NUM_PORTS && !f.sb.bitmap[mc_next_port]) mc_next_port++;
+    while (port < NUM_PORTS && !f.sb.bitmap[port]) port++;
+    mc_next_port = port;
     if (mc_next_port < NUM_PORTS) return;
     // last pair of the job: the packet completes now if no copy is left
     void'(mc_jobs.pop_front());
@@ -2141,8 +2144,7 @@ class stf_ref_model;
     mc_view_delta.delete();
     mc_nodes_seen = 0;
     mc_cq_seen.delete();
-    mc_walk_q.delete();
-    mc_last_walk = 0;
+    mc_entry_ret_q.delete();
     mc_node_refused = 0;
     sh_turn_min = NUM_CELLS + 1;
     sh_turn_at = -1;

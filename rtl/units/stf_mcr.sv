@@ -47,7 +47,6 @@ module stf_mcr
 
   localparam int JPTR_W = $clog2(MC_JOB_DEPTH);
   localparam int JCNT_W = JPTR_W + 1;
-  localparam int OPTR_W = $clog2(MC_OUT_DEPTH);
   localparam int OCNT_W = $clog2(MC_OUT_DEPTH + 1);
   localparam int TBL_ROWS = MC_PKTS / MC_TBL_BANKS;
   localparam int TBL_ROW_W = $clog2(TBL_ROWS);
@@ -130,7 +129,7 @@ module stf_mcr
   logic sel_last;
   logic advance;
   logic stall;
-  logic [OCNT_W-1:0] credits_r;  // pairs between S0 and retirement
+  logic [OCNT_W-1:0] credits_r;  // pairs in S1 .. S3 and the hand-off FIFO
 
   // Packet entries: one free pool per table bank, so a job start can write the bank
   // the walker is not reading
@@ -218,8 +217,8 @@ module stf_mcr
     end
   end
 
-  // Room for every pair in flight at the output; copy nodes for this pair and the one in
-  // S1, so a passing copy always gets one
+  // Room in the hand-off FIFO for every pair in flight; copy nodes for this pair and the
+  // one in S1, so a passing copy always gets one
   assign stall = (int'(credits_r) >= MC_OUT_DEPTH) || !node_avail[3];
   assign advance = cur_valid_r && !stall;
   assign job_ready = (job_cnt_r != '0) && (!cur_valid_r || (advance && sel_last));
@@ -334,31 +333,53 @@ module stf_mcr
   end
 
   // ---------------------------------------------------------------------------
-  // Output queue of copy pairs: a pair retires when both its copies are taken, so
-  // each multicast queue sees jobs in FIFO order
+  // Hand-off FIFO of copy pairs: outcomes wait here for stf_qm, so its ready stalls
+  // selection only when pairs in the tests and the FIFO reach MC_OUT_DEPTH. A pair
+  // retires when both its copies are taken, so each multicast queue sees jobs in order.
   // ---------------------------------------------------------------------------
-  mc_out_t              out_mem_r                                   [MC_OUT_DEPTH];
-  logic    [OPTR_W-1:0] out_rd_r;
-  logic    [OPTR_W-1:0] out_wr_r;
-  logic    [OCNT_W-1:0] out_cnt_r;
-  logic    [       1:0] out_done_r;  // head copies already accepted
+  mc_out_t              out_in;
   mc_out_t              out_head;
+  logic                 out_valid;
+  logic                 out_room;
+  logic    [OCNT_W-1:0] out_cnt;
+  logic    [       1:0] out_done_r;  // head copies already accepted
   logic                 out_push;
   logic                 out_retire;
   logic    [       1:0] cpy_fire;
   logic                 s3_release;
 
-  function automatic logic [OPTR_W-1:0] out_ptr_inc(input logic [OPTR_W-1:0] ptr);
-    return (int'(ptr) == MC_OUT_DEPTH - 1) ? '0 : ptr + 1'b1;
-  endfunction
-
   assign out_push   = |s3_ok;
   assign s3_release = s3_valid_r && !out_push;
-  assign out_head   = out_mem_r[out_rd_r];
+
+  always_comb begin
+    out_in = '0;
+    for (int l = 0; l < 2; l++) begin
+      out_in.valid[l] = s3_ok[l];
+      out_in.ecn[l]   = i_chk[l].ecn;
+      out_in.mcq[l]   = s3_r.lane[l].mcq;
+      out_in.node[l]  = s3_r.lane[l].node;
+    end
+    out_in.info = s3_r.info;
+  end
+
+  stf_fifo #(
+      .WIDTH($bits(mc_out_t)),
+      .DEPTH(MC_OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_push),
+      .o_ready(out_room),
+      .i_data (out_in),
+      .o_valid(out_valid),
+      .i_ready(out_retire),
+      .o_data (out_head),
+      .o_count(out_cnt)
+  );
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      o_cpy_valid[l] = (out_cnt_r != '0) && out_head.valid[l] && !out_done_r[l];
+      o_cpy_valid[l] = out_valid && out_head.valid[l] && !out_done_r[l];
       o_cpy[l].queue = mc_queue_idx(out_head.mcq[l]);
       o_cpy[l].node = node_t'(NUM_CELLS) + node_t'(out_head.node[l]);
       o_cpy[l].info = out_head.info;
@@ -367,33 +388,15 @@ module stf_mcr
   end
 
   assign cpy_fire   = o_cpy_valid & i_cpy_ready;
-  assign out_retire = (out_cnt_r != '0) && ((out_head.valid & ~(out_done_r | cpy_fire)) == '0);
+  assign out_retire = out_valid && ((out_head.valid & ~(out_done_r | cpy_fire)) == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_rd_r   <= '0;
-      out_wr_r   <= '0;
-      out_cnt_r  <= '0;
       out_done_r <= '0;
       credits_r  <= '0;
     end else begin
-      if (out_push) out_wr_r <= out_ptr_inc(out_wr_r);
-      if (out_retire) out_rd_r <= out_ptr_inc(out_rd_r);
-      out_cnt_r  <= out_cnt_r + OCNT_W'(out_push) - OCNT_W'(out_retire);
       out_done_r <= out_retire ? 2'b00 : (out_done_r | cpy_fire);
       credits_r  <= credits_r + OCNT_W'(advance) - OCNT_W'(s3_release) - OCNT_W'(out_retire);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (out_push) begin
-      for (int l = 0; l < 2; l++) begin
-        out_mem_r[out_wr_r].valid[l] <= s3_ok[l];
-        out_mem_r[out_wr_r].ecn[l]   <= i_chk[l].ecn;
-        out_mem_r[out_wr_r].mcq[l]   <= s3_r.lane[l].mcq;
-        out_mem_r[out_wr_r].node[l]  <= s3_r.lane[l].node;
-      end
-      out_mem_r[out_wr_r].info <= s3_r.info;
     end
   end
 
@@ -674,9 +677,30 @@ module stf_mcr
   );
 
   // ---------------------------------------------------------------------------
-  // Free packet entries, job room, held cells, RECLAIM. RECLAIM takes a packet's cells
-  // in the cycle its release reaches stf_adm, so SHFREE sees both at once.
+  // Free packet entries, job room, held cells, RECLAIM. The copy tests count a released
+  // packet's entry free 4 cycles after its release, whatever the walker's wait (its
+  // earliest walk start); the table and MC_FULL get it back at the walk start. RECLAIM
+  // takes a packet's cells in the cycle its release reaches stf_adm, so SHFREE sees both
+  // at once.
   // ---------------------------------------------------------------------------
+  localparam int REL_N_W = $clog2(NSRC + 1);
+  localparam int ENTRY_RET_LAG = 3;  // register stages from the release to the count
+  logic [REL_N_W-1:0] rel_n;
+  logic [ENTRY_RET_LAG-1:0][REL_N_W-1:0] rel_n_r;  // rel_n_r[i]: released i + 1 cycles ago
+
+  always_comb begin
+    rel_n = '0;
+    for (int l = 0; l < NSRC; l++) rel_n = rel_n + REL_N_W'(o_rel_valid[l]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_n_r <= '0;
+    end else begin
+      rel_n_r <= {rel_n_r[ENTRY_RET_LAG-2:0], rel_n};
+    end
+  end
+
   assign pkt_credit_nxt = pkt_credit_r - MC_FREEP_W'(job_push_n) + MC_FREEP_W'(start_pend_r);
 
   always_ff @(posedge i_clk) begin
@@ -687,7 +711,7 @@ module stf_mcr
       held_r <= '0;
       reclaim_r <= '0;
     end else begin
-      free_pkts_r <= free_pkts_r - MC_FREEP_W'(job_load) + MC_FREEP_W'(start_pend_r);
+      free_pkts_r <= free_pkts_r - MC_FREEP_W'(job_load) + MC_FREEP_W'(rel_n_r[ENTRY_RET_LAG-1]);
       pkt_credit_r <= pkt_credit_nxt;
       room_r <= rc_init_done && (int'(job_cnt_nxt) <= MC_JOB_DEPTH - NUM_PIPES) &&
                 (pkt_credit_nxt >= MC_FREEP_W'(NUM_PIPES));
@@ -713,6 +737,14 @@ module stf_mcr
   a_pkt_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pkt_credit_r <= free_pkts_r) && (free_pkts_r <= MC_FREEP_W'(MC_PKTS)));
+  // The tests' count leads the table by the released packets not yet walked
+  logic [MC_FREEP_W-1:0] chk_table_free_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chk_table_free_r <= MC_FREEP_W'(MC_PKTS);
+    else chk_table_free_r <= chk_table_free_r - MC_FREEP_W'(job_load) + MC_FREEP_W'(start_pend_r);
+  end
+  a_pkts_free_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_table_free_r <= free_pkts_r);
   a_job_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (job_cnt_r != '0) |-> (free_pkts_r != '0));
@@ -724,10 +756,26 @@ module stf_mcr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((dt_ok & ~s1_pass) == '0));
   a_credits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(credits_r) <= MC_OUT_DEPTH) && (out_cnt_r <= credits_r));
+    (int'(credits_r) <= MC_OUT_DEPTH) && (out_cnt <= credits_r));
   a_out_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_room);
+  // A hand-off stall needs stf_qm to have refused copies in MC_OUT_DEPTH - 4 cycles since
+  // the FIFO was last empty (at most 3 pairs in S1 .. S3, one pushed into the empty FIFO)
+  logic [OCNT_W-1:0] chk_refused_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_refused_r <= '0;
+    end else if (!out_valid) begin
+      chk_refused_r <= '0;
+    end else if (((o_cpy_valid & ~i_cpy_ready) != '0) && (chk_refused_r != '1)) begin
+      chk_refused_r <= chk_refused_r + 1'b1;  // saturates
+    end
+  end
+  a_handoff_stall_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(out_push && !out_retire && (int'(out_cnt_r) == MC_OUT_DEPTH)));
+    (int'(credits_r) >= MC_OUT_DEPTH) |-> (int'(chk_refused_r) >= MC_OUT_DEPTH - 4));
+  c_handoff_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) int'(credits_r) >= MC_OUT_DEPTH);
   a_held_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_dec <= held_r + held_in);
   // RECLAIM: never negative, and only cells this unit holds

@@ -133,7 +133,7 @@ budgets:
 | `stf_csr` | 105,552 | 75,000 | 202,027 | 100,000 |
 | `stf_adm` | 80,441 ² | 80,000 | 274,459 ³ | 200,000 |
 | `stf_buf` | 33,734 | 55,000 | 34,662 | 140,000 |
-| `stf_mcr` | 31,013 | 50,000 | 36,226 | 70,000 |
+| `stf_mcr` | 35,789 ⁴ | 50,000 | 41,660 | 70,000 |
 | `stf_sch` (a pipe) | 22,009 / 21,886 | 20,000 | 56,956 | 40,000 |
 | `stf_fcm` | 21,869 | 30,000 | 46,320 ¹ | 70,000 |
 | `stf_ing` (a pipe) | 17,682 | 25,000 | 17,894 | 25,000 |
@@ -146,7 +146,9 @@ budgets:
 build has not been synthesized to the end as a whole on this tree).
 ² `make synth-unit UNIT=stf_adm BUILD=reduced` with HR and XOFF per lossless slot (the
 reduced total above, 601,751, has the per-PG `stf_adm` of 99,901). ³ Per PG, before the
-slots.
+slots. ⁴ `make synth-unit UNIT=stf_mcr BUILD=reduced` with the 16-pair copy
+hand-off FIFO (7,130 cells of it; 31,013 in `make synth BUILD=reduced` before it); the
+reduced total above is from before it.
 
 Reduced build, `make synth BUILD=reduced` (the tree before the `stf_adm` slots and the
 `LOSSLESS_TC` queue-sharing rule): 195 macros (312,945 µm²); worst slack at the slow
