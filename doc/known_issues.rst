@@ -172,6 +172,13 @@ Weaknesses
   ports' frees in the cycle.
 * ``stf_qm`` write rings take 99.7 % of offered copies at two a cycle in ``qm_rate``
   (the per-bank queues they replaced took every copy); measured in one traffic mix.
+* ``stf_mcr``'s copy hand-off FIFO (16 pairs) can still fill: ``stf_qm`` bounds neither
+  how long nor how often its copy ready is low, and the stall then moves copy tests; it
+  needs both pipes' ``tready`` low together in 12 cycles (Lags, copy tests). No test
+  drives it full (cover ``c_handoff_stall`` in ``stf_mcr``, not in the coverage plan).
+* Copy tests count a released packet's entry free before the reclaim walker has read it
+  (Lags, copy tests), so under a walker backlog the table holds fewer free entries than
+  the tests see; a job start waits when the bank it must write is empty.
 * ``stf_mcr`` stalls replication when copy nodes run out instead of dropping copies; a
   copy completing during such a stall releases its packet at a lag the model does not
   predict.
