@@ -9,11 +9,6 @@ notes (Limits).
 Failing tests
 -------------
 
-* ``mc_node_limit`` default, seed 11: a one-cycle replication stall (``stf_qm``'s copy
-  ready low, write rings near full) moves one copy test a cycle past the model's, which
-  then refuses a copy the block takes; stalls are not modelled.
-* ``mc_node_limit`` mixed_b, seed 11: a packet entry is back one cycle before the model's
-  release + 4 (walk started with the walker idle); which lag is wrong is not traced.
 * ``port_en_timing`` reduced, seed 13: fates match the model, but its edge check fails:
   the stimulus does not aim writes at copy tests, so none lands at w + 1.
 * ``counter_read_forward`` default, seed 74: ``Q_ENQ_FRAMES[125]`` reads 0 where the
@@ -32,6 +27,8 @@ Targets missed or not measured
 * 425 MHz, default build: not timed as a whole (``make synth BUILD=default`` not run to
   the end); ``stf_qm`` alone has +43.0 ps, short of the +150 ps aim.
 * Timing is before placement: ideal clock, no wire load.
+* ``stf_mcr`` alone: hold at BC −0.6 ps reduced, −0.7 ps default (ideal clock; a flop
+  straight into the refcount table's read address).
 * Layout blocks over 40,000 cells or 16 macros: ``stf_qm``, ``stf_adm``, ``stf_csr``,
   ``stf_mcr``, ``stf_buf`` (as a unit); their sub-blocks have no netlists of their own
   except those of ``stf_buf`` and ``stf_lnk``.
@@ -60,8 +57,13 @@ Verification limits
 
 * Port drain: each drained frame's release is checked against its earliest cycle only;
   XOFF and SHFREE between bounds after it, admission up to the poll lag.
-* Replication stalls and the reclaim walker's waits are not modelled; the soak keeps
-  multicast thresholds at alpha ≥ 2.
+* Replication stalls are not modelled (copy nodes out; the copy hand-off FIFO full, which
+  needs both pipes' ``tready`` low together in 12 cycles); the soak keeps multicast
+  thresholds at alpha ≥ 2.
+* The copy hand-off FIFO (16 pairs) can still fill, since ``stf_qm`` bounds neither how
+  long nor how often its copy ready is low; no test drives it full (``c_handoff_stall``).
+* Copy tests count a released packet's entry free 4 cycles after its release, before the
+  reclaim walker returns it to the table; a job start waits when its table bank is empty.
 * Watchdog: the model drains a stormed queue at entry; XOFF and SHFREE during the drain
   are checked between bounds.
 * ``watchdog_restore`` reduced seed 73 once saw ``o_pfc_xoff[1][4]`` low where the model
