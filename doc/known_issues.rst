@@ -23,9 +23,6 @@ Failing tests
   fails: no copy test of the changed port at w + 1 in 300 writes (3 at w + 2), which at
   about one such test in 100 cycles is chance: the stimulus does not aim writes at copy
   tests.
-* ``counter_read_forward`` default (seed 74): ``Q_ENQ_FRAMES[125]`` read at cycle 2,059 as 0
-  where the model's window gives 1 … 36 frames (the model counts at enqueue, up to 64
-  cycles after the read); which side is wrong is not traced.
 * ``soak`` mixed_a (fresh seed 132001): the RECLAIM backlog peaks at 145 against
   ``RECLAIM_ALLOW`` 128, and the excess, which the model takes as 0 (Verification limits,
   reclaim backlog), can turn one SHFREE admission test (cycle 41,931), so the environment
@@ -104,10 +101,6 @@ Targets missed or not yet measured
   budget.
 * ``make formal``: 603 s and 27.6 core-minutes inside ``.ci/run``, over its aim of 8 minutes
   and 25 core-minutes.
-* Cover point ``c_stat_fwd_read`` (a register read of a counter entry written the cycle
-  before, taken from the forward path): no test hits it; ``counter_read_forward``,
-  written for it, fails (above); listed in ``dv/coverage/known_unhit``, which ``make
-  coverage`` reports without failing.
 
 Verification limits
 -------------------
@@ -135,6 +128,9 @@ Verification limits
   − ``RECLAIM_ALLOW``) is below the least SHFREE cut that turns one of its admission
   tests (``mc_jumbo_reclaim`` keeps every test far from its limit); SHFREE reads under
   the excess are checked between bounds only.
+* ``counter_read_atomic`` ends its history sampler and frame feeder with
+  ``disable fork``, which also stops the environment's cycle loops (children of the same
+  process): its drain and final checks run against a model that no longer steps.
 * Watchdog: the model drains a stormed queue at entry; XOFF and SHFREE during the drain
   are checked against bounds, and storm entry is exact only while the queue is not being
   served when its pause rises.

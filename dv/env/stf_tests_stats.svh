@@ -191,37 +191,44 @@ class stf_tests_stats extends stf_test_base;
   endtask
 
   // Q_ENQ_FRAMES of one queue read at random gaps while four sources of pipe 0 send it
-  // 64-byte frames back to back (its egress port at line rate, no drop): reads and events
-  // meet on the queue's row in the counter RAM. Each read lies within the model's count
-  // from 18 cycles before the read to FWD_LAG cycles after it (the model counts a frame at
-  // its enqueue, after the block's fate event) and never goes down; the counters end equal
-  // to the model's.
+  // 64-byte frames back to back (its egress port at line rate, no drop). The queue's fate
+  // events come on consecutive cycles; a read takes its slot when the lane's skid drains,
+  // the cycle after the skid's event to the same row, so it reads that word from the
+  // counter RAM's forward path (c_stat_fwd_read). Each read lies between the model's
+  // count LO_LAG cycles before the read (the Statistics lag, 16, and two for the sampling
+  // offset) and its count HI_LAG cycles after the read ends (the model counts a fate at
+  // its EOP decision); reads never go down and the counters end equal to the model's.
   task counter_read_forward();
     localparam int SOURCES = 4;
     localparam int FRAMES_PER_SOURCE = 400;
-    localparam int FWD_LAG = 64;
+    localparam int LO_LAG = 18;
+    localparam int HI_LAG = 2;
     int target = NUM_PORTS - 1;
     int tc = lossy_tc();
     int qq = env.model.uc_queue(target, tc);
     int addr = 'h6000 + 'h40 * qq + 8 * env.model.QK_ENQ_FRAMES;
     int reads = 0;
+    int lo_margin = -1, hi_margin = -1;  // least slack seen to each bound, in cycles
     longint last_val = 0;
-    longint hist[$];  // the model's count by cycle from the start of the reads
+    longint hist[$];  // the model's count by cycle from start
     longint start;
     longint read_from[$], read_to[$], read_val[$];
-    for (int src = 0; src < SOURCES; src++) begin
-      set_load(src, 100 / SOURCES - 1);  // the sum just under the egress line rate
-      for (int n = 0; n < FRAMES_PER_SOURCE; n++)
-        env.send(env.new_frame(src, tc, port_map_t'(1) << target, 64), src);
-    end
+    bit sampling = 1;
     start = env.sys.cycle;
+    // stopped by its flag: disable fork would also stop the environment's cycle loops
     fork
-      forever begin
+      while (sampling) begin
         @(negedge env.sys.clk);
         #2;
         hist.push_back(env.model.q_cnt[qq][env.model.QK_ENQ_FRAMES]);
       end
     join_none
+    env.wait_cycles(LO_LAG + 2);  // history before the first frame: every read has a low bound
+    for (int src = 0; src < SOURCES; src++) begin
+      set_load(src, 100 / SOURCES - 1);  // the sum just under the egress line rate
+      for (int n = 0; n < FRAMES_PER_SOURCE; n++)
+        env.send(env.new_frame(src, tc, port_map_t'(1) << target, 64), src);
+    end
     while (env.drivers_busy()) begin
       longint t0 = env.sys.cycle;
       longint v;
@@ -232,20 +239,43 @@ class stf_tests_stats extends stf_test_base;
       read_val.push_back(v);
       env.wait_cycles(urange(0, 7));  // reads meet the events at every phase
     end
-    env.wait_cycles(FWD_LAG + 2);
-    disable fork;
+    env.wait_cycles(HI_LAG + 2);
+    sampling = 0;
     foreach (read_val[i]) begin
-      longint lo = hist[(read_from[i] - start > 18) ? read_from[i] - start - 18 : 0];
-      longint hi = hist[read_to[i] - start + FWD_LAG];
+      int lo_at = int'(read_from[i] - start) - LO_LAG;
+      int hi_at = int'(read_to[i] - start) + HI_LAG;
+      int lo_slack = 0, hi_slack = 0;
+      longint lo, hi;
+      if (lo_at < 0 || hi_at >= hist.size()) begin
+        stf_status::fail($sformatf("read at cycle %0d outside the model's history", read_from[i]));
+        break;
+      end
+      lo = hist[lo_at];
+      hi = hist[hi_at];
       if (read_val[i] < lo || read_val[i] > hi || read_val[i] < last_val)
-        stf_status::error($sformatf("Q_ENQ_FRAMES[%0d] read at cycle %0d = %0d, model %0d .. %0d, last read %0d",
-                                    qq, read_from[i], read_val[i], lo, hi, last_val));
+        stf_status::error($sformatf(
+                          "Q_ENQ_FRAMES[%0d] read at cycle %0d = %0d, model %0d .. %0d, last read %0d",
+                          qq,
+                          read_from[i],
+                          read_val[i],
+                          lo,
+                          hi,
+                          last_val
+                          ));
       last_val = read_val[i];
+      // Slack: cycles each bound could move toward the read and still hold
+      while (lo_at + lo_slack + 1 < hist.size() && hist[lo_at+lo_slack+1] <= read_val[i])
+        lo_slack++;
+      while (hi_at - hi_slack - 1 >= 0 && hist[hi_at-hi_slack-1] >= read_val[i]) hi_slack++;
+      if (lo_margin < 0 || lo_slack < lo_margin) lo_margin = lo_slack;
+      if (hi_margin < 0 || hi_slack < hi_margin) hi_margin = hi_slack;
     end
     run_traffic();
-    $display("FORWARD %0d reads of Q_ENQ_FRAMES[%0d] under traffic, last %0d, model %0d at the end",
-             reads, qq, last_val, env.model.q_cnt[qq][env.model.QK_ENQ_FRAMES]);
+    $display("FORWARD %0d reads of Q_ENQ_FRAMES[%0d] under traffic, last %0d, model %0d at the end; least slack %0d cycles to the low bound, %0d to the high",
+             reads, qq, last_val, env.model.q_cnt[qq][env.model.QK_ENQ_FRAMES], lo_margin,
+             hi_margin);
     if (reads < 100) stf_status::soft_error($sformatf("only %0d reads under traffic", reads));
+    if (last_val == 0) stf_status::soft_error("no read saw a frame");
     env.print_drops();
     env.final_checks();
   endtask

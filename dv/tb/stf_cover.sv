@@ -71,6 +71,7 @@ module stf_cover
     input logic        [NUM_PIPES-1:0][SHP_BUCKETS-1:0]                             shp_conform,
     // Statistics counter lanes (stf_csr_ctr): FQ of pipe 0 and 1, then EQ of pipe 0 and 1
     input logic        [2*NUM_PIPES-1:0]              stat_op_read,     // S0 slot is a register read
+    input logic                                       stat_op_high,     // the access is a high word (held to t + 3)
     input logic        [2*NUM_PIPES-1:0]              stat_s1_valid,
     input logic        [2*NUM_PIPES-1:0]              stat_fwd          // S1 base from the write before
 );
@@ -290,7 +291,8 @@ module stf_cover
   c_shaper_dwrr_queue_held: cover property (@(posedge i_clk) disable iff (!i_rst_n) dwrr_held_by_queue);
   c_shaper_port_held: cover property (@(posedge i_clk) disable iff (!i_rst_n) held_by_port);
   c_stat_fwd_event: cover property (@(posedge i_clk) disable iff (!i_rst_n) (stat_s1_valid & stat_fwd & ~stat_op_read_s1_r) != '0);
-  c_stat_fwd_read: cover property (@(posedge i_clk) disable iff (!i_rst_n) (stat_s1_valid & stat_fwd & stat_op_read_s1_r) != '0);
+  // a low-word read: the word it takes is the value returned (a high-word read returns the latch)
+  c_stat_fwd_read: cover property (@(posedge i_clk) disable iff (!i_rst_n) (stat_s1_valid & stat_fwd & stat_op_read_s1_r) != '0 && !stat_op_high);
   // Reset under traffic
   c_reset_under_traffic: cover property (@(posedge i_clk) !i_rst_n && $past(i_rst_n) && $past(i_ig_tvalid != '0 || o_eg_tvalid != '0));
 
@@ -363,6 +365,7 @@ bind stf_top stf_cover u_cover (
                        u_csr.u_stats.g_pipe_lane[0].u_eq.i_op_valid && !u_csr.u_stats.op_write_r,
                        u_csr.u_stats.g_pipe_lane[1].u_fq.i_op_valid && !u_csr.u_stats.op_write_r,
                        u_csr.u_stats.g_pipe_lane[0].u_fq.i_op_valid && !u_csr.u_stats.op_write_r}),
+    .stat_op_high    (u_csr.u_stats.rd_ctl_r.high),
     .stat_s1_valid   ({u_csr.u_stats.g_pipe_lane[1].u_eq.s1_valid_r, u_csr.u_stats.g_pipe_lane[0].u_eq.s1_valid_r,
                        u_csr.u_stats.g_pipe_lane[1].u_fq.s1_valid_r, u_csr.u_stats.g_pipe_lane[0].u_fq.s1_valid_r}),
     .stat_fwd        ({u_csr.u_stats.g_pipe_lane[1].u_eq.last_valid_r &&
