@@ -11,8 +11,6 @@ Failing tests
 
 * ``port_en_timing`` reduced, seed 13: fates match the model, but its edge check fails:
   the stimulus does not aim writes at copy tests, so none lands at w + 1.
-* ``counter_read_forward`` default, seed 74: ``Q_ENQ_FRAMES[125]`` reads 0 where the
-  model's window gives 1 … 36; which side is wrong is not traced.
 * ``soak`` mixed_a, fresh seed 132001: the reclaim backlog passes ``RECLAIM_ALLOW`` (145
   against 128) and the model, which takes the excess as 0, cannot predict one admission.
 
@@ -47,8 +45,6 @@ Targets missed or not measured
   aim of 8 minutes.
 * CI core time: estimated at about 220 core-minutes for ``.ci/run`` from single builds,
   over the 200 budget; the test runs (99.0) are the part not cut.
-* Cover point ``c_stat_fwd_read``: no test hits it (``counter_read_forward`` fails);
-  ``dv/coverage/known_unhit`` reports it without failing.
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
   delta), so the ``stf_qm`` formal build has 256.
 
