@@ -278,7 +278,35 @@ class stf_env;
       run_sample();
       checks.free_poll();
       drain_poll();
+      reclaim_poll();
     join_none
+  endtask
+
+  // While RECLAIM may be above RECLAIM_ALLOW, read it every few cycles: the walker's frees
+  // are not seen at the ports, and the read bounds the excess SHFREE takes (rc_observe).
+  // Every 16th read is followed by a gap, so that the free-cell check gets the APB.
+  task reclaim_poll();
+    int reads = 0;
+    forever begin
+      bit [31:0] v;
+      bit err, ok;
+      longint from;
+      wait_cycles(4);
+      if (in_reset || reset_left > 0 || loopback || stf_status::dev_run || sys.init_done !== 1'b1 ||
+          !model.rc_poll_due())
+        continue;
+      while (apb_busy || apb_want > 0) @(negedge sys.clk);  // the test's accesses first
+      if (!model.rc_poll_due()) continue;
+      apb_busy = 1;
+      from = model.adm_cycle - 4;  // the read pipeline: RECLAIM of a cycle or two before
+      apb.transfer(0, 16'h009C, 0, 0, v, err, ok);
+      apb_busy = 0;
+      apb_last = sys.cycle;
+      if (in_reset || reset_left > 0) continue;
+      if (!ok || err) stf_status::error("reclaim poll: RECLAIM read failed");
+      model.rc_observe(int'(v[15:0]), from, model.adm_cycle + 1);
+      if (++reads % 16 == 0) wait_cycles(24);
+    end
   endtask
 
   // A port drain holds charges in the model: QDEPTH of each held queue, read every few
@@ -388,6 +416,7 @@ class stf_env;
 
   task csr_read(int addr, output bit [31:0] data, output bit err);
     bit ok;
+    longint from;
     if (stf_status::dev_run) begin
       data = 0;
       err  = 0;
@@ -397,10 +426,14 @@ class stf_env;
     while (apb_busy) @(negedge sys.clk);
     apb_want--;
     apb_busy = 1;
+    from = model.adm_cycle - 4;
     apb.transfer(0, 16'(addr), 0, 0, data, err, ok);
     apb_busy = 0;
     apb_last = sys.cycle;
     if (!ok) stf_status::fail($sformatf("APB read 0x%04h: no PREADY", addr));
+    // a test's RECLAIM read bounds the excess as the poll's does
+    if ((addr & 'hFFFC) == 'h009C && ok && !err && !in_reset && reset_left == 0)
+      model.rc_observe(int'(data[15:0]), from, model.adm_cycle + 1);
   endtask
 
   function stf_frame new_frame(int src, int tc, port_map_t bitmap, int len,
@@ -434,6 +467,8 @@ class stf_env;
            model.events_pending() || !mac.idle()) begin
       int now_beats;
       @(negedge sys.clk);
+      // admissions the reclaim bounds left open and the block refused never leave
+      if (sys.cycle - last_move == 3000 && !drivers_busy() && !monitors_busy()) void'(model.rc_refuse_left());
       now_beats = egmon[0].beats_taken + egmon[1].beats_taken + igmon[0].beats_seen +
                   igmon[1].beats_seen;
       if (now_beats != beats) begin
@@ -491,6 +526,7 @@ class stf_env;
     string m = model.idle_error();
     checks.report_env();
     $display("%s", model.drain_report());
+    $display("%s", model.rc_report());
     if (m != "") stf_status::soft_error({"model not idle after drain: ", m});
     // multicast reclaim lags the last copy: wait for the free count to settle
     for (int c = 0; c < 100; c++) begin
@@ -593,24 +629,20 @@ class stf_env;
     $display("STATS %0d 64-bit counters read against the model", stats_checked);
   endtask
 
-  // The model takes the RECLAIM excess as 0: a run whose excess (peak - RECLAIM_ALLOW) could
-  // have turned one of its SHFREE admission tests was not predicted, whatever else matched
+  // RECLAIM's peak lies between the peaks of the model's bounds; an admission the bounds
+  // left open and nothing resolved was not predicted
   task check_reclaim_peak();
     bit [31:0] v;
     bit err;
-    int excess;
     csr_read('h009C, v, err);
-    excess = int'(v[31:16]) - model.RECLAIM_ALLOW;
-    $display("RECLAIM peak %0d cells (RECLAIM_ALLOW %0d); least SHFREE cut that turns a test %0d (adm %0d)",
-             v[31:16], model.RECLAIM_ALLOW, model.sh_turn_min, model.sh_turn_at);
-    if (excess >= model.sh_turn_min)
-      stf_status::soft_error($sformatf(
-                             "RECLAIM peak %0d passed RECLAIM_ALLOW %0d by as much as turns a SHFREE test (%0d at adm %0d): not predicted",
-                             v[31:16],
-                             model.RECLAIM_ALLOW,
-                             model.sh_turn_min,
-                             model.sh_turn_at
-                             ));
+    $display("RECLAIM peak %0d cells (RECLAIM_ALLOW %0d), model bounds' peaks %0d .. %0d", v[31:16],
+             model.RECLAIM_ALLOW, model.rc_lo_peak, model.rc_hi_peak);
+    if (int'(v[31:16]) > model.rc_hi_peak || int'(v[31:16]) < model.rc_lo_peak)
+      stf_status::soft_error($sformatf("RECLAIM peak %0d outside the model's %0d .. %0d", v[31:16],
+                                       model.rc_lo_peak, model.rc_hi_peak));
+    if (model.rc_open_uc.size() + model.rc_open_cpy.size() > 0)
+      stf_status::soft_error($sformatf("%0d admissions left open by the reclaim bounds not resolved",
+                                       model.rc_open_uc.size() + model.rc_open_cpy.size()));
   endtask
 
   task check_counters();

@@ -102,8 +102,11 @@ class stf_env_checks;
     for (int k = 0; k < QUEUES_PER_PORT; k++) begin
       int qq = port * QUEUES_PER_PORT + k;
       stf_frame h;
-      if (env.model.q[qq].size() == 0) continue;
-      h = env.model.q[qq][0].frame;
+      int i = 0;
+      // an admission the reclaim bounds left open may have been refused: the next one
+      while (i < env.model.q[qq].size() && env.model.rc_is_open(env.model.q[qq][i])) i++;
+      if (i >= env.model.q[qq].size()) continue;
+      h = env.model.q[qq][i].frame;
       if (env.model.drain_reenabled.exists(env.model.key(port, h.id))) continue;  // may be drained
       if (cycle >= h.eop_cycle + SCHED_VISIBLE && !env.pause.level[port][h.sb.tc]) return 1;
     end

@@ -48,6 +48,10 @@ class stf_frame;
   int beats_charged;  // beats whose charge time has passed
   longint eop_adm;  // model cycle of its EOP decision
   longint wire_start;
+  bit rc_late;  // a copy went through a port drain: the packet's release is seen late
+  bit rc_ecn_open;  // its ECN mark turns on open admissions' cells in U[q]: either is taken
+  int rc_bound;  // an open SHFREE test at SOP: most RECLAIM an admission shows (-1: none)
+  longint rc_at;  // adm cycle of the SHFREE it sampled
   int sop_u, sop_umin, sop_shfree;  // what its SOP decision saw (lossy unicast)  // store-and-forward peer: cycle its wire time started (-1: none)
 
   function int nbeats();
@@ -104,6 +108,9 @@ class stf_exp;
   bit dr_known;
   longint dr_avail;  // its own earliest dequeue
   longint dr_grant_last, dr_ret, dr_min;  // last read grant, its return, the release
+  int rc_bound;  // an open copy test: as stf_frame's
+  bit rc_ecn_open;
+  longint rc_at;
 endclass
 
 // Contiguous keep of n bytes from byte 0

@@ -149,13 +149,35 @@ class stf_ref_model;
   int mc_cq_seen[int];
   longint mc_walk_q[$];  // walk start of each released packet not yet seen back
   longint mc_last_walk;  // one walk starts a cycle
-  // SHFREE past the reclaim allowance (interface specification, Accounting): the excess
-  // max(0, RECLAIM - RECLAIM_ALLOW) comes out of SHFREE, at walker frees the ports do not
-  // show. The model takes it as 0 and keeps, over every admission test on SHFREE, the
-  // least SHFREE cut that would have turned an admit into a refusal: a run whose RECLAIM
-  // peak stays within that cut was predicted exactly.
-  int sh_turn_min;
-  longint sh_turn_at;  // adm cycle of that test
+  // --- reclaim excess (interface specification, Accounting: SHFREE, and Lags: the reclaim
+  // walker). RECLAIM as the SHFREE of an adm cycle sees it lies between rc_lo and rc_hi;
+  // the part above RECLAIM_ALLOW comes out of SHFREE (block "reclaim excess" below) ---
+  // walk start 3 after the release, RECLAIM 2 after a free; 2 cycles less for a release
+  // the model has a cycle or two late (a replication stall ahead of its last copy)
+  localparam int RC_FREE_LAG = 3;
+  localparam int RC_FREE_RATE = 2;  // walker frees a cycle at most
+  localparam int RC_HIST = 256;
+  int rc_lo, rc_hi;
+  int rc_fast;  // RECLAIM with the fastest walker
+  longint rc_fast_at[$];  // released packets: first cycle their frees can show, cells left
+  int rc_fast_cells[$];
+  longint rc_rel_cum;  // cells released to the walker since reset
+  longint rc_rel_at[RC_HIST];  // rc_rel_cum after each adm cycle
+  longint rc_rel_exact_cum;  // of those, released at a known cycle (not by a port drain)
+  longint rc_rel_exact_at[RC_HIST];
+  int rc_hi_drain;  // cells of packets a port drain may have released already
+  int rc_obs_v;  // last RECLAIM read (-1: none), taken somewhere in adm cycles obs_from .. obs_to
+  longint rc_obs_from, rc_obs_to;
+  int rc_leaked_seen;
+  int rc_hi_peak, rc_lo_peak;
+  int shfree_lo_hist[HIST];  // SHFREE with the largest excess; shfree_hist has the smallest
+  int rc_lo_hist[HIST];
+  // admission tests the bounds left open: tentatively admitted, resolved by the block's
+  // outcome (its egress, or a later frame of its queue leaving first)
+  stf_frame rc_open_uc[$];
+  stf_exp rc_open_cpy[$];
+  bit rc_open_mcf[int unsigned];  // multicast frames whose open SOP test was taken as admitted
+  int rc_tests_ex, rc_decided_ex, rc_open, rc_open_admit, rc_open_refuse, rc_open_mc, rc_polls;
   int mc_node_refused;  // copies refused by the node test (C[q] at alpha x free nodes)
   longint mc_node_refused_first, mc_node_refused_last;
   int mc_dt_drops;  // multicast frames dropped at SOP by DT_LIMIT
@@ -504,6 +526,7 @@ class stf_ref_model;
     by_key.delete(kk);
     drained_key[kk] = e;
     queued_frames--;
+    if (e.copy) e.frame.rc_late = 1;  // its packet's release: seen by QDEPTH, after the block's
     // at the write from w + 2; enqueued after it, not before its enqueue
     e.dr_avail = max2l(dq_write[e.port] + 2, adm_cycle);
     e.dr_known = !drain_reenabled.exists(kk);
@@ -864,26 +887,364 @@ class stf_ref_model;
     return (a > b) ? a : b;
   endfunction
 
-  // A lossless pool used past its size is taken from the shared pool. The RECLAIM term is
-  // taken as 0 (sh_turn_min bounds what it may have changed).
-  function int shfree();
-    int s = NUM_CELLS - max2(ll_pool, ll_used) - max2(hr_pool, hr_used) - min_rsv -
+  // SHFREE before the reclaim excess; a lossless pool used past its size is taken from
+  // the shared pool
+  function int shfree_base();
+    return NUM_CELLS - max2(ll_pool, ll_used) - max2(hr_pool, hr_used) - min_rsv -
         shared_used - leaked - SKID;
-    return (s < 0) ? 0 : s;
   endfunction
 
-  // Least SHFREE cut that refuses a test admitted by scaled(k, sh) > used, recorded
-  function void sh_turn(int k, int sh, int used);
-    int s_min;  // least SHFREE that admits
-    int cut;
-    if (used < 0) return;  // admitted at SHFREE 0 too
-    s_min = (k >= 0) ? (used >>> k) + 1 : (used + 1) << (-k);
-    if (sh < s_min) return;  // refused already: a cut cannot admit it
-    cut = sh - s_min + 1;
-    if (cut < sh_turn_min) begin
-      sh_turn_min = cut;
-      sh_turn_at = adm_cycle;
+  function int clamp0(int v);
+    return (v < 0) ? 0 : v;
+  endfunction
+
+  // SHFREE with the least excess the bounds allow (the value itself when RECLAIM is known
+  // to be within RECLAIM_ALLOW), and with the most
+  function int shfree();
+    return clamp0(shfree_base() - clamp0(rc_lo - RECLAIM_ALLOW));
+  endfunction
+
+  function int shfree_low();
+    return clamp0(shfree_base() - clamp0(rc_hi + rc_hi_drain - RECLAIM_ALLOW));
+  endfunction
+
+  // ===================================================================== reclaim excess
+  // A packet's release adds its cells to RECLAIM (both bounds); the walker takes them back
+  // at most RC_FREE_RATE a cycle, none before RC_FREE_LAG cycles after the release, and
+  // the ports do not show when. rc_lo follows the fastest walker, rc_hi no walker at all;
+  // a RECLAIM read (the environment polls it while rc_hi is above RECLAIM_ALLOW) and each
+  // open test's outcome narrow them.
+
+  // late: released by a port drain, which the block may have done some cycles before; the
+  // lower bound leaves it out, the upper has had it since its copy was drained (rc_step)
+  function void rc_release(int n, bit late);
+    rc_hi += n;
+    rc_rel_cum += n;
+    if (late) return;
+    rc_lo += n;
+    rc_fast += n;
+    rc_rel_exact_cum += n;
+    rc_fast_at.push_back(adm_cycle + RC_FREE_LAG);
+    rc_fast_cells.push_back(n);
+  endfunction
+
+  // Cells of packets a port drain holds a copy of: the block may have released them already
+  function int rc_drain_held();
+    int n = 0;
+    bit seen[int unsigned];
+    if (dq_frames == 0) return 0;
+    foreach (dq[qq]) foreach (dq[qq][i])
+    if (dq[qq][i].copy && !seen.exists(dq[qq][i].frame.id)) begin
+      seen[dq[qq][i].frame.id] = 1;
+      n += dq[qq][i].frame.charged;
     end
+    return n;
+  endfunction
+
+  // Cells released in adm cycles after t (t within the history)
+  function longint rc_rel_since(longint t);
+    if (t < 0) return rc_rel_cum;
+    return rc_rel_cum - rc_rel_at[t%RC_HIST];
+  endfunction
+
+  function bit rc_hist_ok(longint t);
+    return t >= adm_cycle - RC_HIST + 2 && t <= adm_cycle;
+  endfunction
+
+  // Once a cycle, after its releases and before its SHFREE
+  function void rc_step();
+    int budget = RC_FREE_RATE;
+    int obs_lo = 0;
+    int lo_late;
+    if (leaked > rc_leaked_seen) begin
+      // a walk cut by a memory error: its unread cells leave RECLAIM as LEAKED takes them
+      int n = leaked - rc_leaked_seen;
+      rc_lo = clamp0(rc_lo - n);
+      rc_fast = clamp0(rc_fast - n);
+      while (n > 0 && rc_fast_cells.size() > 0) begin
+        int k = (rc_fast_cells[0] < n) ? rc_fast_cells[0] : n;
+        rc_fast_cells[0] -= k;
+        n -= k;
+        if (rc_fast_cells[0] == 0) begin
+          void'(rc_fast_cells.pop_front());
+          void'(rc_fast_at.pop_front());
+        end
+      end
+      rc_obs_v = -1;
+    end
+    rc_leaked_seen = leaked;
+    while (budget > 0 && rc_fast_at.size() > 0 && rc_fast_at[0] <= adm_cycle) begin
+      int k = (rc_fast_cells[0] < budget) ? rc_fast_cells[0] : budget;
+      rc_fast_cells[0] -= k;
+      rc_fast -= k;
+      budget -= k;
+      if (rc_fast_cells[0] == 0) begin
+        void'(rc_fast_cells.pop_front());
+        void'(rc_fast_at.pop_front());
+      end
+    end
+    rc_rel_at[adm_cycle%RC_HIST] = rc_rel_cum;
+    rc_rel_exact_at[adm_cycle%RC_HIST] = rc_rel_exact_cum;
+    if (rc_obs_v >= 0 && adm_cycle >= rc_obs_to && rc_hist_ok(rc_obs_to))
+      obs_lo = rc_obs_v - RC_FREE_RATE * int'(adm_cycle - rc_obs_from + 1) +
+          int'(rc_rel_exact_cum - rc_rel_exact_at[rc_obs_to%RC_HIST]);
+    rc_lo = max2(rc_fast, clamp0(obs_lo));
+    if (rc_hi < rc_lo) rc_hi = rc_lo;
+    rc_hi_drain = rc_drain_held();
+    if (rc_hi + rc_hi_drain > rc_hi_peak) rc_hi_peak = rc_hi + rc_hi_drain;
+    // the peak's lower bound holds for releases up to 2 cycles later than the model's
+    lo_late = rc_lo;
+    for (int k = 1; k <= 2; k++) if (rc_lo_hist[(adm_cycle-k)%HIST] < lo_late) lo_late = rc_lo_hist[(adm_cycle-k)%HIST];
+    lo_late -= 2 * RC_FREE_RATE;
+    if (lo_late > rc_lo_peak) rc_lo_peak = lo_late;
+  endfunction
+
+  // RECLAIM worth a read: an excess possible, and the bounds apart
+  function bit rc_poll_due();
+    return rc_hi + rc_hi_drain > RECLAIM_ALLOW && rc_hi + rc_hi_drain > rc_lo;
+  endfunction
+
+  // RECLAIM read as v, its value of some adm cycle in from .. to
+  function void rc_observe(int v, longint from, longint to);
+    string msg = "";
+    rc_polls++;
+    if (!rc_hist_ok(from)) return;
+    // rc_hi has every release since; rc_lo only frees the fastest walker could make
+    if (v > rc_hi + rc_hi_drain + RC_FREE_RATE * int'(adm_cycle - from + 1))
+      msg = $sformatf("RECLAIM read %0d above the model's most %0d (no walker free since the release)",
+                      v, rc_hi + rc_hi_drain);
+    else if (v + int'(rc_rel_since(from - 1)) < rc_lo)
+      msg = $sformatf("RECLAIM read %0d below the model's least %0d (the walker's fastest return)", v, rc_lo);
+    if (msg != "") begin
+      errors.push_back($sformatf("adm %0d: %s", adm_cycle, msg));
+      return;
+    end
+    if (v + int'(rc_rel_since(from - 1)) < rc_hi) rc_hi = v + int'(rc_rel_since(from - 1));
+    rc_obs_v = v;
+    rc_obs_from = from;
+    rc_obs_to = to;
+  endfunction
+
+  // An admission test "admit when used < alpha x SHFREE", SHFREE as sampled in adm cycle at.
+  // Decided when every excess within the bounds (and either fate of the open tests'
+  // cells: open_u of used, open_sh of SHARED_USED) gives one outcome; else left open and
+  // tentatively admitted. bound: the most RECLAIM an admission shows (tests with nothing
+  // else open), for narrowing once the block's outcome is known.
+  function bit sh_admit(int k, int used, longint at, int open_u, output bit open, output int bound);
+    int sh_hi = shfree_hist[at%HIST];
+    int sh_lo = shfree_lo_hist[at%HIST];
+    int open_sh = rc_open_shared();
+    bit admit_hi = (used - open_u) < scaled(k, sh_hi + open_sh);
+    bit admit_lo = used < scaled(k, sh_lo);
+    open = 0;
+    bound = -1;
+    if (sh_lo != sh_hi) rc_tests_ex++;
+    if (admit_hi == admit_lo) begin
+      if (sh_lo != sh_hi) rc_decided_ex++;
+      return admit_lo;
+    end
+    open = 1;
+    rc_open++;
+    if (open_sh == 0 && open_u == 0 && used >= 0) begin
+      // least SHFREE that admits, and the excess that still leaves it
+      int s_min = (k >= 0) ? (used >>> k) + 1 : (used + 1) << (-k);
+      bound = RECLAIM_ALLOW + (sh_hi + clamp0(rc_lo_at(at) - RECLAIM_ALLOW)) - s_min;
+    end
+    if (tracing())
+      $display("MT %0d open SHFREE test: used %0d alpha 2^%0d SHFREE %0d .. %0d", adm_cycle, used, k, sh_lo, sh_hi);
+    return admit_hi;
+  endfunction
+
+  // rc_lo as SHFREE of adm cycle at took it (SHFREE history has it as the top of its range)
+  function int rc_lo_at(longint at);
+    return rc_lo_hist[at%HIST];
+  endfunction
+
+  // SHARED cells of open admissions (frames the block may have refused)
+  function int rc_open_shared();
+    int n = 0;
+    foreach (rc_open_uc[i]) n += rc_open_uc[i].charged - rc_open_uc[i].cnt_a;
+    return n;
+  endfunction
+
+  function int rc_open_u(int qq);
+    int n = 0;
+    foreach (rc_open_uc[i]) if (rc_open_uc[i].queue == qq) n += rc_open_uc[i].charged;
+    foreach (rc_open_cpy[i]) if (rc_open_cpy[i].queue == qq) n += rc_open_cpy[i].frame.cells_stored();
+    return n;
+  endfunction
+
+  // Open admissions that left the queues another way (dropped at EOP, drained)
+  function void rc_prune();
+    for (int i = rc_open_uc.size() - 1; i >= 0; i--) begin
+      stf_frame f = rc_open_uc[i];
+      if (f.eop_done && (f.reason != DR_NONE || !by_key.exists(key(dest_of(f), f.id)))) rc_open_uc.delete(i);
+    end
+    for (int i = rc_open_cpy.size() - 1; i >= 0; i--)
+      if (!by_key.exists(key(rc_open_cpy[i].port, rc_open_cpy[i].frame.id))) rc_open_cpy.delete(i);
+  endfunction
+
+  // An open test's outcome as the block took it: narrow the bounds with it
+  function void rc_narrow(bit admitted, int bound, longint at);
+    if (bound < 0 || !rc_hist_ok(at)) return;
+    if (admitted) begin
+      if (bound + int'(rc_rel_since(at - 1)) < rc_hi) rc_hi = bound + int'(rc_rel_since(at - 1));
+    end else if (rc_obs_v < 0 || bound + 1 - RC_FREE_RATE * int'(adm_cycle - at + 1) >
+                 rc_obs_v - RC_FREE_RATE * int'(adm_cycle - rc_obs_from + 1)) begin
+      rc_obs_v = bound + 1;
+      rc_obs_from = at;
+      rc_obs_to = at;
+    end
+  endfunction
+
+  // A WRED verdict that the open admissions' cells in U[q] could turn (the LFSR as the
+  // evaluation will see it)
+  function bit rc_wred_open(int k, int qq, int uval);
+    int n = rc_open_u(qq);
+    if (n == 0) return 0;
+    return wred_hit(qq, uval, lfsr[k]) != wred_hit(qq, (uval > n) ? uval - n : 0, lfsr[k]);
+  endfunction
+
+  // The mark egress showed for e, where open admissions left it to the block
+  function void rc_ecn_seen(stf_exp e, bit mark);
+    int d = int'(mark) - int'(e.ecn);
+    if (!(e.copy ? e.rc_ecn_open : e.frame.rc_ecn_open) || d == 0) return;
+    if (e.copy) ecn_marks_mc += d;
+    else ecn_marks_uc += d;
+    stat_q(e.queue, QK_ECN_FRAMES, d);
+    e.ecn = mark;
+  endfunction
+
+  // e left at egress: an open admission taken by the block
+  function void rc_egress(stf_exp e);
+    int idx[$];
+    if (e.copy) begin
+      idx = rc_open_cpy.find_first_index(x) with (x == e);
+      if (idx.size() == 0) return;
+      rc_open_cpy.delete(idx[0]);
+    end else begin
+      idx = rc_open_uc.find_first_index(x) with (x == e.frame);
+      if (idx.size() == 0) return;
+      rc_open_uc.delete(idx[0]);
+    end
+    rc_open_admit++;
+    if (e.copy) rc_narrow(1, e.rc_bound, e.rc_at);
+    else rc_narrow(1, e.frame.rc_bound, e.frame.rc_at);
+  endfunction
+
+  // e about to leave at egress: open admissions ahead of it in its queue were refused by
+  // the block. Returns 0 if a frame ahead is not open (a real order or loss error).
+  function bit rc_skip_open(stf_exp e);
+    while (q[e.queue].size() > 0 && q[e.queue][0] != e) begin
+      stf_exp h = q[e.queue][0];
+      if (h.copy && rc_open_mcf.exists(h.frame.id))
+        errors.push_back($sformatf("multicast frame id %0d: its SOP decision, left open by the reclaim bounds and taken as admitted, was refused by the block (not resolved by the model)",
+                                   h.frame.id));
+      if (!rc_is_open(h)) return 0;
+      rc_refuse(h);
+    end
+    return q[e.queue].size() > 0;
+  endfunction
+
+  function bit rc_is_open(stf_exp e);
+    int idx[$];
+    if (e.copy) idx = rc_open_cpy.find_first_index(x) with (x == e);
+    else idx = rc_open_uc.find_first_index(x) with (x == e.frame);
+    return idx.size() > 0;
+  endfunction
+
+  // Open admissions still queued when nothing moves any more: the block refused them
+  function int rc_refuse_left();
+    int n = 0;
+    for (int qq = 0; qq < NUM_QUEUES; qq++)
+      while (q[qq].size() > 0 && rc_is_open(q[qq][0])) begin
+        rc_refuse(q[qq][0]);
+        n++;
+      end
+    return n;
+  endfunction
+
+  // The block refused an open admission: undo the tentative one
+  function void rc_refuse(stf_exp e);
+    stf_frame f = e.frame;
+    int idx[$];
+    int len = stat_len(f);
+    idx = q[e.queue].find_first_index(x) with (x == e);
+    if (idx.size() > 0) q[e.queue].delete(idx[0]);
+    by_key.delete(key(e.port, f.id));
+    queued_frames--;
+    dirty = 1;
+    rc_open_refuse++;
+    if (e.copy) rc_narrow(0, e.rc_bound, e.rc_at);
+    else rc_narrow(0, f.rc_bound, f.rc_at);
+    if (tracing()) $display("MT %0d open test refused by the block: id %0d queue %0d", adm_cycle, f.id, e.queue);
+    if (e.copy) begin
+      bit pending = 0;
+      idx = rc_open_cpy.find_first_index(x) with (x == e);
+      if (idx.size() > 0) rc_open_cpy.delete(idx[0]);
+      foreach (cpy_q[i])
+      if (cpy_q[i].exp_entry.frame == f && cpy_q[i].exp_entry.queue == e.queue) begin
+        cpy_q.delete(i);
+        pending = 1;
+        break;
+      end
+      if (!pending) u[e.queue] -= f.cells_stored();
+      mc_nodes_held--;
+      mc_view_add(adm_cycle + 1, e.queue, -1);
+      copies_planned--;
+      cpy_drop++;
+      stat_q(e.queue, QK_ENQ_FRAMES, -1);
+      stat_q(e.queue, QK_ENQ_BYTES, -len);
+      stat_q(e.queue, QK_DROP_FRAMES, 1);
+      stat_q(e.queue, QK_DROP_BYTES, len);
+      if (e.ecn) begin
+        ecn_marks_mc--;
+        stat_q(e.queue, QK_ECN_FRAMES, -1);
+      end
+      if (--f.copies_left == 0 && f.rep_end >= 0) begin
+        stf_event pev = new();
+        pev.frame = f;
+        pev.at = adm_cycle + PKT_REL_LAG;
+        insert_event(pkt_q, pev);
+      end
+      return;
+    end
+    idx = rc_open_uc.find_first_index(x) with (x == f);
+    if (idx.size() > 0) rc_open_uc.delete(idx[0]);
+    // a unicast frame refused at SOP (DT_LIMIT) takes no cell: its charges come back
+    pcnt[f.sb.src][f.sb.tc] -= f.charged;
+    u[f.queue] -= f.charged;
+    add_umin(f.queue, -f.cnt_a);
+    shared_used -= f.charged - f.cnt_a;
+    f.charged = 0;
+    f.cnt_a = 0;
+    f.sop_admit = 0;
+    idx = cut_watch.find_first_index(x) with (x == f);
+    if (idx.size() > 0) cut_watch.delete(idx[0]);
+    idx = stat_pending.find_first_index(x) with (x == f);
+    if (f.eop_done && f.reason == DR_NONE) begin
+      frames_kept--;
+      if (f.ecn) ecn_marks_uc--;
+      if (idx.size() > 0) begin
+        stat_pending.delete(idx[0]);
+        stat_pending_ecn.delete(idx[0]);
+      end else begin
+        stat_q(f.queue, QK_ENQ_FRAMES, -1);
+        stat_q(f.queue, QK_ENQ_BYTES, -len);
+        if (e.ecn) stat_q(f.queue, QK_ECN_FRAMES, -1);
+      end
+      count_drop(f, DR_DT_LIMIT);
+      stat_dropped(f, 1);
+    end else if (f.reason == DR_NONE) begin
+      count_drop(f, DR_DT_LIMIT);  // its EOP decision and fate follow as for a SOP drop
+    end
+  endfunction
+
+  function string rc_report();
+    return $sformatf(
+        "RECLAIM model: bounds peak %0d .. %0d (RECLAIM_ALLOW %0d), %0d RECLAIM reads; %0d SHFREE tests with an excess possible, %0d decided by the bounds, %0d open taken from the block (%0d admitted, %0d refused, %0d unresolved, %0d multicast SOP taken as admitted)",
+        rc_lo_peak, rc_hi_peak, RECLAIM_ALLOW, rc_polls, rc_tests_ex, rc_decided_ex, rc_open, rc_open_admit,
+        rc_open_refuse, rc_open_uc.size() + rc_open_cpy.size(), rc_open_mc);
   endfunction
 
   function int scaled(int k, int s);
@@ -928,6 +1289,7 @@ class stf_ref_model;
         mc_last_walk = walk;
         mc_walk_q.push_back(walk);
         mc_packets--;
+        rc_release(n, f.rc_late);  // its cells go to the walker (RECLAIM), SHFREE gains within the allowance
       end
     end else if (f.lossless) begin
       int hr_old = hr[src][tc] - hr_new[src][tc];
@@ -1032,6 +1394,7 @@ class stf_ref_model;
     end
     if (!f.mc) begin
       f.queue = uc_queue(dest, tc);
+      f.rc_ecn_open = rc_wred_open(f.pipe, f.queue, u[f.queue]);
       // evaluated whatever the frame's fate, on the U of the DT_LIMIT test
       verdict = wred_eval(f.pipe, f.queue, u[f.queue]);
       uc_sop_first[dest] = adm_cycle - 1;
@@ -1056,8 +1419,11 @@ class stf_ref_model;
       end
     end else if (!f.mc) begin
       int margin = scaled(alpha[f.queue], sh) - (u[f.queue] - umin[f.queue]);
-      bit over_dt = margin <= 0;
-      sh_turn(alpha[f.queue], sh, u[f.queue] - umin[f.queue]);
+      bit open;
+      bit over_dt = !sh_admit(alpha[f.queue], u[f.queue] - umin[f.queue], adm_cycle - 2,
+                              rc_open_u(f.queue), open, f.rc_bound);
+      f.rc_at = adm_cycle - 2;
+      if (open) rc_open_uc.push_back(f);
       if (tracing())
         $display("MT %0d SOP id %0d queue %0d U %0d Umin %0d SHFREE(a-2) %0d margin %0d", adm_cycle,
                  f.id, f.queue, u[f.queue], umin[f.queue], sh, margin);
@@ -1075,8 +1441,13 @@ class stf_ref_model;
       end
       f.min_only = over_dt;  // admitted by its MIN alone
     end else begin
-      sh_turn(alpha_mc, sh, mc_used);
-      if (mc_used >= scaled(alpha_mc, sh)) begin
+      bit open;
+      int bound;
+      // an open test here is taken as admitted and not resolved (rc_report counts it)
+      bit admit = sh_admit(alpha_mc, mc_used, adm_cycle - 2, 0, open, bound);
+      rc_open_mc += open;
+      if (open) rc_open_mcf[f.id] = 1;
+      if (!admit) begin
         mc_dt_drops++;
         count_drop(f, DR_DT_LIMIT);
         return;
@@ -1251,6 +1622,10 @@ class stf_ref_model;
     int lim_n;
     int lim_p;
     int verdict = WV_NONE;
+    bit u_ok;
+    bit open = 0;
+    bit ecn_open = 0;
+    int bound;
     int bit_index = $countones(f.sb.bitmap & ((port_map_t'(1) << p) - 1));  // j, port order
     mc_view_apply();
     free_nodes = MC_NODES - mc_nodes_seen;
@@ -1277,12 +1652,15 @@ class stf_ref_model;
     if (tracing())
       $display("MT %0d copy id %0d port %0d queue %0d C %0d U %0d SHFREE(a-%0d) %0d nodes %0d pkts %0d",
                adm_cycle, f.id, p, qq, c, u[qq], mc_sh_lag, sh, free_nodes, free_pkts);
-    if (c < lim_n && c < lim_p) sh_turn(alpha[qq], sh, u[qq]);
+    u_ok = u[qq] < lim_u;
+    if (c < lim_n && c < lim_p) u_ok = sh_admit(alpha[qq], u[qq], adm_cycle - mc_sh_lag, rc_open_u(qq), open, bound);
     // evaluated past the node and entry tests, whatever the U test says
-    if (c < lim_n && c < lim_p)
+    if (c < lim_n && c < lim_p) begin
+      ecn_open = rc_wred_open(2 + (bit_index & 1), qq, (u[qq] > DEPTH_MAX) ? DEPTH_MAX : u[qq]);
       verdict = wred_eval(2 + (bit_index & 1), qq, (u[qq] > DEPTH_MAX) ? DEPTH_MAX : u[qq]);
-    if (!(c < lim_n && c < lim_p && u[qq] < lim_u) || verdict == WV_DROP) begin
-      if (c < lim_n && c < lim_p && u[qq] < lim_u) begin
+    end
+    if (!(c < lim_n && c < lim_p && u_ok) || verdict == WV_DROP) begin
+      if (c < lim_n && c < lim_p && u_ok) begin
         cpy_wred++;  // refused by WRED only after passing its U test
         wred_q_drops[qq]++;
       end
@@ -1325,9 +1703,33 @@ class stf_ref_model;
       stat_q(qq, QK_ENQ_BYTES, stat_len(f));
       if (mark) stat_q(qq, QK_ECN_FRAMES, 1);
       enqueue(f, p, qq, 1, mark);
+      q[qq][$].rc_ecn_open = ecn_open;
+      if (open) begin
+        stf_exp ce = q[qq][$];
+        ce.rc_bound = bound;
+        ce.rc_at = adm_cycle - mc_sh_lag;
+        rc_open_cpy.push_back(ce);
+      end
       // a pair selected before a disable: enqueued, then drained
       if (!port_en[p]) drain_take(q[qq].pop_back());
     end
+  endfunction
+
+  // Adm cycle of the next copy test of port p as replication would take the queued jobs
+  // with no stall (-1: no job holds a copy test of p)
+  function longint next_copy_test(int p);
+    longint first[$];
+    mc_schedule(first);
+    foreach (mc_jobs[j]) begin
+      stf_frame f = mc_jobs[j];
+      int from = (first[j] < 0) ? mc_next_port : 0;
+      int ahead = 0;
+      if (!f.sb.bitmap[p] || f.sb.src == p || p < from) continue;
+      for (int k = from; k < p; k++) if (f.sb.bitmap[k]) ahead++;
+      // a started job's next pair is taken in the next step
+      return ((first[j] < 0) ? adm_cycle + 1 : first[j]) + ahead / 2;
+    end
+    return -1;
   endfunction
 
   function bit [NUM_PORTS-1:0] port_en_rep();
@@ -1564,7 +1966,11 @@ class stf_ref_model;
       stat_fate(ef);
     end
     replicate();
+    rc_step();
+    rc_prune();
     shfree_hist[a%HIST] = shfree();
+    shfree_lo_hist[a%HIST] = shfree_low();
+    rc_lo_hist[a%HIST] = rc_lo;
     stat_sample();
     ll_busy_hist[ll_slot(a)] = (ll_used != 0 || hr_used != 0);
     while (ll_wr_q.size() > 0 && ll_wr_q[0].at <= a) begin
@@ -2144,8 +2550,30 @@ class stf_ref_model;
     mc_walk_q.delete();
     mc_last_walk = 0;
     mc_node_refused = 0;
-    sh_turn_min = NUM_CELLS + 1;
-    sh_turn_at = -1;
+    rc_lo = 0;
+    rc_hi = 0;
+    rc_fast = 0;
+    rc_fast_at.delete();
+    rc_fast_cells.delete();
+    rc_rel_cum = 0;
+    rc_rel_at = '{default: 0};
+    rc_rel_exact_cum = 0;
+    rc_rel_exact_at = '{default: 0};
+    rc_hi_drain = 0;
+    rc_obs_v = -1;
+    rc_leaked_seen = 0;
+    rc_hi_peak = 0;
+    rc_lo_peak = 0;
+    rc_open_uc.delete();
+    rc_open_cpy.delete();
+    rc_open_mcf.delete();
+    rc_tests_ex = 0;
+    rc_decided_ex = 0;
+    rc_open = 0;
+    rc_open_admit = 0;
+    rc_open_refuse = 0;
+    rc_open_mc = 0;
+    rc_polls = 0;
     mc_node_refused_first = 0;
     mc_node_refused_last = 0;
     mc_dt_drops = 0;
@@ -2162,7 +2590,11 @@ class stf_ref_model;
     pe_copy_new = 0;
     pe_sop_old = 0;
     pe_sop_new = 0;
-    foreach (shfree_hist[h]) shfree_hist[h] = shfree();
+    foreach (shfree_hist[h]) begin
+      shfree_hist[h] = shfree();
+      shfree_lo_hist[h] = shfree();
+      rc_lo_hist[h] = 0;
+    end
   endfunction
   // ===================================================================== WRED and ECN
   // Eight profiles, a profile index per queue, four 16-bit LFSRs (points 0, 1: unicast SOP decisions of pipe 0, 1;

@@ -155,6 +155,10 @@ class stf_scoreboard;
     end
     f = e.frame;
     model.drain_egress(e);
+    // admissions left open by the reclaim excess bounds: those ahead were refused
+    if (!model.at_head(e)) void'(model.rc_skip_open(e));
+    model.rc_egress(e);
+    if (ef.user.size() > 0) model.rc_ecn_seen(e, ef.user[0].ecn_ce);
     if (!model.at_head(e)) begin
       stf_frame h = model.q[e.queue][0].frame;
       stf_status::error($sformatf(
