@@ -194,22 +194,26 @@ class stf_tests_mcx extends stf_test_base;
   // order. Copies wait behind an egress pause of their TC on every port; the pause clears
   // on all ports at once and NUM_PORTS / 2 packets end together every frame time, their
   // releases pushing RECLAIM past RECLAIM_ALLOW. The excess comes out of SHFREE
-  // (interface specification, Accounting): each SHFREE read lies between the model's less
-  // the excess so far (RECLAIM peak − RECLAIM_ALLOW) and the model's, and below the
-  // model's at least once; the final checks pass only if no admission test was nearer its
-  // limit than the excess.
+  // (interface specification, Accounting): each SHFREE read lies within the model's bounds
+  // (its reclaim excess bounds), and below SHFREE without the excess at least once; an
+  // admission test the bounds leave open takes the block's outcome. +MC_RECLAIM_SQUEEZE=1
+  // raises one queue's QMIN once the packets are queued, so that SHFREE is 16 plus the
+  // walker's frees while the excess lasts, and sends unicast and two-copy multicast from
+  // the pause's end: their admission tests then depend on the excess.
   task mc_jumbo_reclaim();
     int half = NUM_PORTS / 2;
     int tc = lossy_tc();
     int per_src;
     int reads = 0, below = 0, peak = 0;
-    int sh_model[$];
+    int sh_model[$], sh_low[$], sh_base[$];
     longint sh_cycle[$];
+    int squeeze = 0;
     bit sampling = 1;
     // the queued packets well inside SHFREE: no admission test near its limit
     per_src = env.model.reset_shfree() / (4 * 72 * NUM_PORTS);
     if (per_src < 1) per_src = 1;
     if (per_src > 4) per_src = 4;
+    void'($value$plusargs("MC_RECLAIM_SQUEEZE=%d", squeeze));
     for (int p = 0; p < NUM_PORTS; p++) pause_tc_on(p, tc);
     env.wait_cycles(20);
     for (int src = 0; src < NUM_PORTS; src++) begin
@@ -220,13 +224,27 @@ class stf_tests_mcx extends stf_test_base;
     end
     while (env.drivers_busy()) env.wait_cycles(10);
     env.wait_cycles(200);  // every copy queued
+    if (squeeze) begin
+      // MIN space counts whether used or not: SHFREE base at 16 - RECLAIM_ALLOW, so that
+      // the releases bring SHFREE to 16 plus the walker's frees while RECLAIM passes it
+      int qq = NUM_UC_QUEUES - 1;
+      int take = env.model.shfree_base() + env.model.RECLAIM_ALLOW - 16;
+      env.csr_write('h1004 + 'h10 * qq, env.model.qmin[qq] + take);
+      env.wait_cycles(100);
+      $display("MC_JUMBO_RECLAIM squeeze: QMIN[%0d] %0d, SHFREE base %0d", qq, env.model.qmin[qq],
+               env.model.shfree_base());
+    end
     // the model's SHFREE by cycle, for the reads below
     fork
       while (sampling) begin
         sh_model.push_back(env.model.shfree());
+        sh_low.push_back(env.model.shfree_low());
+        sh_base.push_back(env.model.clamp0(env.model.shfree_base()));
         sh_cycle.push_back(env.sys.cycle);
         if (sh_model.size() > 64) begin
           void'(sh_model.pop_front());
+          void'(sh_low.pop_front());
+          void'(sh_base.pop_front());
           void'(sh_cycle.pop_front());
         end
         env.wait_cycles(1);
@@ -234,38 +252,53 @@ class stf_tests_mcx extends stf_test_base;
     join_none
     env.wait_cycles(70);
     for (int p = 0; p < NUM_PORTS; p++) env.pause.set(p, tc, 0);
+    if (squeeze)
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        port_map_t bm = (port_map_t'(1) << ((src + 2) % NUM_PORTS)) | (port_map_t'(1) << ((src + 3) % NUM_PORTS));
+        set_load(src, 40);
+        for (int n = 0; n < 40; n++) begin
+          if (n % 4 == 3) env.send(env.new_frame(src, tc, bm, urange(64, 256)), src);
+          else env.send(env.new_frame(src, tc, port_map_t'(1) << ((src + 1) % NUM_PORTS), urange(64, 600)), src);
+        end
+      end
     while (env.model.queued_frames > 0 && reads < 4000) begin
       int sh_reg, rc_reg;
       longint from = env.sys.cycle - 8;
-      int lo = NUM_CELLS, hi = 0;
+      int lo = NUM_CELLS, hi = 0, base_lo = NUM_CELLS;
       bit [31:0] v;
       bit err;
       read_reg('h0080, sh_reg);
       foreach (sh_model[i]) if (sh_cycle[i] >= from) begin
-        if (sh_model[i] < lo) lo = sh_model[i];
+        if (sh_low[i] < lo) lo = sh_low[i];
         if (sh_model[i] > hi) hi = sh_model[i];
+        if (sh_base[i] < base_lo) base_lo = sh_base[i];
       end
       env.csr_read('h009C, v, err);
       if (int'(v[31:16]) > peak) peak = v[31:16];
       reads++;
-      if (sh_reg < lo) below++;
-      if (sh_reg > hi || sh_reg < lo - ((peak > env.model.RECLAIM_ALLOW) ? peak - env.model.RECLAIM_ALLOW : 0))
-        stf_status::soft_error($sformatf("SHFREE read %0d outside the model's %0d .. %0d less the excess (RECLAIM peak %0d)",
+      if (sh_reg < base_lo) below++;
+      if (sh_reg > hi || sh_reg < lo)
+        stf_status::soft_error($sformatf("SHFREE read %0d outside the model's %0d .. %0d (RECLAIM peak %0d)",
                                          sh_reg, lo, hi, peak));
     end
     sampling = 0;
     run_traffic();
     env.print_drops();
-    $display("MC_JUMBO_RECLAIM %0d jumbo packets from each source, TC %0d: %0d SHFREE reads, %0d below the model's (excess taken from the pool), RECLAIM peak %0d (RECLAIM_ALLOW %0d)",
-             per_src, tc, reads, below, peak, env.model.RECLAIM_ALLOW);
+    $display("MC_JUMBO_RECLAIM %0d jumbo packets from each source, TC %0d: %0d SHFREE reads, %0d below SHFREE without the excess, RECLAIM peak %0d (RECLAIM_ALLOW %0d); %0d copy and SOP tests with an excess possible, %0d left open",
+             per_src, tc, reads, below, peak, env.model.RECLAIM_ALLOW, env.model.rc_tests_ex, env.model.rc_open);
     if (peak <= env.model.RECLAIM_ALLOW)
       stf_status::soft_error($sformatf("RECLAIM peak %0d within RECLAIM_ALLOW %0d: the excess was not reached",
                                        peak, env.model.RECLAIM_ALLOW));
     else if (below == 0) stf_status::soft_error("no SHFREE read showed the reclaim excess");
-    if (drops_other_than(DR_NONE) != 0 || env.model.cpy_drop != 0)
-      stf_status::soft_error("a frame or copy dropped");
-    if (env.model.copies_planned != 2 * per_src * NUM_PORTS)
-      stf_status::soft_error($sformatf("%0d copies planned, not %0d", env.model.copies_planned, 2 * per_src * NUM_PORTS));
+    if (squeeze) begin
+      if (env.model.rc_tests_ex == 0) stf_status::soft_error("no admission test while an excess was possible");
+    end else begin
+      if (drops_other_than(DR_NONE) != 0 || env.model.cpy_drop != 0)
+        stf_status::soft_error("a frame or copy dropped");
+      if (env.model.copies_planned != 2 * per_src * NUM_PORTS)
+        stf_status::soft_error($sformatf("%0d copies planned, not %0d", env.model.copies_planned,
+                                         2 * per_src * NUM_PORTS));
+    end
     env.final_checks();
   endtask
 
@@ -274,7 +307,9 @@ class stf_tests_mcx extends stf_test_base;
   // port loaded 75 % so that no copy test nears a node or entry limit: each decision as
   // the model has it (interface specification, Egress: PORT_EN write: SOP decisions from
   // first beats at w, copy tests from w + 2). The run must hold copy tests of a changed
-  // port at w + 1 and w + 2 and unicast first beats at w - 1 and w.
+  // port at w + 1 and w + 2 and unicast first beats at w - 1 and w: each write is aimed
+  // from the model's replication schedule so that the port's next copy test falls at w + 1
+  // or w + 2 (in turn), the lead from the call to w taken from the writes before.
   task port_en_timing();
     int target = urange(0, NUM_PORTS - 1);
     int others[$];
@@ -282,6 +317,8 @@ class stf_tests_mcx extends stf_test_base;
     int load = 75 / (NUM_PORTS - 1) + 1;  // the port loaded about 75 % by all the others
     int frames = (60000 * load) / 3600 + 10;  // about 36 cycles a frame at line rate
     bit [NUM_PORTS-1:0] all_on = '1;
+    longint lead = 3;  // adm cycles from the write's call to its w
+    int aimed = 0, landed = 0;
     for (int p = 0; p < NUM_PORTS; p++) if (p != target) others.push_back(p);
     for (int src = 0; src < NUM_PORTS; src++) begin
       set_load(src, load);
@@ -298,17 +335,32 @@ class stf_tests_mcx extends stf_test_base;
     env.wait_cycles(1000);
     for (int k = 0; k < writes && env.drivers_busy(); k++) begin
       bit [NUM_PORTS-1:0] en = all_on;
+      int aim = 1 + ((k >> 1) & 1);  // copy test aimed at w + 1 or w + 2
+      longint at = -1, called;
+      int seen = env.model.pe_copy_old + env.model.pe_copy_new;
       en[target] = k[0];  // cleared on even writes, set on odd ones
+      for (int c = 0; c < 400; c++) begin
+        at = env.model.next_copy_test(target);
+        if (at >= 0 && at - aim - lead == env.model.adm_cycle) break;
+        env.wait_cycles(1);
+      end
+      called = env.model.adm_cycle;
       env.csr_write('h0018, 32'(en));
+      if (at >= 0 && at - aim - lead == called) begin
+        aimed++;
+        lead = env.model.port_en_w - called;  // the APB may have been busy: follow it
+      end
       if (k[0]) env.sb.disable_cut_port.delete();  // the next disable may cut a frame again
+      env.wait_cycles(4);
+      if (env.model.pe_copy_old + env.model.pe_copy_new > seen) landed++;
       env.wait_cycles(urange(100, 300));
     end
     env.csr_write('h0018, 32'(all_on));
     env.sb.disable_cut_port.delete();
     run_traffic();
     env.print_drops();
-    $display("PORT_EN_TIMING port %0d, %0d writes: copy tests at w + 1 %0d, at w + 2 %0d; unicast first beats at w - 1 %0d, at w %0d; SUP_DIS %0d, DRAIN_DISABLED %0d",
-             target, writes, env.model.pe_copy_old, env.model.pe_copy_new, env.model.pe_sop_old,
+    $display("PORT_EN_TIMING port %0d, %0d writes (%0d aimed at a copy test, %0d with one at w + 1 or w + 2): copy tests at w + 1 %0d, at w + 2 %0d; unicast first beats at w - 1 %0d, at w %0d; SUP_DIS %0d, DRAIN_DISABLED %0d",
+             target, writes, aimed, landed, env.model.pe_copy_old, env.model.pe_copy_new, env.model.pe_sop_old,
              env.model.pe_sop_new, env.model.sup_dis, env.model.drop_cnt[DR_DRAIN_DISABLED]);
     if (env.model.pe_copy_old == 0 || env.model.pe_copy_new == 0 || env.model.pe_sop_old == 0 ||
         env.model.pe_sop_new == 0)
