@@ -19,17 +19,9 @@ Failing tests
   against C[q] 144, alpha 1/2): a reclaim walk started at 6,481 with the walker idle, so
   the entry came back at least a cycle before the model's release + 4; which of the
   packet's release cycle and the walk lag the model has wrong is not traced.
-* ``port_en_timing`` reduced (seed 13): every fate matches the model; its own edge check
-  fails: no copy test of the changed port at w + 1 in 300 writes (3 at w + 2), which at
-  about one such test in 100 cycles is chance: the stimulus does not aim writes at copy
-  tests.
 * ``counter_read_forward`` default (seed 74): ``Q_ENQ_FRAMES[125]`` read at cycle 2,059 as 0
   where the model's window gives 1 … 36 frames (the model counts at enqueue, up to 64
   cycles after the read); which side is wrong is not traced.
-* ``soak`` mixed_a (fresh seed 132001): the RECLAIM backlog peaks at 145 against
-  ``RECLAIM_ALLOW`` 128, and the excess, which the model takes as 0 (Verification limits,
-  reclaim backlog), can turn one SHFREE admission test (cycle 41,931), so the environment
-  stops the run as not predicted; not traced further.
 
 Targets missed or not yet measured
 ----------------------------------
@@ -131,10 +123,13 @@ Verification limits
   modelled, so packet-entry returns under walker backlog are not exact and the soak keeps
   multicast thresholds at alpha ≥ 2.
 * Reclaim backlog above ``RECLAIM_ALLOW``: the walker's frees are not seen at the ports,
-  so the model takes the excess as 0 and a run passes only when its excess (RECLAIM peak
-  − ``RECLAIM_ALLOW``) is below the least SHFREE cut that turns one of its admission
-  tests (``mc_jumbo_reclaim`` keeps every test far from its limit); SHFREE reads under
-  the excess are checked between bounds only.
+  so the model keeps RECLAIM between the fastest walker and none, narrowed by ``RECLAIM``
+  reads; a SHFREE admission test the bounds leave open takes the block's outcome (counted
+  on each test's ``RECLAIM model`` line). A packet with a copy drained by a port disable
+  counts in the upper bound only. An open multicast SOP decision is taken as admitted
+  and not undone if the block refused it (the run then fails on its copies); a WRED drop
+  verdict on an open admission's queue is not resolved (the soak's profiles only mark).
+  The lower bound lets the model's releases lead the block's by up to 2 cycles.
 * Watchdog: the model drains a stormed queue at entry; XOFF and SHFREE during the drain
   are checked against bounds, and storm entry is exact only while the queue is not being
   served when its pause rises.
