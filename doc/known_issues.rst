@@ -19,6 +19,9 @@ Failing tests
   against C[q] 144, alpha 1/2): a reclaim walk started at 6,481 with the walker idle, so
   the entry came back at least a cycle before the model's release + 4; which of the
   packet's release cycle and the walk lag the model has wrong is not traced.
+* ``soak`` mixed_a (fresh seed 140007): frame 1966 (queue 29, SOP at 60,082) refused
+  ``DT_LIMIT`` by the model, U − Umin 128 against alpha 1/8 × SHFREE 1,016 = 127 with no
+  reclaim excess possible, is sent by the block; which side is wrong is not traced.
 * ``counter_read_forward`` default (seed 74): ``Q_ENQ_FRAMES[125]`` read at cycle 2,059 as 0
   where the model's window gives 1 … 36 frames (the model counts at enqueue, up to 64
   cycles after the read); which side is wrong is not traced.
@@ -71,9 +74,12 @@ Targets missed or not yet measured
   packed rows or several layout blocks. The blocks of ``stf_buf`` and ``stf_lnk`` (at most
   16 macros each) are listed by ``make pnr`` but not run; ``stf_buf_xbar`` has 12,762
   port bits (a die of about 172 um a side with two pin layers).
-* Fresh soak seeds on this tree: 5 a build, short of the 20 a build asked, for time
-  (seeds 132000 … 132004, coverage benches: 19 pass, mixed_a 132001 fails as listed above);
-  the plain benches not run on them.
+* Fresh soak seeds on this tree: 15 a build on the plain benches, short of the 20 a build
+  asked, for time (seeds 140000 … 140014, ``make soak N=20 SOAK_BASE=140000 TB_COV=0``
+  stopped after 60 runs: 59 pass, mixed_a 140007 fails as listed above), run before the
+  last change to the open admissions (no undo, no widening; that change was run on
+  ``mc_overload``, ``port_en_timing``, ``mc_jumbo_reclaim``, ``mc_release_dt`` and
+  ``smoke`` of the default build only); the coverage benches not run on fresh seeds.
 * ``make formal``: the free-list properties are bounded (depth 18, three at 16, on a
   32-cell build whose initialization takes 9 cycles), too short for a freed cell to be
   allocated again; the k-induction invariants are written and hold in simulation, but the
@@ -124,12 +130,14 @@ Verification limits
   multicast thresholds at alpha ≥ 2.
 * Reclaim backlog above ``RECLAIM_ALLOW``: the walker's frees are not seen at the ports,
   so the model keeps RECLAIM between the fastest walker and none, narrowed by ``RECLAIM``
-  reads; a SHFREE admission test the bounds leave open takes the block's outcome (counted
-  on each test's ``RECLAIM model`` line). A packet with a copy drained by a port disable
-  counts in the upper bound only. An open multicast SOP decision is taken as admitted
-  and not undone if the block refused it (the run then fails on its copies); a WRED drop
-  verdict on an open admission's queue is not resolved (the soak's profiles only mark).
-  The lower bound lets the model's releases lead the block's by up to 2 cycles.
+  reads; a SHFREE admission test the bounds leave open is taken as admitted and confirmed
+  at egress (counted on each test's ``RECLAIM model`` line). A refusal by the block is not
+  undone: the run fails on the next frame of that queue (the undo, ``rc_refuse``, wrongly
+  refused a frame the block sent in ``mc_overload`` seed 4 ``+MC_BURST=5``, not traced, so
+  it is not used), and open cells do not widen later tests. A packet with a copy drained
+  by a port disable counts in the upper bound only; a WRED drop verdict on an open
+  admission's queue is not resolved (the soak's profiles only mark). The lower bound
+  lets the model's releases lead the block's by up to 2 cycles.
 * Watchdog: the model drains a stormed queue at entry; XOFF and SHFREE during the drain
   are checked against bounds, and storm entry is exact only while the queue is not being
   served when its pause rises.

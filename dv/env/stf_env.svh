@@ -467,8 +467,6 @@ class stf_env;
            model.events_pending() || !mac.idle()) begin
       int now_beats;
       @(negedge sys.clk);
-      // admissions the reclaim bounds left open and the block refused never leave
-      if (sys.cycle - last_move == 3000 && !drivers_busy() && !monitors_busy()) void'(model.rc_refuse_left());
       now_beats = egmon[0].beats_taken + egmon[1].beats_taken + igmon[0].beats_seen +
                   igmon[1].beats_seen;
       if (now_beats != beats) begin

@@ -1033,8 +1033,8 @@ class stf_ref_model;
   function bit sh_admit(int k, int used, longint at, int open_u, output bit open, output int bound);
     int sh_hi = shfree_hist[at%HIST];
     int sh_lo = shfree_lo_hist[at%HIST];
-    int open_sh = rc_open_shared();
-    bit admit_hi = (used - open_u) < scaled(k, sh_hi + open_sh);
+    int open_sh = 0;  // open admissions do not widen later tests (see rc_skip_open)
+    bit admit_hi = used < scaled(k, sh_hi);
     bit admit_lo = used < scaled(k, sh_lo);
     open = 0;
     bound = -1;
@@ -1132,18 +1132,18 @@ class stf_ref_model;
     else rc_narrow(1, e.frame.rc_bound, e.frame.rc_at);
   endfunction
 
-  // e about to leave at egress: open admissions ahead of it in its queue were refused by
-  // the block. Returns 0 if a frame ahead is not open (a real order or loss error).
+  // e about to leave at egress with frames ahead of it: an open admission among them that
+  // the block refused is not undone (the run fails on the order); rc_refuse is kept for
+  // when the resolution is sound under the ordering checks
   function bit rc_skip_open(stf_exp e);
-    while (q[e.queue].size() > 0 && q[e.queue][0] != e) begin
-      stf_exp h = q[e.queue][0];
-      if (h.copy && rc_open_mcf.exists(h.frame.id))
-        errors.push_back($sformatf("multicast frame id %0d: its SOP decision, left open by the reclaim bounds and taken as admitted, was refused by the block (not resolved by the model)",
-                                   h.frame.id));
-      if (!rc_is_open(h)) return 0;
-      rc_refuse(h);
+    foreach (q[e.queue][i]) begin
+      stf_exp h = q[e.queue][i];
+      if (h == e) break;
+      if (rc_is_open(h) || (h.copy && rc_open_mcf.exists(h.frame.id)))
+        errors.push_back($sformatf("frame id %0d queue %0d: admission left open by the reclaim bounds and taken as admitted; id %0d of its queue left first",
+                                   h.frame.id, e.queue, e.frame.id));
     end
-    return q[e.queue].size() > 0;
+    return 0;
   endfunction
 
   function bit rc_is_open(stf_exp e);

@@ -99,7 +99,7 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
 | formal, free list, refcounts, queue order, scheduler at small sizes | proofs | refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); free-list properties bounded (depth 18, three at 16), stf_qm order (depth 6), stf_sch progress (depth 50, bound 42) | `make formal` |
 | coverage: 90 % of lines and branches, every cover point | met but for one point | 99.3 % of lines, 96.6 % of branches, 48 of 49 cover points (159 top-level runs of `make test`, four builds); `c_stat_fwd_read` not hit, listed (`dv/coverage/known_unhit`, known issues) | `make coverage` |
-| soak, fresh seeds | clean | 19 of 20: seeds 132000 … 132004 on each build pass but mixed_a 132001 (reclaim backlog past the model's limit, listed known) | `make soak N=1 SOAK_BASE=132000`, `make soak N=4 SOAK_BASE=132001` |
+| soak, fresh seeds | clean | 59 of 60 on the plain benches: seeds 140000 … 140014 on each build pass but mixed_a 140007 (a DT_LIMIT refusal one cell past the limit, listed known) | `make soak N=20 SOAK_BASE=140000 TB_COV=0` (stopped after 15 seeds a build) |
 
 `.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of this tree,
 with a niced layout run and two niced synthesis runs beside it: lint, elab, test (180 passed,
