@@ -9,10 +9,9 @@ notes (Limits).
 Failing tests
 -------------
 
-* ``port_en_timing`` reduced, seed 13: fates match the model, but its edge check fails:
-  the stimulus does not aim writes at copy tests, so none lands at w + 1.
-* ``soak`` mixed_a, fresh seed 132001: the reclaim backlog passes ``RECLAIM_ALLOW`` (145
-  against 128) and the model, which takes the excess as 0, cannot predict one admission.
+* ``soak`` mixed_a, fresh seed 140007: a frame the model refuses ``DT_LIMIT`` (U − Umin
+  128 against alpha 1/8 × SHFREE 1,016 = 127, no reclaim excess possible) is sent by the
+  block; which side is wrong is not traced.
 
 Targets missed or not measured
 ------------------------------
@@ -36,7 +35,8 @@ Targets missed or not measured
   9 GB and did not finish); ``gls-reset`` passes.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
-* Fresh soak seeds: 5 a build on the coverage benches, short of 20 a build on both.
+* Fresh soak seeds: 15 a build on the plain benches (seeds 140000 … 140014, 59 of 60
+  pass), short of 20 a build, and none on the coverage benches.
 * ``make formal``: the free-list proof's 8-cell build never uses a bank's RAM stack; the
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
@@ -60,6 +60,9 @@ Verification limits
   long nor how often its copy ready is low; no test drives it full (``c_handoff_stall``).
 * Copy tests count a released packet's entry free 4 cycles after its release, before the
   reclaim walker returns it to the table; a job start waits when its table bank is empty.
+* Reclaim excess: the model keeps RECLAIM between the fastest walker and none; an
+  admission the bounds leave open is taken as admitted and confirmed at egress, and a
+  refusal there is not undone (the run fails), since the undo was wrong once, not traced.
 * Watchdog: the model drains a stormed queue at entry; XOFF and SHFREE during the drain
   are checked between bounds.
 * ``watchdog_restore`` reduced seed 73 once saw ``o_pfc_xoff[1][4]`` low where the model

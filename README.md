@@ -99,7 +99,7 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
 | formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 3, 8 cells in 2 banks of 4 rows; a cell allocated, freed and allocated again is covered at step 15) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); 1,064 s wall and 18.3 core-minutes alone under a machine load of about 24 (`/usr/bin/time -v make formal`) | `make formal` |
 | coverage: 90 % of lines and branches, every cover point | met; the last point from one test's runs, `make coverage` not rerun | 99.3 % of lines, 96.6 % of branches, 48 of 49 cover points (159 top-level runs of `make test`, four builds); the 49th, `c_stat_fwd_read`, hit by `counter_read_forward` alone (175 low-word reads from the forward path on default seed 74, 185 on reduced seed 75) | `make coverage`; `counter_read_forward` with `TB_COV=1`, `dv/coverage/cov_report.py` |
-| soak, fresh seeds | clean | 19 of 20: seeds 132000 … 132004 on each build pass but mixed_a 132001 (reclaim backlog past the model's limit, listed known) | `make soak N=1 SOAK_BASE=132000`, `make soak N=4 SOAK_BASE=132001` |
+| soak, fresh seeds | clean | 59 of 60 on the plain benches: seeds 140000 … 140014 on each build pass but mixed_a 140007 (a DT_LIMIT refusal one cell past the limit, listed known) | `make soak N=20 SOAK_BASE=140000 TB_COV=0` (stopped after 15 seeds a build) |
 
 `.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of this tree,
 with a niced layout run and two niced synthesis runs beside it: lint, elab, test (180 passed,
