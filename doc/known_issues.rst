@@ -16,16 +16,18 @@ Failing tests
 Targets missed or not measured
 ------------------------------
 
-* Area, reduced build: 601,751 standard cells against 530,000 (``make synth
-  BUILD=reduced``); over budget after two attempts: ``stf_qm``, ``stf_csr``, ``stf_adm``
-  (80,441 against 80,000), ``stf_sch``.
-* Area, default build: the sum of the units is about 1.28 M against 1,000,000 (``make
-  synth-unit``); ``stf_qm``, ``stf_csr``, ``stf_adm``, ``stf_sch`` over budget.
-* 425 MHz, default build: not timed as a whole (``make synth BUILD=default`` not run to
-  the end); ``stf_qm`` alone has +43.0 ps, short of the +150 ps aim.
+* Area, reduced build: 587,094 standard cells against 530,000 (``make synth
+  BUILD=reduced``); over budget after two attempts: ``stf_qm`` 178,494 (60 k),
+  ``stf_csr`` 105,579 (75 k), ``stf_adm`` 80,441 (80 k), ``stf_sch`` 22,009 a pipe (20 k).
+* Area, default build: 1,232,407 standard cells against 1,000,000 (``make synth``);
+  over budget: ``stf_qm`` 459,738 (150 k), ``stf_adm`` 221,162 (200 k), ``stf_csr``
+  199,025 (100 k), ``stf_sch`` 57,638 a pipe (40 k).
+* 425 MHz, default build: +43.0 ps at WC (``make synth``), short of the +150 ps aim
+  (``stf_qm_llsum``'s enqueue lane: lookup, read, add and write-back in one cycle).
+* Hold at BC before the clock tree fails by 2.3 ps in both builds (``make synth``) where a
+  flop drives a RAM macro's pins directly (``stf_buf`` into the ``stf_rd`` ROB macros,
+  ``stf_mcr`` into its refcount table); closed only in layout, where a block is clean.
 * Timing is before placement: ideal clock, no wire load.
-* ``stf_mcr`` alone: hold at BC −0.6 ps reduced, −0.7 ps default (ideal clock; a flop
-  straight into the refcount table's read address).
 * Layout blocks over 40,000 cells or 16 macros: ``stf_qm``, ``stf_adm``, ``stf_csr``,
   ``stf_mcr``, ``stf_buf`` (as a unit); their sub-blocks have no netlists of their own
   except those of ``stf_buf`` and ``stf_lnk``.

@@ -53,3 +53,8 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $rpt/worst20_full.rpt
 report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 \
   -slack_max 0 -format end > $rpt/failing_endpoints.rpt
+# Hold at the fast corner, ideal clock: the 20 worst paths and every failing endpoint
+report_checks -path_delay min -corner BC -group_path_count 20 -endpoint_path_count 1 \
+  -format summary > $rpt/hold20_bc.rpt
+report_checks -path_delay min -corner BC -group_path_count 20000 -endpoint_path_count 1 \
+  -slack_max 0 -format end > $rpt/hold_failing_bc.rpt

@@ -215,10 +215,28 @@ def main():
         print(f"{corner:<7} {sw:>13.1f} {st:>13.1f} {hw:>12.1f} {ht:>12.1f}")
     print()
 
-    worst = timing / "worst20.rpt"
+    print("20 worst setup paths at WC")
+    print_paths(timing / "worst20.rpt", wns, top_insts, top)
+
+    hold_ends = timing / "hold_failing_bc.rpt"
+    if not hold_ends.exists():
+        fail(f"missing {hold_ends}")
+    hold_units = {}
+    for line in hold_ends.read_text().splitlines():
+        if line.endswith("(VIOLATED)"):
+            unit = unit_of(line.split()[0], top_insts, top)
+            hold_units[unit] = hold_units.get(unit, 0) + 1
+    print("\nhold at BC (ideal clock), failing endpoints per unit: " +
+          (", ".join(f"{u} {n}" for u, n in sorted(hold_units.items(), key=lambda r: -r[1]))
+           or "none"))
+    print("20 worst hold paths at BC")
+    print_paths(timing / "hold20_bc.rpt", corners["BC"][2], top_insts, top)
+
+
+def print_paths(worst, ws, top_insts, top):
+    """Summary rows of report_checks: startpoint (cell) endpoint (cell) slack."""
     if not worst.exists():
         fail(f"missing {worst}")
-    # summary rows: startpoint (cell) endpoint (cell) slack
     paths = []
     in_table = False
     for line in worst.read_text().splitlines():
@@ -229,7 +247,7 @@ def main():
             paths.append(m.groups())
         elif in_table and line.strip():
             fail(f"unparsed line in {worst}: {line}")
-    if not paths and wns < 0:
+    if not paths and ws < 0:
         fail(f"no paths parsed from {worst}")
     print(f"{'slack ps':>9}  {'start unit':<16} {'end unit':<16} startpoint -> endpoint")
     for start, end, slack in paths[:20]:

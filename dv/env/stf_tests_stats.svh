@@ -115,6 +115,7 @@ class stf_tests_stats extends stf_test_base;
     stf_frame tmpl[NUM_PIPES];
     longint last_val[2] = '{0, 0};
     int reads = 0, carries_seen = 0;
+    bit running = 1;
     string arg;
     target_bytes = CARRY + 64'd2_000_000;
     if ($value$plusargs("ATOMIC_TARGET=%s", arg)) target_bytes = arg.atoi();
@@ -136,15 +137,16 @@ class stf_tests_stats extends stf_test_base;
       tmpl[p].sb.src = '0;  // pipe 1: a src of pipe 0
       set_load(p * PORTS_PER_PIPE, 10000);
     end
+    // stopped by their flag: disable fork would also stop the environment's cycle loops
     fork
       // model count history, one sample a cycle after the model's step
-      forever begin
+      while (running) begin
         @(negedge env.sys.clk);
         #2;
         rx_hist[env.sys.cycle%HIST] = env.model.p_cnt[0][env.model.PK_RX_BYTES];
       end
       // feed the drivers a few frames ahead
-      forever begin
+      while (running) begin
         for (int p = 0; p < NUM_PIPES; p++)
         while (env.igdrv[p].pending[0].size() < 4 && env.model.p_cnt[0][1] < target_bytes)
           env.send(tmpl[p], p * PORTS_PER_PIPE);
@@ -180,7 +182,7 @@ class stf_tests_stats extends stf_test_base;
       if (reads % 20000 == 0)
         $display("ATOMIC cycle %0d: RX_BYTES[0] model %0d", env.sys.cycle, env.model.p_cnt[0][1]);
     end
-    disable fork;
+    running = 0;
     run_traffic(100000);
     $display("ATOMIC %0d 64-bit reads under traffic, RX_BYTES[0] %0d (2^32 = %0d), %0d carries read across",
              reads, env.model.p_cnt[0][1], CARRY, carries_seen);

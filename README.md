@@ -132,52 +132,46 @@ runs are the largest part left: about 77 % of a run's profile is the design's ow
 
 `make synth [BUILD=reduced]` synthesizes bottom-up with the OpenROAD flow's synthesis step
 (Yosys with slang, `syn/config.mk`, ASAP7): each unit alone, then `stf_top` with the units
-as black boxes, then one netlist; OpenSTA times it at the slow corner (`syn/sta.tcl`,
-`syn/constraints.sdc`: 2,353 ps, 30 % of the period for input and output delays) as
-synthesized and after `repair_design` (no placement). `make synth-unit UNIT=… [PIPE=n]`
-runs one unit alone the same way. RAMs over 4,096 bits (and a few smaller ones) are on
-ASAP7 fakeram and fakeregfile macros (tilings in `doc/microarchitecture.rst`).
+as black boxes, then one netlist, timed by OpenSTA (`syn/sta.tcl`, `syn/constraints.sdc`:
+2,353 ps, 30 % of the period for input and output delays) at WC and BC, as synthesized
+and after `repair_design`; before placement (ideal clock, no wire load, reset left out).
+`syn/synth_report.py` prints cells per unit, macros, failing endpoints per unit, both
+corners, the 20 worst paths by unit, and run time and peak memory per step, and fails on
+a missing section; the reports of the figures below are in `syn/reports/`. `make
+synth-unit UNIT=… [PIPE=n]` runs one unit alone the same way.
 
-Cells per unit (standard cells; `make synth BUILD=reduced` for the reduced build, `make
-synth-unit UNIT=… BUILD=default` for the default build, each unit alone) against the area
-budgets:
+| `make synth` | std cells | macros | WC setup WNS | BC setup WNS | hold WNS WC / BC | run time, peak memory |
+|---|---|---|---|---|---|---|
+| `BUILD=default` | 1,232,407 | 392 | +43.0 ps, 0 failing | +1,182.4 ps | +47.3 / −2.3 ps | 95 min, 6.6 GB |
+| `BUILD=reduced` | 587,094 | 195 | +319.9 ps, 0 failing | +1,205.8 ps | +47.3 / −2.3 ps | 67 min, 3.3 GB |
+
+Figures after `repair_design`. Run time and peak memory are of the whole run from
+scratch (3 and 2 jobs on a machine shared with other runs); the cells and slacks are of
+the rerun of `stf_mcr` on this tree (`SYN_ONLY=stf_mcr`, the other units' netlists reused,
+their sources unchanged). Default worst paths: `stf_qm`'s lossless-sum enqueue lane
+(`stf_qm_llsum`), short of the +150 ps aim; reduced: `stf_adm`'s charge answer into
+`stf_fcm`'s bank steering. Hold at BC with an ideal clock fails by 2.3 ps where a flop drives a
+RAM macro's pins with no gate between (reduced: 2,048 of the 2,074 failing endpoints are
+`stf_buf`'s read response into the two `stf_rd` ROB macros); the layout's hold repair
+after the clock tree is where these close (known issues). Before the area rework the reduced build was 1,634,397
+cells at −343.7 ps; the default build had not finished synthesis.
+
+Cells per unit (the `make synth` runs above) against the area budgets:
 
 | unit | reduced | budget | default | budget |
 |---|---|---|---|---|
 | `stf_qm` | 178,494 | 60,000 | 459,738 | 150,000 |
-| `stf_csr` | 105,552 | 75,000 | 202,027 | 100,000 |
-| `stf_adm` | 80,441 ² | 80,000 | 274,459 ³ | 200,000 |
+| `stf_adm` | 80,441 | 80,000 | 221,162 | 200,000 |
+| `stf_csr` | 105,579 | 75,000 | 199,025 | 100,000 |
+| `stf_sch` (a pipe) | 22,009 / 21,886 | 20,000 | 56,956 / 57,638 | 40,000 |
+| `stf_fcm` | 21,869 | 30,000 | 46,022 | 70,000 |
+| `stf_mcr` | 35,789 | 50,000 | 41,660 | 70,000 |
 | `stf_buf` | 33,734 | 55,000 | 34,662 | 140,000 |
-| `stf_mcr` | 35,789 ⁴ | 50,000 | 41,660 | 70,000 |
-| `stf_sch` (a pipe) | 22,009 / 21,886 | 20,000 | 56,956 | 40,000 |
-| `stf_fcm` | 21,869 | 30,000 | 46,320 ¹ | 70,000 |
-| `stf_ing` (a pipe) | 17,682 | 25,000 | 17,894 | 25,000 |
 | `stf_cng` | 14,059 | 15,000 | 26,153 | 30,000 |
-| `stf_rd` (a pipe) | 13,075 / 13,170 | 20,000 | 18,970 ¹ | 25,000 |
+| `stf_rd` (a pipe) | 13,075 / 13,170 | 20,000 | 18,954 / 18,941 | 25,000 |
+| `stf_ing` (a pipe) | 17,682 | 25,000 | 17,894 | 25,000 |
 | `stf_lnk` | 11,625 | — | 15,708 | — |
-| **total** | **601,751** | **530,000** | about 1.28 M | 1,000,000 |
-
-¹ `make synth BUILD=default`, unit step, before the SECDED encoder change (the default
-build has not been synthesized to the end as a whole on this tree).
-² `make synth-unit UNIT=stf_adm BUILD=reduced` with HR and XOFF per lossless slot (the
-reduced total above, 601,751, has the per-PG `stf_adm` of 99,901). ³ Per PG, before the
-slots. ⁴ `make synth-unit UNIT=stf_mcr BUILD=reduced` with the 16-pair copy
-hand-off FIFO (7,130 cells of it; 31,013 in `make synth BUILD=reduced` before it); the
-reduced total above is from before it.
-
-Reduced build, `make synth BUILD=reduced` (the tree before the `stf_adm` slots and the
-`LOSSLESS_TC` queue-sharing rule): 195 macros (312,945 µm²); worst slack at the slow
-corner 0 failing as synthesized, **+319.9 ps after `repair_design`, no failing endpoint**;
-the worst paths run from `stf_adm`'s charge answer into `stf_fcm`'s bank steering, then
-`stf_qm`'s lossless sums. Run time 30 min 35 s with 2 jobs from scratch on a loaded
-machine, peak 2.75 GB (the timing step). Before placement: ideal clock, no wire load,
-reset left out. The report now also gives setup and hold at the fast corner (BC) and the
-failing endpoints per unit (`syn/sta.tcl`, `syn/synth_report.py`); of the whole design it
-has not run yet (`make synth-unit UNIT=stf_cng BUILD=reduced`: WC / BC setup +384.0 /
-+668.8 ps, hold +98.2 / +47.0 ps). Units alone in the default
-build (`make synth-unit`): `stf_qm` +43.0 ps, the other reworked units +182.5 ps or more.
-Before the area rework the reduced build was 1,634,397 cells at −343.7 ps (5,070 failing
-endpoints).
+| **total** | **587,094** | **530,000** | **1,232,407** | **1,000,000** |
 
 ## Layout
 
