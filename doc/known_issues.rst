@@ -111,5 +111,8 @@ Weaknesses
   ``fakeregfile`` read-during-write returns the old word; neither is in the Liberty.
 * The RAM tiling rule puts shallow arrays on deep macros to keep the macro count down.
 * The coverage build reads a few unit-internal signals by hierarchical name.
+* A bench build stopped mid-way once left the compiler cache (``build/ccache``) in a
+  state where the next two builds' compiles crashed on the precompiled header; a build
+  with the cache emptied passed, and so did a later one with the cache warm.
 * Shapers: toggling a bucket between unlimited and a rate every few cycles can take its
   tokens below the ``a_tok_floor`` assertion's bound.
