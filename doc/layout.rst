@@ -196,28 +196,30 @@ beside the other builds on this machine. Icarus needs 6.7 GB to elaborate the ne
 Runs
 ----
 
-stf_cng is clean; stf_rd_p0 and stf_ing_p0 are not (out of memory in detailed route).
-stf_sch_p0 and stf_fcm were not run.
+stf_cng and stf_ing_p0 are clean; stf_rd_p0 is not (out of memory in detailed route).
+stf_ing_p1, stf_sch_p*, stf_fcm and the macro blocks were not run.
 
-stf_ing_p0 (``make pnr BUILD=reduced BLOCK=stf_ing_p0 PNR_JOBS=1 PNR_CORES=2
-PNR_MEM_MB=7000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 09:46 UTC: commit ae3ee07bd664,
-RTL ea0ae7a428da, config 3ad03ed3efee, netlist b2d834ed0499, as ``make pnr-report``
-prints them; resumed from the stages of an 08:40 run that the memory guard had stopped
-three times): global route clean, detailed route out of its 7 GB cap after 3,774 s
-(peak 6,693 MB in the report, 6,854 MB in the flow log):
+stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
+PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
+UTC: commit 6784bbf454b8, RTL 2772ddea58ed, config 3ad03ed3efee, netlist c114826e8d1d, as
+``make pnr-report`` prints them; the memory guard stopped it once in detailed route and
+it resumed there). The first attempt, with a 7 GB cap, ran out of memory in detailed
+route at 6.85 GB; this one peaked at 7.36 GB (7.54 GB in the flow log), its first pass
+leaving 1,646 violations and the last none:
 
 ========== ====== ========= ======== ======== ======== ======== ===== =====
 stf_ing_p0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
 ========== ====== ========= ======== ======== ======== ======== ===== =====
-floorplan  17,835           +518.2   +735.6   +91.6    +16.0    324   404
-place      20,522           +433.1   +696.0   +96.9    +31.1    1,650 636
-cts        21,103           +431.9   +695.5   +81.9    +26.1    316   575
-grt        21,103 0         +412.7   +687.9   +87.7    +36.3    1,114 844
-drt        fails                                                3,774 6,693
+floorplan  17,835           +518.2   +735.6   +91.6    +16.0    227   404
+place      20,522           +433.1   +696.0   +96.9    +31.1    544   636
+cts        21,103           +431.9   +695.5   +81.9    +26.1    210   617
+grt        21,103 0         +412.7   +687.9   +87.7    +36.3    1,949 829
+drt        –      0         –        –        –        –        2,933 7,360
+final      21,103           +425.5   +702.9   +86.5    +23.9    150   941
 ========== ====== ========= ======== ======== ======== ======== ===== =====
 
-Core 6,844 um² at 50.3 % (55.0 % after CTS), 4,369 pins on M4–M7, one macro; placement's
-1,650 s include the steps redone after the stops on a machine short of memory.
+Core 6,844 um² at 50.3 % (55.0 % after CTS), 4,369 pins on M4–M7, one macro; 0 DRC
+violations, no unrouted net, no total negative slack at either corner.
 
 Each run is
 ``make pnr BUILD=reduced BLOCK=<block> SYN_DIR=<make synth BUILD=reduced of RTL tree

@@ -183,7 +183,7 @@ block being one unit as `make synth` synthesizes it; `make pnr-report` prints th
 | block | date | sources | result |
 |---|---|---|---|
 | `stf_cng` | 2026-12-20 | RTL ea0ae7a428da (this tree), config 885ae7f5c9c3, netlist of `make synth BUILD=reduced` | clean: 0 unrouted, 0 DRC; WC / BC setup +172.6 / +574.4 ps, hold +94.9 / +46.5 ps; 14,457 cells, 469 pins, 51.4 % of 3,224 µm²; 1,541 s, 4,260 MB (`make pnr BUILD=reduced BLOCK=stf_cng`) |
-| `stf_ing_p0` | 2026-12-20 | RTL ea0ae7a428da (`stf_ing` unchanged since), config 3ad03ed3efee, netlist b2d834ed0499 of `make synth BUILD=reduced` | fails: global route clean (0 overflow; WC / BC setup +412.7 / +687.9 ps, hold +87.7 / +36.3 ps; 21,103 cells, 4,369 pins, 55.0 % of 6,844 µm²); detailed route out of its 7 GB cap after 63 min (peak 6,854 MB) (`make pnr BUILD=reduced BLOCK=stf_ing_p0 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=7000 PNR_MIN_FREE_MB=1500`) |
+| `stf_ing_p0` | 2026-12-20 | RTL 2772ddea58ed (`stf_ing` unchanged since), config 3ad03ed3efee, netlist c114826e8d1d of `make synth BUILD=reduced` | clean (second attempt): 0 unrouted, 0 DRC; WC / BC setup +425.5 / +702.9 ps, hold +86.5 / +23.9 ps; 21,103 cells, 4,369 pins, 55.0 % of 6,844 µm²; 6,013 s, 7,360 MB (`make pnr BUILD=reduced BLOCK=stf_ing_p0 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500`) |
 | `stf_rd_p0` | 2026-12-20 | RTL 743e56d12b0c (earlier sources, `stf_rd` unchanged since), config 885ae7f5c9c3 | global route clean (WC +461.0 ps, hold +85.6 / +20.1 ps); detailed route out of its 7 GB cap at 80–90 % of the first pass: fails |
 
 No other block has been run on these netlists. The sub-blocks of `stf_buf` and `stf_lnk` are listed as blocks
