@@ -72,7 +72,7 @@ bitwuzla, OpenROAD-flow-scripts with ASAP7 (`$FLOW_HOME`), Python 3, GNU make.
 | WRED and ECN: eight shared profiles and a profile index per queue, one LFSR per evaluation point, lossless frames marked only | built, tested |
 | PFC watchdog: a storm timer per port and lossless TC, `WATCHDOG` drops, drain without credits, restore after the pause clears | built, tested |
 | Registers (APB4), 64-bit statistics in counter RAMs with software preload and clear, PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
-| Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; one block clean, the others open |
+| Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; two blocks clean, the others open |
 
 ## Measured results
 
@@ -193,22 +193,21 @@ none run yet.
 ## Gate-level simulation
 
 `make gls` (outside CI) runs the joined netlist of `make synth BUILD=reduced` with the
-platform's cell models and the RAM macro models of `dv/gls`: `gls-smoke`, test `smoke`
-under Verilator, and `gls-reset`, an Icarus bench from X that fails on an unknown control
-output after reset (`doc/layout.rst`, Gate-level simulation). `make gls` does not
-pass yet: `gls-reset` passes (0 unknown control outputs from reset through
-`o_init_done` at cycle 1,025 and two APB reads; iverilog 1,045 s and 6.75 GB on a machine
-short of memory, vvp 415 s and 2.45 GB); the `gls-smoke` Verilator build did not finish
-(35 min, 5.96 GB, stopped for memory).
+platform's cell models and the RAM macro models of `dv/gls` (`doc/layout.rst`,
+Gate-level simulation): `gls-reset`, an Icarus bench from X, passes on the netlist of an
+earlier tree (0 unknown control outputs through `o_init_done` at cycle 1,025; iverilog
+6.75 GB); `gls-smoke`, test `smoke` under Verilator, needs about 9 GB to build the whole
+netlist and has not finished, so `make gls` fails.
 
 ## Release status
 
-Release 1.0 is not declared. Of the release checks, `make lint`, `make test`, `make elab`,
-`make mutants`, `make formal` and `make coverage` pass in CI on this tree, and `make synth
-BUILD=reduced` meets the clock before placement; still open: `make synth` of the default
-build (not run to the end), the area budgets of four units and both totals, `make pnr`
-(one block clean of the reduced build's blocks), the gate-level checks, and the listed
-test failures (`doc/known_issues.rst`).
+Release 1.0 is not declared. On this tree `make lint`, `make test`, `make elab`, `make
+mutants`, `make formal` and `make coverage` pass (`.ci/run`, above), and `make synth`
+meets 425 MHz at WC before placement on both builds. Still open: `make pnr` (two of the
+reduced build's blocks clean; the blocks of `stf_qm`, `stf_adm`, `stf_csr` and `stf_mcr`
+are over 40,000 cells or 16 macros), `make gls` (`gls-smoke`), the area budgets of four
+units and both totals, the CI core-time budget, and the failing tests and limits listed
+in `doc/known_issues.rst`.
 
 ## Known issues
 
