@@ -44,10 +44,8 @@ Targets missed or not measured
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
   depth 50 with two of four queues loaded.
-* ``make formal``: 1,064 s wall alone on a loaded machine (18.3 core-minutes), over its
-  aim of 8 minutes.
-* CI core time: estimated at about 220 core-minutes for ``.ci/run`` from single builds,
-  over the 200 budget; the test runs (99.0) are the part not cut.
+* ``make formal``: 601 s inside ``.ci/run`` (13.9 core-minutes), over its aim of 8
+  minutes.
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
   delta), so the ``stf_qm`` formal build has 256.
 

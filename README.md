@@ -97,36 +97,20 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | statistics at peak event rate (64 B on 16 ports, 10 % bad, two-copy multicast) | no event lost | every counter equal to the model's | `counters_full_rate` |
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
-| formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 3, 8 cells in 2 banks of 4 rows; a cell allocated, freed and allocated again is covered at step 15) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); 1,064 s wall and 18.3 core-minutes alone under a machine load of about 24 (`/usr/bin/time -v make formal`) | `make formal` |
-| coverage: 90 % of lines and branches, every cover point | met; the last point from one test's runs, `make coverage` not rerun | 99.3 % of lines, 96.6 % of branches, 48 of 49 cover points (159 top-level runs of `make test`, four builds); the 49th, `c_stat_fwd_read`, hit by `counter_read_forward` alone (175 low-word reads from the forward path on default seed 74, 185 on reduced seed 75) | `make coverage`; `counter_read_forward` with `TB_COV=1`, `dv/coverage/cov_report.py` |
+| formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 3, 8 cells in 2 banks of 4 rows; a cell allocated, freed and allocated again is covered at step 15) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); 601 s and 13.9 core-minutes inside `.ci/run` | `make formal` |
+| coverage: 90 % of lines and branches, every cover point | met | 99.3 % of lines, 96.7 % of branches, 49 of 49 cover points (167 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
 | soak, fresh seeds | clean | 59 of 60 on the plain benches: seeds 140000 … 140014 on each build pass but mixed_a 140007 (a DT_LIMIT refusal one cell past the limit, listed known) | `make soak N=20 SOAK_BASE=140000 TB_COV=0` (stopped after 15 seeds a build) |
 
-`.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of this tree,
-with a niced layout run and two niced synthesis runs beside it: lint, elab, test (180 passed,
-0 failed, 4 listed known failures), formal (603 s) passed; core time without the mutants
-200.5 core-minutes (user and system: benches 58.8 from a cold compiler cache, test runs 99.0,
-formal 27.6, unit benches 9.2, elab 4.0, lint 1.8; `.ci/time_shell`, `.ci/coretime.py`),
-48 min 14 s wall. Its mutants were stopped (copies then built with coverage at `-O1`, over
-25 minutes each) and rerun alone with the copies built plain at `-O0`, as now: 27 killed,
-`m03` proved, `m12`/`m15` waived, 0 survived, 14 min 38 s, 58.9 core-minutes; `make
-coverage` was run on the same pass's data after the not-yet-hit list was added. The whole
-`.ci/run` was over its 200 core-minute budget, about 259. Every Verilator build goes
-through ccache (`build/ccache`, installed by `.ci/run`).
-
-The builds were then made cheaper; `.ci/run` has not been rerun, so the figures below are
-single builds on this machine (loaded, `VJOBS=2`, no cache) scaled to the run above:
-
-| part | change | measured | CI estimate, core-min |
-|---|---|---|---|
-| benches | slow code (constructors, initial, coverage set-up) at `-O0`; no coverage counters in `dv/env` and `tb_top.sv` (`dv/coverage/scope.vlt`) | default bench 1039.8 → 581.8 core-s (`make build/dv/default/Vtb_top VJOBS=2 OBJCACHE=`); same `rtl/` and cover-point data on `multicast_basic` 32; 0.1 % of a soak's profile in the slow code | 58.8 → about 33 |
-| mutants | copies compile file by file (`VGROUPS=0`), one first copy per binary before the others, precompiled header kept by the cache | first copies 441 (default), 345 (reduced), 34 (`stf_csr`) core-s; later copies 70–90, 40, 10 (`run_mutants.py --only`) | 58.9 → about 45 |
-| unit benches | slow code at `-O0` | `stf_qm` bench 192 core-s (the run above: 195, `VJOBS=4`) | 9.2 |
-| test runs, formal, elab, lint | none | | 99.0, 27.6, 4.0, 1.8 |
-| total | | | about 220 (budget 200) |
-
-Tried and not taken: `-O2` (stf_qm unit bench: 335 against 192 core-s to build, the same
-run time); each file compiled alone in the benches too (651 against 582 core-s). The test
-runs are the largest part left: about 77 % of a run's profile is the design's own evaluation.
+`.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of
+5914f58 (this tree but for docs), with an empty `HOME` and a cold compiler cache, on this
+8-core machine: every check passed; `make test` 188 passed, 0 failed, 1 listed known
+failure; formal 601 s; mutants 27 killed, 1 proved, 2 waived, 0 survived; 28 min 22 s
+wall, **193.3 core-minutes** (user and system, `/usr/bin/time`; by `.ci/time_shell` and
+`.ci/coretime.py`: test runs 80.1, mutants 64.1 (27 copy builds 54.4, cache hits 55 %),
+bench builds and the rest 23.0, formal 13.9, unit benches 7.3, elab 3.2, lint 1.5).
+Verilator builds compile the run-once code at `-O0` and the rest at `-O1`, through
+ccache (`build/ccache`, installed by `.ci/run`); mutant copies compile file by file
+behind a first copy that fills the cache.
 
 ## Synthesis and timing
 
