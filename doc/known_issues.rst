@@ -35,7 +35,7 @@ Targets missed or not measured
   its 7 GB cap in detailed route twice (``stf_ing_p0`` needed 7.4 GB); the other blocks
   not run.
 * ``make gls``: ``gls-smoke`` fails (its Verilator build of the whole netlist needs about
-  9 GB and did not finish); ``gls-reset`` passes.
+  9 GB and did not finish); ``gls-reset`` passes on an earlier tree's netlist, not rerun.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
 * Fresh soak seeds: 15 a build on the plain benches (seeds 140000 … 140014, 59 of 60
