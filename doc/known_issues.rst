@@ -9,9 +9,12 @@ notes (Limits).
 Failing tests
 -------------
 
-* ``soak`` mixed_a, fresh seed 140007: a frame the model refuses ``DT_LIMIT`` (U − Umin
-  128 against alpha 1/8 × SHFREE 1,016 = 127, no reclaim excess possible) is sent by the
-  block; which side is wrong is not traced.
+* ``soak`` mixed_a, fresh seed 140007 (model side): the block released three multicast
+  packets whose last copies a port disable drained; the model holds them in SHARED_USED
+  until ``QDEPTH`` shows the drain, so it refuses ``DT_LIMIT`` on SHFREE 1,016 where the
+  block saw 1,080, a test the Lags leave between bounds.
+* ``soak`` mixed_a, fresh seed 150008: the same kind: a frame the model refuses
+  ``DT_LIMIT`` (SOP at 15,982: U 67, Umin 7, SHFREE 944) is sent by the block; not traced.
 
 Targets missed or not measured
 ------------------------------
@@ -38,8 +41,9 @@ Targets missed or not measured
   9 GB and did not finish); ``gls-reset`` passes on an earlier tree's netlist, not rerun.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
-* Fresh soak seeds: 15 a build on the plain benches (seeds 140000 … 140014, 59 of 60
-  pass), short of 20 a build, and none on the coverage benches.
+* Fresh soak seeds on this tree: plain benches 20 a build (140000 … 140019; mixed_a
+  140007 listed above), all pass; coverage benches 20 a build (150000 … 150019), 78 of 80
+  pass: mixed_a 150008 and reduced 150017 fail (above).
 * ``make formal``: the free-list proof's 8-cell build never uses a bank's RAM stack; the
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
