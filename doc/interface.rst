@@ -203,7 +203,8 @@ PFC
   The TC is the one of the frame at the head of the queue (a TC-to-queue map change cannot
   release a paused frame). Pause bound: a frame of a paused TC starts at egress at most
   ``PAUSE_BOUND = 50`` cycles after the pause rises, counting only cycles in which the
-  pipe's ``tready`` is high and the port holds a credit (derivation below).
+  pipe's ``tready`` is high and the port holds two or more credits (one is kept, Credits;
+  derivation below).
 
 Latency
 ~~~~~~~

@@ -197,7 +197,7 @@ class stf_env;
   endfunction
 
   // A frame first offered on port p: its TC must not have been paused for longer than
-  // the bound (counting cycles with tready high and a credit held)
+  // the bound (counting cycles with tready high and a credit held beyond the kept one)
   function void check_pause_start(int port, int tc);
     if (port_vif.pfc_pause[port][tc] !== 1'b1) return;
     pause_starts++;
@@ -217,7 +217,8 @@ class stf_env;
   function void count_pause(longint edge_cycle);
     logic [NUM_PORTS-1:0][NUM_TC-1:0] pause_in = port_vif.pfc_pause;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      bit ready = eg_vif[pipe_of(i)].tready && credit_view[i] > 0;
+      // The last credit is kept for ending a frame on a disabled port: no frame starts on it
+      bit ready = eg_vif[pipe_of(i)].tready && credit_view[i] >= 2;
       for (int g = 0; g < NUM_TC; g++) begin
         if (pause_in[i][g] && !pause_seen[i][g]) begin
           pause_count[i][g] = 0;

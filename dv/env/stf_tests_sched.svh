@@ -25,7 +25,7 @@ class stf_tests_sched extends stf_test_base;
     int srcs[4] = '{1, 2, PORTS_PER_PIPE + 1, PORTS_PER_PIPE + 2};
     int held = 0;
     // Fast MACs on the paused ports keep credits coming back, so the checker's view of
-    // "the port holds a credit" stays close to the block's
+    // "the port holds two or more credits" stays close to the block's
     env.mac.rate_tokens[port_x] = 4 * LINE_TOKENS;
     env.mac.rate_tokens[port_y] = 4 * LINE_TOKENS;
     foreach (srcs[k]) begin
