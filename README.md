@@ -102,7 +102,8 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | soak, fresh seeds | clean | plain benches: 79 of 80 (seeds 140000 … 140019 on each build; mixed_a 140007 fails on the model's side, listed); coverage benches: 78 of 80 (150000 … 150019; mixed_a 150008 fails, listed; reduced 150017 failed on the bench's pause count, fixed, now in `make test`) | `make soak N=20 SOAK_BASE=140000 TB_COV=0`, `make soak N=20 SOAK_BASE=150000` |
 
 `.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of
-5914f58 (this tree but for docs), with an empty `HOME` and a cold compiler cache, on this
+5914f58 (this tree before its documentation, two soak seeds added to the list and the
+pause check's credit count), with an empty `HOME` and a cold compiler cache, on this
 8-core machine: every check passed; `make test` 188 passed, 0 failed, 1 listed known
 failure; formal 601 s; mutants 27 killed, 1 proved, 2 waived, 0 survived; 28 min 22 s
 wall, **193.3 core-minutes** (user and system, `/usr/bin/time`; by `.ci/time_shell` and
