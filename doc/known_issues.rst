@@ -49,8 +49,10 @@ Targets missed or not measured
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
   depth 50 with two of four queues loaded.
-* ``make formal``: 601 s inside ``.ci/run`` (13.9 core-minutes), over its aim of 8
+* ``make formal``: 559 s inside ``.ci/run`` (16.1 core-minutes), over its aim of 8
   minutes.
+* CI core time: ``.ci/run`` of this tree took 207.4 core-minutes, over the 200 budget (a
+  run of the tree two soak seeds earlier took 193.3: mutant builds and test runs vary).
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
   delta), so the ``stf_qm`` formal build has 256.
 

@@ -102,13 +102,13 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | soak, fresh seeds | clean | plain benches: 79 of 80 (seeds 140000 … 140019 on each build; mixed_a 140007 fails on the model's side, listed); coverage benches: 78 of 80 (150000 … 150019; mixed_a 150008 fails, listed; reduced 150017 failed on the bench's pause count, fixed, now in `make test`) | `make soak N=20 SOAK_BASE=140000 TB_COV=0`, `make soak N=20 SOAK_BASE=150000` |
 
 `.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of
-5914f58 (this tree before its documentation, two soak seeds added to the list and the
-pause check's credit count), with an empty `HOME` and a cold compiler cache, on this
-8-core machine: every check passed; `make test` 188 passed, 0 failed, 1 listed known
-failure; formal 601 s; mutants 27 killed, 1 proved, 2 waived, 0 survived; 28 min 22 s
-wall, **193.3 core-minutes** (user and system, `/usr/bin/time`; by `.ci/time_shell` and
-`.ci/coretime.py`: test runs 80.1, mutants 64.1 (27 copy builds 54.4, cache hits 55 %),
-bench builds and the rest 23.0, formal 13.9, unit benches 7.3, elab 3.2, lint 1.5).
+cafd926 (this tree before its last documentation commit), with an empty `HOME` and a cold
+compiler cache, on this 8-core machine: every check passed; `make test` 189 passed, 0
+failed, 2 listed known failures; formal 559 s; mutants 27 killed, 1 proved, 2 waived, 0
+survived; coverage 99.3 % of lines, 96.7 % of branches, 49 of 49 points; 26 min 41 s
+wall, **207.4 core-minutes**, over the 200 budget (user and system, `/usr/bin/time`; by
+`.ci/time_shell` and `.ci/coretime.py`: test runs 84.9, mutants 70.0 (27 copy builds
+59.8), bench builds and the rest 23.9, formal 16.1, unit benches 7.1, elab 3.5, lint 1.6).
 Verilator builds compile the run-once code at `-O0` and the rest at `-O1`, through
 ccache (`build/ccache`, installed by `.ci/run`); mutant copies compile file by file
 behind a first copy that fills the cache.
