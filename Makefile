@@ -121,7 +121,7 @@ sim: $(B)/dv/default/Vtb_top
 # ---- formal: SymbiYosys on the free list and refcounts at small sizes, and the same
 # properties under Verilator (formal/README.rst)
 formal:
-	python3 formal/run_formal.py --build-dir $(B)/formal --jobs 4
+	python3 formal/run_formal.py --build-dir $(B)/formal --jobs 6
 
 # ---- synth: OpenROAD flow synthesis (Yosys, slang) and slow-corner timing (OpenSTA) --
 # make synth [BUILD=reduced] [SYN_JOBS=n]: each unit through the flow's synthesis step,

@@ -16,10 +16,11 @@ def target(recipe):
         return "lint"
     if "syn/elab" in recipe:
         return "elab"
-    m = re.search(r"-Mdir build/dv/(\w+)", recipe)
-    if m:
+    # A bench build is told by its file lists: its -Mdir may lie past time_shell's cut
+    m = re.search(r"-f rtl/stf_(\w+)\.f -f dv/dv_files\.f", recipe)
+    if recipe.startswith("verilator") and m:
         return f"bench {m[1]}"
-    if "-Mdir build/unit/" in recipe:
+    if "-Mdir build/unit/" in recipe or re.search(r"dv/unit/\w+/tb_\w+\.(sv|cpp) ", recipe):
         return "unit benches"
     if "dv/run_tests.py" in recipe or recipe.startswith("rm -rf build/cov/dat"):
         return "test runs"
@@ -52,6 +53,8 @@ for name, (core, wall) in top.items():
     total += core
     print(f"{name:18s} {core / 60:9.1f} {wall / 60:20.1f}")
 print(f"{'total':18s} {total / 60:9.1f}")
+benches = sum(c for name, (c, _) in top.items() if name.startswith("bench "))
+print(f"bench builds (the four above): {benches / 60:.1f} core min")
 if copies:
     builds = sum(copies.values())
     print(f"mutant copies: {len(copies)} builds, {builds / 60:.1f} core min "

@@ -49,10 +49,11 @@ Targets missed or not measured
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
   depth 50 with two of four queues loaded.
-* ``make formal``: 559 s inside ``.ci/run`` (16.1 core-minutes), over its aim of 8
-  minutes.
-* CI core time: ``.ci/run`` of this tree took 207.4 core-minutes, over the 200 budget (a
-  run of the tree two soak seeds earlier took 193.3: mutant builds and test runs vary).
+* ``make formal``: 559 s inside ``.ci/run`` (16.1 core-minutes) before its runs were
+  ordered longest first; alone now 12.1 core-minutes (17.3 before), not timed inside
+  ``.ci/run``, so its 8-minute aim there is not shown met.
+* CI core time: ``.ci/run`` took 207.4 core-minutes (a run two soak seeds earlier 193.3),
+  over the 200 budget; with the formal change an estimated 203, not measured as a whole.
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
   delta), so the ``stf_qm`` formal build has 256.
 
@@ -101,6 +102,8 @@ Weaknesses
 
 * ``make formal`` limits its tasks by wall-clock time, so a heavily loaded machine can
   fail it.
+* ``make mutants``: a copy whose fault adds or removes a model variable changes a
+  generated header that every generated file includes, so it rebuilds in full (``m08``).
 * ``stf_fcm``: one bitmap read-modify-write a bank a cycle, so a bank's frees can wait up
   to 137 cycles while it is allocated every cycle (unit one-bank storm).
 * ``stf_qm`` write rings take 99.7 % of offered copies at two a cycle (``qm_rate``).

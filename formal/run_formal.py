@@ -11,8 +11,11 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+# The harnesses' C++ at -O0: compile and run of the qm harness 70 s, against 87 s at -Os
+# and 127 s at -O1 (its 200,000 cycles run in 21 s, 3 s and 2 s)
 VERILATOR_FLAGS = ["--binary", "--assert", "--timing", "-Wno-fatal", "--x-assign", "unique",
-                   "--x-initial", "unique", "-CFLAGS", "-O1", "--build-jobs", "2"]
+                   "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+                   "--build-jobs", "2"]
 
 FCM_PROVE = "formal/fcm/fl_prove.sby"
 FCM_BMC = "formal/fcm/fl_bmc.sby"
@@ -71,6 +74,15 @@ SIM_RUNS = [
     ("sch", "formal/sch/stf_sch_fv.sv", "formal/sch/tb_stf_sch_fv.sv", "tb_stf_sch_fv", "stf_sch",
      ["+CYCLES=200000"], ["-f", "rtl/stf_formal_sch.f"]),
 ]
+
+
+# Core seconds of each run in make formal alone (formal/README.rst, Run time): the order
+# the runs start in
+COST_S = {
+    "fl_prove": 133, "fl_owned_free": 118, "sim_qm": 105, "sch_progress": 93, "fl_bmc32": 52,
+    "fl_cover": 43, "qm_cover": 43, "qm_order": 39, "sim_fcm": 37, "rc_prove": 33,
+    "sim_sch": 25, "sch_cover": 22, "sim_rc": 5, "rc_cover": 4, "sch_pause": 3,
+}
 
 
 def labels(path, prefix):
@@ -132,9 +144,17 @@ def main():
             return 1
     os.makedirs(os.path.join(ROOT, args.build_dir), exist_ok=True)
     start = time.time()
+    # Longest first, so that the runs left at the end are short ones (the k-induction
+    # tasks run two solvers each, base case and step)
+    jobs = [(COST_S[r[0]], "sby", r) for r in sby_runs] + [(COST_S["sim_" + r[0]], "sim", r) for r in sim_runs]
+    jobs.sort(key=lambda j: -j[0])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        sims = {r[0]: pool.submit(sim_job, args.build_dir, *r[:4], r[5], r[6]) for r in sim_runs}
-        sbys = {r[0]: pool.submit(sby_job, args.build_dir, r[0], r[1], r[2]) for r in sby_runs}
+        sims, sbys = {}, {}
+        for _, kind, r in jobs:
+            if kind == "sim":
+                sims[r[0]] = pool.submit(sim_job, args.build_dir, *r[:4], r[5], r[6])
+            else:
+                sbys[r[0]] = pool.submit(sby_job, args.build_dir, r[0], r[1], r[2])
         sim_res = {k: v.result() for k, v in sims.items()}
         sby_res = {k: v.result() for k, v in sbys.items()}
 

@@ -13,8 +13,9 @@ vcd_sim on
 timeout 1800
 
 [engines]
+# the cover run with yices: 42 s of solver time against 144 s with bitwuzla
 order: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -f rtl/stf_formal_qm.f stf_qm_fv.sv --top stf_qm_fv
