@@ -117,19 +117,27 @@ Since that run, measured part by part and not as a whole `.ci/run`: `make formal
 its runs longest first on 6 jobs, runs `qm_cover` on yices and builds its Verilator
 harnesses at `-O0`, 12.1 core-minutes alone against 17.3 before (same machine and load);
 scaled to the 16.1 of `.ci/run`, the whole run is an estimated 203 core-minutes, still
-over the 200 budget and the 180 target. Test runs and mutants are unchanged. A mutant
-copy whose fault leaves Verilator's generated headers as they were compiles only its
-changed files (reduced bench, behind `m06`: `m07` 0.7, `m22` 0.9 core-minutes); a fault
-that removes or adds a model variable changes a header that every generated file
-includes, and the copy misses the cache on every file (`m08`: stopped after 3.9
-core-minutes of compiling, every file a miss; the first copy's full build is 6.4).
-Keeping the mutated units out of line (`no_inline`) moves the change to the unit's header,
-which every file includes too, and makes the first copy dearer (7.4), so it was not kept.
-`perf` on `incast_line_rate` and `soak` 80: about 75 % of the run in Verilator's root
-(the design, the bench top, the cover points), 18 % in the environment's classes, spread
-over many functions (handle reference counts, the per-cycle XOFF, work and DWRR checks);
-not changed. `.ci/coretime.py` prints the bench builds on
-their own lines (`bench <build>`); the default bench alone is 9.6 core-minutes.
+over the 200 budget and the 180 target. Test runs and mutants are unchanged:
+
+* Mutant copies (reduced bench, `m06` first, then `m07`, `m08`, `m22`): the first copy's
+  full build is 6.2 … 6.4 core-minutes, its Verilator front end about 0.5 of it. A copy
+  whose fault leaves Verilator's generated headers as they were compiles only its changed
+  files (`m07` 0.7 with 154 of 156 objects from the cache, `m22` 0.9); a fault that adds
+  or removes a model variable changes a header that every generated file includes, and
+  the copy misses the cache on every file (`m08`, stopped after 3.9 core-minutes of
+  compiling). Keeping the mutated units out of line (`no_inline`) moves the change to the
+  unit's header, which every file includes too, and makes the first copy dearer (7.4), so
+  it was not kept; nor the run-once code at `-O0` in place of `-Og` (about 10 s a build
+  once the machine's load is allowed for).
+* No top-level mutant moves to its unit's bench: `m02` and `m30` survive on the
+  `stf_ing` and `stf_csr` benches (one copy each), the other units have no bench.
+* Test runs: `perf` on `incast_line_rate` and `soak` 80 puts about 75 % of the run in
+  Verilator's root (the design, the bench top, the cover points) and 18 % in the
+  environment's classes, spread over many functions (handle reference counts, the
+  per-cycle XOFF, work and DWRR checks).
+
+`.ci/coretime.py` prints the bench builds on their own lines (`bench <build>`); the
+default bench alone is 9.6 core-minutes (VJOBS=2).
 
 ## Synthesis and timing
 
