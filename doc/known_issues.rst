@@ -50,10 +50,10 @@ Targets missed or not measured
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
   depth 50 with two of four queues loaded.
 * ``make formal``: 559 s inside ``.ci/run`` (16.1 core-minutes) before its runs were
-  ordered longest first; alone now 12.1 core-minutes (17.3 before), not timed inside
-  ``.ci/run``, so its 8-minute aim there is not shown met.
+  ordered longest first; alone now 324 s and 11.9 core-minutes (17.3 before), not timed
+  inside ``.ci/run``, so its 8-minute aim there is not shown met.
 * CI core time: ``.ci/run`` took 207.4 core-minutes (a run two soak seeds earlier 193.3),
-  over the 200 budget; with the formal change an estimated 203, not measured as a whole.
+  over the 200 budget; with the formal change an estimated 202, not measured as a whole.
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
   delta), so the ``stf_qm`` formal build has 256.
 

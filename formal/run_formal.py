@@ -11,8 +11,8 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-# The harnesses' C++ at -O0: compile and run of the qm harness 70 s, against 87 s at -Os
-# and 127 s at -O1 (its 200,000 cycles run in 21 s, 3 s and 2 s)
+# The harnesses' C++ at -O0: compile and run of the qm harness 62 ... 70 s, against 87 s
+# at -Os and 127 s at -O1 (its 200,000 cycles run in 21 s, 3 s and 2 s)
 VERILATOR_FLAGS = ["--binary", "--assert", "--timing", "-Wno-fatal", "--x-assign", "unique",
                    "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                    "--build-jobs", "2"]
@@ -76,7 +76,7 @@ SIM_RUNS = [
 ]
 
 
-# Core seconds of each run in make formal alone (formal/README.rst, Run time): the order
+# Core seconds of each run in make formal alone (Formal checks, "Run time"): the order
 # the runs start in
 COST_S = {
     "fl_prove": 133, "fl_owned_free": 118, "sim_qm": 105, "sch_progress": 93, "fl_bmc32": 52,

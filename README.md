@@ -97,7 +97,7 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | statistics at peak event rate (64 B on 16 ports, 10 % bad, two-copy multicast) | no event lost | every counter equal to the model's | `counters_full_rate` |
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
-| formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 3, 8 cells in 2 banks of 4 rows; a cell allocated, freed and allocated again is covered at step 15) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); alone on the loaded machine 804 s and 12.1 core-minutes (17.3 before the reordering), not timed inside `.ci/run` since | `make formal` |
+| formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 3, 8 cells in 2 banks of 4 rows; a cell allocated, freed and allocated again is covered at step 15) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); alone 324 s and 11.9 core-minutes at load 6 … 15 (17.3 core-minutes before the reordering), not timed inside `.ci/run` since | `make formal` |
 | coverage: 90 % of lines and branches, every cover point | met | 99.3 % of lines, 96.7 % of branches, 49 of 49 cover points (167 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
 | soak, fresh seeds | clean | plain benches: 79 of 80 (seeds 140000 … 140019 on each build; mixed_a 140007 fails on the model's side, listed); coverage benches: 78 of 80 (150000 … 150019; mixed_a 150008 fails, listed; reduced 150017 failed on the bench's pause count, fixed, now in `make test`) | `make soak N=20 SOAK_BASE=140000 TB_COV=0`, `make soak N=20 SOAK_BASE=150000` |
 
@@ -115,9 +115,10 @@ behind a first copy that fills the cache.
 
 Since that run, measured part by part and not as a whole `.ci/run`: `make formal` starts
 its runs longest first on 6 jobs, runs `qm_cover` on yices and builds its Verilator
-harnesses at `-O0`, 12.1 core-minutes alone against 17.3 before (same machine and load);
-scaled to the 16.1 of `.ci/run`, the whole run is an estimated 203 core-minutes, still
-over the 200 budget and the 180 target. Test runs and mutants are unchanged:
+harnesses at `-O0`: alone 11.9 … 12.1 core-minutes against 17.3 before (324 s wall at
+load 6 … 15; 804 s at load 20 … 27, against 1,528 s before). Scaled to the 16.1 of
+`.ci/run`, the whole run is an estimated 202 core-minutes, still over the 200 budget and
+the 180 target. Test runs and mutants are unchanged:
 
 * Mutant copies (reduced bench, `m06` first, then `m07`, `m08`, `m22`): the first copy's
   full build is 6.2 … 6.4 core-minutes, its Verilator front end about 0.5 of it. A copy
