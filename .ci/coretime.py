@@ -40,7 +40,7 @@ for line in open(sys.argv[1]):
     wall, user, sys_s, level, cwd, recipe = float(f[0]), float(f[1]), float(f[2]), int(f[3]), f[4], f[5]
     core = user + sys_s
     if level == 1:
-        t = top[target(recipe)]
+        t = top.setdefault(target(recipe), [0.0, 0.0])
         t[0] += core
         t[1] = max(t[1], wall)
     m = re.search(r"/mutants/(m\d+)/src$", cwd)
