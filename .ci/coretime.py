@@ -54,7 +54,7 @@ for name, (core, wall) in top.items():
     print(f"{name:18s} {core / 60:9.1f} {wall / 60:20.1f}")
 print(f"{'total':18s} {total / 60:9.1f}")
 benches = sum(c for name, (c, _) in top.items() if name.startswith("bench "))
-print(f"bench builds (the four above): {benches / 60:.1f} core min")
+print(f"bench builds (the bench lines above): {benches / 60:.1f} core min")
 if copies:
     builds = sum(copies.values())
     print(f"mutant copies: {len(copies)} builds, {builds / 60:.1f} core min "
