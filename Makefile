@@ -29,7 +29,7 @@ CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_cti
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 
 .PHONY: all lint test elab mutants clean sim soak coverage formal synth synth-timing synth-unit \
-        pnr pnr-report gls gls-netlist gls-smoke gls-reset
+        pnr pnr-report gls gls-netlist gls-smoke gls-reset gls-unit
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -221,20 +221,29 @@ pnr-report:
 # platform's standard-cell models and the macro models of dv/gls (build/gls/<build>):
 # gls-smoke runs one top-level test (GLS_TEST, GLS_SEED) under Verilator; gls-reset starts
 # the netlist from X under Icarus and fails on an unknown control output after reset.
+# Every tool runs under an address-space cap of GLS_MEM_MB (a process past it fails).
 GLS_BUILD   ?= reduced
 GLS_SYN_DIR ?= $(B)/synth/$(GLS_BUILD)
 GLS_NETLIST  = $(GLS_SYN_DIR)/stf_$(GLS_BUILD).v
 GLS_TEST    ?= smoke
 GLS_SEED    ?= 11
+GLS_MEM_MB  ?= 8000
 GLS_DIR      = $(B)/gls/$(GLS_BUILD)
 GLS_DEFINES  = $(shell sed -n 's|^\(+define+[^ ]*\).*|\1|p' rtl/stf_$(GLS_BUILD).f)
 CELL_SIM    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-# Verilator has no UDPs: the flow's flop models (dff.v) and dv/gls/asap7_dffhqx4.sv stand in
-# for the SEQ library
 GLS_COMB     = $(addprefix $(CELL_SIM)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
                OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
 GLS_MODELS   = dv/gls/stf_gls_ram_sp.sv dv/gls/stf_gls_ram_rf.sv $(GLS_DIR)/macros/*.sv
-TIME        := /usr/bin/time -f "%e s, %M KB peak"
+GLS_CAP      = prlimit --as=$$(( $(GLS_MEM_MB) * 1048576 ))
+TIME        := /usr/bin/time -f "%e s wall, %U s user, %S s sys, %M KB peak"
+# Verilator carries every cell instance's ports and primitives (22 KB a cell on stf_cng)
+# and inlines the flops in a time that grows faster than their count; it has no UDPs either.
+# The smoke build takes the netlist rewritten instead (dv/gls/cell_assigns.py, 8.6 KB a cell):
+# an assign per combinational cell output, a reg and an always block per flop, each kind
+# checked against the platform's model by gls-netlist. Its C++ is built at -O0, which
+# compiles in less CPU and memory than -O1 (make gls-unit; Layout, Gate-level simulation).
+GLS_VFLAGS   = --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
+               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --build-jobs $(VJOBS)
 
 gls: gls-smoke gls-reset
 
@@ -242,29 +251,66 @@ gls-netlist:
 	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST) (make synth BUILD=$(GLS_BUILD))"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	python3 dv/gls/macro_models.py $(GLS_DIR)/macros
+	$(GLS_CAP) python3 dv/gls/cell_assigns.py $(GLS_NETLIST) $(GLS_DIR)/stf_$(GLS_BUILD)_assigns.v \
+	  $(GLS_DIR)/cell_check.v $(GLS_COMB)
+	iverilog -g2012 -s tb_cell_check -o $(GLS_DIR)/cell_check.vvp $(GLS_DIR)/cell_check.v $(GLS_COMB) \
+	  $(CELL_SIM)/asap7sc7p5t_SEQ_RVT_TT_220101.v > $(GLS_DIR)/cell_check_build.log 2>&1 \
+	  || { tail -30 $(GLS_DIR)/cell_check_build.log; exit 1; }
+	vvp -n $(GLS_DIR)/cell_check.vvp > $(GLS_DIR)/cell_check.log 2>&1; status=$$?; \
+	  grep 'CELL ' $(GLS_DIR)/cell_check.log | tail -5; \
+	  test $$status -eq 0 && grep -q '^CELL CHECK PASS' $(GLS_DIR)/cell_check.log
 
 gls-smoke: gls-netlist
-	$(TIME) -o $(GLS_DIR)/smoke_build.time \
-	  $(VERILATOR) --binary $(VFLAGS) --timescale-override 1ps/1ps $(GLS_DEFINES) \
-	  rtl/common/stf_pkg.sv $(GLS_NETLIST) $(GLS_COMB) $(CELL_SIM)/dff.v dv/gls/asap7_dffhqx4.sv \
-	  $(CELL_SIM)/empty.v $(GLS_MODELS) -f dv/dv_files.f --top-module tb_top -Mdir $(GLS_DIR)/vl \
-	  -o Vtb_gls \
+	$(TIME) -o $(GLS_DIR)/smoke_build.time $(GLS_CAP) \
+	  $(VERILATOR) --binary $(GLS_VFLAGS) --timescale-override 1ps/1ps $(GLS_DEFINES) \
+	  rtl/common/stf_pkg.sv $(GLS_DIR)/stf_$(GLS_BUILD)_assigns.v $(GLS_MODELS) \
+	  -f dv/dv_files.f --top-module tb_top \
+	  -Mdir $(GLS_DIR)/vl -o Vtb_gls \
 	  > $(GLS_DIR)/smoke_build.log 2>&1 || { tail -30 $(GLS_DIR)/smoke_build.log; exit 1; }
 	@cat $(GLS_DIR)/smoke_build.time
-	$(TIME) -o $(GLS_DIR)/smoke.time $(GLS_DIR)/vl/Vtb_gls +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) \
-	  +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) > $(GLS_DIR)/smoke.log 2>&1; \
+	$(TIME) -o $(GLS_DIR)/smoke.time $(GLS_CAP) $(GLS_DIR)/vl/Vtb_gls +TEST=$(GLS_TEST) \
+	  +SEED=$(GLS_SEED) +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) \
+	  > $(GLS_DIR)/smoke.log 2>&1; \
 	  status=$$?; tail -5 $(GLS_DIR)/smoke.log; cat $(GLS_DIR)/smoke.time; \
 	  test $$status -eq 0 && grep -q "^TEST PASS $(GLS_TEST)" $(GLS_DIR)/smoke.log && \
 	  ! grep -Eq "%Error|Assertion failed|TEST FAIL|%Fatal" $(GLS_DIR)/smoke.log
 
+# One unit's netlist (make synth-unit UNIT=.. BUILD=..) through the smoke build's Verilator
+# and C++ steps alone, timed, to measure the cost a cell: GLS_FORM=cells takes the netlist
+# as synthesized with the platform's cell models (Verilator flop models: the flow's dff.v
+# and dv/gls/asap7_dffhqx4.sv) instead of the rewrite; GLS_COPT sets the C++ optimization
+GLS_FORM    ?= assigns
+GLS_COPT    ?= -O0
+GLS_UNIT_NET = $(UNIT_DIR)/$(UNIT).v
+GLS_UNIT_DIR = $(B)/gls/unit/$(UNIT)_$(GLS_FORM)$(GLS_COPT)
+gls-unit:
+	@test -f $(GLS_UNIT_NET) || \
+	  { echo "gls-unit: no netlist $(GLS_UNIT_NET) (make synth-unit UNIT=$(UNIT) BUILD=$(BUILD))"; exit 1; }
+	rm -rf $(GLS_UNIT_DIR) && mkdir -p $(GLS_UNIT_DIR)
+	python3 dv/gls/macro_models.py $(GLS_UNIT_DIR)/macros
+	$(if $(filter assigns,$(GLS_FORM)),$(GLS_CAP) python3 dv/gls/cell_assigns.py $(GLS_UNIT_NET) \
+	  $(GLS_UNIT_DIR)/$(UNIT)_assigns.v $(GLS_UNIT_DIR)/cell_check.v $(GLS_COMB))
+	$(TIME) -o $(GLS_UNIT_DIR)/verilate.time $(GLS_CAP) $(VERILATOR) --cc --timing -Wno-fatal \
+	  --x-assign unique --x-initial unique --timescale-override 1ps/1ps \
+	  $(if $(filter assigns,$(GLS_FORM)),$(GLS_UNIT_DIR)/$(UNIT)_assigns.v,$(GLS_UNIT_NET) $(GLS_COMB) \
+	  $(CELL_SIM)/dff.v dv/gls/asap7_dffhqx4.sv $(CELL_SIM)/empty.v) dv/gls/stf_gls_ram_sp.sv \
+	  dv/gls/stf_gls_ram_rf.sv $(GLS_UNIT_DIR)/macros/*.sv --top-module $(UNIT) \
+	  -Mdir $(GLS_UNIT_DIR)/vl > $(GLS_UNIT_DIR)/verilate.log 2>&1 \
+	  || { tail -30 $(GLS_UNIT_DIR)/verilate.log; exit 1; }
+	$(TIME) -o $(GLS_UNIT_DIR)/cxx.time $(GLS_CAP) $(MAKE) -s -C $(GLS_UNIT_DIR)/vl -f V$(UNIT).mk \
+	  -j $(VJOBS) OPT_FAST=$(GLS_COPT) OPT_SLOW=-O0 OPT_GLOBAL=$(GLS_COPT) V$(UNIT)__ALL.a \
+	  > $(GLS_UNIT_DIR)/cxx.log 2>&1 || { tail -30 $(GLS_UNIT_DIR)/cxx.log; exit 1; }
+	@echo "$(UNIT) $(GLS_FORM) $(GLS_COPT): $$(grep -cE '^  [A-Za-z0-9]+_ASAP7_75t_R ' $(GLS_UNIT_NET)) cells"
+	@echo "verilate: $$(cat $(GLS_UNIT_DIR)/verilate.time)"; echo "C++: $$(cat $(GLS_UNIT_DIR)/cxx.time)"
+
 gls-reset: gls-netlist
-	$(TIME) -o $(GLS_DIR)/reset_build.time \
+	$(TIME) -o $(GLS_DIR)/reset_build.time $(GLS_CAP) \
 	  iverilog -g2012 $(subst +define+,-D,$(GLS_DEFINES)) -s tb_gls_reset -o $(GLS_DIR)/reset.vvp \
 	  rtl/common/stf_pkg.sv $(GLS_NETLIST) $(CELL_SIM)/asap7sc7p5t_*.v $(CELL_SIM)/empty.v \
 	  $(GLS_MODELS) dv/gls/tb_gls_reset.sv > $(GLS_DIR)/reset_build.log 2>&1 \
 	  || { tail -30 $(GLS_DIR)/reset_build.log; exit 1; }
 	@cat $(GLS_DIR)/reset_build.time
-	$(TIME) -o $(GLS_DIR)/reset.time vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; \
+	$(TIME) -o $(GLS_DIR)/reset.time $(GLS_CAP) vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; \
 	  status=$$?; tail -5 $(GLS_DIR)/reset.log; cat $(GLS_DIR)/reset.time; \
 	  test $$status -eq 0 && grep -q "^GLS RESET PASS" $(GLS_DIR)/reset.log
 

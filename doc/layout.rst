@@ -148,10 +148,12 @@ take pins on two layers a side, which halves the die their port bits need.
 Gate-level simulation
 ---------------------
 
-``make gls [GLS_BUILD=reduced] [GLS_SYN_DIR=…]`` (outside CI) simulates the joined netlist
-that ``make synth`` left (``build/synth/<build>/stf_<build>.v``) with the platform's
-standard-cell models (``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and models of the
-RAM macros (``dv/gls``); it fails when the netlist or a tool is missing.
+``make gls [GLS_BUILD=reduced] [GLS_SYN_DIR=…] [GLS_MEM_MB=8000]`` (outside CI) simulates
+the joined netlist that ``make synth`` left (``build/synth/<build>/stf_<build>.v``) with
+the platform's standard-cell models (``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and
+models of the RAM macros (``dv/gls``); it fails when the netlist or a tool is missing.
+Every tool runs under an address-space cap of ``GLS_MEM_MB`` (``prlimit --as``), so a run
+past it fails instead of taking memory from a layout run.
 
 * Macro models: ``dv/gls/macro_models.py`` writes one module per black-box stub of
   ``syn/macros`` (same name and pins as the netlist's macro instances, which the
@@ -160,38 +162,77 @@ RAM macros (``dv/gls``); it fails when the netlist or a tool is missing.
   write mask, a read of the row written in the same cycle returns the old word), the
   behavior the synthesis views of the RAM wrappers assume. An unknown enable, write
   enable or address loses the array.
+* ``gls-netlist``: the macro models, and the netlist for Verilator
+  (``dv/gls/cell_assigns.py``): each combinational cell instance becomes an ``assign`` per
+  output, the gate primitives of the cell's platform model folded into one expression;
+  each flop (``DFFHQx4``, ``DFFHQNx*``) a ``reg`` and an ``always`` block. Any other cell
+  stays an instance, for which the Verilator build has no model, so it fails. An Icarus
+  bench written with it checks each cell kind the netlist uses against the platform's
+  model: every 0/1/x input pattern of a combinational cell, 64 clock edges of a flop with
+  0, 1 and x on D; one mismatch fails.
 * ``gls-smoke``: the top-level bench (``tb_top``) and test ``GLS_TEST`` (``smoke``: unicast
   traffic on both pipes, six multicast frames, an errored and a runt frame; expected
-  values from the reference model) under Verilator, the netlist in place of the RTL. The
-  SEQ library is built on UDPs, which Verilator does not take: the flow's ``dff.v`` and
-  ``dv/gls/asap7_dffhqx4.sv`` model the flops (the netlist uses ``DFFHQx4`` only).
-* ``gls-reset``: ``dv/gls/tb_gls_reset.sv`` under Icarus, the whole SEQ library with its
-  UDPs, so every flop and macro starts at X. Reset is held 16 cycles with idle inputs;
-  every control output (``o_ig_tready``, ``o_eg_tvalid``, ``o_pfc_xoff``, ``o_pready``,
-  ``o_pslverr``, ``o_init_done``, ``o_irq``) must be 0 or 1 from the last reset cycle
-  on, ``o_init_done`` must rise within NC / NB + 200 cycles, and two APB reads after it
-  (``ID``, ``STATUS``) must complete with known data, the ID value and the init bit.
-  Timing checks and delays are off (zero-delay models).
+  values from the reference model) under Verilator, the rewritten netlist in place of the
+  RTL, C++ at -O0. Verilator is two-state: flops and RAMs start random
+  (``+verilator+rand+reset+2``), X is the reset check's.
+* ``gls-reset``: ``dv/gls/tb_gls_reset.sv`` under Icarus on the netlist as synthesized,
+  the whole SEQ library with its UDPs, so every flop and macro starts at X. Reset is held
+  16 cycles with idle inputs; every control output (``o_ig_tready``, ``o_eg_tvalid``,
+  ``o_pfc_xoff``, ``o_pready``, ``o_pslverr``, ``o_init_done``, ``o_irq``) must be 0 or 1
+  from the last reset cycle on, ``o_init_done`` must rise within NC / NB + 200 cycles,
+  and two APB reads after it (``ID``, ``STATUS``) must complete with known data, the ID
+  value and the init bit. Timing checks and delays are off (zero-delay models).
 
-Runs on this tree (``make synth BUILD=reduced SYN_JOBS=2``: 30 min 35 s, 2.75 GB peak,
-601,751 cells, 195 macros; ``make gls`` with a machine shared by other builds):
+Why the rewrite: Verilator keeps every cell instance's ports, internal wires and gate
+primitives until it has inlined and scoped them, and its inlining of the flop instances
+grows faster than their count. The build with the platform's models was stopped at 35
+minutes and 5.96 GB on an earlier tree's netlist, still verilating; on this tree's, with
+the combinational cells as assigns and the flops still instances, at 15 minutes and 3.9 GB,
+still inlining. The cost
+on one unit (``make gls-unit UNIT=stf_cng BUILD=reduced [GLS_FORM=cells] [GLS_COPT=-O1]``,
+14,059 cells of which 1,174 flops; a machine shared with other builds):
+
+========================= ===================== ========== ================ ========
+netlist form, C++         Verilator wall / CPU  its peak   C++ CPU, 2 jobs  C++ peak
+========================= ===================== ========== ================ ========
+cells (platform models)   55.2 s / 16.6 s       308 MB     29.1 s           297 MB
+assigns and regs, -O0     17.8 s / 7.8 s        121 MB     25.8 s           298 MB
+assigns and regs, -O1     27.3 s / 9.4 s        121 MB     41.8 s           373 MB
+========================= ===================== ========== ================ ========
+
+That is 21.9 KB a cell as cells and 8.6 KB as assigns and regs (whole netlist: 8.5 KB).
+-O1 was left out for its compile time; the run speed at -O1 was not measured on the
+whole netlist.
+
+Runs on this tree's netlist (``make synth BUILD=reduced`` of this tree, commit a5cfd9b:
+587,094 cells, of which 65,886 ``DFFHQx4`` flops, 69 cell kinds, 195 macros), with
+``GLS_SYN_DIR`` pointing at that run, ``VJOBS=2`` and the machine shared with a synthesis,
+a layout run and test builds:
 
 =================== ============================================ ==========================
 step                result                                       time, peak memory
 =================== ============================================ ==========================
-gls-reset           pass: 0 unknown samples from the last reset  iverilog 1,045 s, 6.75 GB
-                    cycle to 1,129 cycles after it;              (machine short of memory;
-                    ``o_init_done`` at cycle 1,025 (NC / NB =    118 s on the same netlist
-                    1,024); ID and STATUS read as specified      earlier); vvp 415 s, 2.45 GB
-gls-smoke           not finished: Verilator still verilating     35 min wall (18 min CPU),
-                    the netlist, stopped to give the memory to   5.96 GB, no C++ yet
-                    a layout run
+gls-netlist         pass: 521,208 cells as assigns, 65,886       about a minute
+                    flops as regs; cell check 69 kinds, 3,456
+                    patterns, no mismatch
+gls-smoke build     pass (``make gls-smoke``)                    1,234 s wall (Verilator
+                                                                 601 s, C++ 576 s on 2
+                                                                 jobs), 1,199 s CPU;
+                                                                 4.98 GB peak
+gls-smoke run       pass: ``TEST PASS smoke``, seed 11: 25       101 s wall, 100 s CPU,
+                    frames kept, 10 copies, a runt and an        44 MB; 40 µs simulated,
+                    errored frame dropped, 603 counters read     about 17,000 cycles: 168
+                    against the model                            cycles a second
+gls-reset           pass: 0 unknown samples from the last reset  iverilog 85 s, 6.59 GB;
+                    cycle to 1,129 cycles after it;              vvp 230 s, 2.38 GB
+                    ``o_init_done`` at cycle 1,025 (NC / NB =
+                    1,024); ID and STATUS read as specified
 =================== ============================================ ==========================
 
-So ``make gls`` does not pass yet: ``gls-reset`` passes, ``gls-smoke`` has not run.
-Verilator took about 15 KB a netlist cell on ``stf_ing_p0`` alone (0.33 GB for 17,682
-cells), about 9 GB for the whole reduced netlist by that rate; its build does not fit
-beside the other builds on this machine. Icarus needs 6.7 GB to elaborate the netlist.
+So ``make gls`` passes on this tree's netlist, each process under the 8,000 MB cap.
+Verilator holds its 4.9 GB while its ``--build`` compiles the C++, which it groups into
+two large files a job (about 2.4 GB of compiler each), so the smoke build's processes
+together peak near 9 GB although each stays under the cap.
 
 Runs
 ----

@@ -178,11 +178,14 @@ none run yet.
 ## Gate-level simulation
 
 `make gls` (outside CI) runs the joined netlist of `make synth BUILD=reduced` with the
-platform's cell models and the RAM macro models of `dv/gls` (`doc/layout.rst`,
-Gate-level simulation): `gls-reset`, an Icarus bench from X, passes on the netlist of an
-earlier tree (0 unknown control outputs through `o_init_done` at cycle 1,025; iverilog
-6.75 GB); `gls-smoke`, test `smoke` under Verilator, needs about 9 GB to build the whole
-netlist and has not finished, so `make gls` fails.
+platform's cell models and the RAM macro models of `dv/gls` (Layout, Gate-level
+simulation), each tool under an 8,000 MB address-space cap. On this tree's netlist
+(587,094 cells, 195 macros; 2026-12-20) both parts pass: `gls-smoke`, test `smoke` under
+Verilator on the netlist with its cells rewritten as assigns and regs (each cell kind
+checked against the platform's model), built in 1,234 s at 4.98 GB peak and ran in 101 s
+(about 168 cycles a second); `gls-reset`, the Icarus bench from X on the netlist as
+synthesized, 0 unknown control outputs through `o_init_done` at cycle 1,025 (iverilog
+85 s, 6.59 GB; vvp 230 s, 2.38 GB).
 
 ## Release status
 
@@ -190,9 +193,8 @@ Release 1.0 is not declared. On this tree `make lint`, `make test`, `make elab`,
 mutants`, `make formal` and `make coverage` pass (`.ci/run`, above), and `make synth`
 meets 425 MHz at WC before placement on both builds. Still open: `make pnr` (two of the
 reduced build's blocks clean; the blocks of `stf_qm`, `stf_adm`, `stf_csr` and `stf_mcr`
-are over 40,000 cells or 16 macros), `make gls` (`gls-smoke`), the area budgets of four
-units and both totals, the CI core-time budget, and the failing tests and limits listed
-in `doc/known_issues.rst`.
+are over 40,000 cells or 16 macros), the area budgets of four units and both totals, the
+CI core-time budget, and the failing tests and limits listed in `doc/known_issues.rst`.
 
 ## Known issues
 
