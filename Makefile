@@ -221,7 +221,8 @@ pnr-report:
 # platform's standard-cell models and the macro models of dv/gls (build/gls/<build>):
 # gls-smoke runs one top-level test (GLS_TEST, GLS_SEED) under Verilator; gls-reset starts
 # the netlist from X under Icarus and fails on an unknown control output after reset.
-# Every tool runs under an address-space cap of GLS_MEM_MB (a process past it fails).
+# The rewrite and each build and run are capped at GLS_MEM_MB of address space (a process
+# past it fails).
 GLS_BUILD   ?= reduced
 GLS_SYN_DIR ?= $(B)/synth/$(GLS_BUILD)
 GLS_NETLIST  = $(GLS_SYN_DIR)/stf_$(GLS_BUILD).v
@@ -240,10 +241,13 @@ TIME        := /usr/bin/time -f "%e s wall, %U s user, %S s sys, %M KB peak"
 # and inlines the flops in a time that grows faster than their count; it has no UDPs either.
 # The smoke build takes the netlist rewritten instead (dv/gls/cell_assigns.py, 8.6 KB a cell):
 # an assign per combinational cell output, a reg and an always block per flop, each kind
-# checked against the platform's model by gls-netlist. Its C++ is built at -O0, which
+# checked against the platform's model by gls-netlist. Verilator ends before the C++ is
+# built (it would hold its memory through the compile), which runs in GLS_GROUPS files of
+# about equal size (Verilator's default of two a job takes 2.4 GB a compiler), at -O0: it
 # compiles in less CPU and memory than -O1 (make gls-unit; Layout, Gate-level simulation).
-GLS_VFLAGS   = --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
-               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --build-jobs $(VJOBS)
+GLS_GROUPS  ?= 16
+GLS_VFLAGS   = --cc --exe --main --timing --assert -Wno-fatal --x-assign unique \
+               --x-initial unique --output-groups $(GLS_GROUPS)
 
 gls: gls-smoke gls-reset
 
@@ -251,8 +255,9 @@ gls-netlist:
 	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST) (make synth BUILD=$(GLS_BUILD))"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	python3 dv/gls/macro_models.py $(GLS_DIR)/macros
-	$(GLS_CAP) python3 dv/gls/cell_assigns.py $(GLS_NETLIST) $(GLS_DIR)/stf_$(GLS_BUILD)_assigns.v \
-	  $(GLS_DIR)/cell_check.v $(GLS_COMB)
+	$(TIME) -o $(GLS_DIR)/netlist.time $(GLS_CAP) python3 dv/gls/cell_assigns.py $(GLS_NETLIST) \
+	  $(GLS_DIR)/stf_$(GLS_BUILD)_assigns.v $(GLS_DIR)/cell_check.v $(GLS_COMB)
+	@cat $(GLS_DIR)/netlist.time
 	iverilog -g2012 -s tb_cell_check -o $(GLS_DIR)/cell_check.vvp $(GLS_DIR)/cell_check.v $(GLS_COMB) \
 	  $(CELL_SIM)/asap7sc7p5t_SEQ_RVT_TT_220101.v > $(GLS_DIR)/cell_check_build.log 2>&1 \
 	  || { tail -30 $(GLS_DIR)/cell_check_build.log; exit 1; }
@@ -261,13 +266,15 @@ gls-netlist:
 	  test $$status -eq 0 && grep -q '^CELL CHECK PASS' $(GLS_DIR)/cell_check.log
 
 gls-smoke: gls-netlist
-	$(TIME) -o $(GLS_DIR)/smoke_build.time $(GLS_CAP) \
-	  $(VERILATOR) --binary $(GLS_VFLAGS) --timescale-override 1ps/1ps $(GLS_DEFINES) \
+	$(TIME) -o $(GLS_DIR)/smoke_verilate.time $(GLS_CAP) \
+	  $(VERILATOR) $(GLS_VFLAGS) --timescale-override 1ps/1ps $(GLS_DEFINES) \
 	  rtl/common/stf_pkg.sv $(GLS_DIR)/stf_$(GLS_BUILD)_assigns.v $(GLS_MODELS) \
-	  -f dv/dv_files.f --top-module tb_top \
-	  -Mdir $(GLS_DIR)/vl -o Vtb_gls \
+	  -f dv/dv_files.f --top-module tb_top -Mdir $(GLS_DIR)/vl -o Vtb_gls \
 	  > $(GLS_DIR)/smoke_build.log 2>&1 || { tail -30 $(GLS_DIR)/smoke_build.log; exit 1; }
-	@cat $(GLS_DIR)/smoke_build.time
+	$(TIME) -o $(GLS_DIR)/smoke_cxx.time $(GLS_CAP) $(MAKE) -C $(GLS_DIR)/vl -f Vtb_top.mk \
+	  -j $(VJOBS) OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+	  >> $(GLS_DIR)/smoke_build.log 2>&1 || { tail -30 $(GLS_DIR)/smoke_build.log; exit 1; }
+	@echo "verilate: $$(cat $(GLS_DIR)/smoke_verilate.time)"; echo "C++: $$(cat $(GLS_DIR)/smoke_cxx.time)"
 	$(TIME) -o $(GLS_DIR)/smoke.time $(GLS_CAP) $(GLS_DIR)/vl/Vtb_gls +TEST=$(GLS_TEST) \
 	  +SEED=$(GLS_SEED) +verilator+rand+reset+2 +verilator+seed+$(GLS_SEED) \
 	  > $(GLS_DIR)/smoke.log 2>&1; \

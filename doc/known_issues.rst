@@ -37,8 +37,6 @@ Targets missed or not measured
 * ``make pnr``: two blocks clean (``stf_cng``, ``stf_ing_p0``); ``stf_rd_p0`` ran out of
   its 7 GB cap in detailed route twice (``stf_ing_p0`` needed 7.4 GB); the other blocks
   not run.
-* ``make gls``: the ``gls-smoke`` build's processes together peak near 9 GB (Verilator
-  keeps its 4.9 GB while two compilers of about 2.4 GB run), each under the 8,000 MB cap.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
 * Fresh soak seeds: plain benches 20 a build (140000 … 140019; mixed_a 140007 listed

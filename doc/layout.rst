@@ -152,8 +152,8 @@ Gate-level simulation
 the joined netlist that ``make synth`` left (``build/synth/<build>/stf_<build>.v``) with
 the platform's standard-cell models (``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and
 models of the RAM macros (``dv/gls``); it fails when the netlist or a tool is missing.
-Every tool runs under an address-space cap of ``GLS_MEM_MB`` (``prlimit --as``), so a run
-past it fails instead of taking memory from a layout run.
+The netlist rewrite and each build and run are capped at ``GLS_MEM_MB`` of address space
+(``prlimit --as``), so a process past it fails instead of taking memory from a layout run.
 
 * Macro models: ``dv/gls/macro_models.py`` writes one module per black-box stub of
   ``syn/macros`` (same name and pins as the netlist's macro instances, which the
@@ -187,10 +187,10 @@ Why the rewrite: Verilator keeps every cell instance's ports, internal wires and
 primitives until it has inlined and scoped them, and its inlining of the flop instances
 grows faster than their count. The build with the platform's models was stopped at 35
 minutes and 5.96 GB on an earlier tree's netlist, still verilating; on this tree's, with
-the combinational cells as assigns and the flops still instances, at 15 minutes and 3.9 GB,
-still inlining. The cost
-on one unit (``make gls-unit UNIT=stf_cng BUILD=reduced [GLS_FORM=cells] [GLS_COPT=-O1]``,
-14,059 cells of which 1,174 flops; a machine shared with other builds):
+the combinational cells as assigns and the flops still instances, at 15 minutes and
+3.9 GB, still inlining. The cost on one unit (``make gls-unit UNIT=stf_cng BUILD=reduced
+[GLS_FORM=cells] [GLS_COPT=-O1]``, 14,059 cells of which 1,174 flops; a machine shared
+with other builds):
 
 ========================= ===================== ========== ================ ========
 netlist form, C++         Verilator wall / CPU  its peak   C++ CPU, 2 jobs  C++ peak
@@ -200,39 +200,44 @@ assigns and regs, -O0     17.8 s / 7.8 s        121 MB     25.8 s           298 
 assigns and regs, -O1     27.3 s / 9.4 s        121 MB     41.8 s           373 MB
 ========================= ===================== ========== ================ ========
 
-That is 21.9 KB a cell as cells and 8.6 KB as assigns and regs (whole netlist: 8.5 KB).
--O1 was left out for its compile time; the run speed at -O1 was not measured on the
-whole netlist.
+That is 21.9 KB a cell as cells and 8.6 KB as assigns and regs (whole netlist with the
+bench: 8.5 KB). -O1 was left out for its compile time; its run speed was not measured on
+the whole netlist. Verilator's ``--build`` kept its 4.9 GB through the compile and put the
+C++ in two files a job (about 2.4 GB of compiler each, near 9 GB together; first run
+below), so ``gls-smoke`` verilates, then builds with ``make`` in about ``GLS_GROUPS`` (16)
+files a kind. Verilator reports one UNOPTFLAT (``stf_mcr``'s ``o_cpy`` port vector, whose
+bits feed one another through other units at the vector level Verilator orders by, as the
+RTL builds' vectors do); it costs speed only.
 
 Runs on this tree's netlist (``make synth BUILD=reduced`` of this tree, commit a5cfd9b:
 587,094 cells, of which 65,886 ``DFFHQx4`` flops, 69 cell kinds, 195 macros), with
 ``GLS_SYN_DIR`` pointing at that run, ``VJOBS=2`` and the machine shared with a synthesis,
-a layout run and test builds:
+a layout run and test builds (2026-12-20):
 
 =================== ============================================ ==========================
 step                result                                       time, peak memory
 =================== ============================================ ==========================
-gls-netlist         pass: 521,208 cells as assigns, 65,886       about a minute
+gls-netlist         pass: 521,208 cells as assigns, 65,886       11 s, 0.65 GB
                     flops as regs; cell check 69 kinds, 3,456
                     patterns, no mismatch
-gls-smoke build     pass (``make gls-smoke``)                    1,234 s wall (Verilator
-                                                                 601 s, C++ 576 s on 2
-                                                                 jobs), 1,199 s CPU;
-                                                                 4.98 GB peak
-gls-smoke run       pass: ``TEST PASS smoke``, seed 11: 25       101 s wall, 100 s CPU,
-                    frames kept, 10 copies, a runt and an        44 MB; 40 µs simulated,
-                    errored frame dropped, 603 counters read     about 17,000 cycles: 168
+gls-smoke build     pass (``make gls-smoke``)                    Verilator 486 s wall,
+                                                                 471 s CPU, 4.97 GB; C++
+                                                                 411 s wall, 485 s CPU
+                                                                 on 2 jobs, 1.36 GB
+gls-smoke run       pass: ``TEST PASS smoke``, seed 11: 25       91 s wall, 91 s CPU,
+                    frames kept, 10 copies, a runt and an        45 MB; 40 µs simulated,
+                    errored frame dropped, 603 counters read     about 17,000 cycles: 185
                     against the model                            cycles a second
 gls-reset           pass: 0 unknown samples from the last reset  iverilog 85 s, 6.59 GB;
                     cycle to 1,129 cycles after it;              vvp 230 s, 2.38 GB
                     ``o_init_done`` at cycle 1,025 (NC / NB =
                     1,024); ID and STATUS read as specified
+gls-smoke, first    pass, same output (Verilator's ``--build``,  1,234 s wall, 1,199 s
+run                 two C++ files a job)                         CPU, 4.98 GB; run 101 s
 =================== ============================================ ==========================
 
-So ``make gls`` passes on this tree's netlist, each process under the 8,000 MB cap.
-Verilator holds its 4.9 GB while its ``--build`` compiles the C++, which it groups into
-two large files a job (about 2.4 GB of compiler each), so the smoke build's processes
-together peak near 9 GB although each stays under the cap.
+So ``make gls`` passes on this tree's netlist, each process under the 8,000 MB cap
+(``gls-smoke`` and ``gls-reset`` run one after the other, not as one ``make gls``).
 
 Runs
 ----

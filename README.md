@@ -179,13 +179,13 @@ none run yet.
 
 `make gls` (outside CI) runs the joined netlist of `make synth BUILD=reduced` with the
 platform's cell models and the RAM macro models of `dv/gls` (Layout, Gate-level
-simulation), each tool under an 8,000 MB address-space cap. On this tree's netlist
+simulation), each build and run under an 8,000 MB address-space cap. On this tree's netlist
 (587,094 cells, 195 macros; 2026-12-20) both parts pass: `gls-smoke`, test `smoke` under
 Verilator on the netlist with its cells rewritten as assigns and regs (each cell kind
-checked against the platform's model), built in 1,234 s at 4.98 GB peak and ran in 101 s
-(about 168 cycles a second); `gls-reset`, the Icarus bench from X on the netlist as
-synthesized, 0 unknown control outputs through `o_init_done` at cycle 1,025 (iverilog
-85 s, 6.59 GB; vvp 230 s, 2.38 GB).
+checked against the platform's model), verilated in 486 s at 4.97 GB peak, compiled in
+411 s at 1.36 GB and ran in 91 s (about 185 cycles a second); `gls-reset`, the Icarus bench
+from X on the netlist as synthesized, 0 unknown control outputs through `o_init_done` at
+cycle 1,025 (iverilog 85 s, 6.59 GB; vvp 230 s, 2.38 GB).
 
 ## Release status
 
