@@ -234,10 +234,15 @@ gls-reset           pass: 0 unknown samples from the last reset  iverilog 85 s, 
                     1,024); ID and STATUS read as specified
 gls-smoke, first    pass, same output (Verilator's ``--build``,  1,234 s wall, 1,199 s
 run                 two C++ files a job)                         CPU, 4.98 GB; run 101 s
+make gls            pass: both parts again, the same output      Verilator 456 s, 4.98 GB;
+                    (rc 0)                                       C++ 6 s (every object
+                                                                 from the compiler cache);
+                                                                 run 97 s; iverilog 111 s,
+                                                                 6.59 GB; vvp 266 s,
+                                                                 2.38 GB
 =================== ============================================ ==========================
 
-So ``make gls`` passes on this tree's netlist, each process under the 8,000 MB cap
-(``gls-smoke`` and ``gls-reset`` run one after the other, not as one ``make gls``).
+So ``make gls`` passes on this tree's netlist, each process under the 8,000 MB cap.
 
 Runs
 ----
