@@ -760,3 +760,29 @@ is the directed test of the design.
        ``MC_FULL`` still take it back at the walk start (Lags, copy tests: free packet
        entries; ``a_pkts_free_ahead``). The model drops its one-walk-a-cycle order.
      - ``mc_node_limit`` mixed_b; the multicast tests of ``tests.list``.
+   * - 77
+     - ``watchdog_restore`` reduced, the stimulus before the queue was emptied ahead of the
+       entry and the pools read back after the exit: ``o_pfc_xoff[1][4]`` low while the
+       model had XOFF after a storm exit (4 of 40 fresh seeds). A lossless frame whose
+       first beat is accepted in the cycle t of the last egress beat that takes its PG
+       out of XOFF went to HEADROOM: the SOP decision read the XOFF flops, XOFF of the
+       cycle-1 counters (charges to t − 5, releases before t), where the Lags say t − 4
+       and t. Its cells in HR then kept P − HR under XOFF_TH while the model, with the
+       frame in LOSSLESS, set XOFF; the storm only set up the traffic.
+     - serious
+     - The SOP decision takes XOFF of the cycle-2 counters: ``stf_adm_pg`` registers the
+       sampled PG and returns that PG's XOFF flop in cycle 3 (``a_sop_xoff_sample``).
+       With that change alone applied to the same tree, the 40 seeds pass.
+     - ``xoff_sop_lag`` default and reduced; ``watchdog_restore``; ``watchdog_exit_edge``.
+   * - 78
+     - ``watchdog_exit_edge`` reduced: ``XOFF_CNT[1][4]`` 21, the model's 23. The model
+       releases a stormed queue at E, so its XOFF falls there and rises again with new
+       frames while the block still holds the drained jumbo and ``o_pfc_xoff`` stays high;
+       the test bench counted the model's rises inside the watchdog hold. A PG whose XOFF
+       the model did not change in the hold was still compared with the pin.
+     - minor
+     - Inside the hold (500 cycles plus 16 a drained cell after the drain is taken)
+       ``o_pfc_xoff`` is not compared and ``XOFF_CNT`` takes the pin's rises, as in a
+       port drain's open window; after it the pin equals the model again.
+     - ``watchdog_exit_edge`` default and reduced (drain rounds); the watchdog tests of
+       ``tests.list``.

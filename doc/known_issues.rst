@@ -71,10 +71,13 @@ Verification limits
 * Reclaim excess: the model keeps RECLAIM between the fastest walker and none; an
   admission the bounds leave open is taken as admitted and confirmed at egress, and a
   refusal there is not undone (the run fails), since the undo was wrong once, not traced.
-* Watchdog: the model drains a stormed queue at entry; XOFF and SHFREE during the drain
-  are checked between bounds.
-* ``watchdog_restore`` reduced seed 73 once saw ``o_pfc_xoff[1][4]`` low where the model
-  had XOFF after a storm exit; not reproduced since, not explained.
+* Watchdog: the model drains a stormed queue at entry; SHFREE during the drain is
+  checked between bounds, and ``o_pfc_xoff`` not at all until the hold ends (500 cycles
+  plus 16 a drained cell), ``XOFF_CNT`` taking the pin's rises then; frames still queued
+  at X (drain behind the exit) and a ``PORT_EN`` write at X are not tested.
+* ``watchdog_restore``'s ``o_pfc_xoff[1][4]`` low after a storm exit (reduced seed 73,
+  seen once) is closed: it was the SOP decision's XOFF read a cycle stale, since fixed
+  (Design review findings, row 77); no fresh seed of the watchdog tests shows it here.
 * Soak seeds mixed_a 123007, 123014, 123015, 123019 and reduced 123016 failed on an
   earlier stimulus and pass now; their earlier failures were not traced.
 * The free-plus-in-use check has a margin and is held for 5,000 cycles after a port

@@ -23,6 +23,7 @@ class stf_tests_wd extends stf_test_base;
       "watchdog_set_change": watchdog_set_change();
       "watchdog_cut": watchdog_cut();
       "watchdog_xoff_exit": watchdog_xoff_exit();
+      "watchdog_exit_edge": watchdog_exit_edge();
       "env_wd_model": env_wd_model();
       default: found = 0;
     endcase
@@ -478,6 +479,130 @@ class stf_tests_wd extends stf_test_base;
                                        env.sb.frames_out_tc[port][tc] - out_before));
     if (env.model.drop_cnt[DR_WATCHDOG] < 4)
       stf_status::soft_error("arrivals in storm not dropped WATCHDOG");
+    check_wd_regs("end");
+    env.final_checks();
+  endtask
+
+  // ------------------------------------------------------------------ watchdog_exit_edge
+
+  // The storm exit at its edges, one storm a round on a lossless queue fed by one PG
+  // (port 1, TC 4; the PG is in XOFF at the entry), o_pfc_xoff checked against the model
+  // every cycle (environment check):
+  //   edge rounds: a jumbo of the PG whose first beat is accepted at t = X - 5 ... X + 1;
+  //     WATCHDOG while the queue is in storm at t + 2 (t <= X - 3), else admitted, and
+  //     then its 72 cells take the PG into XOFF
+  //   drain rounds: a jumbo alone in the queue at E, the pause cleared at E, so X falls
+  //     while the drain context still reads it (released after X); frames of the PG to
+  //     the queue and to a second port from X - 2
+  // The upstream peer ignores XOFF here, so that the PG's frames start when sent.
+  // Each edge frame's fate is also checked against X taken from o_irq (the spec's rule).
+  task watchdog_exit_edge();
+    int port = 2;
+    int port_b = 3;
+    int tc = 4;
+    int src = 1;
+    int qq = env.model.uc_queue(port, tc);
+    int tick = 40, detect = 20, restore = 3;
+    int offsets[$] = '{-5, -4, -3, -2, -1, 0, 1, -3, -2};
+    int lead = 2;  // cycles from send to first beat accepted, learnt round by round
+    int seen_drop = 0, seen_admit = 0, wd_drops = 0;
+    int v;
+    env.csr_write('h0040 + 4 * tc, 32);  // XOFF_TH, XON_TH as in the reduced build
+    env.csr_write('h0060 + 4 * tc, 16);
+    wd_config(tick, detect, restore);
+    set_load(src, 100);
+    env.peer.enabled = 0;  // the PG's frames start at chosen cycles, XOFF or not
+    for (int r = 0; r < offsets.size() + 2; r++) begin
+      bit drain_round = r >= offsets.size();
+      string when = $sformatf("exit edge round %0d", r);
+      longint x_pred, x_pin, sop = -1, rise = -1;
+      stf_frame edge_f;
+      pause_tc_on(port, tc);
+      // three 1,500-byte frames (36 cells) or one jumbo (72), all queued within DETECT:
+      // the PG in XOFF before E
+      if (r == 0) wd_enable();
+      for (int k = 0; k < (drain_round ? 1 : 3); k++)
+        env.send(env.new_frame(src, tc, port_map_t'(1) << port, drain_round ? 9216 : 1500), src);
+      for (int c = 0; c < 5000 && model_depth(qq) < (drain_round ? 1 : 3); c++) env.wait_cycles(1);
+      if (model_depth(qq) < (drain_round ? 1 : 3) || env.model.wd.entries[0] != r)
+        stf_status::fail($sformatf("%s: frames not queued behind the pause before E", when));
+      env.wait_cycles(8);
+      if (env.port_vif.pfc_xoff[src][tc] !== 1'b1)
+        stf_status::soft_error($sformatf("%s: PG not in XOFF before E", when));
+      expect_entry(qq, (detect + 3) * tick, when);
+      if (!drain_round) begin
+        longint done_at;
+        wait_drained(qq, 20000, done_at);
+        if (done_at < 0) stf_status::fail($sformatf("%s: stormed queue not drained", when));
+        env.wait_cycles(urange(0, tick));
+      end
+      env.pause.set(port, tc, 0);
+      x_pred = env.model.wd.predict(env.sys.cycle + 1, restore);
+      $display("WD %s: pause cleared at %0d, X predicted %0d", when, env.sys.cycle + 1, x_pred);
+      if (!drain_round) begin
+        // the edge jumbo, timed for its first beat at X + offset
+        longint send_at = x_pred + offsets[r] - lead;
+        while (env.sys.cycle < send_at) env.wait_cycles(1);
+        edge_f = env.new_frame(src, tc, port_map_t'(1) << port, 9216);
+        env.send(edge_f, src);
+      end else begin
+        while (env.sys.cycle < x_pred - 2 - lead) env.wait_cycles(1);
+        for (int k = 0; k < 4; k++) begin
+          env.send(env.new_frame(src, tc, port_map_t'(1) << port, urange(64, 1500)), src);
+          env.send(env.new_frame(src, tc, port_map_t'(1) << port_b, urange(1500, 9216)), src);
+        end
+      end
+      // the exit from o_irq (bit 9 in X + 3) and the edge frame's first beat
+      for (int c = 0; c < 4 * restore * tick && (rise < 0 || (!drain_round && sop < 0)); c++) begin
+        stf_frame cur = env.igmon[pipe_of(src)].cur;
+        if (!drain_round && sop < 0 && cur != null && cur.id == edge_f.id) sop = cur.sop_cycle;
+        if (rise < 0 && env.sys.irq === 1'b1) rise = env.sys.cycle + 1;
+        env.wait_cycles(1);
+      end
+      if (rise < 0) begin
+        stf_status::fail($sformatf("%s: no storm exit interrupt", when));
+        return;
+      end
+      x_pin = rise - 3;
+      if (x_pin != env.model.wd.exit_at[qq][0])
+        stf_status::soft_error($sformatf("%s: storm exit X = %0d (o_irq at %0d), model %0d", when, x_pin,
+                                         rise, env.model.wd.exit_at[qq][0]));
+      clear_irq(IRQ_EXIT);
+      if (!drain_round) begin
+        bit dropped;
+        bit want_drop;
+        if (sop < 0) stf_status::fail($sformatf("%s: edge frame not seen at ingress", when));
+        env.wait_cycles(4);
+        dropped = env.model.dropped.exists(edge_f.id) && env.model.dropped[edge_f.id].reason == DR_WATCHDOG;
+        want_drop = sop + 2 < x_pin;  // in storm in cycle t + 2
+        $display("WD %s: X %0d, edge first beat at X %0d: %s", when, x_pin, sop - x_pin,
+                 dropped ? "WATCHDOG" : "admitted");
+        if (dropped != want_drop)
+          stf_status::soft_error($sformatf("%s: frame with first beat at X %0d %s by the model", when,
+                                           sop - x_pin, dropped ? "dropped" : "admitted"));
+        if (sop - x_pin >= -8 && sop - x_pin < 8) begin
+          if (dropped) seen_drop |= 1 << (sop - x_pin + 8);
+          else seen_admit |= 1 << (sop - x_pin + 8);
+          lead += int'(sop - x_pin) - offsets[r];  // a frame held by the peer teaches nothing
+        end
+        wd_drops += dropped;
+      end
+      check_wd_regs(when);
+      wait_sent(0);
+      for (int c = 0; c < 40000 && (model_depth(qq) > 0 || env.model.queued_frames > 0); c++)
+        env.wait_cycles(1);
+      env.wait_cycles(2000);  // the PG out of XOFF before the next round
+    end
+    // both sides of the edge reached: X - 3 dropped, X - 2 admitted
+    if (!seen_drop[5] || !seen_admit[6])
+      stf_status::soft_error($sformatf("edge not covered: dropped at %b, admitted at %b (bit 8 is X)",
+                                       seen_drop, seen_admit));
+    read_drop(DR_WATCHDOG, v);
+    if (v != wd_drops || env.model.drop_cnt[DR_WATCHDOG] != wd_drops)
+      stf_status::soft_error($sformatf("DROP[WATCHDOG] %0d, model %0d, edge frames dropped %0d", v,
+                                       env.model.drop_cnt[DR_WATCHDOG], wd_drops));
+    run_traffic();
+    env.print_drops();
     check_wd_regs("end");
     env.final_checks();
   endtask
