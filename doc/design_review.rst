@@ -782,7 +782,9 @@ is the directed test of the design.
        the model did not change in the hold was still compared with the pin.
      - minor
      - Inside the hold (500 cycles plus 16 a drained cell after the drain is taken)
-       ``o_pfc_xoff`` is not compared and ``XOFF_CNT`` takes the pin's rises, as in a
-       port drain's open window; after it the pin equals the model again.
+       ``o_pfc_xoff`` of the drained frames' PGs is not compared and ``XOFF_CNT`` takes
+       the pin's rises, as in a port drain's open window (every lossless PG while the
+       held lossless cells could move ``LL_USED`` across ``LL_FLOOR``); after it the pin
+       equals the model again.
      - ``watchdog_exit_edge`` default and reduced (drain rounds); the watchdog tests of
        ``tests.list``.

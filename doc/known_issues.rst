@@ -72,9 +72,9 @@ Verification limits
   admission the bounds leave open is taken as admitted and confirmed at egress, and a
   refusal there is not undone (the run fails), since the undo was wrong once, not traced.
 * Watchdog: the model drains a stormed queue at entry; SHFREE during the drain is
-  checked between bounds, and ``o_pfc_xoff`` not at all until the hold ends (500 cycles
-  plus 16 a drained cell), ``XOFF_CNT`` taking the pin's rises then; frames still queued
-  at X (drain behind the exit) and a ``PORT_EN`` write at X are not tested.
+  checked between bounds, and ``o_pfc_xoff`` of the drained frames' PGs not at all until
+  the hold ends (500 cycles plus 16 a drained cell), ``XOFF_CNT`` taking the pin's rises;
+  frames still queued at X (drain behind the exit) and ``PORT_EN`` written at X untested.
 * ``watchdog_restore``'s ``o_pfc_xoff[1][4]`` low after a storm exit (reduced seed 73,
   seen once) is closed: it was the SOP decision's XOFF read a cycle stale, since fixed
   (Design review findings, row 77); no fresh seed of the watchdog tests shows it here.

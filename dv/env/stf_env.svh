@@ -233,15 +233,17 @@ class stf_env;
   // o_pfc_xoff follows the model's XOFF within 4 cycles of the charge (one of slack). While
   // a port drain holds charges of a PG, between the model's relay (held charges in) and
   // the lower one (held charges out); not at all while a frame's bucket is open (counted),
-  // nor while a watchdog drain may still hold released charges (the model's hold).
+  // nor while a watchdog drain may still hold charges the model released (its hold).
   // XOFF rises in such a window (and 8 cycles after) are the pin's: XOFF_CNT counts them.
   function void check_xoff_state(longint edge_cycle);
-    bit wd_hold = edge_cycle < model.wd_xoff_hold;
+    bit wd_hold[NUM_PORTS][NUM_TC];
     for (int i = 0; i < NUM_PORTS; i++)
     for (int g = 0; g < NUM_TC; g++) begin
       bit pin_rise = port_vif.pfc_xoff[i][g] === 1'b1 && xoff_pin_prev[i][g] !== 1'b1;
       bit model_rise = model.xoff[i][g] && !xoff_model_prev[i][g];
-      if (model.drain_check[i][g] != model.DC_EXACT || wd_hold) xoff_open_until[i][g] = edge_cycle + 8;
+      wd_hold[i][g] = model.wd_xoff_open(i, g, edge_cycle);
+      if (model.drain_check[i][g] != model.DC_EXACT || wd_hold[i][g])
+        xoff_open_until[i][g] = edge_cycle + 8;
       if (edge_cycle <= xoff_open_until[i][g]) model.xoff_cnt[i][g] += int'(pin_rise) - int'(model_rise);
       xoff_pin_prev[i][g] = port_vif.pfc_xoff[i][g];
       xoff_model_prev[i][g] = model.xoff[i][g];
@@ -261,7 +263,7 @@ class stf_env;
         stf_status::error($sformatf(
                           "o_pfc_xoff[%0d][%0d] = %0d during a port drain, model XOFF %0d with the held charges, %0d without, since cycle %0d",
                           i, g, port_vif.pfc_xoff[i][g], model.xoff[i][g], model.xoff_lo[i][g], since));
-    end else if (!wd_hold && edge_cycle - model.xoff_changed[i][g] > 5 &&
+    end else if (!wd_hold[i][g] && edge_cycle - model.xoff_changed[i][g] > 5 &&
                  port_vif.pfc_xoff[i][g] !== model.xoff[i][g])
       stf_status::error($sformatf(
                         "o_pfc_xoff[%0d][%0d] = %0d, model XOFF %0d since cycle %0d",

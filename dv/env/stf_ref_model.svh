@@ -196,6 +196,8 @@ class stf_ref_model;
   stf_wd_model wd;
   logic [NUM_PORTS-1:0][NUM_TC-1:0] wd_pause;  // i_pfc_pause of the cycle, set by the env
   longint wd_xoff_hold;  // XOFF not checked before this cycle: drain release time unknown
+  longint wd_pg_hold[NUM_PORTS][NUM_TC];  // the same per PG of a drained frame
+  int wd_ll_held;  // lossless cells drained within the hold: LL_USED of the block above ours
   int wd_drained_cells;
   // Queues drained at a storm entry whose cells the block may still hold (the free-cell
   // check reads their QDEPTH), and a count of drains to detect one between its reads
@@ -2392,10 +2394,13 @@ class stf_ref_model;
 
   function void wd_drain_queue(int qq);
     int cells = 0;
+    bit pgs[NUM_PORTS][NUM_TC] = '{default: 0};
     for (int i = q[qq].size() - 1; i >= 0; i--) begin
       stf_exp e = q[qq][i];
       stf_event ev = new();
       if (wd.started.exists(key(e.port, e.frame.id))) continue;  // being sent: finishes
+      pgs[e.frame.sb.src][e.frame.sb.tc] = 1;
+      if (e.frame.lossless) wd_ll_held += e.frame.cells_stored();
       q[qq].delete(i);
       by_key.delete(key(e.port, e.frame.id));
       wd_drained_key[key(e.port, e.frame.id)] = e;
@@ -2417,6 +2422,23 @@ class stf_ref_model;
     // one drain context per pipe, about 7 cycles a cell: allow 16, plus the read loop
     if (wd_xoff_hold < adm_cycle + 500) wd_xoff_hold = adm_cycle + 500;
     wd_xoff_hold += 16 * cells;
+    // one drain context a pipe: a new drain can delay the releases of every held PG
+    foreach (wd_pg_hold[i, g])
+    if (pgs[i][g] || wd_pg_hold[i][g] > adm_cycle) wd_pg_hold[i][g] = wd_xoff_hold;
+  endfunction
+
+  // o_pfc_xoff of PG (i, g) not predicted in this cycle: a watchdog drain may still hold
+  // the PG's charges, or its lossless cells may put the block's LL_USED across LL_FLOOR
+  function bit wd_xoff_open(int i, int g, longint c);
+    bit floor_model, floor_block;
+    if (c >= wd_xoff_hold) begin
+      wd_ll_held = 0;
+      return 0;
+    end
+    if (c < wd_pg_hold[i][g]) return 1;
+    floor_model = (ll_pool - ll_used) < ll_floor;
+    floor_block = (ll_pool - ll_used - wd_ll_held) < ll_floor;
+    return floor_model != floor_block;
   endfunction
 
   // A queue cut in storm (uncorrectable NEXT or INFO word found by the drain), told by the
@@ -2461,6 +2483,8 @@ class stf_ref_model;
     wd.reset();
     wd_pause = '0;
     wd_xoff_hold = -1;
+    wd_pg_hold = '{default: -1};
+    wd_ll_held = 0;
     wd_drained_cells = 0;
     foreach (wd_drain_q[qq]) wd_drain_q[qq] = 0;
     wd_drain_seq = 0;

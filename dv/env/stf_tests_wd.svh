@@ -534,8 +534,9 @@ class stf_tests_wd extends stf_test_base;
         longint done_at;
         wait_drained(qq, 20000, done_at);
         if (done_at < 0) stf_status::fail($sformatf("%s: stormed queue not drained", when));
-        env.wait_cycles(urange(0, tick));
       end
+      // clear the pause mid-tick, so that X is the predicted one
+      while ((env.sys.cycle - env.model.wd.enable_cycle) % tick != tick / 2) env.wait_cycles(1);
       env.pause.set(port, tc, 0);
       x_pred = env.model.wd.predict(env.sys.cycle + 1, restore);
       $display("WD %s: pause cleared at %0d, X predicted %0d", when, env.sys.cycle + 1, x_pred);
@@ -568,7 +569,14 @@ class stf_tests_wd extends stf_test_base;
         stf_status::soft_error($sformatf("%s: storm exit X = %0d (o_irq at %0d), model %0d", when, x_pin,
                                          rise, env.model.wd.exit_at[qq][0]));
       clear_irq(IRQ_EXIT);
-      if (!drain_round) begin
+      if (drain_round) begin
+        // the window reached: the jumbo's drain not yet counted (counter lag 16) after X
+        read_drop(DR_DRAIN_WATCHDOG, v);
+        $display("WD %s: X %0d, DROP[DRAIN_WATCHDOG] %0d at %0d, model %0d", when, x_pin, v,
+                 env.sys.cycle, env.model.drop_cnt[DR_DRAIN_WATCHDOG]);
+        if (v >= env.model.drop_cnt[DR_DRAIN_WATCHDOG])
+          stf_status::soft_error($sformatf("%s: the drain ended before X (window not reached)", when));
+      end else begin
         bit dropped;
         bit want_drop;
         if (sop < 0) stf_status::fail($sformatf("%s: edge frame not seen at ingress", when));
@@ -583,7 +591,7 @@ class stf_tests_wd extends stf_test_base;
         if (sop - x_pin >= -8 && sop - x_pin < 8) begin
           if (dropped) seen_drop |= 1 << (sop - x_pin + 8);
           else seen_admit |= 1 << (sop - x_pin + 8);
-          lead += int'(sop - x_pin) - offsets[r];  // a frame held by the peer teaches nothing
+          lead += int'(sop - x_pin) - offsets[r];
         end
         wd_drops += dropped;
       end
