@@ -77,7 +77,8 @@ Verification limits
   frames still queued at X (drain behind the exit) and ``PORT_EN`` written at X untested.
 * ``watchdog_restore``'s ``o_pfc_xoff[1][4]`` low after a storm exit (reduced seed 73,
   seen once) is closed: it was the SOP decision's XOFF read a cycle stale, since fixed
-  (Design review findings, row 77); no fresh seed of the watchdog tests shows it here.
+  (Design review findings, row 77); none of 269 fresh-seed runs of the watchdog tests
+  (reduced and default, plain and coverage benches) shows it on this tree.
 * Soak seeds mixed_a 123007, 123014, 123015, 123019 and reduced 123016 failed on an
   earlier stimulus and pass now; their earlier failures were not traced.
 * The free-plus-in-use check has a margin and is held for 5,000 cycles after a port
