@@ -9,9 +9,11 @@ notes (Limits).
 Failing tests
 -------------
 
-* ``soak`` mixed_a, fresh seed 160002: frame 1674 (queue 45, SOP at 46,014) refused
-  ``DT_LIMIT`` by the model at margin 0 (U − Umin 281 against alpha 1/2 × SHFREE 562, no
-  held frame or reclaim excess left it open) is sent by the block; not traced.
+* ``soak`` mixed_a, fresh seed 160002 (model side): frame 1626 of queue 45 (SOP at
+  45,977, left open by a frame a port drain held) is taken as admitted; the block refused
+  it, and frame 1674 of the same queue (SOP at 46,014) is decided with 1626's 2 cells in
+  U, refused at margin 0 (U − Umin 281 against alpha 1/2 × SHFREE 562) where the block
+  admits it; tests are not widened by open cells (Verification limits).
 
 Targets missed or not measured
 ------------------------------
