@@ -134,8 +134,12 @@ export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
 # macro tree gets buffer levels of its own. On stf_lnk the stock settings left ~655 ps
 # between the macro and flop trees and its hold paths into the macros failed; whether
 # this closes it is not yet run (-balance_levels is obsolete in this OpenROAD).
+# stf_fcm: its 12 macro clock pins in groups of up to 30 crashed CTS (index out of range
+# in SinkClustering::findBestMatching); groups of up to 12 run.
+STF_MACRO_CLUSTER_stf_fcm = 12
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-                  -macro_clustering_size 30 -macro_clustering_max_diameter 50
+                  -macro_clustering_size $(or $(STF_MACRO_CLUSTER_$(STF_UNIT)),30) \
+                  -macro_clustering_max_diameter 50
 # Repair hold and setup with a margin for the change from estimated to routed wires
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 20

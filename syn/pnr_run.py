@@ -5,6 +5,7 @@ import argparse
 import hashlib
 import json
 import os
+import re
 import signal
 import subprocess
 import sys
@@ -25,18 +26,48 @@ BLOCKS = ["stf_ing_p0", "stf_ing_p1", "stf_fcm", "stf_buf", "stf_lnk", "stf_adm"
 STAGE_ODB = {"floorplan": "2_floorplan.odb", "pins": "3_2_place_iop.odb",
              "place": "3_place.odb", "cts": "4_cts.odb", "grt": "5_1_grt.odb",
              "route": "5_route.odb"}
-CONFIG = ["syn/config.mk", "syn/constraints.sdc", "syn/pnr.sdc", "syn/pnr_pins.tcl",
-          "syn/pnr_corners.tcl"]
+# The config hash of a block covers what its run sees: the flow variables syn/config.mk
+# exports, resolved for that block, and the SDC and hook files. A per-block setting thus
+# leaves the other blocks' hashes alone. The netlist and RTL hashes cover the sources.
+CONFIG_FILES = ["syn/constraints.sdc", "syn/pnr.sdc", "syn/pnr_pins.tcl", "syn/pnr_corners.tcl"]
+SOURCE_VARS = {"SYNTH_NETLIST_FILES", "VERILOG_FILES", "VERILOG_DEFINES"}
+EXPORT_RE = re.compile(r"^\s*export\s+([A-Za-z_]\w*)", re.M)
 
 
-def hashes(netlist):
+def flow_env():
+    """The environment for the flow's make: none of the variables given to make pnr."""
+    return {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
+def flow_settings(build, block):
+    """'NAME: value' lines of the variables syn/config.mk exports, as the flow resolves them
+    for the block, with the repository path written as '.'."""
+    names = sorted(set(EXPORT_RE.findall((ROOT / "syn/config.mk").read_text())) - SOURCE_VARS)
+    proc = subprocess.run(["make", "--no-print-directory", "-C", FLOW,
+                           f"DESIGN_CONFIG={ROOT}/syn/config.mk", f"STF_BUILD={build}",
+                           f"STF_BLOCK={block}"] + [f"print-{n}" for n in names],
+                          capture_output=True, text=True, env=flow_env())
+    lines = [line for line in proc.stdout.splitlines() if line.split(":")[0] in names]
+    if proc.returncode or len(lines) != len(names):
+        sys.exit(f"pnr_run: {block}: flow settings not resolved (make print-*, exit "
+                 f"{proc.returncode}):\n{proc.stderr[-2000:]}")
+    return [line.replace(str(ROOT), ".") for line in lines]
+
+
+def config_hash(build, block):
+    text = "\n".join(flow_settings(build, block)) + "\n"
+    data = text.encode() + b"".join((ROOT / f).read_bytes() for f in CONFIG_FILES)
+    return hashlib.sha1(data).hexdigest()[:12]
+
+
+def hashes(netlist, build, block):
     """What the run is made from: RTL tree (git, '+' if edited since), config, netlist."""
     def git(*a):
         return subprocess.run(["git", "-C", str(ROOT), *a], capture_output=True,
                               text=True).stdout.strip()
     rtl = git("rev-parse", "--short=12", "HEAD:rtl") + ("+" if git("status", "--porcelain",
                                                                "rtl") else "")
-    cfg = hashlib.sha1(b"".join((ROOT / f).read_bytes() for f in CONFIG)).hexdigest()[:12]
+    cfg = config_hash(build, block)
     net = hashlib.sha1(netlist.read_bytes()).hexdigest()[:12]
     return {"commit": git("rev-parse", "--short=12", "HEAD"), "rtl": rtl, "config": cfg,
             "netlist": net}
@@ -72,14 +103,12 @@ def start(block, args):
             copy.read_bytes() == netlist.read_bytes():
         cmd[3:3] = ["-o", str(results / "1_synth.odb"), "-o", str(results / "1_synth.sdc")]
         print(f"pnr_run: {block}: resuming after the last finished step", flush=True)
-    # the flow's make gets none of the variables given to make pnr (BLOCK, BUILD, ...)
-    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     log = open(home / "flow.log", "w")
     proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
-                            env=dict(env, TMPDIR="/tmp"))
+                            env=dict(flow_env(), TMPDIR="/tmp"))
     print(f"pnr_run: {block} started ({home / 'flow.log'})", flush=True)
     return {"block": block, "home": home, "proc": proc, "log": log, "start": time.time(),
-            "hashes": hashes(netlist), "date": time.strftime("%Y-%m-%d %H:%M UTC", time.gmtime())}
+            "hashes": hashes(netlist, args.build, block), "date": time.strftime("%Y-%m-%d %H:%M UTC", time.gmtime())}
 
 
 def finish(run, status):
