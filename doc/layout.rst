@@ -73,6 +73,13 @@ report then fails for the stages not run)
   block whose netlist is unchanged; remove ``build/pnr/<build>/<block>`` to start afresh.
 * ``syn/config.mk`` takes the block as ``STF_BLOCK`` and the build as ``STF_BUILD``; the
   flow skips synthesis and reads ``SYNTH_NETLIST_FILES``.
+* A run records, at its start, the commit, the RTL tree, the netlist's SHA-1 and a config
+  hash of its block, which ``make pnr-report`` prints: one SHA-1 over the variables
+  ``syn/config.mk`` exports, as the flow resolves them for that block (the repository
+  path written as ``.``; the netlist and RTL sources left out, as they have hashes of
+  their own), and over the SDCs and hook scripts. A setting for one block changes that
+  block's hash only. Runs before this hash recorded one SHA-1 over the config files
+  (below, Runs: the two for each such run).
 * ``syn/pnr.sdc`` sources ``syn/constraints.sdc`` (one clock of 2,353 ps, 30 % of it for
   each port) and adds an input drive and an output load; a block's I/O budgets are the
   shared SDC's, so each side of a block-to-block wire has 30 % and the top-level route
@@ -92,7 +99,9 @@ Settings
 
 ============== ===========================================================================
 floorplan      square core, 2 um margin; utilization per block, 40 % by default; a die no
-               larger than its cells and port bits need (detailed-route memory, below)
+               larger than its cells and port bits need (detailed-route memory, below);
+               stf_lnk_mem_link 58 % on a core 1.4 times as high as wide (its four
+               fakerams in a row)
 pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
                41 slots per um of die side); stf_rd and stf_ing add M6 and M7 (about 74
                slots per um); none on an edge stretch that a macro's pin side faces within
@@ -100,8 +109,10 @@ pins           M4 left and right, M5 top and bottom, one every two tracks (0.096
 macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across for the 138
                pins on a fakeram edge), 3 um on stf_rd's fakeregfiles (each of their 208
                pins has an M4 track of its own); rows 2 um short of the macros
-clock tree     macro clock pins clustered (30 within 50 um) as the flops are; the balance
-               of the macro and flop trees is not yet run on a macro block
+clock tree     macro clock pins clustered (30 within 50 um) as the flops are, stf_fcm's 12
+               in groups of up to 12 (30 crashed CTS: index out of range in
+               ``SinkClustering::findBestMatching``); the balance of the macro and flop
+               trees is not yet measured on a routed macro block
 repair         setup and hold margin 20 ps
 routing        M2–M7 (the fakerams block M1–M4), clock from M4
 ============== ===========================================================================

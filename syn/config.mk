@@ -103,8 +103,14 @@ ifeq ($(STF_PIN_LAYERS_$(STF_UNIT)),2)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
-export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_UNIT)),40)
-export CORE_ASPECT_RATIO = 1
+# stf_lnk_mem_link: four fakeram7_2048x39 (20.3 x 166.6 um) in a row. At 40 % its square
+# die (189 um) took 5.9 GB in the first half of detailed route's first pass, and macro
+# placement left a third of it empty: the core is cut to the row of macros and a strip of
+# cells (height 1.4 times the width, 58 %).
+STF_UTIL_stf_lnk_mem_link   = 58
+STF_ASPECT_stf_lnk_mem_link = 1.4
+export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_BLOCK)),$(STF_UTIL_$(STF_UNIT)),40)
+export CORE_ASPECT_RATIO = $(or $(STF_ASPECT_$(STF_BLOCK)),1)
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
