@@ -19,7 +19,7 @@ stf_rd_p*   13,075  16     4,347     pin-limited, 40 %, pins on two layers
 stf_cng     18,109  0      445       50 %, clean (below)
 stf_ing_p*  29,008  1      4,369     pin-limited, 50 %, pins on two layers
 stf_sch_p*  29,408  0      1,125     22 % (sized for the older 4,651 port bits)
-stf_fcm     21,347  8      2,140     40 % (default), not run
+stf_fcm     21,347  8      2,140     40 % (default), run to global route
 stf_lnk     12,591  28     3,296     macro block, 30 %
 stf_buf     75,359  64     4,522     over 40,000 cells: needs sub-blocks
 stf_csr     105,384 26     5,014     over 40,000 cells: needs sub-blocks
@@ -45,8 +45,9 @@ block                 cells   macros port bits layout
 stf_buf_xbar          19,518  0      12,762    pin-limited: about 172 um a side with two
                                                pin layers; not run
 stf_buf_bank          3,554   16     2,061     macro block, 40 % (default); not run
-stf_lnk_mem_link      1,351   4      184       macro block, 40 % (default); not run
-stf_lnk_mem_next      2,769   8      352       macro block, 40 % (default); not run
+stf_lnk_mem_link      1,351   4      184       macro block, 58 %, core 1.4 high for 1 wide
+stf_lnk_mem_next      2,769   8      352       macro block, 40 % (default); to global
+                                               route
 stf_lnk_mem_info_lo   3,708   8      504       macro block, 40 % (default); not run
 stf_lnk_mem_info_hi   3,621   8      504       macro block, 40 % (default); not run
 ===================== ======= ====== ========= ===========================================
@@ -111,8 +112,8 @@ macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across 
                pins has an M4 track of its own); rows 2 um short of the macros
 clock tree     macro clock pins clustered (30 within 50 um) as the flops are, stf_fcm's 12
                in groups of up to 12 (30 crashed CTS: index out of range in
-               ``SinkClustering::findBestMatching``); the balance of the macro and flop
-               trees is not yet measured on a routed macro block
+               ``SinkClustering::findBestMatching``); hold closes after routing on
+               stf_sch_p0 (three fakeregfiles), not yet measured on a fakeram block
 repair         setup and hold margin 20 ps
 routing        M2–M7 (the fakerams block M1–M4), clock from M4
 ============== ===========================================================================
@@ -207,8 +208,183 @@ beside the other builds on this machine. Icarus needs 6.7 GB to elaborate the ne
 Runs
 ----
 
-stf_cng and stf_ing_p0 are clean; stf_rd_p0 is not (out of memory in detailed route).
-stf_ing_p1, stf_sch_p*, stf_fcm and the macro blocks were not run.
+State of each block of the reduced build (``make pnr BUILD=reduced``, netlists of ``make
+synth BUILD=reduced`` or ``make synth-unit``; details below):
+
+=================== ================================================================
+block               state
+=================== ================================================================
+stf_cng             clean
+stf_ing_p0          clean (its netlist is the one ``make synth`` leaves on this tree,
+                    the same SHA-1 once the source paths of the ``src`` attributes are
+                    removed)
+stf_sch_p0          clean
+stf_lnk_mem_link    global route clean on its second attempt (a smaller die); detailed
+                    route out of memory on the first, not run on the second
+stf_fcm             global route clean on its second attempt; detailed route not run
+stf_sch_p1          global route clean (run to global route only)
+stf_lnk_mem_next    global route clean (run to global route only)
+stf_rd_p0           out of memory in detailed route at a 7 GB cap, twice
+stf_rd_p1           global route clean (run to global route only)
+stf_ing_p1          not run; its netlist differs from stf_ing_p0's in one connection
+                    (which ``i_cfg`` bit a gate takes), so stf_ing_p0's result does not
+                    stand for it
+stf_lnk_mem_info_*  not run
+stf_buf_bank        not run
+stf_buf_xbar        not run
+=================== ================================================================
+
+Config hashes of the runs (``syn/pnr_run.py``, Running): the runs before the per-block
+hash recorded the SHA-1 of the config files; the block hash below is that of the same
+block on the config of the run's commit, and on this tree's unless a change is named.
+
+==================== ================ ============ =======================================
+run                  recorded         block hash   this tree
+==================== ================ ============ =======================================
+stf_cng (both runs)  885ae7f5c9c3     5225df5ed12e the same
+stf_rd_p0            885ae7f5c9c3     65e4584e879e the same
+stf_ing_p0           3ad03ed3efee     7e6ccc1e579e the same
+stf_sch_p0           3ad03ed3efee,    4d67cfaabef4 the same
+                     a8469da166e6
+stf_lnk_mem_next     3ad03ed3efee     6172f7cfa21a the same
+stf_lnk_mem_link 1st 3ad03ed3efee     5f6a812fa412 855a268304db (58 %, 1.4 high), its 2nd
+stf_fcm 1st          3ad03ed3efee     b34cace7b80d dc3ac9af4044 (CTS groups of 12), its 2nd
+==================== ================ ============ =======================================
+
+stf_sch_p0 (``make synth-unit UNIT=stf_sch PIPE=0 BUILD=reduced``: netlist 7a02ac6fb91c,
+the same as ``make synth``'s d3cae3adfd54 once the ``src`` paths are removed; three
+fakeregfile_32x46; ``make pnr BUILD=reduced BLOCK=stf_sch_p0
+SYN_DIR=build/synth/reduced/unit/stf_sch_p0 PNR_MEM_MB=9000 PNR_CORES=2
+PNR_MIN_FREE_MB=1500``, run of 2026-12-20 16:02 UTC: commit a5cfd9b1eb2d, RTL
+95a290513a71, config 3ad03ed3efee; resumed at 16:58 UTC with commit 3102673440a9, config
+a8469da166e6, the file hash of that commit; block hash 4d67cfaabef4 throughout): 83.8 um
+die at 50 %, 1,125 pins on M4/M5; clean to global route (19.4 % of the resources, no overflow). The memory
+guard stopped detailed route once at 10 % of its first pass (the machine under 1.5 GB
+free), and it started again from pin access. The first pass left 4,317 violations, the
+first optimization pass 529 and the last none: 0 DRC violations, all 23,534 nets
+routed; 5,085 s and 6,721 MB peak in that detailed route. Final WC / BC setup +62.8 /
++520.5 ps, hold +97.8 / +25.3 ps, no total negative slack at either corner; 6,947 s in
+all:
+
+========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_sch_p0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan  22,229           +262.7   +617.6   +47.9    −1.9     174   416
+place      23,665           +79.8    +518.2   +66.1    +8.0     434   667
+cts        23,970           +78.0    +517.7   +98.3    +20.4    148   559
+grt        23,970 0         +48.9    +492.3   +99.2    +34.8    979   868
+drt        –      0         –        –        –        –        5,085 6,721
+final      23,970           +62.8    +520.5   +97.8    +25.3    127   972
+========== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_lnk_mem_link (netlist 8168a83b0ed5 as ``make synth BUILD=reduced`` cuts it; four
+fakeram7_2048x39, 20.3 × 166.6 um each, in a row; 184 pins on M4/M5). First attempt
+(``make pnr BUILD=reduced BLOCK=stf_lnk_mem_link SYN_DIR=<make synth BUILD=reduced>
+PNR_MEM_MB=6000 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 16:17 UTC, started
+with a 3,500 MB cap and resumed at detailed route with 6,000): 189.4 um square die at
+40 %, a third of it empty beside the macros; clean to global route, and detailed route
+ran out of the 6,000 MB cap (5,786 MB peak) between 40 % and 50 % of its first pass, with
+44 violations:
+
+================ ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_link cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+================ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan        1,441            +786.3   +868.5   +102.6   +50.0    56    318
+place            8,952            +711.4   +834.1   +104.4   +50.9    165   588
+cts              8,996            +710.2   +833.5   +105.0   +43.2    17    422
+grt              8,996  0         +706.6   +831.3   +105.9   +41.2    80    726
+drt              –      –         –        –        –        –        780   5,786
+================ ====== ========= ======== ======== ======== ======== ===== =====
+
+The second attempt, on the core cut to the macros (58 %, 1.4 high for 1 wide; ``make pnr
+BUILD=reduced BLOCK=stf_lnk_mem_link SYN_DIR=<make synth BUILD=reduced> PNR_STAGE=grt
+PNR_MEM_MB=6500 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 16:55 UTC: commit
+3102673440a9 and the change of db2d302, config 855a268304db): die 134.1 × 186.2 um, 70 %
+of the first one's area; clean to global route (1.9 % of the resources, no overflow).
+Its detailed route has not run: one large run at a time, and stf_sch_p0's took the
+memory.
+
+================ ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_link cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+================ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan        1,441            +786.3   +868.5   +102.6   +50.0    36    319
+place            8,194            +681.5   +819.0   +104.3   +50.9    72    521
+cts              8,238            +681.6   +819.2   +104.9   +39.8    12    397
+grt              8,238  0         +671.6   +815.8   +97.3    +38.0    60    621
+================ ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_fcm (``make synth-unit UNIT=stf_fcm BUILD=reduced``: netlist 6d8a7f8a12a6, the same as
+``make synth``'s 69d41bcae3e3 once the ``src`` paths are removed; four fakeram7_2048x39
+and four fakeregfile_32x46): 208.7 um square die at 40 %, 2,140 pins on M4/M5. The first
+attempt (``make pnr BUILD=reduced BLOCK=stf_fcm SYN_DIR=build/synth/reduced/unit/stf_fcm
+PNR_STAGE=grt PNR_MEM_MB=8000 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 16:09
+UTC) crashed in CTS on the macro clock net (12 sinks in groups of up to 30: an index out
+of range in ``SinkClustering::findBestMatching``). The second, the same command with
+groups of up to 12 (resumed at CTS; run of 16:39 UTC: commit a5cfd9b1eb2d and the
+change of 3102673, config dc3ac9af4044), is clean to global route: 4.5 % of the M2–M7
+resources, no overflow, no total negative slack after placement's repair:
+
+========= ====== ========= ======== ======== ======== ======== ===== =====
+stf_fcm   cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+========= ====== ========= ======== ======== ======== ======== ===== =====
+floorplan 22,209           +29.2    +747.3   +82.9    +14.8    116   420
+place     30,193           −23.4    +664.4   +87.2    +17.1    539   833
+cts       30,748           +25.2    +663.6   +68.7    +20.1    226   679
+grt       31,150 0         +24.8    +661.2   +78.2    +20.0    998   1,167
+========= ====== ========= ======== ======== ======== ======== ===== =====
+
+(WC total negative slack −128.8 ps after placement.) Detailed route was not run: on
+stf_lnk_mem_link's first die (189.4 um, a tenth of the cells) it took 5.9 GB in half of
+the first pass, so this die likely needs more than the 9 GB there was; a die cut to the
+macros, as for stf_lnk_mem_link, comes first.
+
+stf_sch_p1 (netlist 733d6bac5af6 of ``make synth BUILD=reduced``, three
+fakeregfile_32x46; ``make pnr BUILD=reduced BLOCK=stf_sch_p1 SYN_DIR=<make synth
+BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=4000 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of
+2026-12-20 17:12 UTC: commit 3102673440a9, config 0b50f4e1a326): 83.5 um die at 50 %,
+1,125 pins; clean to global route (19.7 % of the resources, no overflow); BC hold −1.9 ps
+before the clock tree, +21.3 ps after it. Run to global route only:
+
+========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_sch_p1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan  22,105           +306.3   +634.0   +47.9    −1.9     118   415
+place      23,542           +77.2    +527.3   +57.6    +3.3     279   723
+cts        23,852           +74.3    +525.9   +90.5    +21.3    141   651
+grt        23,852 0         +32.6    +484.0   +92.0    +33.8    738   867
+========== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_rd_p1 (netlist 926d15472ffa of ``make synth BUILD=reduced``, 16 fakeregfile_64x64;
+``make pnr BUILD=reduced BLOCK=stf_rd_p1 SYN_DIR=<make synth BUILD=reduced>
+PNR_STAGE=grt PNR_MEM_MB=3000 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 17:49
+UTC: commit db2d30239e0f, config 98803cf322da): 123.2 um die (stf_rd_p0: 123.1) at
+40 %, 4,347 pins on M4–M7; clean to global route (13.9 % of the resources, no
+overflow). Run to global route only; its detailed route needs what stf_rd_p0's does:
+
+========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_rd_p1  cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan  14,261           +534.6   +897.1   +100.2   +42.7    145   391
+place      20,933           +213.9   +833.6   +80.3    +20.6    527   726
+cts        21,249           +536.3   +832.6   +90.0    +23.6    207   650
+grt        21,256 0         +448.3   +832.3   +93.5    +21.5    603   904
+========== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_lnk_mem_next (netlist 66371114d5a7 as ``make synth BUILD=reduced`` cuts it, eight
+fakeram7_2048x39; ``make pnr BUILD=reduced BLOCK=stf_lnk_mem_next SYN_DIR=<make synth
+BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=6000 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of
+2026-12-20 16:17 UTC, config 3ad03ed3efee): 266.2 um square die at 40 %, 352 pins; clean
+to global route (1.4 % of the resources, no overflow). Run to global route only: its die
+is twice stf_lnk_mem_link's first, whose detailed route ran out of 6 GB:
+
+================ ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_next cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+================ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan        2,936            +725.5   +840.1   +102.5   +50.0    149   338
+place            17,544           +593.2   +762.2   +101.6   +49.8    286   781
+cts              17,600           +592.9   +762.1   +43.1    +45.7    17    506
+grt              17,606 0         +587.8   +757.5   +100.2   +43.5    110   1,039
+================ ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
