@@ -103,8 +103,14 @@ ifeq ($(STF_PIN_LAYERS_$(STF_UNIT)),2)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
-export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_UNIT)),40)
-export CORE_ASPECT_RATIO = 1
+# stf_lnk_mem_link: four fakeram7_2048x39 (20.3 x 166.6 um) in a row. At 40 % its square
+# die (189 um) took 5.9 GB in the first half of detailed route's first pass, and macro
+# placement left a third of it empty: the core is cut to the row of macros and a strip of
+# cells (height 1.4 times the width, 58 %).
+STF_UTIL_stf_lnk_mem_link   = 58
+STF_ASPECT_stf_lnk_mem_link = 1.4
+export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_BLOCK)),$(STF_UTIL_$(STF_UNIT)),40)
+export CORE_ASPECT_RATIO = $(or $(STF_ASPECT_$(STF_BLOCK)),1)
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
@@ -134,8 +140,12 @@ export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
 # macro tree gets buffer levels of its own. On stf_lnk the stock settings left ~655 ps
 # between the macro and flop trees and its hold paths into the macros failed; whether
 # this closes it is not yet run (-balance_levels is obsolete in this OpenROAD).
+# stf_fcm: its 12 macro clock pins in groups of up to 30 crashed CTS (index out of range
+# in SinkClustering::findBestMatching); groups of up to 12 run.
+STF_MACRO_CLUSTER_stf_fcm = 12
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-                  -macro_clustering_size 30 -macro_clustering_max_diameter 50
+                  -macro_clustering_size $(or $(STF_MACRO_CLUSTER_$(STF_UNIT)),30) \
+                  -macro_clustering_max_diameter 50
 # Repair hold and setup with a margin for the change from estimated to routed wires
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 20
