@@ -270,8 +270,8 @@ stf_ing_p0          clean (its netlist is the one ``make synth`` leaves on this 
                     the same SHA-1 once the source paths of the ``src`` attributes are
                     removed)
 stf_sch_p0          clean
-stf_lnk_mem_link    global route clean on its second attempt (a smaller die); detailed
-                    route out of memory on the first, not run on the second
+stf_lnk_mem_link    clean on its second attempt (a smaller die); detailed route out of
+                    memory on the first
 stf_fcm             global route clean on its second attempt; detailed route not run
 stf_sch_p1          global route clean (run to global route only)
 stf_lnk_mem_next    global route clean (run to global route only)
@@ -352,8 +352,11 @@ BUILD=reduced BLOCK=stf_lnk_mem_link SYN_DIR=<make synth BUILD=reduced> PNR_STAG
 PNR_MEM_MB=6500 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 16:55 UTC: commit
 3102673440a9 and the change of db2d302, config 855a268304db): die 134.1 × 186.2 um, 70 %
 of the first one's area; clean to global route (1.9 % of the resources, no overflow).
-Its detailed route has not run: one large run at a time, and stf_sch_p0's took the
-memory.
+Its detailed route ran from the global route of that run (resumed with ``make pnr
+BUILD=reduced BLOCK=stf_lnk_mem_link SYN_DIR=<make synth BUILD=reduced> PNR_MEM_MB=8000
+PNR_CORES=2 PNR_MIN_FREE_MB=1500``, 2026-12-20 18:29 UTC, commit 1843bedebd92, the same
+config 855a268304db): 0 DRC violations, no unrouted net, 1,330 s and 4,366 MB peak; final
+WC / BC setup +708.4 / +832.6 ps, hold +104.5 / +50.9 ps; 1,571 s in all.
 
 ================ ====== ========= ======== ======== ======== ======== ===== =====
 stf_lnk_mem_link cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
@@ -362,6 +365,8 @@ floorplan        1,441            +786.3   +868.5   +102.6   +50.0    36    319
 place            8,194            +681.5   +819.0   +104.3   +50.9    72    521
 cts              8,238            +681.6   +819.2   +104.9   +39.8    12    397
 grt              8,238  0         +671.6   +815.8   +97.3    +38.0    60    621
+drt              –      0         –        –        –        –        1,330 4,366
+final            8,238            +708.4   +832.6   +104.5   +50.9    61    642
 ================ ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_fcm (``make synth-unit UNIT=stf_fcm BUILD=reduced``: netlist 6d8a7f8a12a6, the same as

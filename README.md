@@ -72,7 +72,7 @@ bitwuzla, OpenROAD-flow-scripts with ASAP7 (`$FLOW_HOME`), Python 3, GNU make.
 | WRED and ECN: eight shared profiles and a profile index per queue, one LFSR per evaluation point, lossless frames marked only | built, tested |
 | PFC watchdog: a storm timer per port and lossless TC, `WATCHDOG` drops, drain without credits, restore after the pause clears | built, tested |
 | Registers (APB4), 64-bit statistics in counter RAMs with software preload and clear, PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
-| Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; three blocks clean, the others open |
+| Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; four blocks clean, the others open |
 
 ## Measured results
 
@@ -198,7 +198,7 @@ block being one unit as `make synth` synthesizes it; `make pnr-report` prints th
 | `stf_ing_p0` | 2026-12-20 | RTL 2772ddea58ed (`stf_ing` unchanged since), config 3ad03ed3efee, netlist c114826e8d1d of `make synth BUILD=reduced` | clean (second attempt): 0 unrouted, 0 DRC; WC / BC setup +425.5 / +702.9 ps, hold +86.5 / +23.9 ps; 21,103 cells, 4,369 pins, 55.0 % of 6,844 µm²; 6,013 s, 7,360 MB (`make pnr BUILD=reduced BLOCK=stf_ing_p0 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500`) |
 | `stf_rd_p0` | 2026-12-20 | RTL 743e56d12b0c (earlier sources, `stf_rd` unchanged since), config 885ae7f5c9c3 | global route clean (WC +461.0 ps, hold +85.6 / +20.1 ps); detailed route out of its 7 GB cap at 80–90 % of the first pass: fails |
 | `stf_sch_p0` | 2026-12-20 | RTL 95a290513a71 (this tree), config a8469da166e6 (block hash 4d67cfaabef4), netlist 7a02ac6fb91c of `make synth-unit UNIT=stf_sch PIPE=0 BUILD=reduced` | clean: 0 unrouted, 0 DRC; WC / BC setup +62.8 / +520.5 ps, hold +97.8 / +25.3 ps; 23,970 cells, 1,125 pins, 52.6 % of 6,327 µm²; 6,947 s, 6,721 MB (`make pnr BUILD=reduced BLOCK=stf_sch_p0 PNR_MEM_MB=9000 PNR_MIN_FREE_MB=1500`) |
-| `stf_lnk_mem_link` | 2026-12-20 | RTL 95a290513a71 (this tree), config 855a268304db, netlist 8168a83b0ed5 of `make synth BUILD=reduced` | second attempt, core cut to its row of macros (the first ran out of a 6 GB cap in detailed route): global route clean, no overflow; WC / BC setup +671.6 / +815.8 ps, hold +97.3 / +38.0 ps; 8,238 cells, 184 pins, 59.1 % of 23,663 µm²; 180 s, 621 MB to global route (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_link PNR_STAGE=grt`); detailed route not run |
+| `stf_lnk_mem_link` | 2026-12-20 | RTL 95a290513a71 (this tree), config 855a268304db, netlist 8168a83b0ed5 of `make synth BUILD=reduced` | clean (second attempt, core cut to its row of macros): 0 unrouted, 0 DRC; WC / BC setup +708.4 / +832.6 ps, hold +104.5 / +50.9 ps; 8,238 cells, 184 pins, 59.1 % of 23,663 µm²; 1,571 s, 4,366 MB (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_link PNR_MEM_MB=8000 PNR_MIN_FREE_MB=1500`) |
 | `stf_fcm` | 2026-12-20 | RTL 95a290513a71 (this tree), config dc3ac9af4044, netlist 6d8a7f8a12a6 of `make synth-unit UNIT=stf_fcm BUILD=reduced` | second attempt (the first crashed in CTS): global route clean, no overflow; WC / BC setup +24.8 / +661.2 ps, hold +78.2 / +20.0 ps; 31,150 cells, 2,140 pins, 41.0 % of 41,819 µm²; 1,879 s, 1,167 MB to global route (`make pnr BUILD=reduced BLOCK=stf_fcm PNR_STAGE=grt`); detailed route not run |
 | `stf_sch_p1` | 2026-12-20 | RTL 95a290513a71 (this tree), config 0b50f4e1a326, netlist 733d6bac5af6 of `make synth BUILD=reduced` | global route clean, no overflow; WC / BC setup +32.6 / +484.0 ps, hold +92.0 / +33.8 ps; 23,852 cells, 1,125 pins, 52.7 % of 6,280 µm²; 1,276 s, 867 MB (`make pnr BUILD=reduced BLOCK=stf_sch_p1 PNR_STAGE=grt`); detailed route not run |
 | `stf_lnk_mem_next` | 2026-12-20 | RTL 95a290513a71 (this tree), config 3ad03ed3efee (block hash 6172f7cfa21a), netlist 66371114d5a7 of `make synth BUILD=reduced` | global route clean, no overflow; WC / BC setup +587.8 / +757.5 ps, hold +100.2 / +43.5 ps; 17,606 cells, 352 pins, 40.8 % of 68,634 µm²; 562 s, 1,039 MB (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_next PNR_STAGE=grt`); detailed route not run (a die twice `stf_lnk_mem_link`'s first) |
@@ -226,7 +226,7 @@ cycle 1,025 (iverilog 85 s, 6.59 GB; vvp 230 s, 2.38 GB).
 
 Release 1.0 is not declared. On this tree `make lint`, `make test`, `make elab`, `make
 mutants`, `make formal` and `make coverage` pass (`.ci/run`, above), and `make synth`
-meets 425 MHz at WC before placement on both builds. Still open: `make pnr` (three of the
+meets 425 MHz at WC before placement on both builds. Still open: `make pnr` (four of the
 reduced build's blocks clean; the blocks of `stf_qm`, `stf_adm`, `stf_csr` and `stf_mcr`
 are over 40,000 cells or 16 macros), the area budgets of four units and both totals, the
 CI core-time budget, and the failing tests and limits listed in `doc/known_issues.rst`.
