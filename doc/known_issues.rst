@@ -9,11 +9,12 @@ notes (Limits).
 Failing tests
 -------------
 
-* ``soak`` mixed_a, fresh seed 160002 (model side): frame 1626 of queue 45 (SOP at
-  45,977, left open by a frame a port drain held) is taken as admitted; the block refused
-  it, and frame 1674 of the same queue (SOP at 46,014) is decided with 1626's 2 cells in
-  U, refused at margin 0 (U − Umin 281 against alpha 1/2 × SHFREE 562) where the block
-  admits it; tests are not widened by open cells (Verification limits).
+* ``soak`` mixed_a, fresh seed 140007 (model side): the block released three multicast
+  packets whose last copies a port disable drained; the model holds them in SHARED_USED
+  until ``QDEPTH`` shows the drain, so it refuses ``DT_LIMIT`` on SHFREE 1,016 where the
+  block saw 1,080, a test the Lags leave between bounds.
+* ``soak`` mixed_a, fresh seed 150008: the same kind: a frame the model refuses
+  ``DT_LIMIT`` (SOP at 15,982: U 67, Umin 7, SHFREE 944) is sent by the block; not traced.
 
 Targets missed or not measured
 ------------------------------
@@ -40,10 +41,10 @@ Targets missed or not measured
   ``stf_buf_bank`` and ``stf_buf_xbar`` not run.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
-* Fresh soak seeds on this tree: coverage benches only, 5 a build on reduced, mixed_a
-  and mixed_b (160000 … 160004: 14 of 15 pass, mixed_a 160002 listed above) and 2 on
-  default (160000, 160001: pass), short of the 20 a build asked, for time; the plain
-  benches not run on fresh seeds. mixed_a 140007 and 150008 (earlier fresh seeds) pass.
+* Fresh soak seeds: plain benches 20 a build (140000 … 140019; mixed_a 140007 listed
+  above), all pass; coverage benches 20 a build (150000 … 150019), 78 of 80 pass: mixed_a
+  150008 (above) and reduced 150017, which passes since the pause check counts only cycles
+  with two or more credits (test-side fault); not rerun as a whole since that change.
 * ``make formal``: the free-list proof's 8-cell build never uses a bank's RAM stack; the
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
@@ -60,9 +61,7 @@ Verification limits
 -------------------
 
 * Port drain: each drained frame's release is checked against its earliest cycle only;
-  XOFF, SHFREE and U between bounds after it; an admission test they leave open is taken
-  from the block, which narrows a multicast packet's release only (a unicast frame's
-  waits for ``QDEPTH``).
+  XOFF and SHFREE between bounds after it, admission up to the poll lag.
 * Replication stalls are not modelled (copy nodes out; the copy hand-off FIFO full, which
   needs both pipes' ``tready`` low together in 12 cycles); the soak keeps multicast
   thresholds at alpha ≥ 2.
@@ -70,16 +69,17 @@ Verification limits
   long nor how often its copy ready is low; no test drives it full (``c_handoff_stall``).
 * Copy tests count a released packet's entry free 4 cycles after its release, before the
   reclaim walker returns it to the table; a job start waits when its table bank is empty.
-* Reclaim excess and port drain: an admission the bounds leave open is taken as admitted;
-  a refusal is undone when a later frame of its queue leaves first (or after 5,000 idle
-  cycles in the final drain, or by the ``DROP`` counts for one dropped at EOP), and tests
-  before the undo see it admitted (widened by open cells instead, ``mc_overload`` seed 4
-  ``+MC_BURST=5`` failed: each widened test opened, was taken as admitted, and the block
-  refused it). An open multicast SOP decision is not undone (the run fails on its copies).
+* Reclaim excess: the model keeps RECLAIM between the fastest walker and none; an
+  admission the bounds leave open is taken as admitted and confirmed at egress, and a
+  refusal there is not undone (the run fails), since the undo was wrong once, not traced.
 * Watchdog: the model drains a stormed queue at entry; SHFREE during the drain is
   checked between bounds, and ``o_pfc_xoff`` of the drained frames' PGs not at all until
   the hold ends (500 cycles plus 16 a drained cell), ``XOFF_CNT`` taking the pin's rises;
   frames still queued at X (drain behind the exit) and ``PORT_EN`` written at X untested.
+* ``watchdog_restore``'s ``o_pfc_xoff[1][4]`` low after a storm exit (reduced seed 73,
+  seen once) is closed: it was the SOP decision's XOFF read a cycle stale, since fixed
+  (Design review findings, row 77); none of 269 fresh-seed runs of the watchdog tests
+  (reduced and default, plain and coverage benches) shows it on this tree.
 * Soak seeds mixed_a 123007, 123014, 123015, 123019 and reduced 123016 failed on an
   earlier stimulus and pass now; their earlier failures were not traced.
 * The free-plus-in-use check has a margin and is held for 5,000 cycles after a port

@@ -462,7 +462,6 @@ class stf_env;
     return 0;
   endfunction
 
-  localparam int OPEN_IDLE = 5000;  // cycles without a beat before open admissions are refused
   // Wait until every frame sent has been delivered or dropped and the model is idle.
   // No beat moving for stall_limit cycles while work is left is a hang.
   task drain(int timeout = 300000, int stall_limit = 30000);
@@ -479,8 +478,6 @@ class stf_env;
         beats = now_beats;
         last_move = sys.cycle;
       end
-      // an open admission still at its queue's head with nothing moving: refused by the block
-      if (sys.cycle - last_move == OPEN_IDLE && model.rc_refuse_left() > 0) last_move = sys.cycle;
       if (sys.cycle - start > timeout || sys.cycle - last_move > stall_limit) begin
         string where = "";
         for (int qq = 0; qq < NUM_QUEUES; qq++)
@@ -531,7 +528,6 @@ class stf_env;
     bit err;
     string m = model.idle_error();
     checks.report_env();
-    resolve_open_drops();
     $display("%s", model.drain_report());
     $display("%s", model.rc_report());
     if (m != "") stf_status::soft_error({"model not idle after drain: ", m});
@@ -652,23 +648,7 @@ class stf_env;
                                        model.rc_open_uc.size() + model.rc_open_cpy.size()));
   endtask
 
-  // Open admissions dropped at EOP: which way the block took them, from its DROP counters
-  // (the model moves them only when the counts allow one split; running it again is a no-op)
-  task resolve_open_drops();
-    int got[NUM_DROP_REASONS];
-    if (model.rc_open_eop.size() == 0) return;
-    got = '{default: 0};
-    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
-      bit [31:0] v;
-      bit err;
-      csr_read('h3200 + 4 * r, v, err);
-      got[r] = int'(v);
-    end
-    model.rc_open_drops(got);
-  endtask
-
   task check_counters();
-    resolve_open_drops();
     for (int i = 0; i < NUM_PORTS; i++) begin
       check_reg('h3000 + 'h10 * i, model.rx_frames[i], $sformatf("RX_FRAMES[%0d]", i));
       check_reg('h3004 + 'h10 * i, model.tx_frames[i], $sformatf("TX_FRAMES[%0d]", i));

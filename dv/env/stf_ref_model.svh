@@ -19,22 +19,6 @@ class stf_event;
   longint at;
 endclass
 
-// An admission test a drained multicast packet's release could turn: the packets that
-// could have released by the SHFREE it sampled, to narrow their release cycles with the
-// block's outcome
-class stf_drp_test;
-  int k;  // alpha
-  int used;
-  longint at;  // adm cycle of the SHFREE sampled
-  int sh_lo, sh_hi;  // SHFREE bounds without the packets
-  bit mc_used;  // MC_USED falls with the packets too (multicast SOP)
-  int d_sh, s_sh, d_u, s_u;  // cells that may have / have surely released: SHFREE, used side
-  int ids[$];  // candidate packets and their cells
-  int cells[$];
-  bit open;  // left open by the packets
-  bit rc_too;  // and by the reclaim bounds (counted on the RECLAIM line too)
-endclass
-
 class stf_ref_model;
   // Per the accounting contract: frames in progress, pre-allocated cells, rollback rings,
   // and the reclaim allowance RECLAIM_ALLOW = NC / 32
@@ -257,26 +241,6 @@ class stf_ref_model;
   int drain_ambig_buckets, drain_sop_close;
   int drain_early_ok;  // releases seen by QDEPTH, each checked against its earliest cycle
   longint drain_worst;  // most cycles from a disable write to a release seen
-  // Multicast packets with a copy taken by a port drain (Port drain, "Release in cycle
-  // x"; Lags: a packet completes with its last copy). The block may release one from its
-  // last copy's earliest release + PKT_REL_LAG; the model releases it after QDEPTH shows
-  // the copy gone. Meanwhile SHFREE, MC_USED and the copy's U[q] lie between bounds; a
-  // test they leave open takes the block's outcome, which narrows the release cycle.
-  localparam longint DRP_NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
-  stf_frame drp_pkt[int unsigned];  // by id, kept HIST cycles past the model's release
-  longint drp_out[int unsigned];  // latest earliest release of its copies out of the queues
-  longint drp_floor[int unsigned];  // not released before this cycle (a refused test)
-  longint drp_by[int unsigned];  // released by this cycle (an admitted test)
-  longint drp_rel[int unsigned];  // the model's release (DRP_NEVER before)
-  longint drp_e[int unsigned];  // earliest release, worked out once a cycle
-  stf_drp_test drp_open[longint];  // open tests by key(port, id) of the frame or copy
-  stf_drp_test drp_open_mc[int unsigned];  // open multicast SOP tests by id
-  int drp_tests, drp_decided, drp_opened, drp_admitted, drp_refused, drp_narrowed;
-  // Open SOP admissions then dropped at EOP: DT_LIMIT or the EOP reason, as the block's
-  // DROP counters tell at the end (rc_open_drops); by drain, of those the drain left open
-  drop_e rc_open_eop[$];
-  bit rc_open_eop_drain[$];
-  int rc_eop_refused, drp_eop_refused;
 
   function new();
     string arg;
@@ -563,10 +527,7 @@ class stf_ref_model;
     by_key.delete(kk);
     drained_key[kk] = e;
     queued_frames--;
-    if (e.copy) begin
-      e.frame.rc_late = 1;  // its packet's release: seen by QDEPTH, after the block's
-      drp_register(e.frame);
-    end
+    if (e.copy) e.frame.rc_late = 1;  // its packet's release: seen by QDEPTH, after the block's
     // at the write from w + 2; enqueued after it, not before its enqueue
     e.dr_avail = max2l(dq_write[e.port] + 2, adm_cycle);
     e.dr_known = !drain_reenabled.exists(kk);
@@ -648,7 +609,6 @@ class stf_ref_model;
     ev.at = adm_cycle;
     insert_event(rel_q, ev);
     drain_released++;
-    if (e.copy) drp_copy_out(e.frame, drp_dr(e));
     if (adm_cycle - dq_write[e.port] > drain_worst) drain_worst = adm_cycle - dq_write[e.port];
     if (tracing()) $display("MT %0d drain release id %0d port %0d queue %0d", adm_cycle, e.frame.id, e.port, e.queue);
   endfunction
@@ -815,19 +775,11 @@ class stf_ref_model;
     return held_sh > 0 && margin > 0 - (scaled(alpha[qq], sh + held_sh) - scaled(alpha[qq], sh)) && margin <= 0;
   endfunction
 
-  function int drp_eop_count(bit by_drain);
-    int n = 0;
-    foreach (rc_open_eop_drain[i]) n += rc_open_eop_drain[i] == by_drain;
-    return n;
-  endfunction
-
   function string drain_report();
     return $sformatf(
-        "DRAIN %0d QDEPTH reads (%0d matching no release), %0d frames released by the port drain (latest %0d cycles after the write; %0d seen by QDEPTH, none before its earliest cycle), %0d sent whole after the write, %0d sent after a re-enable; o_pfc_xoff between bounds %0d PG-cycles, unchecked %0d PG-cycles (%0d lossless frames whose bucket the drain left open); %0d lossy SOP decisions a held drain could turn; %0d SHFREE tests the held frames or drained packets could turn, %0d decided by the bounds, %0d open taken from the block (%0d admitted, %0d refused, %0d unresolved, %0d dropped at EOP of which %0d refused by DROP counts; %0d release bounds narrowed)",
+        "DRAIN %0d QDEPTH reads (%0d matching no release), %0d frames released by the port drain (latest %0d cycles after the write; %0d seen by QDEPTH, none before its earliest cycle), %0d sent whole after the write, %0d sent after a re-enable; o_pfc_xoff between bounds %0d PG-cycles, unchecked %0d PG-cycles (%0d lossless frames whose bucket the drain left open); %0d lossy SOP decisions a held drain could turn",
         drain_polls, drain_unresolved, drain_released, drain_worst, drain_early_ok, drain_whole_frames, drain_resent,
-        drain_bound_cycles, drain_any_cycles, drain_ambig_buckets, drain_sop_close, drp_tests, drp_decided, drp_opened,
-        drp_admitted, drp_refused, drp_open.size() + drp_open_mc.size(), drp_eop_count(1), drp_eop_refused,
-        drp_narrowed);
+        drain_bound_cycles, drain_any_cycles, drain_ambig_buckets, drain_sop_close);
   endfunction
 
   // Once a cycle while a drain holds charges: the lower relay and how each PG is checked
@@ -885,165 +837,6 @@ class stf_ref_model;
     if (!drain_active) begin
       xoff_lo  = xoff;
       xoff_hi2 = xoff;
-    end
-  endfunction
-
-  // ---- drained multicast packets (declarations above, with the port drain's)
-
-  // Earliest release of a copy the drain may have taken: its cycle x, seen from x + 1
-  function longint drp_dr(stf_exp e);
-    return e.dr_known ? e.dr_min + 1 : 0;
-  endfunction
-
-  // A copy of packet f went through a port drain: its release is known between bounds
-  function void drp_register(stf_frame f);
-    if (drp_pkt.exists(f.id)) return;
-    drp_pkt[f.id] = f;
-    drp_out[f.id] = 0;
-    drp_floor[f.id] = 0;
-    drp_by[f.id] = DRP_NEVER;
-    drp_rel[f.id] = DRP_NEVER;
-    drp_e[f.id] = DRP_NEVER;
-  endfunction
-
-  // A copy of a registered packet left its queue (sent, or released by the drain), its
-  // release seen from t at the earliest
-  function void drp_copy_out(stf_frame f, longint t);
-    if (drp_pkt.exists(f.id) && t > drp_out[f.id]) drp_out[f.id] = t;
-  endfunction
-
-  // Earliest cycle the block's release of packet f is seen (DRP_NEVER while a copy waits
-  // to be sent or its replication runs): its last copy's earliest release + PKT_REL_LAG
-  function longint drp_earliest(stf_frame f);
-    longint t;
-    if (f.rep_end < 0) return DRP_NEVER;
-    t = drp_out[f.id];
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      longint kk = key(p, f.id);
-      if (!f.sb.bitmap[p] || p == f.sb.src) continue;
-      if (by_key.exists(kk)) begin
-        if (!drain_reenabled.exists(kk)) return DRP_NEVER;  // queued to be sent
-        t = max2l(t, drp_dr(by_key[kk]));
-      end
-      for (int j = 0; j < MC_QUEUES_PER_PORT; j++) begin
-        int qq = NUM_UC_QUEUES + p * MC_QUEUES_PER_PORT + j;
-        foreach (dq[qq][i]) if (dq[qq][i].frame == f) t = max2l(t, drp_dr(dq[qq][i]));
-      end
-    end
-    return max2l(t + PKT_REL_LAG, drp_floor[f.id]);
-  endfunction
-
-  // Once a cycle: earliest releases, and packets the model released long enough ago out
-  function void drp_step();
-    int unsigned gone[$];
-    foreach (drp_pkt[id]) begin
-      if (drp_rel[id] != DRP_NEVER) begin
-        if (drp_rel[id] < adm_cycle - HIST - 2) gone.push_back(id);
-        continue;
-      end
-      drp_e[id] = drp_earliest(drp_pkt[id]);
-      if (drp_floor[id] > drp_by[id])
-        errors.push_back($sformatf(
-                         "multicast packet id %0d (a copy drained): an admission needs its release by %0d, a refusal none before %0d",
-                         id, drp_by[id], drp_floor[id]));
-    end
-    foreach (gone[i]) begin
-      drp_pkt.delete(gone[i]);
-      drp_out.delete(gone[i]);
-      drp_floor.delete(gone[i]);
-      drp_by.delete(gone[i]);
-      drp_rel.delete(gone[i]);
-      drp_e.delete(gone[i]);
-    end
-  endfunction
-
-  // A packet with a copy held in a drain queue (its cells are in the RECLAIM upper bound)
-  function bit drp_in_dq(stf_frame f);
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!f.sb.bitmap[p]) continue;
-      for (int j = 0; j < MC_QUEUES_PER_PORT; j++) begin
-        int qq = NUM_UC_QUEUES + p * MC_QUEUES_PER_PORT + j;
-        foreach (dq[qq][i]) if (dq[qq][i].frame == f) return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // What an admission test sampling SHFREE of adm cycle at could see released by a port
-  // drain: the drained multicast packets, and the unicast frames a drain holds (their
-  // SHARED cells, and LOSSLESS and HEADROOM cells past the pools); and its used side:
-  // MC_USED now for a multicast SOP (mc), U - Umin of unicast queue uq now, U[qq] of copy
-  // queue qq now (its held copies). null when nothing is held.
-  function stf_drp_test drp_test(longint at, bit mc, int uq, int qq);
-    stf_drp_test dt;
-    stf_exp held[$];
-    int ll_may = 0, hr_may = 0;
-    if (drp_pkt.size() == 0 && dq_frames == 0 && drain_reenabled.size() == 0) return null;
-    dt = new();
-    dt.at = at;
-    dt.mc_used = mc;
-    foreach (drp_pkt[id]) begin
-      int n = drp_pkt[id].charged;
-      if (drp_e[id] <= at && drp_rel[id] > at) begin
-        dt.ids.push_back(id);
-        dt.d_sh += n;
-        // a sure release in the lower bound only while RECLAIM's upper bound holds its cells
-        if (drp_by[id] <= at && drp_in_dq(drp_pkt[id])) dt.s_sh += n;
-        dt.cells.push_back((mc && drp_rel[id] > adm_cycle) ? n : 0);
-      end
-      if (mc && drp_e[id] <= adm_cycle && drp_rel[id] > adm_cycle) begin
-        dt.d_u += n;
-        if (drp_by[id] <= adm_cycle) dt.s_u += n;
-      end
-    end
-    if (dq_frames > 0 || drain_reenabled.size() > 0)
-      for (int k = 0; k < NUM_UC_QUEUES; k++) begin
-        drain_held(k, held);
-        foreach (held[i]) begin
-          stf_frame f = held[i].frame;
-          if (drp_dr(held[i]) <= at) begin
-            if (f.lossless) begin
-              ll_may += f.charged;
-              hr_may += f.charged;
-            end else dt.d_sh += f.charged - f.cnt_a;
-          end
-          if (k == uq && drp_dr(held[i]) <= adm_cycle) dt.d_u += f.lossless ? f.charged : f.charged - f.cnt_a;
-        end
-      end
-    dt.d_sh += max2(ll_pool, ll_used) - max2(ll_pool, ll_used - ll_may);
-    dt.d_sh += max2(hr_pool, hr_used) - max2(hr_pool, hr_used - hr_may);
-    if (qq >= 0) begin
-      drain_held(qq, held);
-      foreach (held[i]) if (drp_dr(held[i]) <= adm_cycle) dt.d_u += drain_cells(held[i]);
-    end
-    return dt;
-  endfunction
-
-  // The block's outcome of an open test: a packet whose release alone decides it is
-  // released by dt.at (admitted) or not yet (refused)
-  function void drp_resolve(stf_drp_test dt, bit admitted);
-    if (admitted) drp_admitted++;
-    else drp_refused++;
-    if (tracing())
-      $display("MT %0d drain-open test of %0d resolved: %s", adm_cycle, dt.at, admitted ? "admitted" : "refused");
-    foreach (dt.ids[i]) begin
-      int unsigned id = dt.ids[i];
-      int n = dt.cells[i];
-      int n_sh = 0;
-      if (!drp_pkt.exists(id)) continue;
-      n_sh = drp_pkt[id].charged;
-      if (admitted) begin
-        // every other packet released and this one not: still refused at the most SHFREE
-        if (!(dt.used - (dt.mc_used ? dt.d_u - n : dt.d_u) < scaled(dt.k, dt.sh_hi + dt.d_sh - n_sh)) &&
-            dt.at < drp_by[id]) begin
-          drp_by[id] = dt.at;
-          drp_narrowed++;
-        end
-      end else if (dt.used - n < scaled(dt.k, dt.sh_lo + n_sh) && dt.at + 1 > drp_floor[id]) begin
-        // this one released alone: admitted at the least SHFREE
-        drp_floor[id] = dt.at + 1;
-        drp_narrowed++;
-      end
     end
   endfunction
 
@@ -1238,60 +1031,29 @@ class stf_ref_model;
   // cells: open_u of used, open_sh of SHARED_USED) gives one outcome; else left open and
   // tentatively admitted. bound: the most RECLAIM an admission shows (tests with nothing
   // else open), for narrowing once the block's outcome is known.
-  function bit sh_admit(int k, int used, longint at, int open_u, output bit open, output int bound,
-                        input stf_drp_test dt = null);
+  function bit sh_admit(int k, int used, longint at, int open_u, output bit open, output int bound);
     int sh_hi = shfree_hist[at%HIST];
     int sh_lo = shfree_lo_hist[at%HIST];
-    // Open admissions do not widen later tests: those are decided on the state with the
-    // open ones admitted, as taken (widened, each would open and be taken as admitted too,
-    // which the block refuses whenever it admitted the first; an open multicast SOP
-    // decision is never undone)
-    int open_sh = 0;
-    // drained multicast packets (drp_test): cells that may have released, and surely have
-    int d_sh = 0, s_sh = 0, d_u = 0, s_u = 0;
-    bit admit_hi, admit_lo, admit_dr, by_drain;
-    if (dt != null) begin
-      dt.k = k;
-      dt.used = used;
-      dt.sh_lo = sh_lo;
-      dt.sh_hi = sh_hi;
-      d_sh = dt.d_sh;
-      s_sh = dt.s_sh;
-      d_u = dt.d_u;
-      s_u = dt.s_u;
-    end
-    by_drain = d_sh != s_sh || d_u != s_u;
-    admit_hi = used - s_u < scaled(k, sh_hi + s_sh);
-    admit_lo = used - s_u < scaled(k, sh_lo + s_sh);
-    admit_dr = used - d_u < scaled(k, sh_hi + d_sh);
+    int open_sh = 0;  // open admissions do not widen later tests (see rc_skip_open)
+    bit admit_hi = used < scaled(k, sh_hi);
+    bit admit_lo = used < scaled(k, sh_lo);
     open = 0;
     bound = -1;
     if (sh_lo != sh_hi) rc_tests_ex++;
-    if (by_drain) drp_tests++;
-    if (admit_dr == admit_lo) begin
+    if (admit_hi == admit_lo) begin
       if (sh_lo != sh_hi) rc_decided_ex++;
-      if (by_drain) drp_decided++;
       return admit_lo;
     end
     open = 1;
-    if (admit_dr != admit_hi) begin
-      dt.open = 1;
-      drp_opened++;
-      if (tracing())
-        $display("MT %0d open by a drained packet: used %0d (%0d .. %0d released) alpha 2^%0d SHFREE %0d .. %0d + %0d .. %0d released",
-                 adm_cycle, used, s_u, d_u, k, sh_lo, sh_hi, s_sh, d_sh);
-      if (admit_hi == admit_lo) return 1;
-      dt.rc_too = 1;
-    end
     rc_open++;
-    if (open_sh == 0 && open_u == 0 && used >= 0 && d_sh == 0 && d_u == 0) begin
+    if (open_sh == 0 && open_u == 0 && used >= 0) begin
       // least SHFREE that admits, and the excess that still leaves it
       int s_min = (k >= 0) ? (used >>> k) + 1 : (used + 1) << (-k);
       bound = RECLAIM_ALLOW + (sh_hi + clamp0(rc_lo_at(at) - RECLAIM_ALLOW)) - s_min;
     end
     if (tracing())
       $display("MT %0d open SHFREE test: used %0d alpha 2^%0d SHFREE %0d .. %0d", adm_cycle, used, k, sh_lo, sh_hi);
-    return 1;
+    return admit_hi;
   endfunction
 
   // rc_lo as SHFREE of adm cycle at took it (SHFREE history has it as the top of its range)
@@ -1317,52 +1079,10 @@ class stf_ref_model;
   function void rc_prune();
     for (int i = rc_open_uc.size() - 1; i >= 0; i--) begin
       stf_frame f = rc_open_uc[i];
-      if (f.eop_done && (f.reason != DR_NONE || !by_key.exists(key(dest_of(f), f.id)))) begin
-        if (f.reason != DR_NONE && f.reason != DR_DT_LIMIT) begin
-          rc_open_eop.push_back(f.reason);
-          rc_open_eop_drain.push_back(drp_open.exists(key(dest_of(f), f.id)) &&
-                                      !drp_open[key(dest_of(f), f.id)].rc_too);
-        end
-        rc_open_uc.delete(i);
-        drp_open.delete(key(dest_of(f), f.id));
-      end
+      if (f.eop_done && (f.reason != DR_NONE || !by_key.exists(key(dest_of(f), f.id)))) rc_open_uc.delete(i);
     end
     for (int i = rc_open_cpy.size() - 1; i >= 0; i--)
-    if (!by_key.exists(key(rc_open_cpy[i].port, rc_open_cpy[i].frame.id))) begin
-      drp_open.delete(key(rc_open_cpy[i].port, rc_open_cpy[i].frame.id));
-      rc_open_cpy.delete(i);
-    end
-  endfunction
-
-  // The block's DROP counters (got) at the end: each open admission dropped at EOP was
-  // refused DT_LIMIT or dropped for its EOP reason. Moves the refused ones to DT_LIMIT when
-  // the counts allow exactly one split; else leaves the counts for the check to fail.
-  function void rc_open_drops(int got[NUM_DROP_REASONS]);
-    int n[NUM_DROP_REASONS];
-    int x[NUM_DROP_REASONS];
-    int sum = 0;
-    n = '{default: 0};
-    x = '{default: 0};
-    foreach (rc_open_eop[i]) n[rc_open_eop[i]]++;
-    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
-      if (r == DR_DT_LIMIT) continue;
-      x[r] = drop_cnt[r] - got[r];
-      if (x[r] < 0 || x[r] > n[r]) return;
-      sum += x[r];
-    end
-    if (got[DR_DT_LIMIT] - drop_cnt[DR_DT_LIMIT] != sum) return;
-    for (int r = 1; r < NUM_DROP_REASONS; r++) begin
-      if (r == DR_DT_LIMIT || x[r] == 0) continue;
-      drop_cnt[r] -= x[r];
-      drop_cnt[DR_DT_LIMIT] += x[r];
-      // the drain's share: as many of the reason's open drops as it left open, first
-      for (int i = 0; i < rc_open_eop.size() && x[r] > 0; i++)
-      if (rc_open_eop[i] == drop_e'(r)) begin
-        if (rc_open_eop_drain[i]) drp_eop_refused++;
-        else rc_eop_refused++;
-        x[r]--;
-      end
-    end
+      if (!by_key.exists(key(rc_open_cpy[i].port, rc_open_cpy[i].frame.id))) rc_open_cpy.delete(i);
   endfunction
 
   // An open test's outcome as the block took it: narrow the bounds with it
@@ -1399,17 +1119,6 @@ class stf_ref_model;
   // e left at egress: an open admission taken by the block
   function void rc_egress(stf_exp e);
     int idx[$];
-    longint kk = key(e.port, e.frame.id);
-    bit by_rc = 1;  // not open by the drained packets alone
-    if (drp_open.exists(kk)) begin
-      by_rc = drp_open[kk].rc_too;
-      drp_resolve(drp_open[kk], 1);
-      drp_open.delete(kk);
-    end
-    if (e.copy && drp_open_mc.exists(e.frame.id)) begin
-      drp_resolve(drp_open_mc[e.frame.id], 1);
-      drp_open_mc.delete(e.frame.id);
-    end
     if (e.copy) begin
       idx = rc_open_cpy.find_first_index(x) with (x == e);
       if (idx.size() == 0) return;
@@ -1419,26 +1128,23 @@ class stf_ref_model;
       if (idx.size() == 0) return;
       rc_open_uc.delete(idx[0]);
     end
-    rc_open_admit += by_rc;
+    rc_open_admit++;
     if (e.copy) rc_narrow(1, e.rc_bound, e.rc_at);
     else rc_narrow(1, e.frame.rc_bound, e.frame.rc_at);
   endfunction
 
-  // e about to leave at egress with frames ahead of it: the open admissions ahead of it
-  // were refused by the block (undone); a frame ahead that is not open is left for the
-  // order check. An open multicast SOP decision is not undone: its copies fail here.
+  // e about to leave at egress with frames ahead of it: an open admission among them that
+  // the block refused is not undone (the run fails on the order); rc_refuse is kept for
+  // when the resolution is sound under the ordering checks
   function bit rc_skip_open(stf_exp e);
-    while (q[e.queue].size() > 0 && q[e.queue][0] != e) begin
-      stf_exp h = q[e.queue][0];
-      if (!rc_is_open(h)) begin
-        if (h.copy && rc_open_mcf.exists(h.frame.id))
-          errors.push_back($sformatf("multicast frame id %0d: its SOP decision, left open by the reclaim or drain bounds and taken as admitted, was refused by the block (not resolved by the model); id %0d of queue %0d left first",
-                                     h.frame.id, e.frame.id, e.queue));
-        return 0;
-      end
-      rc_refuse(h);
+    foreach (q[e.queue][i]) begin
+      stf_exp h = q[e.queue][i];
+      if (h == e) break;
+      if (rc_is_open(h) || (h.copy && rc_open_mcf.exists(h.frame.id)))
+        errors.push_back($sformatf("frame id %0d queue %0d: admission left open by the reclaim bounds and taken as admitted; id %0d of its queue left first",
+                                   h.frame.id, e.queue, e.frame.id));
     end
-    return q[e.queue].size() > 0;
+    return 0;
   endfunction
 
   function bit rc_is_open(stf_exp e);
@@ -1464,18 +1170,12 @@ class stf_ref_model;
     stf_frame f = e.frame;
     int idx[$];
     int len = stat_len(f);
-    bit by_rc = 1;  // not open by the drained packets alone
-    if (drp_open.exists(key(e.port, f.id))) begin
-      by_rc = drp_open[key(e.port, f.id)].rc_too;
-      drp_resolve(drp_open[key(e.port, f.id)], 0);
-      drp_open.delete(key(e.port, f.id));
-    end
     idx = q[e.queue].find_first_index(x) with (x == e);
     if (idx.size() > 0) q[e.queue].delete(idx[0]);
     by_key.delete(key(e.port, f.id));
     queued_frames--;
     dirty = 1;
-    rc_open_refuse += by_rc;
+    rc_open_refuse++;
     if (e.copy) rc_narrow(0, e.rc_bound, e.rc_at);
     else rc_narrow(0, f.rc_bound, f.rc_at);
     if (tracing()) $display("MT %0d open test refused by the block: id %0d queue %0d", adm_cycle, f.id, e.queue);
@@ -1543,9 +1243,9 @@ class stf_ref_model;
 
   function string rc_report();
     return $sformatf(
-        "RECLAIM model: bounds peak %0d .. %0d (RECLAIM_ALLOW %0d), %0d RECLAIM reads; %0d SHFREE tests with an excess possible, %0d decided by the bounds, %0d open taken from the block (%0d admitted, %0d refused, %0d unresolved, %0d dropped at EOP of which %0d refused by DROP counts, %0d multicast SOP taken as admitted)",
+        "RECLAIM model: bounds peak %0d .. %0d (RECLAIM_ALLOW %0d), %0d RECLAIM reads; %0d SHFREE tests with an excess possible, %0d decided by the bounds, %0d open taken from the block (%0d admitted, %0d refused, %0d unresolved, %0d multicast SOP taken as admitted)",
         rc_lo_peak, rc_hi_peak, RECLAIM_ALLOW, rc_polls, rc_tests_ex, rc_decided_ex, rc_open, rc_open_admit,
-        rc_open_refuse, rc_open_uc.size() + rc_open_cpy.size(), drp_eop_count(0), rc_eop_refused, rc_open_mc);
+        rc_open_refuse, rc_open_uc.size() + rc_open_cpy.size(), rc_open_mc);
   endfunction
 
   function int scaled(int k, int s);
@@ -1583,8 +1283,6 @@ class stf_ref_model;
     if (f.mc) begin
       shared_used -= n;
       mc_used -= n;
-      if (drp_pkt.exists(f.id)) drp_rel[f.id] = adm_cycle;
-      drp_open_mc.delete(f.id);  // no copy confirmed its admission
       if (f.reason == DR_NONE) begin  // a rolled-back frame never took an entry
         // copy tests count its entry free 4 cycles after this release, whatever the
         // reclaim walker's wait
@@ -1721,12 +1419,10 @@ class stf_ref_model;
     end else if (!f.mc) begin
       int margin = scaled(alpha[f.queue], sh) - (u[f.queue] - umin[f.queue]);
       bit open;
-      stf_drp_test dt = drp_test(adm_cycle - 2, 0, f.queue, -1);
       bit over_dt = !sh_admit(alpha[f.queue], u[f.queue] - umin[f.queue], adm_cycle - 2,
-                              rc_open_u(f.queue), open, f.rc_bound, dt);
+                              rc_open_u(f.queue), open, f.rc_bound);
       f.rc_at = adm_cycle - 2;
       if (open) rc_open_uc.push_back(f);
-      if (dt != null && dt.open) drp_open[key(dest, f.id)] = dt;
       if (tracing())
         $display("MT %0d SOP id %0d queue %0d U %0d Umin %0d SHFREE(a-2) %0d margin %0d", adm_cycle,
                  f.id, f.queue, u[f.queue], umin[f.queue], sh, margin);
@@ -1746,13 +1442,10 @@ class stf_ref_model;
     end else begin
       bit open;
       int bound;
-      stf_drp_test dt = drp_test(adm_cycle - 2, 1, -1, -1);
-      // an open test here is taken as admitted: confirmed by a copy's egress, a refusal
-      // not resolved (rc_report counts them)
-      bit admit = sh_admit(alpha_mc, mc_used, adm_cycle - 2, 0, open, bound, dt);
+      // an open test here is taken as admitted and not resolved (rc_report counts it)
+      bit admit = sh_admit(alpha_mc, mc_used, adm_cycle - 2, 0, open, bound);
       rc_open_mc += open;
       if (open) rc_open_mcf[f.id] = 1;
-      if (dt != null && dt.open) drp_open_mc[f.id] = dt;
       if (!admit) begin
         mc_dt_drops++;
         count_drop(f, DR_DT_LIMIT);
@@ -1938,7 +1631,6 @@ class stf_ref_model;
     bit open = 0;
     bit ecn_open = 0;
     int bound;
-    stf_drp_test dt = null;
     int bit_index = $countones(f.sb.bitmap & ((port_map_t'(1) << p) - 1));  // j, port order
     mc_view_apply();
     free_nodes = MC_NODES - mc_nodes_seen;
@@ -1966,10 +1658,7 @@ class stf_ref_model;
       $display("MT %0d copy id %0d port %0d queue %0d C %0d U %0d SHFREE(a-%0d) %0d nodes %0d pkts %0d",
                adm_cycle, f.id, p, qq, c, u[qq], mc_sh_lag, sh, free_nodes, free_pkts);
     u_ok = u[qq] < lim_u;
-    if (c < lim_n && c < lim_p) begin
-      dt = drp_test(adm_cycle - mc_sh_lag, 0, -1, qq);
-      u_ok = sh_admit(alpha[qq], u[qq], adm_cycle - mc_sh_lag, rc_open_u(qq), open, bound, dt);
-    end
+    if (c < lim_n && c < lim_p) u_ok = sh_admit(alpha[qq], u[qq], adm_cycle - mc_sh_lag, rc_open_u(qq), open, bound);
     // evaluated past the node and entry tests, whatever the U test says
     if (c < lim_n && c < lim_p) begin
       ecn_open = rc_wred_open(2 + (bit_index & 1), qq, (u[qq] > DEPTH_MAX) ? DEPTH_MAX : u[qq]);
@@ -2025,7 +1714,6 @@ class stf_ref_model;
         ce.rc_bound = bound;
         ce.rc_at = adm_cycle - mc_sh_lag;
         rc_open_cpy.push_back(ce);
-        if (dt != null && dt.open) drp_open[key(p, f.id)] = dt;
       end
       // a pair selected before a disable: enqueued, then drained
       if (!port_en[p]) drain_take(q[qq].pop_back());
@@ -2216,7 +1904,6 @@ class stf_ref_model;
     tx_frames[e.port]++;
     if (tracing()) $display("MT %0d egress id %0d port %0d queue %0d last beat at %0d", adm_cycle, e.frame.id, e.port, e.queue, edge_cycle);
     stat_tx(e);
-    if (e.copy) drp_copy_out(e.frame, edge_cycle + 1);
     ev.exp_entry = e;
     ev.at = edge_cycle;
     rel_q.push_back(ev);
@@ -2277,7 +1964,6 @@ class stf_ref_model;
     if (dirty || cfg_dirty) update_xoff();
     cfg_dirty = 0;
     if (drain_active) drain_bounds();
-    if (drp_pkt.size() > 0) drp_step();
     while (sop_q.size() > 0 && sop_q[0].at <= a - 1) sop_decide(sop_q.pop_front().frame);
     while (eop_q.size() > 0 && eop_q[0].at <= a - 1) begin
       stf_frame ef = eop_q.pop_front().frame;
@@ -2907,24 +2593,6 @@ class stf_ref_model;
     rc_open_uc.delete();
     rc_open_cpy.delete();
     rc_open_mcf.delete();
-    drp_pkt.delete();
-    drp_out.delete();
-    drp_floor.delete();
-    drp_by.delete();
-    drp_rel.delete();
-    drp_e.delete();
-    drp_open.delete();
-    drp_open_mc.delete();
-    rc_open_eop.delete();
-    rc_open_eop_drain.delete();
-    rc_eop_refused = 0;
-    drp_eop_refused = 0;
-    drp_tests = 0;
-    drp_decided = 0;
-    drp_opened = 0;
-    drp_admitted = 0;
-    drp_refused = 0;
-    drp_narrowed = 0;
     rc_tests_ex = 0;
     rc_decided_ex = 0;
     rc_open = 0;

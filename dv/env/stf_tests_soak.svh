@@ -282,53 +282,8 @@ class stf_tests_soak extends stf_test_base;
 
   // Work conservation on (it leaves out paused TCs, ports short of credits and disabled
   // ports); the lag check off: pauses, credit stalls and disables break its premise
-  // +POOL_DIAG=<from>:<to> (model cycles): SHFREE, SHARED_USED and MC_USED against the
-  // model, and QDEPTH of the queues in +POOL_DIAG_Q=<q>,<q>,... (or of every queue the
-  // model holds cells of, without it), read in turn (each value is of a cycle or two
-  // before its read ends)
-  task pool_diag(string arg);
-    int colon = 0;
-    longint from, to;
-    int qs[$];
-    string ql;
-    for (int i = 0; i < arg.len(); i++) if (arg[i] == ":") colon = i;
-    from = arg.substr(0, colon - 1).atoi();
-    to = arg.substr(colon + 1, arg.len() - 1).atoi();
-    if ($value$plusargs("POOL_DIAG_Q=%s", ql)) begin
-      int start = 0;
-      for (int i = 0; i <= ql.len(); i++)
-      if (i == ql.len() || ql[i] == ",") begin
-        qs.push_back(ql.substr(start, i - 1).atoi());
-        start = i + 1;
-      end
-    end
-    while (env.model.adm_cycle < from) env.wait_cycles(1);
-    while (env.model.adm_cycle <= to) begin
-      bit [31:0] v;
-      bit err;
-      string line;
-      env.csr_read('h0080, v, err);
-      line = $sformatf("DIAG %0d SHFREE %0d (model %0d .. %0d)", env.model.adm_cycle, v[15:0],
-                       env.model.shfree_low(), env.model.shfree());
-      env.csr_read('h0084, v, err);
-      line = {line, $sformatf(" / %0d SHARED_USED %0d (%0d)", env.model.adm_cycle, v[15:0], env.model.shared_used)};
-      env.csr_read('h0090, v, err);
-      line = {line, $sformatf(" / %0d MC_USED %0d (%0d)", env.model.adm_cycle, v[15:0], env.model.mc_used)};
-      if (ql == "") begin
-        qs.delete();
-        for (int qq = 0; qq < NUM_QUEUES; qq++) if (env.model.u[qq] > 0) qs.push_back(qq);
-      end
-      foreach (qs[k]) begin
-        env.csr_read('h2000 + 4 * qs[k], v, err);
-        line = {line, $sformatf(" / %0d QDEPTH[%0d] %0d (%0d)", env.model.adm_cycle, qs[k], v[15:0], env.model.u[qs[k]])};
-      end
-      $display("%s", line);
-    end
-  endtask
-
   task soak();
     stf_soak_cfg cfg = new();
-    string diag;
     int cycles = 200000;
     longint start;
     void'($value$plusargs("SOAK_CYCLES=%d", cycles));
@@ -339,9 +294,6 @@ class stf_tests_soak extends stf_test_base;
     env.wait_cycles(500);  // QMIN and MIN_RSV settle
     env.checks.work_on = 1;
     env.max_cycles = env.sys.cycle + cycles + 400000;
-    if ($value$plusargs("POOL_DIAG=%s", diag)) fork
-      pool_diag(diag);
-    join_none
     start = env.sys.cycle;
     while (env.sys.cycle - start < cycles) run_epoch();
     // everything released: the rest drains
