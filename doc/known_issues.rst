@@ -13,8 +13,10 @@ Failing tests
   packets whose last copies a port disable drained; the model holds them in SHARED_USED
   until ``QDEPTH`` shows the drain, so it refuses ``DT_LIMIT`` on SHFREE 1,016 where the
   block saw 1,080, a test the Lags leave between bounds.
-* ``soak`` mixed_a, fresh seed 150008: the same kind: a frame the model refuses
-  ``DT_LIMIT`` (SOP at 15,982: U 67, Umin 7, SHFREE 944) is sent by the block; not traced.
+* ``soak`` mixed_a, fresh seed 150008 (model side): a frame the model refuses
+  ``DT_LIMIT`` (SOP at 15,982: U 67, Umin 7, SHFREE 944) is sent by the block, which had
+  released a unicast frame a port drain held (``QDEPTH[28]`` 0 in the block, 50 in the
+  model) that the model keeps in SHARED_USED until ``QDEPTH`` shows the drain.
 
 Targets missed or not measured
 ------------------------------
@@ -41,7 +43,7 @@ Targets missed or not measured
   ``stf_buf_bank`` and ``stf_buf_xbar`` not run.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
-* Fresh soak seeds: plain benches 20 a build (140000 … 140019; mixed_a 140007 listed
+* Fresh soak seeds, on the model before its watchdog-hold change: plain benches 20 a build (140000 … 140019; mixed_a 140007 listed
   above), all pass; coverage benches 20 a build (150000 … 150019), 78 of 80 pass: mixed_a
   150008 (above) and reduced 150017, which passes since the pause check counts only cycles
   with two or more credits (test-side fault); not rerun as a whole since that change.
@@ -49,11 +51,8 @@ Targets missed or not measured
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
   depth 50 with two of four queues loaded.
-* ``make formal``: 559 s inside ``.ci/run`` (16.1 core-minutes) before its runs were
-  ordered longest first; alone now 324 s and 11.9 core-minutes (17.3 before), not timed
-  inside ``.ci/run``, so its 8-minute aim there is not shown met.
-* CI core time: ``.ci/run`` took 207.4 core-minutes (a run two soak seeds earlier 193.3),
-  over the 200 budget; with the formal change an estimated 202, not measured as a whole.
+* CI core time: ``.ci/run`` took 209.2 core-minutes (earlier runs 193.3 and 207.4), over
+  the 200 budget: test runs 86.0, mutants 70.0, of which six copies rebuild in full.
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
   delta), so the ``stf_qm`` formal build has 256.
 
