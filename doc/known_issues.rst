@@ -51,8 +51,8 @@ Targets missed or not measured
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
   depth 50 with two of four queues loaded.
-* CI core time: ``.ci/run`` took 209.2 core-minutes (earlier runs 193.3 and 207.4), over
-  the 200 budget: test runs 86.0, mutants 70.0, of which six copies rebuild in full.
+* CI core time: ``.ci/run`` took 188.8 core-minutes on this tree, inside the 200 budget,
+  but 209.2 on an earlier commit with a layout run beside it: the margin is small.
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
   delta), so the ``stf_qm`` formal build has 256.
 

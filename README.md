@@ -97,26 +97,22 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | statistics at peak event rate (64 B on 16 ports, 10 % bad, two-copy multicast) | no event lost | every counter equal to the model's | `counters_full_rate` |
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `counter_read_atomic` |
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
-| formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 3, 8 cells in 2 banks of 4 rows; a cell allocated, freed and allocated again is covered at step 15) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); 410 s and 12.1 core-minutes inside `.ci/run` | `make formal` |
-| coverage: 90 % of lines and branches, every cover point | met | 99.3 % of lines, 96.7 % of branches, 49 of 49 cover points (172 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
+| formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 3, 8 cells in 2 banks of 4 rows; a cell allocated, freed and allocated again is covered at step 15) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); 349 s and 11.8 core-minutes inside `.ci/run` | `make formal` |
+| coverage: 90 % of lines and branches, every cover point | met | 99.3 % of lines, 96.7 % of branches, 49 of 49 cover points (170 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
 | soak, fresh seeds | clean | on the reference model before its watchdog-hold change (watchdog tests): plain benches: 79 of 80 (seeds 140000 … 140019 on each build; mixed_a 140007 fails on the model's side, listed); coverage benches: 78 of 80 (150000 … 150019; mixed_a 150008 fails, listed; reduced 150017 failed on the bench's pause count, fixed, now in `make test`) | `make soak N=20 SOAK_BASE=140000 TB_COV=0`, `make soak N=20 SOAK_BASE=150000` |
 
 `.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of
-31c57ae, with an empty `HOME` and a cold compiler cache, on this 8-core machine
-with a layout run beside it: every check passed; `make test` 193 passed, 0 failed, 1
-listed known failure; formal 410 s; mutants 27 killed, 1 proved, 2 waived, 0 survived;
-coverage 99.3 % of lines, 96.7 % of branches, 49 of 49 points; 33 min 44 s wall,
-**209.2 core-minutes**, over the 200 budget (user and system, `/usr/bin/time`; by
-`.ci/time_shell` and `.ci/coretime.py`: test runs 86.0, mutants 70.0 (27 copy builds
-60.6), bench builds 27.1, formal 12.1, unit benches 8.4, elab 3.5, lint 2.0). Verilator
-builds compile the run-once code at `-O0` and the rest at `-O1`, through ccache
-(`build/ccache`, installed by `.ci/run`); mutant copies compile file by file behind a
-first copy that fills the cache, but a fault that adds or removes a model variable
-changes a header every generated file includes, and six copies rebuild in full (5.8 …
-9.0 core-minutes each).
-This tree is that commit without one change to the reference model's port drain, which
-was reverted after the run (it made fresh mixed_a soak seeds fail that pass without it),
-plus layout scripts, config and docs; it has not been run through `.ci/run` as a whole.
+9950fcb (this tree before its last documentation commits), with an empty `HOME` and a
+cold compiler cache, on this 8-core machine: every check passed; `make test` 191 passed,
+0 failed, 2 listed known failures; formal 349 s; mutants 27 killed, 1 proved, 2 waived,
+0 survived; coverage 99.3 % of lines, 96.7 % of branches, 49 of 49 points; 24 min 23 s
+wall, **188.8 core-minutes** (user and system, `/usr/bin/time`; by `.ci/time_shell` and
+`.ci/coretime.py`: test runs 78.8, mutants 63.4, bench builds 22.8, formal 11.8, unit
+benches 7.2, elab 3.2, lint 1.4). A run of an earlier commit with a layout run beside it
+took 209.2. Verilator builds compile the run-once code at `-O0` and the rest at `-O1`,
+through ccache (`build/ccache`, installed by `.ci/run`); mutant copies compile file by
+file behind a first copy that fills the cache, but a fault that adds or removes a model
+variable changes a header every generated file includes, and six copies rebuild in full.
 
 ## Synthesis and timing
 
