@@ -108,8 +108,7 @@ cold compiler cache, on this 8-core machine: every check passed; `make test` 191
 0 survived; coverage 99.3 % of lines, 96.7 % of branches, 49 of 49 points; 24 min 23 s
 wall, **188.8 core-minutes** (user and system, `/usr/bin/time`; by `.ci/time_shell` and
 `.ci/coretime.py`: test runs 78.8, mutants 63.4, bench builds 22.8, formal 11.8, unit
-benches 7.2, elab 3.2, lint 1.4). A run of an earlier commit with a layout run beside it
-took 209.2. Verilator builds compile the run-once code at `-O0` and the rest at `-O1`,
+benches 7.2, elab 3.2, lint 1.4). Verilator builds compile the run-once code at `-O0` and the rest at `-O1`,
 through ccache (`build/ccache`, installed by `.ci/run`); mutant copies compile file by
 file behind a first copy that fills the cache, but a fault that adds or removes a model
 variable changes a header every generated file includes, and six copies rebuild in full.
@@ -139,8 +138,7 @@ their sources unchanged). Default worst paths: `stf_qm`'s lossless-sum enqueue l
 `stf_fcm`'s bank steering. Hold at BC with an ideal clock fails by 2.3 ps where a flop drives a
 RAM macro's pins with no gate between (reduced: 2,048 of the 2,074 failing endpoints are
 `stf_buf`'s read response into the two `stf_rd` ROB macros); the layout's hold repair
-after the clock tree is where these close (known issues). Before the area rework the reduced build was 1,634,397
-cells at −343.7 ps; the default build had not finished synthesis.
+after the clock tree is where these close (known issues).
 
 Cells per unit (the `make synth` runs above) against the area budgets:
 
