@@ -17,6 +17,11 @@ Failing tests
   ``DT_LIMIT`` (SOP at 15,982: U 67, Umin 7, SHFREE 944) is sent by the block, which had
   released a unicast frame a port drain held (``QDEPTH[28]`` 0 in the block, 50 in the
   model) that the model keeps in SHARED_USED until ``QDEPTH`` shows the drain.
+* ``soak`` mixed_a, fresh seed 180008 (model side, traced in part): the model clears
+  ``o_pfc_xoff[0][4]`` at 29,467 on ``LL_FLOOR`` and the block keeps it; the model still
+  holds a drained lossless frame (``QDEPTH[39]`` 0 in the block, 40 in the model) and has a
+  lossless frame in the other bucket (``LL_USED`` / ``HR_USED`` 262 / 339, block 294 / 267),
+  yet checks the pin exactly.
 
 Targets missed or not measured
 ------------------------------
@@ -43,10 +48,15 @@ Targets missed or not measured
   ``stf_buf_bank`` and ``stf_buf_xbar`` not run.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
-* Fresh soak seeds, on the model before its watchdog-hold change: plain benches 20 a build (140000 … 140019; mixed_a 140007 listed
-  above), all pass; coverage benches 20 a build (150000 … 150019), 78 of 80 pass: mixed_a
-  150008 (above) and reduced 150017, which passes since the pause check counts only cycles
-  with two or more credits (test-side fault); not rerun as a whole since that change.
+* Fresh soak seeds, mixed_a on this tree's model: plain bench 39 of 40 (140000 … 140020
+  less the listed 140007, and 180000 … 180019; 180008 fails, above; ``make soak N=20
+  BUILD=mixed_a SOAK_BASE=140000 B=build_plain TB_COV=0``, and ``SOAK_BASE=180000``),
+  coverage bench 40 of 40 (150000 … 150021 less the listed 150008 and 150017, and
+  170000 … 170019; ``make soak N=20 BUILD=mixed_a SOAK_BASE=150000``, and
+  ``SOAK_BASE=170000``). The other builds only on the model before its watchdog-hold
+  change: plain 20 a build (140000 … 140019) all pass; coverage 20 a build (150000 …
+  150019), reduced 150017 failed on the pause check, which counts only cycles with two or
+  more credits since (test-side fault). Seeds 190000 on are not run.
 * ``make formal``: the free-list proof's 8-cell build never uses a bank's RAM stack; the
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
