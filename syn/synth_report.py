@@ -9,7 +9,11 @@ import re
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from synth_units import SUB_BLOCKS  # noqa: E402
+
 MACRO_RE = re.compile(r"^fake(ram|regfile)")
+BLOCK_CELLS, BLOCK_MACROS = 40000, 16  # layout block limits (microarchitecture)
 INST_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule"}
 
@@ -171,6 +175,8 @@ def main():
     else:
         print("macros: none in this unit\n")  # a unit without RAMs (stf_adm)
 
+    print_blocks(modules, areas, memo, top)
+
     raw_wns = read_value(timing / "raw_wns.rpt", "worst slack")
     raw_tns = read_value(timing / "raw_tns.rpt", "tns")
     wns = read_value(timing / "wns.rpt", "worst slack")
@@ -231,6 +237,47 @@ def main():
            or "none"))
     print("20 worst hold paths at BC")
     print_paths(timing / "hold20_bc.rpt", corners["BC"][2], top_insts, top)
+
+
+def print_blocks(modules, areas, memo, top):
+    """Layout blocks: each sub-block of SUB_BLOCKS (with the copies of its module that no
+    other block names) and each unit less its sub-blocks, against the block limits."""
+    units = [(typ, inst) for typ, inst in modules[top] if typ in modules]
+    if top != "stf_top":
+        units = [(top, top)]
+    named = {module for _, _, module in SUB_BLOCKS}
+    rows = []
+    for mod, inst in units:
+        tree, todo = set(), [mod]
+        while todo:
+            name = todo.pop()
+            tree.add(name)
+            todo += [t for t, _ in modules[name] if t in modules and t not in tree]
+        cells, _, macros, _ = tally(modules, areas, mod, memo)
+        glue_cells, glue_macros = cells, sum(macros.values())
+        for block, unit, module in SUB_BLOCKS:
+            if unit != mod:
+                continue
+            if module not in modules:
+                fail(f"no module {module} in the netlist for layout block {block}")
+            like = re.compile(re.sub(r"\\\[\d+\\\]", r"\\[\\d+\\]", re.escape(module)) + "$")
+            copies = [m for m in tree if m == module or (like.match(m) and m not in named)]
+            for copy in copies:
+                c, _, m, _ = tally(modules, areas, copy, memo)
+                glue_cells -= c
+                glue_macros -= sum(m.values())
+            c, _, m, _ = tally(modules, areas, module, memo)
+            rows.append((block, module.split("$", 1)[1], c, sum(m.values()), len(copies)))
+        if glue_cells != cells:
+            rows.append((f"{mod} less its sub-blocks", inst, glue_cells, glue_macros, 1))
+        else:
+            rows.append((mod, inst, cells, glue_macros, 1))
+    print(f"Layout blocks (at most {BLOCK_CELLS:,} std cells and {BLOCK_MACROS} macros each)")
+    print(f"{'block':<34} {'std cells':>10} {'macros':>6} {'copies':>6}  instance")
+    for block, inst, c, m, n in rows:
+        over = "  OVER" if c > BLOCK_CELLS or m > BLOCK_MACROS else ""
+        print(f"{block:<34} {c:>10,} {m:>6} {n:>6}  {inst}{over}")
+    print()
 
 
 def print_paths(worst, ws, top_insts, top):

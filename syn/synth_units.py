@@ -31,6 +31,21 @@ SUB_BLOCKS = [
     ("stf_lnk_mem_next", "stf_lnk", "stf_lnk_mem$stf_lnk.u_next"),
     ("stf_lnk_mem_info_lo", "stf_lnk", "stf_lnk_mem$stf_lnk.u_info_lo"),
     ("stf_lnk_mem_info_hi", "stf_lnk", "stf_lnk_mem$stf_lnk.u_info_hi"),
+    ("stf_adm_q", "stf_adm", "stf_adm_q$stf_adm.u_q"),
+    ("stf_adm_pg", "stf_adm", "stf_adm_pg$stf_adm.u_pg"),
+    ("stf_qm_cnt", "stf_qm", "stf_qm_cnt$stf_qm.u_cnt"),
+    ("stf_qm_llsum", "stf_qm", "stf_qm_llsum$stf_qm.u_llsum"),
+    ("stf_qm_node_next", "stf_qm", "stf_qm_node$stf_qm.u_next"),
+    ("stf_qm_wq_info", "stf_qm", "stf_qm_wq$stf_qm.u_info.u_wq"),
+    ("stf_csr_ctr_eq0", "stf_csr", "stf_csr_ctr$stf_csr.u_stats.g_pipe_lane[0].u_eq"),
+    ("stf_csr_ctr_fq0", "stf_csr", "stf_csr_ctr$stf_csr.u_stats.g_pipe_lane[0].u_fq"),
+    ("stf_csr_ctr_eq1", "stf_csr", "stf_csr_ctr$stf_csr.u_stats.g_pipe_lane[1].u_eq"),
+    ("stf_csr_ctr_fq1", "stf_csr", "stf_csr_ctr$stf_csr.u_stats.g_pipe_lane[1].u_fq"),
+    ("stf_csr_cq", "stf_csr", "stf_csr_cq$stf_csr.u_stats.u_cq"),
+    ("stf_csr_pfc", "stf_csr", "stf_csr_pfc$stf_csr.u_stats.u_pfc"),
+    ("stf_csr_sweep", "stf_csr", "stf_csr_sweep$stf_csr.u_stats.u_sweep"),
+    ("stf_mcr_rc_tbl0", "stf_mcr", "stf_ram_tp$stf_mcr.u_rc.g_tbl[0].u_tbl"),
+    ("stf_mcr_rc_tbl1", "stf_mcr", "stf_ram_tp$stf_mcr.u_rc.g_tbl[1].u_tbl"),
 ]
 
 
