@@ -83,6 +83,9 @@ def run_flow(build, work, top, pipe, only):
         secs, peak = log_figures(ylog)
         return nick, netlist, secs, peak, "reused"
     netlist.unlink(missing_ok=True)
+    # the flow remakes the canonical design only when a source is newer, not when
+    # syn/keep_units.tcl changed: always from the sources
+    (netlist.parent / "1_1_yosys_canonicalize.rtlil").unlink(missing_ok=True)
     cmd = ["make", "--no-print-directory", "-C", FLOW, f"DESIGN_CONFIG={ROOT}/syn/config.mk",
            f"STF_BUILD={build}", f"STF_TOP={top}", f"WORK_HOME={home}", "NUM_CORES=1",
            str(netlist)]
