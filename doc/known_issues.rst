@@ -21,9 +21,9 @@ Failing tests
 Targets missed or not measured
 ------------------------------
 
-* Area, reduced build: 587,094 standard cells against 530,000 (``make synth
-  BUILD=reduced``); over budget after two attempts: ``stf_qm`` 178,494 (60 k),
-  ``stf_csr`` 105,579 (75 k), ``stf_adm`` 80,441 (80 k), ``stf_sch`` 22,009 a pipe (20 k).
+* Area, reduced build: 580,533 standard cells against 530,000 (``make synth
+  BUILD=reduced``); over budget after two attempts: ``stf_qm`` 177,695 (60 k),
+  ``stf_csr`` 99,559 (75 k), ``stf_adm`` 80,441 (80 k), ``stf_sch`` 22,009 a pipe (20 k).
 * Area, default build: 1,232,407 standard cells against 1,000,000 (``make synth``);
   over budget: ``stf_qm`` 459,738 (150 k), ``stf_adm`` 221,162 (200 k), ``stf_csr``
   199,025 (100 k), ``stf_sch`` 57,638 a pipe (40 k).
@@ -33,9 +33,11 @@ Targets missed or not measured
   flop drives a RAM macro's pins directly (``stf_buf`` into the ``stf_rd`` ROB macros,
   ``stf_mcr`` into its refcount table); closed only in layout, where a block is clean.
 * Timing is before placement: ideal clock, no wire load.
-* Layout blocks over 40,000 cells or 16 macros: ``stf_qm``, ``stf_adm``, ``stf_csr``,
-  ``stf_mcr``, ``stf_buf`` (as a unit); their sub-blocks have no netlists of their own
-  except those of ``stf_buf`` and ``stf_lnk``.
+* Layout blocks over 40,000 cells or 16 macros: ``stf_qm`` less its sub-blocks, 71,327
+  cells (``make synth BUILD=reduced``): no cut along its hierarchy fits (its top alone is
+  58,718); the RTL split that would is in the unit contracts (Layout blocks), not made. A
+  unit's glue has no netlist of its own with its sub-blocks as black boxes, so ``make
+  pnr`` cannot lay it out yet.
 * ``make pnr``: four blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
   ``stf_lnk_mem_link``); ``stf_rd_p0`` ran out of its 7 GB cap in detailed route twice;
   ``stf_fcm``, ``stf_sch_p1``, ``stf_rd_p1`` and ``stf_lnk_mem_next`` clean to global

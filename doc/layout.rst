@@ -22,22 +22,26 @@ stf_sch_p*  29,408  0      1,125     22 % (sized for the older 4,651 port bits)
 stf_fcm     21,347  8      2,140     40 % (default), run to global route
 stf_lnk     12,591  28     3,296     macro block, 30 %
 stf_buf     75,359  64     4,522     over 40,000 cells: needs sub-blocks
-stf_csr     105,384 26     5,014     over 40,000 cells: needs sub-blocks
-stf_mcr     118,210 22     2,531     over 40,000 cells: needs sub-blocks
-stf_adm     178,576 0      4,965     over 40,000 cells: needs sub-blocks
-stf_qm      231,997 0      6,242     over 40,000 cells: needs sub-blocks
+stf_csr     105,384 26     5,014     sub-blocks (below), glue 38,651 cells
+stf_mcr     118,210 22     2,531     sub-blocks (below), glue 13 macros
+stf_adm     178,576 0      4,965     sub-blocks (below), glue 13,635 cells
+stf_qm      231,997 0      6,242     sub-blocks (below); glue over 40,000 cells
 =========== ======= ====== ========= ==============================================
 
-Units past about 40,000 cells take too long to route on this machine; their sub-blocks
-(``stf_adm_pg``, ``stf_adm_q``, …) need their own netlists first, which ``make synth``
-does not write yet.
+Units past about 40,000 cells take too long to route on this machine; they are laid out
+as their sub-blocks and glue (the unit less its sub-blocks; glue figures of ``make synth
+BUILD=reduced`` of this tree, ``syn/synth_report.py``, Layout blocks). The glue is not a
+block of ``make pnr`` yet: it needs a netlist with its sub-blocks as black boxes.
 
-The layout sub-blocks of ``stf_buf`` and ``stf_lnk`` (unit contracts, Layout blocks) are
-blocks too. ``make synth`` cuts each one's netlist from its unit's (the module and what it
-instantiates, top renamed to the RTL module name; ``syn/synth_units.py``, ``SUB_BLOCKS``)
-and leaves the joined netlist as it was (same SHA-1 after the cut). ``stf_buf_bank`` is
-``g_bank[0].g_slice[0]`` (the banks are the same module); ``stf_lnk_mem_<name>`` is the
-instance ``u_<name>`` of ``stf_lnk_mem``. From ``make synth BUILD=reduced`` of this tree:
+The layout sub-blocks (unit contracts, Layout blocks) are blocks too. ``make synth`` cuts
+each one's netlist from its unit's (the module and what it instantiates, top renamed to
+the RTL module name; ``syn/synth_units.py``, ``SUB_BLOCKS``) and leaves the joined
+netlist as it was (same SHA-1 after the cut). ``stf_buf_bank`` is ``g_bank[0].g_slice[0]``
+(the banks are the same module); ``stf_lnk_mem_<name>`` is the instance ``u_<name>`` of
+``stf_lnk_mem``, ``stf_csr_ctr_eq<p>`` and ``_fq<p>`` the event lanes of pipe p,
+``stf_qm_node_next`` and ``stf_qm_wq_info`` ``u_next`` and ``u_info.u_wq`` of stf_qm,
+``stf_mcr_rc_tbl<c>`` ``u_rc.g_tbl[c].u_tbl`` of stf_mcr. From ``make synth
+BUILD=reduced`` of this tree:
 
 ===================== ======= ====== ========= ===========================================
 block                 cells   macros port bits layout
@@ -50,6 +54,21 @@ stf_lnk_mem_next      2,769   8      352       macro block, 40 % (default); to g
                                                route
 stf_lnk_mem_info_lo   3,708   8      504       macro block, 40 % (default); not run
 stf_lnk_mem_info_hi   3,621   8      504       macro block, 40 % (default); not run
+stf_adm_q             29,863  0      1,772     40 % (default); not run
+stf_adm_pg            36,943  0      2,224     40 % (default); not run
+stf_qm_cnt            24,636  0      182       40 % (default); not run
+stf_qm_llsum          18,818  0      201       40 % (default); not run
+stf_qm_node_next      25,037  0      507       40 % (default); not run
+stf_qm_wq_info        37,877  0      974       40 % (default); not run
+stf_csr_ctr_eq0       4,963   4      397       macro block, 40 % (default); not run
+stf_csr_ctr_fq0       6,080   5      490       macro block, 40 % (default); not run
+stf_csr_ctr_eq1       4,964   4      397       macro block, 40 % (default); not run
+stf_csr_ctr_fq1       6,036   5      490       macro block, 40 % (default); not run
+stf_csr_cq            13,467  5      444       macro block, 40 % (default); not run
+stf_csr_pfc           8,085   2      333       macro block, 40 % (default); not run
+stf_csr_sweep         17,313  1      501       macro block, 40 % (default); not run
+stf_mcr_rc_tbl0       252     8      49        macro block, 40 % (default); not run
+stf_mcr_rc_tbl1       252     8      49        macro block, 40 % (default); not run
 ===================== ======= ====== ========= ===========================================
 
 ``stf_sch_p*`` is now sized by its cells at 50 % (it was 22 % for an older netlist's
@@ -221,8 +240,9 @@ files a kind. Verilator reports one UNOPTFLAT (``stf_mcr``'s ``o_cpy`` port vect
 bits feed one another through other units at the vector level Verilator orders by, as the
 RTL builds' vectors do); it costs speed only.
 
-Runs on this tree's netlist (``make synth BUILD=reduced`` of this tree, commit a5cfd9b:
-587,094 cells, of which 65,886 ``DFFHQx4`` flops, 69 cell kinds, 195 macros), with
+Runs on the netlist of ``make synth BUILD=reduced`` of commit a5cfd9b (before the layout
+sub-blocks of stf_qm, stf_adm, stf_csr and stf_mcr were kept; not rerun since: 587,094
+cells, of which 65,886 ``DFFHQx4`` flops, 69 cell kinds, 195 macros), with
 ``GLS_SYN_DIR`` pointing at that run, ``VJOBS=2`` and the machine shared with a synthesis,
 a layout run and test builds (2026-12-20):
 

@@ -398,8 +398,11 @@ t + 3     ``o_rsp_valid`` / ``o_lr_rsp_valid`` (``LINK_RD_LAT + 1`` after the op
 Layout blocks
 ~~~~~~~~~~~~~
 
-Kept as modules in synthesis (``syn/keep_units.tcl``), each at most 40,000 cells and 16
-macros:
+A layout block is at most 40,000 standard cells and 16 macros. A unit past that is cut
+along its hierarchy into sub-blocks, kept as modules in synthesis (``syn/keep_units.tcl``);
+the unit less its sub-blocks (its top and any module not cut out) is a block too. Every
+instance of a module that is cut out is a sub-block, one a block name unless the copies
+are identical (``stf_buf_bank``).
 
 * ``stf_buf_xbar`` (``u_buf.u_xbar``): write stage, read queues, schedule, both data
   crossbars, returns; no macros.
@@ -410,6 +413,81 @@ macros:
   memory or half of one. Link ``NUM_BANKS`` macros; NEXT 8 (reduced) or 16 (default);
   INFO in two halves of 4 banks, 8 or 16 macros each. The halves' error event is merged
   as for one memory, and the injector takes the lowest bank written over both.
+* ``stf_adm_q`` (``u_adm.u_q``), ``stf_adm_pg`` (``u_adm.u_pg``): the queue and PG
+  counter blocks; the rest of stf_adm (release sums, charges, copy checks, SHFREE, the
+  SOP decision) is its glue.
+* ``stf_qm_cnt`` (``u_qm.u_cnt``), ``stf_qm_llsum`` (``u_qm.u_llsum``): queued-cell
+  counts, lossless per-port sums.
+* ``stf_qm_node_next`` (``u_qm.u_next``): the NEXT memory seen from stf_qm: write
+  staging, its write rings (``stf_qm_wq``), read channels, bank arbitration, forwarding.
+* ``stf_qm_wq_info`` (``u_qm.u_info.u_wq``): the INFO memory's write rings; the rest of
+  that ``stf_qm_node`` is in the glue, as the whole instance is 46,245 cells.
+* ``stf_csr_ctr_eq<p>``, ``stf_csr_ctr_fq<p>`` (``u_csr.u_stats.g_pipe_lane[p].u_eq``,
+  ``u_fq``): the event lanes, 4 and 5 macros each.
+* ``stf_csr_cq`` (``u_csr.u_stats.u_cq``, its ``stf_csr_ctr`` inside), ``stf_csr_pfc``
+  (``u_pfc``), ``stf_csr_sweep`` (``u_sweep``): the swept lanes. The register decode and
+  access path, watermarks and ``stf_csr_errs`` stay in the glue.
+* ``stf_mcr_rc_tbl<c>`` (``u_mcr.u_rc.g_tbl[c].u_tbl``, ``stf_ram_tp``): one release
+  table, 8 fakeregfile_128x64; the rest of stf_mcr keeps 13 macros.
+
+Reduced build, from ``make synth BUILD=reduced`` (``syn/synth_report.py``, Layout
+blocks; default not run):
+
+========================  ===============  ==============================================
+block                     cells, macros    glue of the unit (cells, macros)
+========================  ===============  ==============================================
+``stf_adm_q``             29,863, 0        stf_adm: 13,635, 0
+``stf_adm_pg``            36,943, 0
+``stf_qm_cnt``            24,636, 0        stf_qm: 71,327, 0: **over** (below)
+``stf_qm_llsum``          18,818, 0
+``stf_qm_node_next``      25,037, 0
+``stf_qm_wq_info``        37,877, 0
+``stf_csr_ctr_eq0``       4,963, 4         stf_csr: 38,651, 0
+``stf_csr_ctr_fq0``       6,080, 5
+``stf_csr_ctr_eq1``       4,964, 4
+``stf_csr_ctr_fq1``       6,036, 5
+``stf_csr_cq``            13,467, 5
+``stf_csr_pfc``           8,085, 2
+``stf_csr_sweep``         17,313, 1
+``stf_mcr_rc_tbl0``       252, 8           stf_mcr: 35,543, 13
+``stf_mcr_rc_tbl1``       252, 8
+========================  ===============  ==============================================
+
+stf_qm's glue does not fit along the present hierarchy: its top alone is 58,718 cells
+(18,718 over), with the INFO ``stf_qm_node`` logic (8,368), the four head-fetch arbiters
+and ``stf_qm_cut`` (4,241) 71,327 (31,327 over). About 5,000 of the top's flops are
+per-queue state (head, tail and successor node, head INFO, states: 105 a queue, 48
+queues). The split that would fit, not made: the per-queue state and its next-state
+logic (Per-queue state and Per-queue next state in stf_qm) in a module instantiated once
+per half of the queues, estimated from that flop count at 25,000–28,000 cells each,
+leaving about 15,000–20,000 in the glue.
+
+Keeping the sub-blocks, ``make synth-unit BUILD=reduced`` of each unit, before → after
+(WC / BC setup WNS after ``repair_design``, 30 % port budgets on the unit's ports only):
+
+=========  ====================  ====================  ===============================
+unit       cells                 WC / BC setup ps      hold WC / BC ps (both)
+=========  ====================  ====================  ===============================
+stf_adm    80,441 → 80,441       +282.3 / +643.6 →     +95.6 / +46.2
+                                 same (same netlist)
+stf_qm     178,494 → 177,695     +358.5 / +1,041.9 →   +95.5 / +47.4
+                                 +358.5 / +1,031.6
+stf_csr    105,579 → 99,559      +729.8 / +839.7 →     +76.1 / +15.6
+                                 +545.3 / +839.7
+stf_mcr    35,789 → 36,047       +666.9 / +872.9 →     +50.2 / −0.6
+                                 same
+=========  ====================  ====================  ===============================
+
+A module kept by name leaves the modules inside it to be flattened into it (the flow's
+size-based keep no longer applies below it): ``u_next.u_wq`` in ``stf_qm_node_next``,
+``u_cq.u_ram`` and ``u_pfc.u_ram`` in ``stf_csr_cq`` and ``stf_csr_pfc``, which shrink
+by 740, 3,193 and 2,548 cells, and the RAM tile wrappers (``stf_ram_rf``) in the stf_csr
+and release-table sub-blocks; the macros and the rest of the joined netlist of ``make
+synth`` are as before. stf_csr's worst path now runs from an event lane's skid
+(``u_fq``) into the CQ accumulators (``u_cq``), across two sub-blocks; such a path has no
+port budget here, and in layout each block's ports take the shared SDC's 30 %. stf_mcr
+gains 258 cells, the release tables' read muxes kept apart. stf_mcr's −0.6 ps hold at BC
+is its refcount table's (known issues).
 
 Standard cells and macros a block (``make synth-unit UNIT=stf_buf`` and ``UNIT=stf_lnk``,
 ``BUILD=reduced`` and ``BUILD=default``; worst slack after ``repair_design`` at WC with
@@ -496,10 +574,11 @@ ll        unicast    queued lossless frames                         leak (lossy 
   reads it, merges the other, and writes it back. A slot is bound while a count is
   nonzero. A queue with no slot free when its first lossless frame arrives is not
   tracked: its cut releases U and Umin but not P and HR (known issue).
-* ``make synth-unit UNIT=stf_qm BUILD=reduced``: 178,494 standard cells (top 58,718,
-  INFO rings 46,317, NEXT rings 25,777, ``stf_qm_cnt`` 24,636, ``stf_qm_llsum`` 18,818,
-  ``stf_qm_cut`` 1,855), worst slack +358.5 ps after ``repair_design``; 231,997 cells and
-  +3.0 ps before this rework. Budget 60,000: not met.
+* ``make synth-unit UNIT=stf_qm BUILD=reduced``: 177,695 standard cells (top 58,718,
+  INFO rings 46,245, NEXT rings 25,037, ``stf_qm_cnt`` 24,636, ``stf_qm_llsum`` 18,818,
+  ``stf_qm_cut`` 1,841), worst slack +358.5 ps after ``repair_design``; 178,494 before
+  the layout sub-blocks were kept, 231,997 and +3.0 ps before this rework. Budget 60,000:
+  not met.
 * ``make synth-unit UNIT=stf_qm`` (default build): 459,738 standard cells (top 206,095,
   ``stf_qm_cnt`` 82,883, ``stf_qm_llsum`` 78,894, INFO rings 50,624, NEXT rings 29,957,
   ``stf_qm_cut`` 4,417), worst slack +43.0 ps after ``repair_design`` (lossless-sum

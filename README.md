@@ -129,15 +129,17 @@ synth-unit UNIT=… [PIPE=n]` runs one unit alone the same way.
 | `make synth` | std cells | macros | WC setup WNS | BC setup WNS | hold WNS WC / BC | run time, peak memory |
 |---|---|---|---|---|---|---|
 | `BUILD=default` | 1,232,407 | 392 | +43.0 ps, 0 failing | +1,182.4 ps | +47.3 / −2.3 ps | 95 min, 6.6 GB |
-| `BUILD=reduced` | 587,094 | 195 | +319.9 ps, 0 failing | +1,205.8 ps | +47.3 / −2.3 ps | 67 min, 3.3 GB |
+| `BUILD=reduced` | 580,533 | 195 | +319.9 ps, 0 failing | +1,205.8 ps | +47.3 / −2.3 ps | 67 min, 3.3 GB |
 
 Figures after `repair_design`. Run time and peak memory are of the whole run from
-scratch (3 and 2 jobs on a machine shared with other runs); the cells and slacks are of
-the rerun of `stf_mcr` on this tree (`SYN_ONLY=stf_mcr`, the other units' netlists reused,
-their sources unchanged). Default worst paths: `stf_qm`'s lossless-sum enqueue lane
+scratch (3 and 2 jobs on a machine shared with other runs). The reduced cells and slacks
+are of `make synth BUILD=reduced SYN_ONLY="stf_qm stf_adm stf_csr stf_mcr"` on this tree
+(those four with their layout sub-blocks kept, 24 min and 3.3 GB; the other units'
+netlists reused, their sources unchanged); the default ones of the rerun of `stf_mcr`
+before the sub-blocks were kept (`BUILD=default` not rerun since). Default worst paths: `stf_qm`'s lossless-sum enqueue lane
 (`stf_qm_llsum`), short of the +150 ps aim; reduced: `stf_adm`'s charge answer into
 `stf_fcm`'s bank steering. Hold at BC with an ideal clock fails by 2.3 ps where a flop drives a
-RAM macro's pins with no gate between (reduced: 2,048 of the 2,074 failing endpoints are
+RAM macro's pins with no gate between (reduced: 2,048 of the 2,084 failing endpoints are
 `stf_buf`'s read response into the two `stf_rd` ROB macros); the layout's hold repair
 after the clock tree is where these close (known issues). Before the area rework the reduced build was 1,634,397
 cells at −343.7 ps; the default build had not finished synthesis.
@@ -146,18 +148,18 @@ Cells per unit (the `make synth` runs above) against the area budgets:
 
 | unit | reduced | budget | default | budget |
 |---|---|---|---|---|
-| `stf_qm` | 178,494 | 60,000 | 459,738 | 150,000 |
+| `stf_qm` | 177,695 | 60,000 | 459,738 | 150,000 |
 | `stf_adm` | 80,441 | 80,000 | 221,162 | 200,000 |
-| `stf_csr` | 105,579 | 75,000 | 199,025 | 100,000 |
+| `stf_csr` | 99,559 | 75,000 | 199,025 | 100,000 |
 | `stf_sch` (a pipe) | 22,009 / 21,886 | 20,000 | 56,956 / 57,638 | 40,000 |
 | `stf_fcm` | 21,869 | 30,000 | 46,022 | 70,000 |
-| `stf_mcr` | 35,789 | 50,000 | 41,660 | 70,000 |
+| `stf_mcr` | 36,047 | 50,000 | 41,660 | 70,000 |
 | `stf_buf` | 33,734 | 55,000 | 34,662 | 140,000 |
 | `stf_cng` | 14,059 | 15,000 | 26,153 | 30,000 |
 | `stf_rd` (a pipe) | 13,075 / 13,170 | 20,000 | 18,954 / 18,941 | 25,000 |
 | `stf_ing` (a pipe) | 17,682 | 25,000 | 17,894 | 25,000 |
 | `stf_lnk` | 11,625 | — | 15,708 | — |
-| **total** | **587,094** | **530,000** | **1,232,407** | **1,000,000** |
+| **total** | **580,533** | **530,000** | **1,232,407** | **1,000,000** |
 
 ## Layout
 
@@ -188,8 +190,9 @@ netlist 926d15472ffa; `make pnr BUILD=reduced BLOCK=stf_rd_p1 PNR_STAGE=grt`).
 
 `make gls` (outside CI) runs the joined netlist of `make synth BUILD=reduced` with the
 platform's cell models and the RAM macro models of `dv/gls` (Layout, Gate-level
-simulation), each build and run under an 8,000 MB address-space cap. On this tree's netlist
-(587,094 cells, 195 macros; 2026-12-20) both parts pass: `gls-smoke`, test `smoke` under
+simulation), each build and run under an 8,000 MB address-space cap. On the netlist before
+the layout sub-blocks of four units were kept (587,094 cells, 195 macros; 2026-12-20; not
+rerun on this tree's 580,533) both parts pass: `gls-smoke`, test `smoke` under
 Verilator on the netlist with its cells rewritten as assigns and regs (each cell kind
 checked against the platform's model), verilated in 486 s at 4.97 GB peak, compiled in
 411 s at 1.36 GB and ran in 91 s (about 185 cycles a second); `gls-reset`, the Icarus bench
@@ -201,8 +204,8 @@ cycle 1,025 (iverilog 85 s, 6.59 GB; vvp 230 s, 2.38 GB).
 Release 1.0 is not declared. On this tree `make lint`, `make test`, `make elab`, `make
 mutants`, `make formal` and `make coverage` pass (`.ci/run`, above), and `make synth`
 meets 425 MHz at WC before placement on both builds. Still open: `make pnr` (four of the
-reduced build's blocks clean; the blocks of `stf_qm`, `stf_adm`, `stf_csr` and `stf_mcr`
-are over 40,000 cells or 16 macros), the area budgets of four units and both totals, the
+reduced build's blocks clean; `stf_adm`, `stf_csr` and `stf_mcr` cut into layout
+sub-blocks, not laid out yet; `stf_qm` less its sub-blocks is over 40,000 cells), the area budgets of four units and both totals, the
 CI core-time budget, and the failing tests and limits listed in `doc/known_issues.rst`.
 
 ## Known issues
