@@ -35,7 +35,9 @@ Targets missed or not measured
 * Timing is before placement: ideal clock, no wire load.
 * Layout blocks over 40,000 cells or 16 macros: ``stf_qm`` less its sub-blocks, 71,327
   cells (``make synth BUILD=reduced``): no cut along its hierarchy fits (its top alone is
-  58,718); the RTL split that would is in the unit contracts (Layout blocks), not made. A
+  58,718); the RTL split that would is in the unit contracts (Layout blocks), not made.
+  Default build (``make synth-unit UNIT=stf_mcr BUILD=default``; the other units not
+  run): ``stf_mcr`` less its sub-blocks 41,400 cells (its FIFO ``u_out`` not cut out). A
   unit's glue has no netlist of its own with its sub-blocks as black boxes, so ``make
   pnr`` cannot lay it out yet.
 * ``make pnr``: four blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,

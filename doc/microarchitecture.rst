@@ -431,7 +431,7 @@ are identical (``stf_buf_bank``).
   table, 8 fakeregfile_128x64; the rest of stf_mcr keeps 13 macros.
 
 Reduced build, from ``make synth BUILD=reduced`` (``syn/synth_report.py``, Layout
-blocks; default not run):
+blocks):
 
 ========================  ===============  ==============================================
 block                     cells, macros    glue of the unit (cells, macros)
@@ -462,21 +462,29 @@ logic (Per-queue state and Per-queue next state in stf_qm) in a module instantia
 per half of the queues, estimated from that flop count at 25,000–28,000 cells each,
 leaving about 15,000–20,000 in the glue.
 
-Keeping the sub-blocks, ``make synth-unit BUILD=reduced`` of each unit, before → after
+Default build: only ``make synth-unit UNIT=stf_mcr BUILD=default`` was run. Its release
+tables are 270 cells and 8 macros each, the rest of stf_mcr 41,400 cells and 14 macros:
+1,400 cells over. Cutting ``u_mcr.u_out`` (``stf_fifo``, 7,896 cells) out as well would
+fit it; not done. The other three units are not run in the default build.
+
+Keeping the sub-blocks, ``make synth-unit BUILD=reduced`` of each unit (and ``UNIT=stf_mcr
+BUILD=default``), before → after
 (WC / BC setup WNS after ``repair_design``, 30 % port budgets on the unit's ports only):
 
-=========  ====================  ====================  ===============================
-unit       cells                 WC / BC setup ps      hold WC / BC ps (both)
-=========  ====================  ====================  ===============================
-stf_adm    80,441 → 80,441       +282.3 / +643.6 →     +95.6 / +46.2
-                                 same (same netlist)
-stf_qm     178,494 → 177,695     +358.5 / +1,041.9 →   +95.5 / +47.4
-                                 +358.5 / +1,031.6
-stf_csr    105,579 → 99,559      +729.8 / +839.7 →     +76.1 / +15.6
-                                 +545.3 / +839.7
-stf_mcr    35,789 → 36,047       +666.9 / +872.9 →     +50.2 / −0.6
-                                 same
-=========  ====================  ====================  ===============================
+================  ====================  ====================  ======================
+unit              cells                 WC / BC setup ps      hold WC / BC ps (both)
+================  ====================  ====================  ======================
+stf_adm           80,441 → 80,441       +282.3 / +643.6 →     +95.6 / +46.2
+                                        same (same netlist)
+stf_qm            178,494 → 177,695     +358.5 / +1,041.9 →   +95.5 / +47.4
+                                        +358.5 / +1,031.6
+stf_csr           105,579 → 99,559      +729.8 / +839.7 →     +76.1 / +15.6
+                                        +545.3 / +839.7
+stf_mcr           35,789 → 36,047       +666.9 / +872.9 →     +50.2 / −0.6
+                                        same
+stf_mcr, default  41,660 → 41,940       +556.7 / +838.4 →     +49.9 / −0.7
+                                        same
+================  ====================  ====================  ======================
 
 A module kept by name leaves the modules inside it to be flattened into it (the flow's
 size-based keep no longer applies below it): ``u_next.u_wq`` in ``stf_qm_node_next``,
