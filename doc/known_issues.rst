@@ -75,6 +75,11 @@ Verification limits
 
 * Port drain: each drained frame's release is checked against its earliest cycle only;
   XOFF and SHFREE between bounds after it, admission up to the poll lag.
+* Port drain in the model: a drained frame's or packet's charges leave at the ``QDEPTH``
+  poll that shows the drain, not at the block's drain read, so a test between the two can
+  differ (the three soak seeds above); two reworks that carried the release between bounds
+  took the tests those bounds leave open as admitted, and a refused one kept its cells in
+  U and SHARED_USED and broke other seeds (mixed_a 140009, 140019, 180003), so neither is in.
 * Replication stalls are not modelled (copy nodes out; the copy hand-off FIFO full, which
   needs both pipes' ``tready`` low together in 12 cycles); the soak keeps multicast
   thresholds at alpha ≥ 2.
