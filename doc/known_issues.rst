@@ -23,6 +23,10 @@ Failing tests
   lossless frame in the other bucket (``LL_USED`` / ``HR_USED`` 262 / 339, block 294 / 267),
   yet checks the pin exactly.
 
+* ``soak`` mixed_a, fresh seed 190012 (not traced): port 4 has a frame queued, not paused,
+  with 8 credits, and sends no beat for 51 counted cycles against the proposed work-gap
+  bound of 50; fails on both benches.
+
 Targets missed or not measured
 ------------------------------
 
@@ -52,15 +56,12 @@ Targets missed or not measured
   ``stf_buf_bank`` and ``stf_buf_xbar`` not run.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
-* Fresh soak seeds, mixed_a on this tree's model: plain bench 39 of 40 (140000 … 140020
-  less the listed 140007, and 180000 … 180019; 180008 fails, above; ``make soak N=20
-  BUILD=mixed_a SOAK_BASE=140000 B=build_plain TB_COV=0``, and ``SOAK_BASE=180000``),
-  coverage bench 40 of 40 (150000 … 150021 less the listed 150008 and 150017, and
-  170000 … 170019; ``make soak N=20 BUILD=mixed_a SOAK_BASE=150000``, and
-  ``SOAK_BASE=170000``). The other builds only on the model before its watchdog-hold
-  change: plain 20 a build (140000 … 140019) all pass; coverage 20 a build (150000 …
-  150019), reduced 150017 failed on the pause check, which counts only cycles with two or
-  more credits since (test-side fault). Seeds 190000 on are not run.
+* Fresh soak seeds on this tree's model (``make soak N=20 SOAK_BASE=…``, plain benches with
+  ``B=build_plain TB_COV=0``): default, reduced and mixed_b 20 of 20 each on both benches
+  (190000 … 190019); mixed_a plain 58 of 60 (140000 … 140020 less the listed 140007,
+  180000 … 180019 and 190000 … 190019: 180008 and 190012 fail, above), coverage 59 of 60
+  (150000 … 150021 less the listed 150008 and 150017, 170000 … 170019, 190000 … 190019:
+  190012 fails).
 * ``make formal``: the free-list proof's 8-cell build never uses a bank's RAM stack; the
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
