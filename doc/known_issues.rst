@@ -23,9 +23,14 @@ Failing tests
   lossless frame in the other bucket (``LL_USED`` / ``HR_USED`` 262 / 339, block 294 / 267),
   yet checks the pin exactly.
 
-* ``soak`` mixed_a, fresh seed 190012 (not traced): port 4 has a frame queued, not paused,
-  with 8 credits, and sends no beat for 51 counted cycles against the proposed work-gap
-  bound of 50; fails on both benches.
+* ``soak`` mixed_a, fresh seed 190012 (specification side, traced): ``PORT_EN`` of port 4 is
+  set again at 41,123 while its drain has taken a 25-cell frame, which drains to its end at
+  6 cycles a cell before the port takes its next job (interface specification, Egress and
+  Port drain; unit contracts, Egress); the port's SP frame, visible from 41,145, starts at
+  41,236, 70 counted cycles (the check's count past its failure, by a diagnostic print not
+  in the tree), against the proposed work-gap bound of 50, which has no case for a drain
+  still running after a re-enable (up to about 430 cycles for a 72-cell frame); both
+  benches.
 
 Targets missed or not measured
 ------------------------------
