@@ -23,14 +23,10 @@ Failing tests
   lossless frame in the other bucket (``LL_USED`` / ``HR_USED`` 262 / 339, block 294 / 267),
   yet checks the pin exactly.
 
-* ``soak`` mixed_a, fresh seed 190012 (specification side, traced): ``PORT_EN`` of port 4 is
-  set again at 41,123 while its drain has taken a 25-cell frame, which drains to its end at
-  6 cycles a cell before the port takes its next job (interface specification, Egress and
-  Port drain; unit contracts, Egress); the port's SP frame, visible from 41,145, starts at
-  41,236, 70 counted cycles (the check's count past its failure, by a diagnostic print not
-  in the tree), against the proposed work-gap bound of 50, which has no case for a drain
-  still running after a re-enable (up to about 430 cycles for a 72-cell frame); both
-  benches.
+* ``soak`` mixed_a, fresh seed 190012 (specification side): ``PORT_EN`` of port 4 is set
+  again while its drain finishes a 25-cell frame (6 cycles a cell, Port drain), so the
+  port's next frame waits 70 counted cycles; the proposed work-gap bound of 50 has no case
+  for a drain still running after a re-enable.
 
 Targets missed or not measured
 ------------------------------
