@@ -22,7 +22,6 @@ Failing tests
   holds a drained lossless frame (``QDEPTH[39]`` 0 in the block, 40 in the model) and has a
   lossless frame in the other bucket (``LL_USED`` / ``HR_USED`` 262 / 339, block 294 / 267),
   yet checks the pin exactly.
-
 * ``soak`` mixed_a, fresh seed 190012 (specification side): ``PORT_EN`` of port 4 is set
   again while its drain finishes a 25-cell frame (6 cycles a cell, Port drain), so the
   port's next frame waits 70 counted cycles; the proposed work-gap bound of 50 has no case
