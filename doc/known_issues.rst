@@ -66,8 +66,9 @@ Targets missed or not measured
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
   depth 50 with two of four queues loaded.
-* CI core time: ``.ci/run`` took 188.8 core-minutes on this tree, inside the 200 budget,
-  but 209.2 on an earlier commit with a layout run beside it: the margin is small.
+* CI core time: ``.ci/run`` took 237.2 core-minutes on this tree with a layout run beside
+  it, over the 200 budget; 188.8 on the idle machine at 9950fcb (the code since: two more
+  listed soak seeds, scripts outside CI). Contention inflates it; the idle margin is small.
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
   delta), so the ``stf_qm`` formal build has 256.
 

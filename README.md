@@ -102,13 +102,15 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | soak, fresh seeds | clean | default, reduced, mixed_b: 20 of 20 each on the plain and the coverage benches (seeds 190000 … 190019); mixed_a: 58 of 60 plain (140000 … 140020, 180000 … 180019, 190000 … 190019) and 59 of 60 coverage (150000 … 150021, 170000 … 170019, 190000 … 190019); 180008 and 190012 fail, listed in known issues with 140007 and 150008 | `make soak N=20 SOAK_BASE=190000 B=build_plain TB_COV=0`, `make soak N=20 SOAK_BASE=190000` (mixed_a also from 140000, 150000, 170000, 180000) |
 
 `.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of
-9950fcb (this tree before its last documentation commits), with an empty `HOME` and a
-cold compiler cache, on this 8-core machine: every check passed; `make test` 191 passed,
-0 failed, 2 listed known failures; formal 349 s; mutants 27 killed, 1 proved, 2 waived,
-0 survived; coverage 99.3 % of lines, 96.7 % of branches, 49 of 49 points; 24 min 23 s
-wall, **188.8 core-minutes** (user and system, `/usr/bin/time`; by `.ci/time_shell` and
-`.ci/coretime.py`: test runs 78.8, mutants 63.4, bench builds 22.8, formal 11.8, unit
-benches 7.2, elab 3.2, lint 1.4). Verilator builds compile the run-once code at `-O0` and the rest at `-O1`,
+2d5a1c0 (this tree before its last documentation commits), with an empty `HOME` and a
+cold compiler cache, on this 8-core machine with a layout run beside it (detailed route,
+three threads, 9.6 GB): every check passed; `make test` 191 passed, 0 failed, 4 listed
+known failures; formal 749 s; mutants 27 killed, 1 proved, 2 waived, 0 survived; coverage
+99.3 % of lines, 96.7 % of branches, 49 of 49 points; 49 min 50 s wall, **237.2
+core-minutes** (user and system, `/usr/bin/time`; by `.ci/time_shell` and
+`.ci/coretime.py`: test runs 97.5, mutants 75.0, bench builds 32.8, formal 15.4, unit
+benches 10.1, elab 4.5, lint 1.9), over the 200 budget on the loaded machine (known
+issues). Verilator builds compile the run-once code at `-O0` and the rest at `-O1`,
 through ccache (`build/ccache`, installed by `.ci/run`); mutant copies compile file by
 file behind a first copy that fills the cache, but a fault that adds or removes a model
 variable changes a header every generated file includes, and six copies rebuild in full.
