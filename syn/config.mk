@@ -109,6 +109,16 @@ endif
 # cells (height 1.4 times the width, 58 %).
 STF_UTIL_stf_lnk_mem_link   = 58
 STF_ASPECT_stf_lnk_mem_link = 1.4
+# The other stf_lnk_mem blocks hold eight of those macros: at 40 % their square die
+# (266 um) is twice the link's first. Cut the same way, for two rows of four (2.8 high
+# for 1 wide, 56 %): one row of eight at 58 % (0.75 high) left the macro placer 4 % of
+# slack across and it found no placement (MPL-0040).
+STF_LNK_MEM_8 = stf_lnk_mem_next stf_lnk_mem_info_lo stf_lnk_mem_info_hi
+$(foreach b,$(STF_LNK_MEM_8),$(eval STF_UTIL_$(b) = 56)$(eval STF_ASPECT_$(b) = 2.8))
+# stf_buf_bank: sixteen fakeram7_256x256 (33.3 x 84 um) and few cells; at 40 % its square
+# die would be 334 um. Cut for four rows of four (2.2 high for 1 wide, 55 %).
+STF_UTIL_stf_buf_bank   = 55
+STF_ASPECT_stf_buf_bank = 2.2
 export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_BLOCK)),$(STF_UTIL_$(STF_UNIT)),40)
 export CORE_ASPECT_RATIO = $(or $(STF_ASPECT_$(STF_BLOCK)),1)
 export CORE_MARGIN       = 2
