@@ -38,8 +38,8 @@ Targets missed or not measured
   except those of ``stf_buf`` and ``stf_lnk``.
 * ``make pnr``: four blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
   ``stf_lnk_mem_link``); ``stf_rd_p0`` ran out of its 7 GB cap in detailed route twice;
-  ``stf_fcm``, ``stf_sch_p1``, ``stf_rd_p1`` and ``stf_lnk_mem_next`` clean to global
-  route, detailed route not run; ``stf_ing_p1``, ``stf_lnk_mem_info_*``,
+  ``stf_fcm``, ``stf_sch_p1``, ``stf_rd_p1``, ``stf_lnk_mem_next`` and
+  ``stf_lnk_mem_info_*`` clean to global route, detailed route not run; ``stf_ing_p1``,
   ``stf_buf_bank`` and ``stf_buf_xbar`` not run.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).

@@ -44,12 +44,11 @@ block                 cells   macros port bits layout
 ===================== ======= ====== ========= ===========================================
 stf_buf_xbar          19,518  0      12,762    pin-limited: about 172 um a side with two
                                                pin layers; not run
-stf_buf_bank          3,554   16     2,061     macro block, 40 % (default); not run
+stf_buf_bank          3,554   16     2,061     macro block, 55 %, core 2.2 high for 1 wide
 stf_lnk_mem_link      1,351   4      184       macro block, 58 %, core 1.4 high for 1 wide
-stf_lnk_mem_next      2,769   8      352       macro block, 40 % (default); to global
-                                               route
-stf_lnk_mem_info_lo   3,708   8      504       macro block, 40 % (default); not run
-stf_lnk_mem_info_hi   3,621   8      504       macro block, 40 % (default); not run
+stf_lnk_mem_next      2,769   8      352       macro block, 56 %, core 2.8 high for 1 wide
+stf_lnk_mem_info_lo   3,708   8      504       macro block, 56 %, core 2.8 high for 1 wide
+stf_lnk_mem_info_hi   3,621   8      504       macro block, 56 %, core 2.8 high for 1 wide
 ===================== ======= ====== ========= ===========================================
 
 ``stf_sch_p*`` is now sized by its cells at 50 % (it was 22 % for an older netlist's
@@ -102,7 +101,8 @@ Settings
 floorplan      square core, 2 um margin; utilization per block, 40 % by default; a die no
                larger than its cells and port bits need (detailed-route memory, below);
                stf_lnk_mem_link 58 % on a core 1.4 times as high as wide (its four
-               fakerams in a row)
+               fakerams in a row), the other stf_lnk_mem blocks 56 % on one 2.8 times
+               (two rows of four), stf_buf_bank 55 % on one 2.2 times (four rows of four)
 pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
                41 slots per um of die side); stf_rd and stf_ing add M6 and M7 (about 74
                slots per um); none on an edge stretch that a macro's pin side faces within
@@ -274,13 +274,15 @@ stf_lnk_mem_link    clean on its second attempt (a smaller die); detailed route 
                     memory on the first
 stf_fcm             global route clean on its second attempt; detailed route not run
 stf_sch_p1          global route clean (run to global route only)
-stf_lnk_mem_next    global route clean (run to global route only)
+stf_lnk_mem_next    global route clean on a die cut to its macros (its second run);
+                    detailed route not run
 stf_rd_p0           out of memory in detailed route at a 7 GB cap, twice
 stf_rd_p1           global route clean (run to global route only)
 stf_ing_p1          not run; its netlist differs from stf_ing_p0's in one connection
                     (which ``i_cfg`` bit a gate takes), so stf_ing_p0's result does not
                     stand for it
-stf_lnk_mem_info_*  not run
+stf_lnk_mem_info_*  global route clean on the second attempt (the first found no macro
+                    placement); detailed route not run
 stf_buf_bank        not run
 stf_buf_xbar        not run
 =================== ================================================================
@@ -297,7 +299,7 @@ stf_rd_p0            885ae7f5c9c3     65e4584e879e the same
 stf_ing_p0           3ad03ed3efee     7e6ccc1e579e the same
 stf_sch_p0           3ad03ed3efee,    4d67cfaabef4 the same
                      a8469da166e6
-stf_lnk_mem_next     3ad03ed3efee     6172f7cfa21a the same
+stf_lnk_mem_next 1st 3ad03ed3efee     6172f7cfa21a e6e9e3bb8a53 (56 %, 2.8 high), its 2nd
 stf_lnk_mem_link 1st 3ad03ed3efee     5f6a812fa412 855a268304db (58 %, 1.4 high), its 2nd
 stf_fcm 1st          3ad03ed3efee     b34cace7b80d dc3ac9af4044 (CTS groups of 12), its 2nd
 ==================== ================ ============ =======================================
@@ -440,6 +442,49 @@ floorplan        2,936            +725.5   +840.1   +102.5   +50.0    149   338
 place            17,544           +593.2   +762.2   +101.6   +49.8    286   781
 cts              17,600           +592.9   +762.1   +43.1    +45.7    17    506
 grt              17,606 0         +587.8   +757.5   +100.2   +43.5    110   1,039
+================ ====== ========= ======== ======== ======== ======== ===== =====
+
+The eight-macro stf_lnk_mem blocks (stf_lnk_mem_next, stf_lnk_mem_info_lo and
+stf_lnk_mem_info_hi; netlists 66371114d5a7, 5930e5ed5220 and 08232ab40b45 as ``make synth
+BUILD=reduced`` cuts them) on a core cut to their macros as stf_lnk_mem_link's was. The
+first try, one row of eight at 58 % on a core 0.75 times as high as wide
+(stf_lnk_mem_info_lo: die 256.0 × 193.0 um), stopped in macro placement: with 4 % of
+slack across the row the placer found no solution (``MPL-0040``). The second, two rows of
+four at 56 % on a core 2.8 times as high as wide (``syn/config.mk``), places them with a
+28 um strip of cells between the rows: ``make pnr BUILD=reduced
+BLOCK="stf_lnk_mem_info_lo stf_lnk_mem_info_hi stf_lnk_mem_next" SYN_DIR=<make synth
+BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=4500 PNR_CORES=3 PNR_MIN_FREE_MB=1500``, runs of
+2026-12-20 20:31 to 20:46 UTC (commit a292614bb5a6 and the change of c3279a3, then
+c3279a35830e; configs 704a83ee7f1d, 59a8efb1929d and e6e9e3bb8a53). Dies 136.7 × 375.7 um
+(stf_lnk_mem_next 136.4 × 374.8), about 49,300 um² of core, 72 % of stf_lnk_mem_next's
+first; clean to global route, no overflow (4.3 %, 2.8 % and 2.8 % of the M2–M7
+resources):
+
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_info_lo cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan           3,794            +786.7   +868.9   +102.6   +50.0    103   336
+place               18,065           +113.5   +513.7   +101.0   +49.5    119   757
+cts                 18,113           +112.8   +513.3   +56.6    +45.8    20    484
+grt                 18,119 0         +179.9   +541.0   +103.3   +50.8    81    887
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_info_hi cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan           3,706            +787.4   +868.9   +102.6   +50.0    134   336
+place               17,649           +330.3   +640.5   +100.7   +49.4    153   662
+cts                 17,711           +329.6   +640.2   +31.2    +34.8    28    483
+grt                 17,711 0         +337.9   +637.1   +75.2    +42.3    89    872
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+
+================ ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_next cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+================ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan        2,936            +725.5   +840.1   +102.5   +50.0    75    335
+place            16,757           +503.3   +727.7   +101.7   +49.8    143   651
+cts              16,816           +502.4   +727.5   +100.0   +27.3    21    475
+grt              16,816 0         +494.7   +724.9   +104.6   +27.6    63    854
 ================ ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0

@@ -173,14 +173,16 @@ block being one unit as `make synth` synthesizes it; `make pnr-report` prints th
 | `stf_lnk_mem_link` | 2026-12-20 | RTL 95a290513a71 (this tree), config 855a268304db, netlist 8168a83b0ed5 of `make synth BUILD=reduced` | clean (second attempt, core cut to its row of macros): 0 unrouted, 0 DRC; WC / BC setup +708.4 / +832.6 ps, hold +104.5 / +50.9 ps; 8,238 cells, 184 pins, 59.1 % of 23,663 µm²; 1,571 s, 4,366 MB (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_link PNR_MEM_MB=8000 PNR_MIN_FREE_MB=1500`) |
 | `stf_fcm` | 2026-12-20 | RTL 95a290513a71 (this tree), config dc3ac9af4044, netlist 6d8a7f8a12a6 of `make synth-unit UNIT=stf_fcm BUILD=reduced` | second attempt (the first crashed in CTS): global route clean, no overflow; WC / BC setup +24.8 / +661.2 ps, hold +78.2 / +20.0 ps; 31,150 cells, 2,140 pins, 41.0 % of 41,819 µm²; 1,879 s, 1,167 MB to global route (`make pnr BUILD=reduced BLOCK=stf_fcm PNR_STAGE=grt`); detailed route not run |
 | `stf_sch_p1` | 2026-12-20 | RTL 95a290513a71 (this tree), config 0b50f4e1a326, netlist 733d6bac5af6 of `make synth BUILD=reduced` | global route clean, no overflow; WC / BC setup +32.6 / +484.0 ps, hold +92.0 / +33.8 ps; 23,852 cells, 1,125 pins, 52.7 % of 6,280 µm²; 1,276 s, 867 MB (`make pnr BUILD=reduced BLOCK=stf_sch_p1 PNR_STAGE=grt`); detailed route not run |
-| `stf_lnk_mem_next` | 2026-12-20 | RTL 95a290513a71 (this tree), config 3ad03ed3efee (block hash 6172f7cfa21a), netlist 66371114d5a7 of `make synth BUILD=reduced` | global route clean, no overflow; WC / BC setup +587.8 / +757.5 ps, hold +100.2 / +43.5 ps; 17,606 cells, 352 pins, 40.8 % of 68,634 µm²; 562 s, 1,039 MB (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_next PNR_STAGE=grt`); detailed route not run (a die twice `stf_lnk_mem_link`'s first) |
+| `stf_lnk_mem_next` | 2026-12-20 | RTL 95a290513a71 (this tree), config e6e9e3bb8a53, netlist 66371114d5a7 of `make synth BUILD=reduced` | second run, core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +494.7 / +724.9 ps, hold +104.6 / +27.6 ps; 16,816 cells, 352 pins, 57.1 % of 49,029 µm²; 302 s, 854 MB to global route (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_next PNR_STAGE=grt`); detailed route not run |
+| `stf_lnk_mem_info_lo` | 2026-12-20 | RTL 95a290513a71 (this tree), config 704a83ee7f1d, netlist 5930e5ed5220 of `make synth BUILD=reduced` | second attempt (the first found no macro placement), core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +179.9 / +541.0 ps, hold +103.3 / +50.8 ps; 18,119 cells, 504 pins, 57.1 % of 49,292 µm²; 323 s, 887 MB to global route (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_info_lo PNR_STAGE=grt`); detailed route not run |
+| `stf_lnk_mem_info_hi` | 2026-12-20 | RTL 95a290513a71 (this tree), config 59a8efb1929d, netlist 08232ab40b45 of `make synth BUILD=reduced` | core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +337.9 / +637.1 ps, hold +75.2 / +42.3 ps; 17,711 cells, 504 pins, 57.1 % of 49,257 µm²; 404 s, 872 MB to global route (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_info_hi PNR_STAGE=grt`); detailed route not run |
 
 The config hash is the block's own since `make pnr` records one per block (`doc/layout.rst`,
 Running; the table there maps the earlier runs' hashes). `stf_ing_p1` is not run: its
 netlist differs from `stf_ing_p0`'s in one connection. `stf_rd_p1` is run to global route only
 (clean: WC setup +448.3 ps, hold +93.5 / +21.5 ps, no overflow; config 98803cf322da,
 netlist 926d15472ffa; `make pnr BUILD=reduced BLOCK=stf_rd_p1 PNR_STAGE=grt`).
-`stf_lnk_mem_info_lo`, `_info_hi`, `stf_buf_bank` and `stf_buf_xbar` are not run yet.
+`stf_buf_bank` and `stf_buf_xbar` are not run yet.
 
 ## Gate-level simulation
 
