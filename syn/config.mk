@@ -151,8 +151,10 @@ export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
 # between the macro and flop trees and its hold paths into the macros failed; whether
 # this closes it is not yet run (-balance_levels is obsolete in this OpenROAD).
 # stf_fcm: its 12 macro clock pins in groups of up to 30 crashed CTS (index out of range
-# in SinkClustering::findBestMatching); groups of up to 12 run.
+# in SinkClustering::findBestMatching); groups of up to 12 run. stf_buf_bank's 16 crashed
+# the same way: groups of up to 16.
 STF_MACRO_CLUSTER_stf_fcm = 12
+STF_MACRO_CLUSTER_stf_buf_bank = 16
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                   -macro_clustering_size $(or $(STF_MACRO_CLUSTER_$(STF_UNIT)),30) \
                   -macro_clustering_max_diameter 50
