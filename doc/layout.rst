@@ -111,9 +111,10 @@ macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across 
                pins on a fakeram edge), 3 um on stf_rd's fakeregfiles (each of their 208
                pins has an M4 track of its own); rows 2 um short of the macros
 clock tree     macro clock pins clustered (30 within 50 um) as the flops are, stf_fcm's 12
-               in groups of up to 12 (30 crashed CTS: index out of range in
-               ``SinkClustering::findBestMatching``); hold closes after routing on
-               stf_sch_p0 (three fakeregfiles), not yet measured on a fakeram block
+               in groups of up to 12 and stf_buf_bank's 16 in groups of up to 16 (30
+               crashed CTS: index out of range in ``SinkClustering::findBestMatching``);
+               hold closes after routing on stf_sch_p* (three fakeregfiles) and
+               stf_lnk_mem_link (four fakerams)
 repair         setup and hold margin 20 ps
 routing        M2–M7 (the fakerams block M1–M4), clock from M4
 ============== ===========================================================================
@@ -151,6 +152,12 @@ step), and so did ``-output_maze`` (649 / 1,261 with it): the memory is held, no
 fragmented. ``-droute_end_iter`` (``DETAILED_ROUTE_ARGS``) shortens only the later
 passes. The thread count (``NUM_CORES``), the routing layers (M2–M7) and
 ``ROUTING_LAYER_ADJUSTMENT`` were not varied.
+
+A fit to the clean runs of stf_cng, stf_sch_p0 and stf_lnk_mem_link gives the peak as
+about 500 MB, plus 0.24 MB a cell and 0.08 MB a um² of core after global route; it
+put stf_sch_p1 at 6.7 GB (7.1 GB measured). By it stf_fcm needs about 11 GB on its
+208.7 um die, the eight-macro stf_lnk_mem blocks about 8.8 GB on their cut cores and
+stf_buf_bank about 14 GB. It is an estimate from three runs, not a measured figure.
 
 stf_cng's older die had been sized for 4,655 port bits, 4,229 of which reached no cell, at
 20 % utilization: a quarter of that die held more than the 7 GB cap. Its netlist now has
@@ -273,7 +280,7 @@ stf_sch_p0          clean
 stf_lnk_mem_link    clean on its second attempt (a smaller die); detailed route out of
                     memory on the first
 stf_fcm             global route clean on its second attempt; detailed route not run
-stf_sch_p1          global route clean (run to global route only)
+stf_sch_p1          clean (detailed route resumed from the global route of its first run)
 stf_lnk_mem_next    global route clean on a die cut to its macros (its second run);
                     detailed route not run
 stf_rd_p0           out of memory in detailed route at a 7 GB cap, twice
@@ -283,7 +290,8 @@ stf_ing_p1          not run; its netlist differs from stf_ing_p0's in one connec
                     stand for it
 stf_lnk_mem_info_*  global route clean on the second attempt (the first found no macro
                     placement); detailed route not run
-stf_buf_bank        not run
+stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
+                    detailed route not run
 stf_buf_xbar        not run
 =================== ================================================================
 
@@ -302,6 +310,7 @@ stf_sch_p0           3ad03ed3efee,    4d67cfaabef4 the same
 stf_lnk_mem_next 1st 3ad03ed3efee     6172f7cfa21a e6e9e3bb8a53 (56 %, 2.8 high), its 2nd
 stf_lnk_mem_link 1st 3ad03ed3efee     5f6a812fa412 855a268304db (58 %, 1.4 high), its 2nd
 stf_fcm 1st          3ad03ed3efee     b34cace7b80d dc3ac9af4044 (CTS groups of 12), its 2nd
+stf_buf_bank 1st     13d6191fede9     13d6191fede9 4bd63cdfb72a (CTS groups of 16), its 2nd
 ==================== ================ ============ =======================================
 
 stf_sch_p0 (``make synth-unit UNIT=stf_sch PIPE=0 BUILD=reduced``: netlist 7a02ac6fb91c,
@@ -397,11 +406,19 @@ the first pass, so this die likely needs more than the 9 GB there was; a die cut
 macros, as for stf_lnk_mem_link, comes first.
 
 stf_sch_p1 (netlist 733d6bac5af6 of ``make synth BUILD=reduced``, three
-fakeregfile_32x46; ``make pnr BUILD=reduced BLOCK=stf_sch_p1 SYN_DIR=<make synth
+fakeregfile_32x46), clean. ``make pnr BUILD=reduced BLOCK=stf_sch_p1 SYN_DIR=<make synth
 BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=4000 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of
-2026-12-20 17:12 UTC: commit 3102673440a9, config 0b50f4e1a326): 83.5 um die at 50 %,
-1,125 pins; clean to global route (19.7 % of the resources, no overflow); BC hold −1.9 ps
-before the clock tree, +21.3 ps after it. Run to global route only:
+2026-12-20 17:12 UTC (commit 3102673440a9, config 0b50f4e1a326), took it to global route:
+83.5 um die at 50 %, 1,125 pins; 19.7 % of the resources, no overflow; BC hold −1.9 ps
+before the clock tree, +21.3 ps after it. Detailed route resumed from that global route
+with ``make pnr BUILD=reduced BLOCK=stf_sch_p1 SYN_DIR=<make synth BUILD=reduced>
+PNR_MEM_MB=9000 PNR_CORES=3 PNR_MIN_FREE_MB=1500`` (run of 20:49 UTC, commit
+c3279a35830e, the same config 0b50f4e1a326). A resume with a 7,000 MB cap had been stopped
+by hand at the end of the first pass: 6,452 MB resident, and stf_sch_p0 had grown by
+475 MB in its second pass. The first pass left 4,598 violations, the next 464, 330, 3 and
+none: 0 DRC violations, no unrouted net, 4,610 s and 7,078 MB peak (in the second pass,
+over 7,300 MB of address space). Final WC / BC setup +57.1 / +496.6 ps, hold +94.2 / +26.8 ps,
+no total negative slack at either corner:
 
 ========== ====== ========= ======== ======== ======== ======== ===== =====
 stf_sch_p1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
@@ -410,6 +427,8 @@ floorplan  22,105           +306.3   +634.0   +47.9    −1.9     118   415
 place      23,542           +77.2    +527.3   +57.6    +3.3     279   723
 cts        23,852           +74.3    +525.9   +90.5    +21.3    141   651
 grt        23,852 0         +32.6    +484.0   +92.0    +33.8    738   867
+drt        –      0         –        –        –        –        4,610 7,078
+final      23,852           +57.1    +496.6   +94.2    +26.8    114   958
 ========== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_rd_p1 (netlist 926d15472ffa of ``make synth BUILD=reduced``, 16 fakeregfile_64x64;
@@ -486,6 +505,29 @@ place            16,757           +503.3   +727.7   +101.7   +49.8    143   651
 cts              16,816           +502.4   +727.5   +100.0   +27.3    21    475
 grt              16,816 0         +494.7   +724.9   +104.6   +27.6    63    854
 ================ ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_buf_bank (netlist 8e88f115614b as ``make synth BUILD=reduced`` cuts it, sixteen
+fakeram7_256x256 of 33.3 × 84 um with their pins on one 84 um edge; 2,061 pins on M4/M5),
+on a core cut to four rows of four macros (55 %, 2.2 high for 1 wide): die 197.1 × 428.9
+um, core 81,938 um². The first attempt (``make pnr BUILD=reduced BLOCK="stf_buf_bank"
+SYN_DIR=<make synth BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=2500 PNR_CORES=3
+PNR_MIN_FREE_MB=1500``, run of 2026-12-20 20:54 UTC: commit c3279a35830e, config
+13d6191fede9) crashed in CTS on the macro clock net as stf_fcm's did (16 sinks in groups
+of up to 30, ``SinkClustering::findBestMatching``). The second, the same command with
+groups of up to 16 (resumed at CTS; run of 21:09 UTC: commit e60f6f5715e8, config
+4bd63cdfb72a), is clean to global route: 27.3 % of the M2–M7 resources, no overflow
+once the router's extra iterations had cleared the congestion in the channels in front of
+the macro pins (3,273 s in global route). Detailed route not run: by the estimate of
+Detailed-route memory it needs about 14 GB.
+
+============ ====== ========= ======== ======== ======== ======== ===== =====
+stf_buf_bank cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+============ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan    3,554            +1,169.1 +1,401.7 +206.2   +102.3   128   365
+place        27,318           +437.0   +858.9   +245.7   +119.8   535   873
+cts          27,343           +24.5    +553.9   +202.4   +119.0   69    701
+grt          28,079 0         +27.0    +602.9   +247.0   +121.6   3,273 1,569
+============ ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
