@@ -40,7 +40,7 @@ Targets missed or not measured
   ``stf_sch_p1``, ``stf_lnk_mem_link``); ``stf_rd_p0`` ran out of its 7 GB cap in
   detailed route twice; ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_next``,
   ``stf_lnk_mem_info_*`` and ``stf_buf_bank`` clean to global route, detailed route not
-  run (about 9 to 14 GB each by the layout notes' estimate); ``stf_ing_p1`` and
+  run (about 9 to 14 GB each: Layout, Detailed-route memory); ``stf_ing_p1`` and
   ``stf_buf_xbar`` not run.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
