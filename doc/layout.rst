@@ -287,7 +287,10 @@ stf_rd_p0           out of memory in detailed route at a 7 GB cap, twice
 stf_rd_p1           global route clean (run to global route only)
 stf_ing_p1          not run; its netlist differs from stf_ing_p0's in one connection
                     (which ``i_cfg`` bit a gate takes), so stf_ing_p0's result does not
-                    stand for it
+                    stand for it. A run to global route under a 1,500 MB cap, beside a
+                    detailed route, stopped in macro placement: the partitioner could
+                    not start its threads (``std::system_error``, resource temporarily
+                    unavailable), with one core as with three
 stf_lnk_mem_info_*  global route clean on the second attempt (the first found no macro
                     placement); detailed route not run
 stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
