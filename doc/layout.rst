@@ -142,6 +142,7 @@ gcd, same, power grid removed        114     328     410     329     (first grou
 stf_cng, older netlist, 144.8 um die 1,436   4,740   6,605   –       out of the 7 GB cap
 stf_rd_p0, 123.1 um die (below)      900     2,103   4,424   5,242   6,519 at 80 %; out of the cap
 stf_cng, 68.6 um die (below)         787     1,884   3,164   3,483   4,385 at 100 %, 4,647 peak
+stf_lnk_mem_info_lo, 136.7 × 375.7   960     3,307   6,407   8,242   9,564 at 80 %; out of the cap
 ==================================== ======= ======= ======= ======= =====================
 
 The gcd rows are hand runs of ``detailed_route -droute_end_iter 1`` (2 threads) on the
@@ -157,7 +158,9 @@ A fit to the clean runs of stf_cng, stf_sch_p0 and stf_lnk_mem_link gives the pe
 about 500 MB, plus 0.24 MB a cell and 0.08 MB a um² of core after global route; it
 put stf_sch_p1 at 6.7 GB (7.1 GB measured). By it stf_fcm needs about 11 GB on its
 208.7 um die, the eight-macro stf_lnk_mem blocks about 8.8 GB on their cut cores and
-stf_buf_bank about 14 GB. It is an estimate from three runs, not a measured figure.
+stf_buf_bank about 14 GB. It is an estimate from three runs, not a measured figure, and
+low for the eight-macro blocks: stf_lnk_mem_info_lo passed 9.5 GB at 80 % of its first
+pass (table above).
 
 stf_cng's older die had been sized for 4,655 port bits, 4,229 of which reached no cell, at
 20 % utilization: a quarter of that die held more than the 7 GB cap. Its netlist now has
@@ -291,8 +294,9 @@ stf_ing_p1          not run; its netlist differs from stf_ing_p0's in one connec
                     detailed route, stopped in macro placement: the partitioner could
                     not start its threads (``std::system_error``, resource temporarily
                     unavailable), with one core as with three
-stf_lnk_mem_info_*  global route clean on the second attempt (the first found no macro
-                    placement); detailed route not run
+stf_lnk_mem_info_lo out of memory in detailed route at a 10 GB cap on its second attempt
+                    (the first found no macro placement); global route clean
+stf_lnk_mem_info_hi global route clean on a die cut to its macros; detailed route not run
 stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
                     detailed route not run
 stf_buf_xbar        not run
@@ -508,6 +512,14 @@ place            16,757           +503.3   +727.7   +101.7   +49.8    143   651
 cts              16,816           +502.4   +727.5   +100.0   +27.3    21    475
 grt              16,816 0         +494.7   +724.9   +104.6   +27.6    63    854
 ================ ====== ========= ======== ======== ======== ======== ===== =====
+
+Detailed route of stf_lnk_mem_info_lo, resumed from that global route (``make pnr
+BUILD=reduced BLOCK=stf_lnk_mem_info_lo SYN_DIR=<make synth BUILD=reduced>
+PNR_MEM_MB=10000 PNR_CORES=3 PNR_MIN_FREE_MB=1500``, run of 22:10 UTC, commit
+e60f6f5715e8, the same config 704a83ee7f1d), ran out of the 10,000 MB cap (``Error: out of
+memory``, 9,683 MB peak) between 80 % and 90 % of its first pass, with 378 violations at
+80 % and 1,156 s in the step. Half of the memory was taken in the first 20 % of the pass
+(Detailed-route memory). The block is listed with its global-route figures.
 
 stf_buf_bank (netlist 8e88f115614b as ``make synth BUILD=reduced`` cuts it, sixteen
 fakeram7_256x256 of 33.3 × 84 um with their pins on one 84 um edge; 2,061 pins on M4/M5),
