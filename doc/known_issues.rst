@@ -36,10 +36,10 @@ Targets missed or not measured
 * Layout blocks over 40,000 cells or 16 macros: ``stf_qm``, ``stf_adm``, ``stf_csr``,
   ``stf_mcr``, ``stf_buf`` (as a unit); their sub-blocks have no netlists of their own
   except those of ``stf_buf`` and ``stf_lnk``.
-* ``make pnr``: five blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
-  ``stf_sch_p1``, ``stf_lnk_mem_link``); ``stf_rd_p0`` ran out of its 7 GB cap in
-  detailed route twice, ``stf_lnk_mem_info_lo`` out of its 10 GB cap there on a die cut
-  to its macros; ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_next``, ``stf_lnk_mem_info_hi``
+* ``make pnr``: six blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
+  ``stf_sch_p1``, ``stf_lnk_mem_link``, ``stf_lnk_mem_next``); ``stf_rd_p0`` ran out of
+  its 7 GB cap in detailed route twice, ``stf_lnk_mem_info_lo`` out of its 10 GB cap
+  there on a die cut to its macros; ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_info_hi``
   and ``stf_buf_bank`` clean to global route, detailed route not run (about 9 to 14 GB
   each: Layout, Detailed-route memory); ``stf_ing_p1`` and ``stf_buf_xbar`` not run.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the

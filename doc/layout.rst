@@ -160,7 +160,7 @@ put stf_sch_p1 at 6.7 GB (7.1 GB measured). By it stf_fcm needs about 11 GB on i
 208.7 um die, the eight-macro stf_lnk_mem blocks about 8.8 GB on their cut cores and
 stf_buf_bank about 14 GB. It is an estimate from three runs, not a measured figure, and
 low for the eight-macro blocks: stf_lnk_mem_info_lo passed 9.5 GB at 80 % of its first
-pass (table above).
+pass (table above), and stf_lnk_mem_next peaked at 9.9 GB.
 
 stf_cng's older die had been sized for 4,655 port bits, 4,229 of which reached no cell, at
 20 % utilization: a quarter of that die held more than the 7 GB cap. Its netlist now has
@@ -284,8 +284,7 @@ stf_lnk_mem_link    clean on its second attempt (a smaller die); detailed route 
                     memory on the first
 stf_fcm             global route clean on its second attempt; detailed route not run
 stf_sch_p1          clean (detailed route resumed from the global route of its first run)
-stf_lnk_mem_next    global route clean on a die cut to its macros (its second run);
-                    detailed route not run
+stf_lnk_mem_next    clean on a die cut to its macros (its second run)
 stf_rd_p0           out of memory in detailed route at a 7 GB cap, twice
 stf_rd_p1           global route clean (run to global route only)
 stf_ing_p1          not run; its netlist differs from stf_ing_p0's in one connection
@@ -511,6 +510,25 @@ floorplan        2,936            +725.5   +840.1   +102.5   +50.0    75    335
 place            16,757           +503.3   +727.7   +101.7   +49.8    143   651
 cts              16,816           +502.4   +727.5   +100.0   +27.3    21    475
 grt              16,816 0         +494.7   +724.9   +104.6   +27.6    63    854
+================ ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_lnk_mem_next is clean: its detailed route resumed from that global route (``make pnr
+BUILD=reduced BLOCK=stf_lnk_mem_next SYN_DIR=<make synth BUILD=reduced> PNR_MEM_MB=11500
+PNR_CORES=3 PNR_MIN_FREE_MB=1500``, run of 22:32 UTC, commit 437b1cd39ff2, the same
+config e6e9e3bb8a53). The first pass left 332 violations, the next 12, 8 and none:
+0 DRC violations, no unrouted net, 2,841 s and 9,852 MB peak (in the second pass; the
+cap was 11,500 MB, stf_lnk_mem_info_lo's 10,000 MB ran out at 9,683). Final WC / BC setup
++533.9 / +748.6 ps, hold +100.8 / +48.6 ps, no total negative slack at either corner:
+
+================ ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_next cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+================ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan        2,936            +725.5   +840.1   +102.5   +50.0    75    335
+place            16,757           +503.3   +727.7   +101.7   +49.8    143   651
+cts              16,816           +502.4   +727.5   +100.0   +27.3    21    475
+grt              16,816 0         +494.7   +724.9   +104.6   +27.6    63    854
+drt              –      0         –        –        –        –        2,841 9,852
+final            16,816           +533.9   +748.6   +100.8   +48.6    96    1,059
 ================ ====== ========= ======== ======== ======== ======== ===== =====
 
 Detailed route of stf_lnk_mem_info_lo, resumed from that global route (``make pnr

@@ -72,7 +72,7 @@ bitwuzla, OpenROAD-flow-scripts with ASAP7 (`$FLOW_HOME`), Python 3, GNU make.
 | WRED and ECN: eight shared profiles and a profile index per queue, one LFSR per evaluation point, lossless frames marked only | built, tested |
 | PFC watchdog: a storm timer per port and lossless TC, `WATCHDOG` drops, drain without credits, restore after the pause clears | built, tested |
 | Registers (APB4), 64-bit statistics in counter RAMs with software preload and clear, PG state and watermarks, error logs, interrupts; C header `sw/stf_regs.h` | built, tested |
-| Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; five blocks clean, the others open |
+| Layout flow, block by block (`make pnr`, `doc/layout.rst`) | built; six blocks clean, the others open |
 
 ## Measured results
 
@@ -173,7 +173,7 @@ block being one unit as `make synth` synthesizes it; `make pnr-report` prints th
 | `stf_lnk_mem_link` | 2026-12-20 | RTL 95a290513a71 (this tree), config 855a268304db, netlist 8168a83b0ed5 of `make synth BUILD=reduced` | clean (second attempt, core cut to its row of macros): 0 unrouted, 0 DRC; WC / BC setup +708.4 / +832.6 ps, hold +104.5 / +50.9 ps; 8,238 cells, 184 pins, 59.1 % of 23,663 µm²; 1,571 s, 4,366 MB (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_link PNR_MEM_MB=8000 PNR_MIN_FREE_MB=1500`) |
 | `stf_fcm` | 2026-12-20 | RTL 95a290513a71 (this tree), config dc3ac9af4044, netlist 6d8a7f8a12a6 of `make synth-unit UNIT=stf_fcm BUILD=reduced` | second attempt (the first crashed in CTS): global route clean, no overflow; WC / BC setup +24.8 / +661.2 ps, hold +78.2 / +20.0 ps; 31,150 cells, 2,140 pins, 41.0 % of 41,819 µm²; 1,879 s, 1,167 MB to global route (`make pnr BUILD=reduced BLOCK=stf_fcm PNR_STAGE=grt`); detailed route not run |
 | `stf_sch_p1` | 2026-12-20 | RTL 95a290513a71 (this tree), config 0b50f4e1a326, netlist 733d6bac5af6 of `make synth BUILD=reduced` | clean: 0 unrouted, 0 DRC; WC / BC setup +57.1 / +496.6 ps, hold +94.2 / +26.8 ps; 23,852 cells, 1,125 pins, 52.7 % of 6,280 µm²; 6,000 s, 7,078 MB (`make pnr BUILD=reduced BLOCK=stf_sch_p1 PNR_MEM_MB=9000 PNR_MIN_FREE_MB=1500`, detailed route resumed from global route) |
-| `stf_lnk_mem_next` | 2026-12-20 | RTL 95a290513a71 (this tree), config e6e9e3bb8a53, netlist 66371114d5a7 of `make synth BUILD=reduced` | second run, core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +494.7 / +724.9 ps, hold +104.6 / +27.6 ps; 16,816 cells, 352 pins, 57.1 % of 49,029 µm²; 302 s, 854 MB to global route (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_next PNR_STAGE=grt`); detailed route not run |
+| `stf_lnk_mem_next` | 2026-12-20 | RTL 95a290513a71 (this tree), config e6e9e3bb8a53, netlist 66371114d5a7 of `make synth BUILD=reduced` | clean (second run, core cut to two rows of four macros): 0 unrouted, 0 DRC; WC / BC setup +533.9 / +748.6 ps, hold +100.8 / +48.6 ps; 16,816 cells, 352 pins, 57.1 % of 49,029 µm²; 3,239 s, 9,852 MB (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_next PNR_MEM_MB=11500 PNR_MIN_FREE_MB=1500`, detailed route resumed from global route) |
 | `stf_lnk_mem_info_lo` | 2026-12-20 | RTL 95a290513a71 (this tree), config 704a83ee7f1d, netlist 5930e5ed5220 of `make synth BUILD=reduced` | second attempt (the first found no macro placement), core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +179.9 / +541.0 ps, hold +103.3 / +50.8 ps; 18,119 cells, 504 pins, 57.1 % of 49,292 µm²; detailed route out of its 10 GB cap at 80–90 % of the first pass (9,683 MB; `make pnr BUILD=reduced BLOCK=stf_lnk_mem_info_lo PNR_MEM_MB=10000 PNR_MIN_FREE_MB=1500`): fails |
 | `stf_lnk_mem_info_hi` | 2026-12-20 | RTL 95a290513a71 (this tree), config 59a8efb1929d, netlist 08232ab40b45 of `make synth BUILD=reduced` | core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +337.9 / +637.1 ps, hold +75.2 / +42.3 ps; 17,711 cells, 504 pins, 57.1 % of 49,257 µm²; 404 s, 872 MB to global route (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_info_hi PNR_STAGE=grt`); detailed route not run |
 | `stf_buf_bank` | 2026-12-20 | RTL 95a290513a71 (this tree), config 4bd63cdfb72a, netlist 8e88f115614b of `make synth BUILD=reduced` | second attempt (the first crashed in CTS), core cut to four rows of four macros: global route clean, no overflow; WC / BC setup +27.0 / +602.9 ps, hold +247.0 / +121.6 ps; 28,079 cells, 2,061 pins, 57.2 % of 81,938 µm²; 4,005 s, 1,569 MB to global route (`make pnr BUILD=reduced BLOCK=stf_buf_bank PNR_STAGE=grt`); detailed route not run (about 14 GB by the estimate of Layout, Detailed-route memory) |
@@ -201,7 +201,7 @@ cycle 1,025 (iverilog 85 s, 6.59 GB; vvp 230 s, 2.38 GB).
 
 Release 1.0 is not declared. On this tree `make lint`, `make test`, `make elab`, `make
 mutants`, `make formal` and `make coverage` pass (`.ci/run`, above), and `make synth`
-meets 425 MHz at WC before placement on both builds. Still open: `make pnr` (five of the
+meets 425 MHz at WC before placement on both builds. Still open: `make pnr` (six of the
 reduced build's blocks clean; the blocks of `stf_qm`, `stf_adm`, `stf_csr` and `stf_mcr`
 are over 40,000 cells or 16 macros), the area budgets of four units and both totals, the
 CI core-time budget, and the failing tests and limits listed in `doc/known_issues.rst`.
