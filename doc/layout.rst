@@ -48,12 +48,11 @@ block                 cells   macros port bits layout
 ===================== ======= ====== ========= ===========================================
 stf_buf_xbar          19,518  0      12,762    pin-limited: about 172 um a side with two
                                                pin layers; not run
-stf_buf_bank          3,554   16     2,061     macro block, 40 % (default); not run
+stf_buf_bank          3,554   16     2,061     macro block, 55 %, core 2.2 high for 1 wide
 stf_lnk_mem_link      1,351   4      184       macro block, 58 %, core 1.4 high for 1 wide
-stf_lnk_mem_next      2,769   8      352       macro block, 40 % (default); to global
-                                               route
-stf_lnk_mem_info_lo   3,708   8      504       macro block, 40 % (default); not run
-stf_lnk_mem_info_hi   3,621   8      504       macro block, 40 % (default); not run
+stf_lnk_mem_next      2,769   8      352       macro block, 56 %, core 2.8 high for 1 wide
+stf_lnk_mem_info_lo   3,708   8      504       macro block, 56 %, core 2.8 high for 1 wide
+stf_lnk_mem_info_hi   3,621   8      504       macro block, 56 %, core 2.8 high for 1 wide
 stf_adm_q             29,863  0      1,772     40 % (default); not run
 stf_adm_pg            36,943  0      2,224     40 % (default); not run
 stf_qm_cnt            24,636  0      182       40 % (default); not run
@@ -121,7 +120,8 @@ Settings
 floorplan      square core, 2 um margin; utilization per block, 40 % by default; a die no
                larger than its cells and port bits need (detailed-route memory, below);
                stf_lnk_mem_link 58 % on a core 1.4 times as high as wide (its four
-               fakerams in a row)
+               fakerams in a row), the other stf_lnk_mem blocks 56 % on one 2.8 times
+               (two rows of four), stf_buf_bank 55 % on one 2.2 times (four rows of four)
 pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
                41 slots per um of die side); stf_rd and stf_ing add M6 and M7 (about 74
                slots per um); none on an edge stretch that a macro's pin side faces within
@@ -130,9 +130,10 @@ macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across 
                pins on a fakeram edge), 3 um on stf_rd's fakeregfiles (each of their 208
                pins has an M4 track of its own); rows 2 um short of the macros
 clock tree     macro clock pins clustered (30 within 50 um) as the flops are, stf_fcm's 12
-               in groups of up to 12 (30 crashed CTS: index out of range in
-               ``SinkClustering::findBestMatching``); hold closes after routing on
-               stf_sch_p0 (three fakeregfiles), not yet measured on a fakeram block
+               in groups of up to 12 and stf_buf_bank's 16 in groups of up to 16 (30
+               crashed CTS: index out of range in ``SinkClustering::findBestMatching``);
+               hold closes after routing on stf_sch_p* (three fakeregfiles) and
+               stf_lnk_mem_link (four fakerams)
 repair         setup and hold margin 20 ps
 routing        M2–M7 (the fakerams block M1–M4), clock from M4
 ============== ===========================================================================
@@ -160,6 +161,7 @@ gcd, same, power grid removed        114     328     410     329     (first grou
 stf_cng, older netlist, 144.8 um die 1,436   4,740   6,605   –       out of the 7 GB cap
 stf_rd_p0, 123.1 um die (below)      900     2,103   4,424   5,242   6,519 at 80 %; out of the cap
 stf_cng, 68.6 um die (below)         787     1,884   3,164   3,483   4,385 at 100 %, 4,647 peak
+stf_lnk_mem_info_lo, 136.7 × 375.7   960     3,307   6,407   8,242   9,564 at 80 %; out of the cap
 ==================================== ======= ======= ======= ======= =====================
 
 The gcd rows are hand runs of ``detailed_route -droute_end_iter 1`` (2 threads) on the
@@ -170,6 +172,14 @@ step), and so did ``-output_maze`` (649 / 1,261 with it): the memory is held, no
 fragmented. ``-droute_end_iter`` (``DETAILED_ROUTE_ARGS``) shortens only the later
 passes. The thread count (``NUM_CORES``), the routing layers (M2–M7) and
 ``ROUTING_LAYER_ADJUSTMENT`` were not varied.
+
+A fit to the clean runs of stf_cng, stf_sch_p0 and stf_lnk_mem_link gives the peak as
+about 500 MB, plus 0.24 MB a cell and 0.08 MB a um² of core after global route; it
+put stf_sch_p1 at 6.7 GB (7.1 GB measured). By it stf_fcm needs about 11 GB on its
+208.7 um die, the eight-macro stf_lnk_mem blocks about 8.8 GB on their cut cores and
+stf_buf_bank about 14 GB. It is an estimate from three runs, not a measured figure, and
+low for the eight-macro blocks: stf_lnk_mem_info_lo passed 9.5 GB at 80 % of its first
+pass (table above), and stf_lnk_mem_next peaked at 9.9 GB.
 
 stf_cng's older die had been sized for 4,655 port bits, 4,229 of which reached no cell, at
 20 % utilization: a quarter of that die held more than the 7 GB cap. Its netlist now has
@@ -293,15 +303,21 @@ stf_sch_p0          clean
 stf_lnk_mem_link    clean on its second attempt (a smaller die); detailed route out of
                     memory on the first
 stf_fcm             global route clean on its second attempt; detailed route not run
-stf_sch_p1          global route clean (run to global route only)
-stf_lnk_mem_next    global route clean (run to global route only)
+stf_sch_p1          clean (detailed route resumed from the global route of its first run)
+stf_lnk_mem_next    clean on a die cut to its macros (its second run)
 stf_rd_p0           out of memory in detailed route at a 7 GB cap, twice
 stf_rd_p1           global route clean (run to global route only)
 stf_ing_p1          not run; its netlist differs from stf_ing_p0's in one connection
                     (which ``i_cfg`` bit a gate takes), so stf_ing_p0's result does not
-                    stand for it
-stf_lnk_mem_info_*  not run
-stf_buf_bank        not run
+                    stand for it. A run to global route under a 1,500 MB cap, beside a
+                    detailed route, stopped in macro placement: the partitioner could
+                    not start its threads (``std::system_error``, resource temporarily
+                    unavailable), with one core as with three
+stf_lnk_mem_info_lo out of memory in detailed route at a 10 GB cap on its second attempt
+                    (the first found no macro placement); global route clean
+stf_lnk_mem_info_hi global route clean on a die cut to its macros; detailed route not run
+stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
+                    detailed route not run
 stf_buf_xbar        not run
 =================== ================================================================
 
@@ -317,9 +333,10 @@ stf_rd_p0            885ae7f5c9c3     65e4584e879e the same
 stf_ing_p0           3ad03ed3efee     7e6ccc1e579e the same
 stf_sch_p0           3ad03ed3efee,    4d67cfaabef4 the same
                      a8469da166e6
-stf_lnk_mem_next     3ad03ed3efee     6172f7cfa21a the same
+stf_lnk_mem_next 1st 3ad03ed3efee     6172f7cfa21a e6e9e3bb8a53 (56 %, 2.8 high), its 2nd
 stf_lnk_mem_link 1st 3ad03ed3efee     5f6a812fa412 855a268304db (58 %, 1.4 high), its 2nd
 stf_fcm 1st          3ad03ed3efee     b34cace7b80d dc3ac9af4044 (CTS groups of 12), its 2nd
+stf_buf_bank 1st     13d6191fede9     13d6191fede9 4bd63cdfb72a (CTS groups of 16), its 2nd
 ==================== ================ ============ =======================================
 
 stf_sch_p0 (``make synth-unit UNIT=stf_sch PIPE=0 BUILD=reduced``: netlist 7a02ac6fb91c,
@@ -415,11 +432,19 @@ the first pass, so this die likely needs more than the 9 GB there was; a die cut
 macros, as for stf_lnk_mem_link, comes first.
 
 stf_sch_p1 (netlist 733d6bac5af6 of ``make synth BUILD=reduced``, three
-fakeregfile_32x46; ``make pnr BUILD=reduced BLOCK=stf_sch_p1 SYN_DIR=<make synth
+fakeregfile_32x46), clean. ``make pnr BUILD=reduced BLOCK=stf_sch_p1 SYN_DIR=<make synth
 BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=4000 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of
-2026-12-20 17:12 UTC: commit 3102673440a9, config 0b50f4e1a326): 83.5 um die at 50 %,
-1,125 pins; clean to global route (19.7 % of the resources, no overflow); BC hold −1.9 ps
-before the clock tree, +21.3 ps after it. Run to global route only:
+2026-12-20 17:12 UTC (commit 3102673440a9, config 0b50f4e1a326), took it to global route:
+83.5 um die at 50 %, 1,125 pins; 19.7 % of the resources, no overflow; BC hold −1.9 ps
+before the clock tree, +21.3 ps after it. Detailed route resumed from that global route
+with ``make pnr BUILD=reduced BLOCK=stf_sch_p1 SYN_DIR=<make synth BUILD=reduced>
+PNR_MEM_MB=9000 PNR_CORES=3 PNR_MIN_FREE_MB=1500`` (run of 20:49 UTC, commit
+c3279a35830e, the same config 0b50f4e1a326). A resume with a 7,000 MB cap had been stopped
+by hand at the end of the first pass: 6,452 MB resident, and stf_sch_p0 had grown by
+475 MB in its second pass. The first pass left 4,598 violations, the next 464, 330, 3 and
+none: 0 DRC violations, no unrouted net, 4,610 s and 7,078 MB peak (in the second pass,
+over 7,300 MB of address space). Final WC / BC setup +57.1 / +496.6 ps, hold +94.2 / +26.8 ps,
+no total negative slack at either corner:
 
 ========== ====== ========= ======== ======== ======== ======== ===== =====
 stf_sch_p1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
@@ -428,6 +453,8 @@ floorplan  22,105           +306.3   +634.0   +47.9    −1.9     118   415
 place      23,542           +77.2    +527.3   +57.6    +3.3     279   723
 cts        23,852           +74.3    +525.9   +90.5    +21.3    141   651
 grt        23,852 0         +32.6    +484.0   +92.0    +33.8    738   867
+drt        –      0         –        –        –        –        4,610 7,078
+final      23,852           +57.1    +496.6   +94.2    +26.8    114   958
 ========== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_rd_p1 (netlist 926d15472ffa of ``make synth BUILD=reduced``, 16 fakeregfile_64x64;
@@ -461,6 +488,99 @@ place            17,544           +593.2   +762.2   +101.6   +49.8    286   781
 cts              17,600           +592.9   +762.1   +43.1    +45.7    17    506
 grt              17,606 0         +587.8   +757.5   +100.2   +43.5    110   1,039
 ================ ====== ========= ======== ======== ======== ======== ===== =====
+
+The eight-macro stf_lnk_mem blocks (stf_lnk_mem_next, stf_lnk_mem_info_lo and
+stf_lnk_mem_info_hi; netlists 66371114d5a7, 5930e5ed5220 and 08232ab40b45 as ``make synth
+BUILD=reduced`` cuts them) on a core cut to their macros as stf_lnk_mem_link's was. The
+first try, one row of eight at 58 % on a core 0.75 times as high as wide
+(stf_lnk_mem_info_lo: die 256.0 × 193.0 um), stopped in macro placement: with 4 % of
+slack across the row the placer found no solution (``MPL-0040``). The second, two rows of
+four at 56 % on a core 2.8 times as high as wide (``syn/config.mk``), places them with a
+28 um strip of cells between the rows: ``make pnr BUILD=reduced
+BLOCK="stf_lnk_mem_info_lo stf_lnk_mem_info_hi stf_lnk_mem_next" SYN_DIR=<make synth
+BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=4500 PNR_CORES=3 PNR_MIN_FREE_MB=1500``, runs of
+2026-12-20 20:31 to 20:46 UTC (commit a292614bb5a6 and the change of c3279a3, then
+c3279a35830e; configs 704a83ee7f1d, 59a8efb1929d and e6e9e3bb8a53). Dies 136.7 × 375.7 um
+(stf_lnk_mem_next 136.4 × 374.8), about 49,300 um² of core, 72 % of stf_lnk_mem_next's
+first; clean to global route, no overflow (4.3 %, 2.8 % and 2.8 % of the M2–M7
+resources):
+
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_info_lo cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan           3,794            +786.7   +868.9   +102.6   +50.0    103   336
+place               18,065           +113.5   +513.7   +101.0   +49.5    119   757
+cts                 18,113           +112.8   +513.3   +56.6    +45.8    20    484
+grt                 18,119 0         +179.9   +541.0   +103.3   +50.8    81    887
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_info_hi cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan           3,706            +787.4   +868.9   +102.6   +50.0    134   336
+place               17,649           +330.3   +640.5   +100.7   +49.4    153   662
+cts                 17,711           +329.6   +640.2   +31.2    +34.8    28    483
+grt                 17,711 0         +337.9   +637.1   +75.2    +42.3    89    872
+=================== ====== ========= ======== ======== ======== ======== ===== =====
+
+================ ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_next cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+================ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan        2,936            +725.5   +840.1   +102.5   +50.0    75    335
+place            16,757           +503.3   +727.7   +101.7   +49.8    143   651
+cts              16,816           +502.4   +727.5   +100.0   +27.3    21    475
+grt              16,816 0         +494.7   +724.9   +104.6   +27.6    63    854
+================ ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_lnk_mem_next is clean: its detailed route resumed from that global route (``make pnr
+BUILD=reduced BLOCK=stf_lnk_mem_next SYN_DIR=<make synth BUILD=reduced> PNR_MEM_MB=11500
+PNR_CORES=3 PNR_MIN_FREE_MB=1500``, run of 22:32 UTC, commit 437b1cd39ff2, the same
+config e6e9e3bb8a53). The first pass left 332 violations, the next 12, 8 and none:
+0 DRC violations, no unrouted net, 2,841 s and 9,852 MB peak (in the second pass; the
+cap was 11,500 MB, stf_lnk_mem_info_lo's 10,000 MB ran out at 9,683). Final WC / BC setup
++533.9 / +748.6 ps, hold +100.8 / +48.6 ps, no total negative slack at either corner:
+
+================ ====== ========= ======== ======== ======== ======== ===== =====
+stf_lnk_mem_next cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+================ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan        2,936            +725.5   +840.1   +102.5   +50.0    75    335
+place            16,757           +503.3   +727.7   +101.7   +49.8    143   651
+cts              16,816           +502.4   +727.5   +100.0   +27.3    21    475
+grt              16,816 0         +494.7   +724.9   +104.6   +27.6    63    854
+drt              –      0         –        –        –        –        2,841 9,852
+final            16,816           +533.9   +748.6   +100.8   +48.6    96    1,059
+================ ====== ========= ======== ======== ======== ======== ===== =====
+
+Detailed route of stf_lnk_mem_info_lo, resumed from that global route (``make pnr
+BUILD=reduced BLOCK=stf_lnk_mem_info_lo SYN_DIR=<make synth BUILD=reduced>
+PNR_MEM_MB=10000 PNR_CORES=3 PNR_MIN_FREE_MB=1500``, run of 22:10 UTC, commit
+e60f6f5715e8, the same config 704a83ee7f1d), ran out of the 10,000 MB cap (``Error: out of
+memory``, 9,683 MB peak) between 80 % and 90 % of its first pass, with 378 violations at
+80 % and 1,156 s in the step. Half of the memory was taken in the first 20 % of the pass
+(Detailed-route memory). The block is listed with its global-route figures.
+
+stf_buf_bank (netlist 8e88f115614b as ``make synth BUILD=reduced`` cuts it, sixteen
+fakeram7_256x256 of 33.3 × 84 um with their pins on one 84 um edge; 2,061 pins on M4/M5),
+on a core cut to four rows of four macros (55 %, 2.2 high for 1 wide): die 197.1 × 428.9
+um, core 81,938 um². The first attempt (``make pnr BUILD=reduced BLOCK="stf_buf_bank"
+SYN_DIR=<make synth BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=2500 PNR_CORES=3
+PNR_MIN_FREE_MB=1500``, run of 2026-12-20 20:54 UTC: commit c3279a35830e, config
+13d6191fede9) crashed in CTS on the macro clock net as stf_fcm's did (16 sinks in groups
+of up to 30, ``SinkClustering::findBestMatching``). The second, the same command with
+groups of up to 16 (resumed at CTS; run of 21:09 UTC: commit e60f6f5715e8, config
+4bd63cdfb72a), is clean to global route: 27.3 % of the M2–M7 resources, no overflow
+once the router's extra iterations had cleared the congestion in the channels in front of
+the macro pins (3,273 s in global route). Detailed route not run: by the estimate of
+Detailed-route memory it needs about 14 GB.
+
+============ ====== ========= ======== ======== ======== ======== ===== =====
+stf_buf_bank cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+============ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan    3,554            +1,169.1 +1,401.7 +206.2   +102.3   128   365
+place        27,318           +437.0   +858.9   +245.7   +119.8   535   873
+cts          27,343           +24.5    +553.9   +202.4   +119.0   69    701
+grt          28,079 0         +27.0    +602.9   +247.0   +121.6   3,273 1,569
+============ ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
