@@ -165,7 +165,8 @@ Cells per unit (the `make synth` runs above) against the area budgets:
 
 `make pnr [BUILD=reduced] [BLOCK=…]` lays out the reduced build (4,096 cells) block by block
 with the stock OpenROAD flow from one config (`syn/config.mk`, `STF_BLOCK`) and one SDC, a
-block being one unit as `make synth` synthesizes it; `make pnr-report` prints the table
+block being one unit, or a layout sub-block of one (unit contracts, Layout blocks), as `make
+synth` synthesizes it; `make pnr-report` prints the table
 (`doc/layout.rst`). Latest results, each on the sources named:
 
 | block | date | sources | result |
