@@ -250,38 +250,29 @@ files a kind. Verilator reports one UNOPTFLAT (``stf_mcr``'s ``o_cpy`` port vect
 bits feed one another through other units at the vector level Verilator orders by, as the
 RTL builds' vectors do); it costs speed only.
 
-Runs on the netlist of ``make synth BUILD=reduced`` of commit a5cfd9b (before the layout
-sub-blocks of stf_qm, stf_adm, stf_csr and stf_mcr were kept; not rerun since: 587,094
-cells, of which 65,886 ``DFFHQx4`` flops, 69 cell kinds, 195 macros), with
-``GLS_SYN_DIR`` pointing at that run, ``VJOBS=2`` and the machine shared with a synthesis,
-a layout run and test builds (2026-12-20):
+Run on this tree's netlist (``make synth BUILD=reduced`` with the layout sub-blocks kept:
+580,533 cells, of which 65,844 ``DFFHQx4`` flops, 70 cell kinds, 195 macros; SHA-1
+10d7ccb1779e), ``make gls GLS_SYN_DIR=… VJOBS=6``, the machine shared with a layout run
+(2026-12-20):
 
 =================== ============================================ ==========================
 step                result                                       time, peak memory
 =================== ============================================ ==========================
-gls-netlist         pass: 521,208 cells as assigns, 65,886       11 s, 0.65 GB
-                    flops as regs; cell check 69 kinds, 3,456
+gls-netlist         pass: 514,689 cells as assigns, 65,844       8.5 s, 0.64 GB
+                    flops as regs; cell check 70 kinds, 3,459
                     patterns, no mismatch
-gls-smoke build     pass (``make gls-smoke``)                    Verilator 486 s wall,
-                                                                 471 s CPU, 4.97 GB; C++
-                                                                 411 s wall, 485 s CPU
-                                                                 on 2 jobs, 1.36 GB
-gls-smoke run       pass: ``TEST PASS smoke``, seed 11: 25       91 s wall, 91 s CPU,
-                    frames kept, 10 copies, a runt and an        45 MB; 40 µs simulated,
-                    errored frame dropped, 603 counters read     about 17,000 cycles: 185
-                    against the model                            cycles a second
-gls-reset           pass: 0 unknown samples from the last reset  iverilog 85 s, 6.59 GB;
-                    cycle to 1,129 cycles after it;              vvp 230 s, 2.38 GB
+gls-smoke build     pass                                         Verilator 448 s wall,
+                                                                 4.93 GB; C++ 126 s wall,
+                                                                 605 s CPU on 6 jobs,
+                                                                 1.62 GB
+gls-smoke run       pass: ``TEST PASS smoke``, seed 11: 25       44 s; 40 µs simulated,
+                    frames kept, 10 copies, a runt and an        about 17,000 cycles: 380
+                    errored frame dropped, 603 counters read     cycles a second
+                    against the model
+gls-reset           pass: 0 unknown samples from the last reset  iverilog 89 s, 6.51 GB;
+                    cycle to 1,129 cycles after it;              vvp 211 s, 2.35 GB
                     ``o_init_done`` at cycle 1,025 (NC / NB =
                     1,024); ID and STATUS read as specified
-gls-smoke, first    pass, same output (Verilator's ``--build``,  1,234 s wall, 1,199 s
-run                 two C++ files a job)                         CPU, 4.98 GB; run 101 s
-make gls            pass: both parts again, the same output      Verilator 456 s, 4.98 GB;
-                    (rc 0)                                       C++ 6 s (every object
-                                                                 from the compiler cache);
-                                                                 run 97 s; iverilog 111 s,
-                                                                 6.59 GB; vvp 266 s,
-                                                                 2.38 GB
 =================== ============================================ ==========================
 
 So ``make gls`` passes on this tree's netlist, each process under the 8,000 MB cap.

@@ -194,14 +194,15 @@ netlist 926d15472ffa; `make pnr BUILD=reduced BLOCK=stf_rd_p1 PNR_STAGE=grt`).
 
 `make gls` (outside CI) runs the joined netlist of `make synth BUILD=reduced` with the
 platform's cell models and the RAM macro models of `dv/gls` (Layout, Gate-level
-simulation), each build and run under an 8,000 MB address-space cap. On the netlist before
-the layout sub-blocks of four units were kept (587,094 cells, 195 macros; 2026-12-20; not
-rerun on this tree's 580,533) both parts pass: `gls-smoke`, test `smoke` under
-Verilator on the netlist with its cells rewritten as assigns and regs (each cell kind
-checked against the platform's model), verilated in 486 s at 4.97 GB peak, compiled in
-411 s at 1.36 GB and ran in 91 s (about 185 cycles a second); `gls-reset`, the Icarus bench
-from X on the netlist as synthesized, 0 unknown control outputs through `o_init_done` at
-cycle 1,025 (iverilog 85 s, 6.59 GB; vvp 230 s, 2.38 GB).
+simulation), each build and run under an 8,000 MB address-space cap. On this tree's netlist
+(580,533 cells, 195 macros, SHA-1 10d7ccb1779e; 2026-12-20) both parts pass
+(`make gls GLS_SYN_DIR=… VJOBS=6`): `gls-smoke`, test `smoke` under Verilator on the
+netlist with its cells rewritten as assigns and regs (each of its 70 cell kinds checked
+against the platform's model), verilated in 448 s at 4.93 GB peak, compiled in 126 s
+with 6 jobs (605 s of CPU) at 1.62 GB and ran in 44 s (about 380 cycles a second);
+`gls-reset`, the Icarus bench from X on the netlist as synthesized, 0 unknown control
+outputs through `o_init_done` at cycle 1,025 (iverilog 89 s, 6.51 GB; vvp 211 s,
+2.35 GB).
 
 ## Release status
 
