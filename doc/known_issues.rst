@@ -33,7 +33,8 @@ Targets missed or not measured
 * Area, reduced build: 580,533 standard cells against 530,000 (``make synth
   BUILD=reduced``); over budget after two attempts: ``stf_qm`` 177,695 (60 k),
   ``stf_csr`` 99,559 (75 k), ``stf_adm`` 80,441 (80 k), ``stf_sch`` 22,009 a pipe (20 k).
-* Area, default build: 1,232,407 standard cells against 1,000,000 (``make synth``);
+* Area, default build: 1,232,407 standard cells against 1,000,000 (``make synth``, not
+  rerun since the layout sub-blocks were kept);
   over budget: ``stf_qm`` 459,738 (150 k), ``stf_adm`` 221,162 (200 k), ``stf_csr``
   199,025 (100 k), ``stf_sch`` 57,638 a pipe (40 k).
 * 425 MHz, default build: +43.0 ps at WC (``make synth``), short of the +150 ps aim
