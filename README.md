@@ -208,7 +208,8 @@ outputs through `o_init_done` at cycle 1,025 (iverilog 89 s, 6.51 GB; vvp 211 s,
 
 Release 1.0 is not declared. On this tree `make lint`, `make test`, `make elab`, `make
 mutants`, `make formal` and `make coverage` pass (`.ci/run`, above), and `make synth`
-meets 425 MHz at WC before placement on both builds. Still open: `make pnr` (six of the
+meets 425 MHz at WC before placement on both builds (default not rerun since the layout
+sub-blocks were kept). Still open: `make pnr` (six of the
 reduced build's blocks clean; `stf_adm`, `stf_csr` and `stf_mcr` cut into layout
 sub-blocks, not laid out yet; `stf_qm` less its sub-blocks is over 40,000 cells), the area budgets of four units and both totals, the
 CI core-time budget, and the failing tests and limits listed in `doc/known_issues.rst`.
