@@ -65,8 +65,10 @@ Targets missed or not measured
   180000 … 180019 and 190000 … 190019: 180008 and 190012 fail, above), coverage 59 of 60
   (150000 … 150021 less the listed 150008 and 150017, 170000 … 170019, 190000 … 190019:
   190012 fails).
-* ``make formal``: the free-list proof's 8-cell build never uses a bank's RAM stack; the
-  stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
+* ``make formal``: the free-list proof through the RAM stacks (``fl_stack``) lowers the
+  banks' ``SPILL_TH`` and ``FILL_TH`` to 1 by a harness defparam, which Verilator rejects, so
+  it has no Verilator run; at the unit's 8 and 6 the stack is checked only by the 32-cell
+  bounded run (depth 15) and the Verilator run, and no build there reaches a spill.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
   depth 50 with two of four queues loaded.
 * CI core time: ``.ci/run`` took 237.2 core-minutes on this tree with a layout run beside

@@ -29,7 +29,10 @@ SBY_RUNS = [
     ("fl_prove", FCM_PROVE, "prove", "prove", None, "pass"),
     ("fl_owned_free", FCM_PROVE, "owned_free", "prove",
      ["p_fl_* (unit's own cells freed)"], "pass"),
+    ("fl_stack", FCM_PROVE, "stack", "prove", ["p_fl_* (RAM stacks in use)"], "pass"),
     ("fl_cover", FCM_PROVE, "cover", "cover", None, "pass"),
+    ("fl_stack_cover", FCM_PROVE, "stack_cover", "cover",
+     ["c_fl_traffic (RAM stacks in use)", "c_fl_reuse (through a RAM stack)"], "pass"),
     ("fl_bmc32", FCM_BMC, "bmc", "bmc", ["p_fl_* but p_fl_inv_* (32 cells)"], "pass"),
     ("rc_prove", RC_SBY, "prove", "prove", None, "pass"),
     ("rc_cover", RC_SBY, "cover", "cover", None, "pass"),
@@ -79,9 +82,10 @@ SIM_RUNS = [
 # Core seconds of each run in make formal alone (Formal checks, "Run time"): the order
 # the runs start in
 COST_S = {
-    "fl_prove": 133, "fl_owned_free": 118, "sim_qm": 105, "sch_progress": 93, "fl_bmc32": 52,
-    "fl_cover": 43, "qm_cover": 43, "qm_order": 39, "sim_fcm": 37, "rc_prove": 33,
-    "sim_sch": 25, "sch_cover": 22, "sim_rc": 5, "rc_cover": 4, "sch_pause": 3,
+    "sim_qm": 105, "sch_progress": 93, "fl_stack": 88, "fl_owned_free": 85, "fl_prove": 81,
+    "fl_stack_cover": 73, "fl_bmc32": 49, "qm_cover": 43, "qm_order": 39, "sim_fcm": 37,
+    "rc_prove": 33, "sim_sch": 25, "sch_cover": 22, "fl_cover": 21, "sim_rc": 5, "rc_cover": 4,
+    "sch_pause": 3,
 }
 
 

@@ -86,6 +86,15 @@ module stf_fcm_fv
       .o_leak_cells    (leak_cells)
   );
 
+`ifdef STF_FV_BANK_SPILL_TH
+  // Stack build: the banks' spill and fill levels (stf_fcm_bank parameters) set low, so
+  // that a bank of a few rows spills to its RAM stack and fills back (two banks)
+  defparam u_fcm.g_bank[0].u_bank.SPILL_TH = `STF_FV_BANK_SPILL_TH;
+  defparam u_fcm.g_bank[1].u_bank.SPILL_TH = `STF_FV_BANK_SPILL_TH;
+  defparam u_fcm.g_bank[0].u_bank.FILL_TH = `STF_FV_BANK_FILL_TH;
+  defparam u_fcm.g_bank[1].u_bank.FILL_TH = `STF_FV_BANK_FILL_TH;
+`endif
+
   // ---------------------------------------------------------------------------
   // Neighbours. stf_ing pops only a valid head while holding. A source holds a free the
   // unit is not ready for (ready depends on the other slots' frees). Unless
@@ -312,12 +321,23 @@ module stf_fcm_fv
 
   // Reachability within the bounded window, one trace: the symbolic cell popped and
   // freed, after a refused free and a pre-allocated cell returned
+`ifdef STF_FV_BANK_SPILL_TH
+  localparam bit STACK_BUILD = 1'b1;
+`else
+  localparam bit STACK_BUILD = 1'b0;
+`endif
   logic sym_freed;
   logic sym_popped;
   logic seen_refused_r;
   logic seen_ret_r;
   logic sym_popped_r;  // the symbolic cell popped once ...
   logic sym_back_r;  // ... and freed since: the next pop has come round its list
+  logic sym_unstacked_r;  // ... through its bank's RAM stack (filled back out of it)
+  logic [NUM_BANKS-1:0] sym_fill;
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_sym_fill
+    assign sym_fill[b] = (int'(sym_r.bank) == b) && u_fcm.g_bank[b].u_bank.fill_valid_r &&
+        (u_fcm.g_bank[b].u_bank.fill_row_r == sym_r.row);
+  end
   always_comb begin
     sym_freed = 1'b0;
     for (int k = 0; k < SLOTS; k++) sym_freed = sym_freed || (ok[k] && (hs_ptr[k] == sym_r));
@@ -330,6 +350,7 @@ module stf_fcm_fv
     if (!i_rst_n) begin
       seen_refused_r <= 1'b0;
       seen_ret_r <= 1'b0;
+      sym_unstacked_r <= 1'b0;
       sym_popped_r <= 1'b0;
       sym_back_r <= 1'b0;
     end else begin
@@ -337,14 +358,17 @@ module stf_fcm_fv
       seen_ret_r <= seen_ret_r || (n_ret != '0);
       sym_popped_r <= sym_popped_r || sym_popped;
       sym_back_r <= sym_back_r || (sym_popped_r && sym_freed);
+      sym_unstacked_r <= sym_unstacked_r || (sym_back_r && (sym_fill != '0));
     end
   end
   c_fl_traffic :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     sym_freed && seen_refused_r && seen_ret_r);
-  // A cell allocated, freed and allocated again
+  // A cell allocated, freed and allocated again; on the stack build, after it was spilled
+  // to its bank's RAM stack and filled back out
   c_fl_reuse :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) sym_back_r && sym_popped);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    sym_back_r && sym_popped && (sym_unstacked_r || !STACK_BUILD));
 
 
   // ---------------------------------------------------------------------------
@@ -357,8 +381,19 @@ module stf_fcm_fv
   // per-bank stages, the harness's delayed counts and the audits agree with the unit.
   // ---------------------------------------------------------------------------
   localparam int CACHE_DEPTH = 16;
+`ifdef STF_FV_BANK_SPILL_TH
+  localparam int SPILL_TH = `STF_FV_BANK_SPILL_TH;
+  localparam int FILL_TH = `STF_FV_BANK_FILL_TH;
+`else
+  localparam int SPILL_TH = 8;  // stf_fcm's
+  localparam int FILL_TH = 6;
+`endif
+  localparam int CAND_DEPTH = 4;
   localparam int CPTR_W = $clog2(CACHE_DEPTH);
-  localparam int BANK_SLOT_W = $clog2(SLOTS + 2 * NUM_PIPES + CACHE_DEPTH + ROWS_PER_BANK + 16);
+  // Places a cell of a bank can be in
+  localparam int FREE_PLACES = CACHE_DEPTH + ROWS_PER_BANK + 3;
+  localparam int ALLOC_PLACES = 2 + CAND_DEPTH + 2 * NUM_PIPES + SLOTS;
+  localparam int PATH_PLACES = 2 * SLOTS;
 
   logic [SLOTS-1:0] acc_1_r;  // S1 entry accepted or a returned cell
   logic [SLOTS-1:0] acc_2_r;  // M entry accepted or a returned cell
@@ -383,6 +418,7 @@ module stf_fcm_fv
   logic [NUM_BANKS-1:0][ROWS_PER_BANK-1:0] inv_bits_ok;  // its bitmap bit as its place says
   logic [NUM_BANKS-1:0] inv_bank_ok;  // cache pointers, counts, clean RAM words
   logic [SLOTS-1:0] inv_slot_ok;  // the unit's check of each free as the harness's
+  logic [NUM_BANKS-1:0][ROWS_PER_BANK-1:0] own_bits;  // each bank's own_eff
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inv
     localparam int CODE_W = ROW_W + secded_check_bits(ROW_W);
@@ -419,6 +455,7 @@ module stf_fcm_fv
       if (u_fcm.g_bank[b].u_own.m_set_r) word[u_fcm.g_bank[b].u_own.m_bit_r] = 1'b1;
       if (u_fcm.g_bank[b].u_own.m_clr_r) word[u_fcm.g_bank[b].u_own.m_bit_r] = 1'b0;
       own_eff = word;
+      own_bits[b] = word;
     end
 
     always_comb begin
@@ -437,7 +474,7 @@ module stf_fcm_fv
            (!u_fcm.g_bank[b].u_bank.dec_corr && !u_fcm.g_bank[b].u_bank.dec_uncorr)) &&
           (!u_fcm.g_bank[b].u_bank.fill_valid_r ||
            (!u_fcm.g_bank[b].u_bank.fill_corr_r && !u_fcm.g_bank[b].u_bank.fill_uncorr_r)) &&
-          (u_fcm.g_bank[b].u_own.o_ready || (!u_fcm.init_done_r && (u_fcm.build_row_r == '0))) &&
+          (u_fcm.g_bank[b].u_own.o_ready != (!u_fcm.init_done_r && (u_fcm.build_row_r == '0))) &&
           (((u_fcm.g_bank[b].u_bank.cand_valid_r + 1'b1) & u_fcm.g_bank[b].u_bank.cand_valid_r)
            == '0) &&
           // One bitmap word: every address is word 0
@@ -448,6 +485,63 @@ module stf_fcm_fv
            int'(u_fcm.g_bank[b].u_bank.ram_cnt_r) + $countones(u_fcm.g_bank[b].u_bank.cand_valid_r) +
            int'(u_fcm.g_bank[b].u_bank.claim_m_r) + int'(u_fcm.g_bank[b].u_bank.spill_valid_r) +
            int'(u_fcm.g_bank[b].u_bank.rd_pend_r) + int'(u_fcm.g_bank[b].u_bank.fill_valid_r));
+      // Cells of the bank by side: free (cache, stack, spill, RAM read, fill), allocated
+      // (bitmap bits set, W's write and M's operation applied) and on the free path past
+      // the bitmap (M accepted, S2) add up to its built rows. The count keeps the solver
+      // off pigeonhole arguments over the rows' places.
+      ones = int'(u_fcm.g_bank[b].u_bank.cnt_r) + int'(u_fcm.g_bank[b].u_bank.ram_cnt_r) +
+          int'(u_fcm.g_bank[b].u_bank.spill_valid_r) + int'(u_fcm.g_bank[b].u_bank.rd_pend_r) +
+          int'(u_fcm.g_bank[b].u_bank.fill_valid_r) + $countones(own_eff);
+      for (int k = 0; k < SLOTS; k++) begin
+        if (u_fcm.m_valid_r[k] && acc_2_r[k] && (int'(u_fcm.m_ptr_r[k].bank) == b)) ones++;
+        if (u_fcm.s2_valid_r[k] && (int'(u_fcm.s2_ptr_r[k].bank) == b)) ones++;
+      end
+      if (u_fcm.g_bank[b].u_own.o_ready &&
+          (ones != (u_fcm.init_done_r ? ROWS_PER_BANK : int'(u_fcm.build_row_r)))) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      // ... and the bits set are its claim in M, candidates, pre-allocated and held cells
+      // and accepted frees in S1
+      ones = int'(u_fcm.g_bank[b].u_bank.claim_m_r) +
+          $countones(u_fcm.g_bank[b].u_bank.cand_valid_r);
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (pa_head_valid[p] && (int'(pa_head[p].bank) == b)) ones++;
+        if (pa_next_valid[p] && (int'(pa_next[p].bank) == b)) ones++;
+      end
+      for (int k = 0; k < SLOTS; k++) begin
+        if (u_fcm.s1_valid_r[k] && acc_1_r[k] && (int'(u_fcm.s1_ptr_r[k].bank) == b)) ones++;
+      end
+      for (int a = 0; a < ROWS_PER_BANK; a++) begin
+        if (held_r[cell_ptr_t'{row: ROW_W'(a), bank: BANK_W'(b)}]) ones++;
+      end
+      if (u_fcm.g_bank[b].u_own.o_ready && (ones != $countones(own_eff))) inv_bank_ok[b] = 1'b0;
+      // The first build cycle, before the bitmap clear: the bank as reset leaves it
+      if (!u_fcm.g_bank[b].u_own.o_ready &&
+          ((u_fcm.g_bank[b].u_own.cnt_r != '0) || u_fcm.g_bank[b].u_own.w_valid_r ||
+           u_fcm.g_bank[b].u_own.w2_valid_r || u_fcm.g_bank[b].u_own.m_set_r ||
+           u_fcm.g_bank[b].u_own.m_clr_r || u_fcm.g_bank[b].u_own.m_sweep_r ||
+           (u_fcm.g_bank[b].u_own.swept_r != '0) || (u_fcm.g_bank[b].u_bank.cnt_r != '0) ||
+           (u_fcm.g_bank[b].u_bank.ram_cnt_r != '0) || (u_fcm.g_bank[b].u_bank.free_cnt_r != '0) ||
+           (u_fcm.g_bank[b].u_bank.cand_valid_r != '0) || u_fcm.g_bank[b].u_bank.claim_m_r ||
+           u_fcm.g_bank[b].u_bank.spill_valid_r || u_fcm.g_bank[b].u_bank.rd_pend_r ||
+           u_fcm.g_bank[b].u_bank.fill_valid_r)) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      // A fill is issued below FILL_TH, so the cache is low while it is read ...
+      if ((u_fcm.g_bank[b].u_bank.rd_pend_r &&
+           (int'(u_fcm.g_bank[b].u_bank.cnt_r) + int'(u_fcm.g_bank[b].u_bank.fill_valid_r) >
+            FILL_TH)) ||
+          (u_fcm.g_bank[b].u_bank.fill_valid_r &&
+           (int'(u_fcm.g_bank[b].u_bank.cnt_r) > FILL_TH + 1))) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      // ... and a spill in flight left a cache above SPILL_TH, so no fill was issued with
+      // it or in the cycle before
+      if (u_fcm.g_bank[b].u_bank.spill_valid_r &&
+          (u_fcm.g_bank[b].u_bank.rd_pend_r || u_fcm.g_bank[b].u_bank.fill_valid_r ||
+           (int'(u_fcm.g_bank[b].u_bank.cnt_r) < SPILL_TH - 1))) begin
+        inv_bank_ok[b] = 1'b0;
+      end
       // No stack read during the build; one in flight is of the word just above the stack,
       // as the RAM holds it
       if (!u_fcm.init_done_r &&
@@ -484,6 +578,12 @@ module stf_fcm_fv
       end
       if (u_fcm.g_bank[b].u_own.m_clr_r != (ones != 0)) inv_bank_ok[b] = 1'b0;
       if (u_fcm.g_bank[b].u_own.m_set_r && u_fcm.g_bank[b].u_own.m_clr_r) inv_bank_ok[b] = 1'b0;
+      // ... and a claim in M finds its bit clear and room among the candidates
+      if ($countones(u_fcm.g_bank[b].u_bank.cand_valid_r) + int'(u_fcm.g_bank[b].u_bank.claim_m_r) >
+          CAND_DEPTH) begin
+        inv_bank_ok[b] = 1'b0;
+      end
+      if (u_fcm.g_bank[b].u_bank.claim_m_r && u_fcm.own_owned[b]) inv_bank_ok[b] = 1'b0;
       // One free of the bank in each stage of the free path
       if ((int'(u_fcm.bank_s1_hits[b]) > 1) || (int'(u_fcm.bank_m_hits[b]) > 1)) begin
         inv_bank_ok[b] = 1'b0;
@@ -503,62 +603,67 @@ module stf_fcm_fv
     for (genvar r = 0; r < ROWS_PER_BANK; r++) begin : g_cell
       localparam cell_ptr_t CELL = '{row: ROW_W'(r), bank: BANK_W'(b)};
       logic built;
-      logic [BANK_SLOT_W-1:0] n_free;
-      logic [BANK_SLOT_W-1:0] n_alloc;
-      logic [BANK_SLOT_W-1:0] n_path;  // accepted frees past the bitmap clear (M, S2)
+      logic [FREE_PLACES-1:0] at_free;  // cache, RAM stack, spill, RAM read, fill
+      logic [ALLOC_PLACES-1:0] at_alloc;  // claim in M, candidates, pre-allocation, held, S1
+      logic [PATH_PLACES-1:0] at_path;  // accepted frees past the bitmap clear (M, S2)
+      logic one;  // in exactly one place
+      logic none;
 
       assign built = u_fcm.init_done_r || (int'(u_fcm.build_row_r) > r);
 
       always_comb begin
-        n_free = '0;
+        logic [FREE_PLACES+ALLOC_PLACES+PATH_PLACES-1:0] at;
+        logic seen;
+        logic dup;
         for (int i = 0; i < CACHE_DEPTH; i++) begin
-          if ((CPTR_W'(i - int'(u_fcm.g_bank[b].u_bank.head_r)) <
-               u_fcm.g_bank[b].u_bank.cnt_r) ||
-              (int'(u_fcm.g_bank[b].u_bank.cnt_r) == CACHE_DEPTH)) begin
-            if (u_fcm.g_bank[b].u_bank.cache_r[i] == ROW_W'(r)) n_free = n_free + 1'b1;
-          end
+          at_free[i] = ((CPTR_W'(i - int'(u_fcm.g_bank[b].u_bank.head_r)) <
+                         u_fcm.g_bank[b].u_bank.cnt_r) ||
+                        (int'(u_fcm.g_bank[b].u_bank.cnt_r) == CACHE_DEPTH)) &&
+              (u_fcm.g_bank[b].u_bank.cache_r[i] == ROW_W'(r));
         end
         for (int a = 0; a < ROWS_PER_BANK; a++) begin
-          if ((a < int'(u_fcm.g_bank[b].u_bank.ram_cnt_r)) && (ram_row[a] == ROW_W'(r))) begin
-            n_free = n_free + 1'b1;
-          end
+          at_free[CACHE_DEPTH+a] = (a < int'(u_fcm.g_bank[b].u_bank.ram_cnt_r)) &&
+              (ram_row[a] == ROW_W'(r));
         end
-        if (u_fcm.g_bank[b].u_bank.spill_valid_r && (u_fcm.g_bank[b].u_bank.spill_row_r == ROW_W'(r)))
-          n_free = n_free + 1'b1;
-        if (u_fcm.g_bank[b].u_bank.rd_pend_r && (u_fcm.g_bank[b].u_bank.dec_row == ROW_W'(r)))
-          n_free = n_free + 1'b1;
-        if (u_fcm.g_bank[b].u_bank.fill_valid_r && (u_fcm.g_bank[b].u_bank.fill_row_r == ROW_W'(r)))
-          n_free = n_free + 1'b1;
-        n_alloc = '0;
-        if (u_fcm.g_bank[b].u_bank.claim_m_r && (u_fcm.g_bank[b].u_bank.claim_row_m_r == ROW_W'(r)))
-          n_alloc = n_alloc + 1'b1;
-        for (int e = 0; e < 4; e++) begin
-          if (u_fcm.g_bank[b].u_bank.cand_valid_r[e] &&
-              (u_fcm.g_bank[b].u_bank.cand_row_r[e] == ROW_W'(r))) begin
-            n_alloc = n_alloc + 1'b1;
-          end
+        at_free[CACHE_DEPTH+ROWS_PER_BANK] = u_fcm.g_bank[b].u_bank.spill_valid_r &&
+            (u_fcm.g_bank[b].u_bank.spill_row_r == ROW_W'(r));
+        at_free[CACHE_DEPTH+ROWS_PER_BANK+1] = u_fcm.g_bank[b].u_bank.rd_pend_r &&
+            (u_fcm.g_bank[b].u_bank.dec_row == ROW_W'(r));
+        at_free[CACHE_DEPTH+ROWS_PER_BANK+2] = u_fcm.g_bank[b].u_bank.fill_valid_r &&
+            (u_fcm.g_bank[b].u_bank.fill_row_r == ROW_W'(r));
+        at_alloc[0] = u_fcm.g_bank[b].u_bank.claim_m_r &&
+            (u_fcm.g_bank[b].u_bank.claim_row_m_r == ROW_W'(r));
+        for (int e = 0; e < CAND_DEPTH; e++) begin
+          at_alloc[1+e] = u_fcm.g_bank[b].u_bank.cand_valid_r[e] &&
+              (u_fcm.g_bank[b].u_bank.cand_row_r[e] == ROW_W'(r));
         end
         for (int p = 0; p < NUM_PIPES; p++) begin
-          if (pa_head_valid[p] && (pa_head[p] == CELL)) n_alloc = n_alloc + 1'b1;
-          if (pa_next_valid[p] && (pa_next[p] == CELL)) n_alloc = n_alloc + 1'b1;
+          at_alloc[1+CAND_DEPTH+2*p] = pa_head_valid[p] && (pa_head[p] == CELL);
+          at_alloc[2+CAND_DEPTH+2*p] = pa_next_valid[p] && (pa_next[p] == CELL);
         end
-        if (held_r[CELL]) n_alloc = n_alloc + 1'b1;
-        n_path = '0;
+        at_alloc[1+CAND_DEPTH+2*NUM_PIPES] = held_r[CELL];
         for (int k = 0; k < SLOTS; k++) begin
-          if (u_fcm.s1_valid_r[k] && acc_1_r[k] && (u_fcm.s1_ptr_r[k] == CELL)) begin
-            n_alloc = n_alloc + 1'b1;
-          end
-          if (u_fcm.m_valid_r[k] && acc_2_r[k] && (u_fcm.m_ptr_r[k] == CELL)) begin
-            n_path = n_path + 1'b1;
-          end
-          if (u_fcm.s2_valid_r[k] && (u_fcm.s2_ptr_r[k] == CELL)) n_path = n_path + 1'b1;
+          at_alloc[2+CAND_DEPTH+2*NUM_PIPES+k] = u_fcm.s1_valid_r[k] && acc_1_r[k] &&
+              (u_fcm.s1_ptr_r[k] == CELL);
+          at_path[k] = u_fcm.m_valid_r[k] && acc_2_r[k] && (u_fcm.m_ptr_r[k] == CELL);
+          at_path[SLOTS+k] = u_fcm.s2_valid_r[k] && (u_fcm.s2_ptr_r[k] == CELL);
         end
+        // Exactly one: a chain rather than a sum, cheaper for the solver
+        at = {at_path, at_alloc, at_free};
+        seen = 1'b0;
+        dup = 1'b0;
+        for (int i = 0; i < $bits(at); i++) begin
+          dup  = dup || (seen && at[i]);
+          seen = seen || at[i];
+        end
+        one  = seen && !dup;
+        none = !seen;
       end
 
-      assign inv_cells_ok[b][r] = (int'(n_free) + int'(n_alloc) + int'(n_path) == int'(built));
+      assign inv_cells_ok[b][r] = built ? one : none;
       // The bitmap words are cleared in the first build cycle
       assign inv_bits_ok[b][r] = !u_fcm.g_bank[b].u_own.o_ready ||
-          (own_eff[r] == (n_alloc != '0));
+          (own_eff[r] == (at_alloc != '0));
     end
   end
 
@@ -567,6 +672,13 @@ module stf_fcm_fv
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
       inv_slot_ok[k] = !u_fcm.m_valid_r[k] || (u_fcm.m_ok[k] == acc_2_r[k]);
+      // S1: an accepted or returned cell is not one the unit holds; a refused one the unit
+      // does not hold has its bit clear, so M refuses it
+      if (u_fcm.s1_valid_r[k] && acc_1_r[k] && u_fcm.s1_held[k]) inv_slot_ok[k] = 1'b0;
+      if (u_fcm.s1_valid_r[k] && !acc_1_r[k] && !u_fcm.s1_held[k] &&
+          own_bits[u_fcm.s1_ptr_r[k].bank][u_fcm.s1_ptr_r[k].row]) begin
+        inv_slot_ok[k] = 1'b0;
+      end
     end
   end
 
@@ -597,6 +709,7 @@ module stf_fcm_fv
   end
 
   // Counts: the harness's held count, the unit's free total, nothing leaked or injected
+  localparam int AUDIT_W = CNT_W + 4;  // stf_fcm's HELD_W
   logic inv_counts_ok;
   logic [NUM_BANKS-1:0] sweep_bad;
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_sweep
@@ -612,8 +725,57 @@ module stf_fcm_fv
         // Audits: the holders' sum matches and no sweep has mismatched
         !u_fcm.held_mis && !u_fcm.held_err_r;
     if ((u_fcm.own_audit_err != '0) || (sweep_bad != '0)) inv_counts_ok = 1'b0;
+    // The holders' snapshot in flight sums to its allocated count (no mismatch next cycle)
+    if (u_fcm.snap_valid_r && ((u_fcm.snap_ext_b_r != '0) || (u_fcm.snap_leak_r != '0) ||
+        (u_fcm.snap_alloc_r != u_fcm.snap_ext_a_r + u_fcm.snap_own_r +
+         AUDIT_W'(u_fcm.n_m_ok)))) begin
+      inv_counts_ok = 1'b0;
+    end
   end
 
+  // Pre-allocation FIFOs: filled from the head, each pipe's banks apart from the other's;
+  // the steering rank
+  logic inv_pa_ok;
+  always_comb begin
+    inv_pa_ok = 1'b1;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (pa_next_valid[p] && !pa_head_valid[p]) inv_pa_ok = 1'b0;
+      if (u_fcm.ret_pri_r[p] && !pa_head_valid[p]) inv_pa_ok = 1'b0;
+      for (int q = p + 1; q < NUM_PIPES; q++) begin
+        if ((u_fcm.held_bank[p] & u_fcm.held_bank[q]) != '0) inv_pa_ok = 1'b0;
+      end
+    end
+    // The steering rank is an order (from the cycle after reset), so each pick is one bank
+    for (int i = 0; i < NUM_BANKS; i++) begin
+      for (int j = 0; j < NUM_BANKS; j++) begin
+        if (u_fcm.init_done_r && (i != j) && (u_fcm.better_r[i][j] == u_fcm.better_r[j][i])) begin
+          inv_pa_ok = 1'b0;
+        end
+        for (int k = 0; k < NUM_BANKS; k++) begin
+          if (u_fcm.init_done_r && (i != k) && u_fcm.better_r[i][j] && u_fcm.better_r[j][k] &&
+              !u_fcm.better_r[i][k]) begin
+            inv_pa_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Build: no free, return or pre-allocation before init; the bitmap clear pointer stops
+  // at its one word
+  logic inv_build_ok;
+  logic [NUM_BANKS-1:0] clr_ptr_ok;
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_clr_ptr
+    assign clr_ptr_ok[b] = int'(u_fcm.g_bank[b].u_own.clr_ptr_r) <= 1;
+  end
+  assign inv_build_ok = (clr_ptr_ok == '1) && (u_fcm.init_done_r ||
+      (!u_fcm.room_r && (u_fcm.s1_valid_r == '0) && (u_fcm.m_valid_r == '0) &&
+       (u_fcm.s2_valid_r == '0) && (pa_head_valid == '0) && (u_fcm.ret_pri_r == '0)));
+
+  p_fl_inv_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_build_ok);
+  p_fl_inv_pa :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_pa_ok);
   p_fl_inv_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_counts_ok);
   p_fl_inv_cells :
