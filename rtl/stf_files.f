@@ -29,6 +29,7 @@ rtl/units/stf_qm_cut.sv
 rtl/units/stf_qm_llsum.sv
 rtl/units/stf_qm_node.sv
 rtl/units/stf_qm_wq.sv
+rtl/units/stf_qm_qstate.sv
 rtl/units/stf_qm.sv
 rtl/units/stf_sch_shp.sv
 rtl/units/stf_sch.sv

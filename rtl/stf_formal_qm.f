@@ -7,6 +7,7 @@
 rtl/common/stf_pkg.sv
 rtl/common/stf_rr_arb.sv
 rtl/units/stf_qm_wq.sv
+rtl/units/stf_qm_qstate.sv
 rtl/units/stf_qm_node.sv
 rtl/units/stf_qm_cnt.sv
 rtl/units/stf_qm_llsum.sv

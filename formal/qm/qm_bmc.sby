@@ -26,6 +26,7 @@ rtl/stf_formal_qm.f ../../rtl/stf_formal_qm.f
 rtl/common/stf_pkg.sv ../../rtl/common/stf_pkg.sv
 rtl/common/stf_rr_arb.sv ../../rtl/common/stf_rr_arb.sv
 rtl/units/stf_qm_wq.sv ../../rtl/units/stf_qm_wq.sv
+rtl/units/stf_qm_qstate.sv ../../rtl/units/stf_qm_qstate.sv
 rtl/units/stf_qm_node.sv ../../rtl/units/stf_qm_node.sv
 rtl/units/stf_qm_cnt.sv ../../rtl/units/stf_qm_cnt.sv
 rtl/units/stf_qm_llsum.sv ../../rtl/units/stf_qm_llsum.sv

@@ -1,6 +1,7 @@
 // Queue manager: unicast and multicast queues as linked lists of nodes, NEXT and
 // INFO in stf_lnk behind posted per-bank write queues with forwarding; head INFO
-// cached per queue; 2 unicast + 2 copy enqueues and 2 dequeues a cycle.
+// cached per queue (stf_qm_qstate, two halves); 2 unicast + 2 copy enqueues and 2
+// dequeues a cycle.
 
 module stf_qm
   import stf_pkg::*;
@@ -68,38 +69,60 @@ module stf_qm
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Per-queue state (flops)
+  // Per-queue state in stf_qm_qstate, QS_BLOCKS blocks of QS_COUNT queues; their
+  // reads are zero for the other block's queues and are joined by OR
   // ---------------------------------------------------------------------------
-  node_t      [NUM_QUEUES-1:0] head_node_r;
-  node_t      [NUM_QUEUES-1:0] tail_r;
-  info_t      [NUM_QUEUES-1:0] head_info_r;
-  logic       [NUM_QUEUES-1:0] nonempty_r;
-  logic       [NUM_QUEUES-1:0] ready_r;
-  node_t      [NUM_QUEUES-1:0] next_node_r;  // successor of the head (nstate_r)
-  qm_hstate_e [NUM_QUEUES-1:0] hstate_r;
-  qm_nstate_e [NUM_QUEUES-1:0] nstate_r;
-  logic       [NUM_QUEUES-1:0] broken_r;  // uncorrectable NEXT or INFO: waits for the cut
+  localparam int QS_BLOCKS = 2;
+  localparam int QS_COUNT = NUM_QUEUES / QS_BLOCKS;
 
-  node_t      [NUM_QUEUES-1:0] head_node_nxt;
-  node_t      [NUM_QUEUES-1:0] tail_nxt;
-  info_t      [NUM_QUEUES-1:0] head_info_nxt;
-  logic       [NUM_QUEUES-1:0] nonempty_nxt;
-  logic       [NUM_QUEUES-1:0] ready_nxt;
-  node_t      [NUM_QUEUES-1:0] next_node_nxt;
-  qm_hstate_e [NUM_QUEUES-1:0] hstate_nxt;
-  qm_nstate_e [NUM_QUEUES-1:0] nstate_nxt;
-  logic       [NUM_QUEUES-1:0] broken_nxt;
+  logic  [QS_BLOCKS-1:0][ QS_COUNT-1:0]               qs_ready;
+  logic  [QS_BLOCKS-1:0][ QS_COUNT-1:0]               qs_nonempty;
+  info_t [QS_BLOCKS-1:0][ QS_COUNT-1:0]               qs_head;
+  logic  [QS_BLOCKS-1:0][NUM_PIPES-1:0][QS_COUNT-1:0] qs_nx_pend;
+  logic  [QS_BLOCKS-1:0][NUM_PIPES-1:0][QS_COUNT-1:0] qs_nf_pend;
+  logic  [QS_BLOCKS-1:0][ QS_COUNT-1:0]               qs_broken;
+  logic  [QS_BLOCKS-1:0][QM_ENQ_SRC-1:0]              qs_src_empty;
+  node_t [QS_BLOCKS-1:0][QM_ENQ_SRC-1:0]              qs_src_tail;
+  logic  [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_deq_one;
+  logic  [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_deq_two;
+  node_t [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_deq_head_node;
+  info_t [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_deq_head_info;
+  node_t [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_deq_next_node;
+  node_t [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_nx_pick_node;
+  node_t [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_nf_pick_node;
 
-  // One frame: the head is the tail, which has no successor. Two: the successor is
-  // the tail (queued node ids are distinct); exact whenever the queue is ready, the
-  // only time a dequeue uses it.
-  logic       [NUM_QUEUES-1:0] one_r;
-  logic       [NUM_QUEUES-1:0] two_r;
+  logic  [QM_ENQ_SRC-1:0]                             src_empty;  // queue empty after this cycle
+  node_t [QM_ENQ_SRC-1:0]                             src_tail;
+  logic  [ NUM_PIPES-1:0]                             deq_one;  // dequeued queue holds one frame
+  logic  [ NUM_PIPES-1:0]                             deq_two;  // ... or two
+  node_t [ NUM_PIPES-1:0]                             deq_head_node;
+  info_t [ NUM_PIPES-1:0]                             deq_head_info;
+  node_t [ NUM_PIPES-1:0]                             deq_next_node;
+  node_t [ NUM_PIPES-1:0]                             nx_pick_node;
+  node_t [ NUM_PIPES-1:0]                             nf_pick_node;
 
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      one_r[q] = nonempty_r[q] && (nstate_r[q] == NS_NONE);
-      two_r[q] = nonempty_r[q] && (nstate_r[q] == NS_VALID) && (next_node_r[q] == tail_r[q]);
+    src_empty = '0;
+    src_tail = '0;
+    deq_one = '0;
+    deq_two = '0;
+    deq_head_node = '0;
+    deq_head_info = '0;
+    deq_next_node = '0;
+    nx_pick_node = '0;
+    nf_pick_node = '0;
+    for (int h = 0; h < QS_BLOCKS; h++) begin
+      src_empty = src_empty | qs_src_empty[h];
+      for (int s = 0; s < QM_ENQ_SRC; s++) src_tail[s] = src_tail[s] | qs_src_tail[h][s];
+      deq_one = deq_one | qs_deq_one[h];
+      deq_two = deq_two | qs_deq_two[h];
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        deq_head_node[p] = deq_head_node[p] | qs_deq_head_node[h][p];
+        deq_head_info[p] = info_t'(deq_head_info[p] | qs_deq_head_info[h][p]);
+        deq_next_node[p] = deq_next_node[p] | qs_deq_next_node[h][p];
+        nx_pick_node[p]  = nx_pick_node[p] | qs_nx_pick_node[h][p];
+        nf_pick_node[p]  = nf_pick_node[p] | qs_nf_pick_node[h][p];
+      end
     end
   end
 
@@ -127,18 +150,15 @@ module stf_qm
   // ---------------------------------------------------------------------------
   // Dequeue decode and the cut taking effect this cycle
   // ---------------------------------------------------------------------------
-  logic   [NUM_QUEUES-1:0] deq_hit;
   logic   [ NUM_PIPES-1:0] deq_info;  // frames left: INFO[new head] is read
   logic   [ NUM_PIPES-1:0] deq_next;  // two or more left: NEXT[new head] is read
   logic                    cut_now;
   queue_t                  cut_queue;
 
   always_comb begin
-    deq_hit = '0;
     for (int p = 0; p < NUM_PIPES; p++) begin
-      if (i_deq_valid[p]) deq_hit[i_deq_queue[p]] = 1'b1;
-      deq_info[p] = i_deq_valid[p] && !one_r[i_deq_queue[p]];
-      deq_next[p] = deq_info[p] && !two_r[i_deq_queue[p]];
+      deq_info[p] = i_deq_valid[p] && !deq_one[p];
+      deq_next[p] = deq_info[p] && !deq_two[p];
     end
   end
 
@@ -157,20 +177,17 @@ module stf_qm
     for (int s = 0; s < QM_ENQ_SRC; s++) begin
       queue_t queue;
       logic   first;
-      logic   empty_after;
       node_t  prev_node;
       queue = src[s].queue;
       first = 1'b1;
-      prev_node = tail_r[queue];
+      prev_node = src_tail[s];
       for (int j = 0; j < s; j++) begin
         if (src_valid[j] && (src[j].queue == queue)) begin
           first = 1'b0;
           prev_node = src[j].node;
         end
       end
-      empty_after = (cut_now && (cut_queue == queue)) || !nonempty_r[queue]
-          || (one_r[queue] && deq_hit[queue]);
-      nx_wr_valid[s] = src_valid[s] && !(first && empty_after);
+      nx_wr_valid[s] = src_valid[s] && !(first && src_empty[s]);
       nx_wr_node[s] = prev_node;
       nx_wr_data[s] = src[s].node;
       nf_wr_valid[s] = nx_wr_valid[s];
@@ -301,12 +318,10 @@ module stf_qm
   logic [NUM_PIPES-1:0]                 nf_load_deq;
 
   always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        nx_pend[p][q] = (nstate_r[q] == NS_PEND) && !broken_r[q] &&
-            (queue_pipe(queue_t'(q)) == PIPE_W'(p));
-        nf_pend[p][q] = (hstate_r[q] == HS_PEND) && !broken_r[q] &&
-            (queue_pipe(queue_t'(q)) == PIPE_W'(p));
+    for (int h = 0; h < QS_BLOCKS; h++) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        nx_pend[p][h*QS_COUNT+:QS_COUNT] = qs_nx_pend[h][p];
+        nf_pend[p][h*QS_COUNT+:QS_COUNT] = qs_nf_pend[h][p];
       end
     end
   end
@@ -346,18 +361,18 @@ module stf_qm
       nf_load_pick[p] = nf_free[p] && nf_pick_valid[p];
       nf_load_deq[p] = nf_free[p] && !nf_pick_valid[p] && deq_info[p];
 
-      // A picked queue has its new head in head_node_r; a dequeue takes it from
-      // next_node_r
+      // A picked queue has its new head in its head node; a dequeue takes it from
+      // the successor
       nx_req_nxt[p] = nx_req_r[p];
       if (nx_free[p]) nx_req_nxt[p].valid = 1'b0;
       if (nx_load_pick[p]) begin
         nx_req_nxt[p].valid = 1'b1;
         nx_req_nxt[p].queue = queue_t'(nx_pick_idx[p]);
-        nx_req_nxt[p].node  = head_node_r[nx_pick_idx[p]];
+        nx_req_nxt[p].node  = nx_pick_node[p];
       end else if (nx_load_deq[p]) begin
         nx_req_nxt[p].valid = 1'b1;
         nx_req_nxt[p].queue = i_deq_queue[p];
-        nx_req_nxt[p].node  = next_node_r[i_deq_queue[p]];
+        nx_req_nxt[p].node  = deq_next_node[p];
       end
 
       nf_req_nxt[p] = nf_req_r[p];
@@ -365,11 +380,11 @@ module stf_qm
       if (nf_load_pick[p]) begin
         nf_req_nxt[p].valid = 1'b1;
         nf_req_nxt[p].queue = queue_t'(nf_pick_idx[p]);
-        nf_req_nxt[p].node  = head_node_r[nf_pick_idx[p]];
+        nf_req_nxt[p].node  = nf_pick_node[p];
       end else if (nf_load_deq[p]) begin
         nf_req_nxt[p].valid = 1'b1;
         nf_req_nxt[p].queue = i_deq_queue[p];
-        nf_req_nxt[p].node  = next_node_r[i_deq_queue[p]];
+        nf_req_nxt[p].node  = deq_next_node[p];
       end
     end
   end
@@ -385,116 +400,72 @@ module stf_qm
   end
 
   // ---------------------------------------------------------------------------
-  // Per-queue next state
+  // Per-queue state blocks
   // ---------------------------------------------------------------------------
+  logic [NUM_PIPES-1:0][INFO_W-1:0] nf_ret_info;
+
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic             cut;
-      logic             empty_after;
-      logic             remain_one;  // one frame left after the dequeue: the tail
-      logic             enq_any;
-      logic             enq_head;  // the first enqueue of this cycle heads the queue
+    for (int p = 0; p < NUM_PIPES; p++) nf_ret_info[p] = nf_ret_data[p];
+  end
 
-      head_node_nxt[q] = head_node_r[q];
-      next_node_nxt[q] = next_node_r[q];
-      tail_nxt[q] = tail_r[q];
-      head_info_nxt[q] = head_info_r[q];
-      hstate_nxt[q] = hstate_r[q];
-      nstate_nxt[q] = nstate_r[q];
-      broken_nxt[q] = broken_r[q];
-      cut = cut_now && (cut_queue == queue_t'(q));
-      empty_after = cut || !nonempty_r[q] || (one_r[q] && deq_hit[q]);
-      remain_one = !cut && ((one_r[q] && !deq_hit[q]) || (two_r[q] && deq_hit[q]));
+  for (genvar h = 0; h < QS_BLOCKS; h++) begin : g_qstate
+    logic [NUM_PIPES-1:0][QS_COUNT-1:0] nx_pick_gnt_blk;
+    logic [NUM_PIPES-1:0][QS_COUNT-1:0] nf_pick_gnt_blk;
 
-      // Fetch returns; a queue has at most one NEXT and one INFO read at a time.
-      // A broken queue drops its returns and waits for the cut.
+    always_comb begin
       for (int p = 0; p < NUM_PIPES; p++) begin
-        if (nx_load_pick[p] && nx_pick_gnt[p][q]) nstate_nxt[q] = NS_BUSY;
-        if (nf_load_pick[p] && nf_pick_gnt[p][q]) hstate_nxt[q] = HS_BUSY;
-        if (nx_ret_valid[p] && (nx_ret_tag[p] == queue_t'(q))) begin
-          nstate_nxt[q] = NS_VALID;
-          next_node_nxt[q] = nx_ret_data[p];
-          if (nx_ret_err[p]) broken_nxt[q] = 1'b1;
-        end
-        if (nf_ret_valid[p] && (nf_ret_tag[p] == queue_t'(q))) begin
-          hstate_nxt[q] = HS_VALID;
-          head_info_nxt[q] = info_t'(nf_ret_data[p]);
-          if (nf_ret_err[p]) broken_nxt[q] = 1'b1;
-        end
+        nx_pick_gnt_blk[p] = nx_pick_gnt[p][h*QS_COUNT+:QS_COUNT];
+        nf_pick_gnt_blk[p] = nf_pick_gnt[p][h*QS_COUNT+:QS_COUNT];
       end
-
-      // Dequeue with frames left: the successor is the new head
-      if (deq_hit[q] && !empty_after) begin
-        head_node_nxt[q] = next_node_r[q];
-        hstate_nxt[q] = HS_PEND;
-        nstate_nxt[q] = remain_one ? NS_NONE : NS_PEND;
-        for (int p = 0; p < NUM_PIPES; p++) begin
-          if (nf_load_deq[p] && (i_deq_queue[p] == queue_t'(q))) hstate_nxt[q] = HS_BUSY;
-          if (nx_load_deq[p] && (i_deq_queue[p] == queue_t'(q))) nstate_nxt[q] = NS_BUSY;
-        end
-      end
-      if (empty_after) begin
-        hstate_nxt[q] = HS_VALID;
-        nstate_nxt[q] = NS_NONE;
-      end
-      if (cut) broken_nxt[q] = 1'b0;
-
-      // Enqueues, in source order: the first heads an empty queue, or becomes the
-      // successor of a head that is the tail
-      enq_any  = 1'b0;
-      enq_head = 1'b0;
-      for (int s = 0; s < QM_ENQ_SRC; s++) begin
-        if ((src_is_mc(s) == queue_is_mc(q)) && src_valid[s] && (src[s].queue == queue_t'(q))) begin
-          if (!enq_any && empty_after) begin
-            head_node_nxt[q] = src[s].node;
-            head_info_nxt[q] = src[s].info;
-            enq_head = 1'b1;
-          end else if ((!enq_any && remain_one)
-              || (enq_any && enq_head && (nstate_nxt[q] == NS_NONE))) begin
-            next_node_nxt[q] = src[s].node;
-            nstate_nxt[q] = NS_VALID;
-          end
-          enq_any = 1'b1;
-          tail_nxt[q] = src[s].node;
-        end
-      end
-
-      // One frame left is the only state without a successor (NS_NONE)
-      nonempty_nxt[q] = !empty_after || enq_any;
-      ready_nxt[q] = nonempty_nxt[q] && !broken_nxt[q] && (hstate_nxt[q] == HS_VALID)
-          && ((nstate_nxt[q] == NS_NONE) || (nstate_nxt[q] == NS_VALID));
     end
+
+    stf_qm_qstate #(
+        .FIRST(h * QS_COUNT),
+        .COUNT(QS_COUNT)
+    ) u_qstate (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_src_valid    (src_valid),
+        .i_src          (src),
+        .i_deq_valid    (i_deq_valid),
+        .i_deq_queue    (i_deq_queue),
+        .i_cut_now      (cut_now),
+        .i_cut_queue    (cut_queue),
+        .i_nx_load_pick (nx_load_pick),
+        .i_nx_pick_gnt  (nx_pick_gnt_blk),
+        .i_nx_load_deq  (nx_load_deq),
+        .i_nf_load_pick (nf_load_pick),
+        .i_nf_pick_gnt  (nf_pick_gnt_blk),
+        .i_nf_load_deq  (nf_load_deq),
+        .i_nx_ret_valid (nx_ret_valid),
+        .i_nx_ret_tag   (nx_ret_tag),
+        .i_nx_ret_data  (nx_ret_data),
+        .i_nx_ret_err   (nx_ret_err),
+        .i_nf_ret_valid (nf_ret_valid),
+        .i_nf_ret_tag   (nf_ret_tag),
+        .i_nf_ret_data  (nf_ret_info),
+        .i_nf_ret_err   (nf_ret_err),
+        .o_ready        (qs_ready[h]),
+        .o_nonempty     (qs_nonempty[h]),
+        .o_head         (qs_head[h]),
+        .o_nx_pend      (qs_nx_pend[h]),
+        .o_nf_pend      (qs_nf_pend[h]),
+        .o_broken       (qs_broken[h]),
+        .o_src_empty    (qs_src_empty[h]),
+        .o_src_tail     (qs_src_tail[h]),
+        .o_deq_one      (qs_deq_one[h]),
+        .o_deq_two      (qs_deq_two[h]),
+        .o_deq_head_node(qs_deq_head_node[h]),
+        .o_deq_head_info(qs_deq_head_info[h]),
+        .o_deq_next_node(qs_deq_next_node[h]),
+        .o_nx_pick_node (qs_nx_pick_node[h]),
+        .o_nf_pick_node (qs_nf_pick_node[h])
+    );
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_node_r <= '0;
-      next_node_r <= '0;
-      tail_r <= '0;
-      for (int q = 0; q < NUM_QUEUES; q++) head_info_r[q] <= '0;
-      nonempty_r <= '0;
-      ready_r <= '0;
-      broken_r <= '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        hstate_r[q] <= HS_VALID;
-        nstate_r[q] <= NS_NONE;
-      end
-    end else begin
-      head_node_r <= head_node_nxt;
-      next_node_r <= next_node_nxt;
-      tail_r <= tail_nxt;
-      head_info_r <= head_info_nxt;
-      nonempty_r <= nonempty_nxt;
-      ready_r <= ready_nxt;
-      broken_r <= broken_nxt;
-      hstate_r <= hstate_nxt;
-      nstate_r <= nstate_nxt;
-    end
-  end
-
-  assign o_q_ready = ready_r;
-  assign o_q_nonempty = nonempty_r;
-  assign o_q_head  = head_info_r;
+  assign o_q_ready = qs_ready;
+  assign o_q_nonempty = qs_nonempty;
+  assign o_q_head = qs_head;
 
   // ---------------------------------------------------------------------------
   // Jobs: the dequeued head, the cycle after the dequeue
@@ -512,8 +483,8 @@ module stf_qm
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (i_deq_valid[p]) begin
           job_r[p].queue <= i_deq_queue[p];
-          job_r[p].node  <= head_node_r[i_deq_queue[p]];
-          job_r[p].info  <= head_info_r[i_deq_queue[p]];
+          job_r[p].node  <= deq_head_node[p];
+          job_r[p].info  <= deq_head_info[p];
         end
       end
     end
@@ -631,11 +602,7 @@ module stf_qm
   logic                  cut_leak_valid;
   cnt_t                  cut_leak_cells;
 
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      broken[q] = broken_r[q] && (hstate_r[q] != HS_BUSY) && (nstate_r[q] != NS_BUSY);
-    end
-  end
+  assign broken = qs_broken;
 
   stf_qm_cut u_cut (
       .i_clk       (i_clk),
@@ -720,36 +687,23 @@ module stf_qm
   a_held_never_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_sum[HELD_W-1])
   else $error("stf_qm: held cells below zero");
+  if (NUM_QUEUES % QS_BLOCKS != 0) begin : g_bad_split
+    $error("stf_qm: %0d queues do not split into %0d blocks", NUM_QUEUES, QS_BLOCKS);
+  end
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_assert_queue
-    a_empty_state :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !nonempty_r[q] |-> (hstate_r[q] == HS_VALID) && (nstate_r[q] == NS_NONE) && !broken_r[q]);
     // The counts follow the queue state one cycle later
     if (q < NUM_UC_QUEUES) begin : g_uc
       a_empty_counts_zero :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !nonempty_r[q] |=> (u_cnt.lossy_uc_r[q] == '0) && (u_cnt.min_r[q] == '0)
+        !o_q_nonempty[q] |=> (u_cnt.lossy_uc_r[q] == '0) && (u_cnt.min_r[q] == '0)
           && (u_cnt.ll_r[q] == '0))
       else $error("stf_qm: empty queue %0d with nonzero count", q);
     end else begin : g_mc
       a_empty_counts_zero :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !nonempty_r[q] |=> (u_cnt.lossy_mc_r[q-NUM_UC_QUEUES] == '0))
+        !o_q_nonempty[q] |=> (u_cnt.lossy_mc_r[q-NUM_UC_QUEUES] == '0))
       else $error("stf_qm: empty queue %0d with nonzero count", q);
     end
-    a_one_frame :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      one_r[q] |-> (head_node_r[q] == tail_r[q]));
-    a_ready_state :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_q_ready[q] |-> nonempty_r[q] && (hstate_r[q] == HS_VALID) && !broken_r[q]
-        && (one_r[q] || (nstate_r[q] == NS_VALID)));
-    a_successor_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      nonempty_r[q] && !one_r[q] |-> (nstate_r[q] != NS_NONE));
-    a_many_not_tail :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      nonempty_r[q] && !one_r[q] |-> (head_node_r[q] != tail_r[q]));
   end
 `endif
 

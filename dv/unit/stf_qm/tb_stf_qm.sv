@@ -703,9 +703,9 @@ module tb_stf_qm;
     @(negedge clk);
     cycle++;
     if (debug_queue >= 0) begin
-      $display("cycle %0d q%0d: ready %0d state %0d head node %0d len %0d, model %0d frames",
-               cycle, debug_queue, q_ready[debug_queue], u_dut.hstate_r[debug_queue],
-               u_dut.head_node_r[debug_queue], q_head[debug_queue].len, model[debug_queue].size());
+      $display("cycle %0d q%0d: ready %0d nonempty %0d head len %0d, model %0d frames",
+               cycle, debug_queue, q_ready[debug_queue], u_dut.o_q_nonempty[debug_queue],
+               q_head[debug_queue].len, model[debug_queue].size());
       for (int i = 0; i < model[debug_queue].size() && i < 3; i++)
       $display(
           "   model %0d: node %0d len %0d",
