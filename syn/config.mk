@@ -11,13 +11,14 @@ STF_FLIST := $(STF_ROOT)/rtl/stf_$(STF_BUILD).f
 # (stf_lnk_mem_next is u_lnk.u_next, stf_mcr_rc_tbl0 is u_mcr.u_rc.g_tbl[0].u_tbl)
 STF_SUB_BLOCKS = stf_buf_xbar stf_buf_bank stf_lnk_mem_link stf_lnk_mem_next \
                  stf_lnk_mem_info_lo stf_lnk_mem_info_hi stf_adm_q stf_adm_pg stf_qm_cnt \
-                 stf_qm_llsum stf_qm_node_next stf_qm_wq_info stf_csr_ctr_eq0 stf_csr_ctr_fq0 \
-                 stf_csr_ctr_eq1 stf_csr_ctr_fq1 stf_csr_cq stf_csr_pfc stf_csr_sweep \
-                 stf_mcr_rc_tbl0 stf_mcr_rc_tbl1
+                 stf_qm_llsum stf_qm_node_next stf_qm_wq_info stf_qm_qstate0 stf_qm_qstate1 \
+                 stf_csr_ctr_eq0 stf_csr_ctr_fq0 stf_csr_ctr_eq1 stf_csr_ctr_fq1 stf_csr_cq \
+                 stf_csr_pfc stf_csr_sweep stf_mcr_rc_tbl0 stf_mcr_rc_tbl1
 STF_SUB_TOP = $(or $(if $(filter stf_lnk_mem_%,$(1)),stf_lnk_mem), \
                    $(if $(filter stf_csr_ctr_%,$(1)),stf_csr_ctr), \
                    $(if $(filter stf_qm_node_%,$(1)),stf_qm_node), \
                    $(if $(filter stf_qm_wq_%,$(1)),stf_qm_wq), \
+                   $(if $(filter stf_qm_qstate%,$(1)),stf_qm_qstate), \
                    $(if $(filter stf_mcr_rc_tbl%,$(1)),stf_ram_tp),$(1))
 ifneq ($(filter $(STF_BLOCK),$(STF_SUB_BLOCKS)),)
 STF_TOP   := $(strip $(call STF_SUB_TOP,$(STF_BLOCK)))

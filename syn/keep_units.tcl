@@ -5,7 +5,8 @@
 # modules too.
 foreach unit {stf_ing stf_fcm stf_buf stf_buf_xbar stf_buf_bank stf_lnk stf_lnk_mem stf_adm
               stf_adm_q stf_adm_pg stf_cng stf_qm stf_qm_cnt stf_qm_llsum stf_qm_node
-              stf_sch stf_rd stf_mcr stf_csr stf_csr_cq stf_csr_pfc stf_csr_sweep} {
+              stf_qm_qstate stf_sch stf_rd stf_mcr stf_csr stf_csr_cq stf_csr_pfc
+              stf_csr_sweep} {
   setattr -mod -set keep_hierarchy 1 "${unit}\$*"
 }
 # Sub-blocks that are some instances of a module only: the counter RAMs of the stats

@@ -37,6 +37,8 @@ SUB_BLOCKS = [
     ("stf_qm_llsum", "stf_qm", "stf_qm_llsum$stf_qm.u_llsum"),
     ("stf_qm_node_next", "stf_qm", "stf_qm_node$stf_qm.u_next"),
     ("stf_qm_wq_info", "stf_qm", "stf_qm_wq$stf_qm.u_info.u_wq"),
+    ("stf_qm_qstate0", "stf_qm", "stf_qm_qstate$stf_qm.g_qstate[0].u_qstate"),
+    ("stf_qm_qstate1", "stf_qm", "stf_qm_qstate$stf_qm.g_qstate[1].u_qstate"),
     ("stf_csr_ctr_eq0", "stf_csr", "stf_csr_ctr$stf_csr.u_stats.g_pipe_lane[0].u_eq"),
     ("stf_csr_ctr_fq0", "stf_csr", "stf_csr_ctr$stf_csr.u_stats.g_pipe_lane[0].u_fq"),
     ("stf_csr_ctr_eq1", "stf_csr", "stf_csr_ctr$stf_csr.u_stats.g_pipe_lane[1].u_eq"),
