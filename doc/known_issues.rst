@@ -31,8 +31,10 @@ Targets missed or not measured
 ------------------------------
 
 * Area, reduced build: 580,533 standard cells against 530,000 (``make synth
-  BUILD=reduced``); over budget after two attempts: ``stf_qm`` 177,695 (60 k),
-  ``stf_csr`` 99,559 (75 k), ``stf_adm`` 80,441 (80 k), ``stf_sch`` 22,009 a pipe (20 k).
+  BUILD=reduced``); over budget after two attempts: ``stf_qm`` 177,695 (60 k; 187,179
+  with its per-queue state split into layout blocks, ``make synth-unit UNIT=stf_qm
+  BUILD=reduced``), ``stf_csr`` 99,559 (75 k), ``stf_adm`` 80,441 (80 k), ``stf_sch``
+  22,009 a pipe (20 k).
 * Area, default build: 1,232,407 standard cells against 1,000,000 (``make synth``, not
   rerun since the layout sub-blocks were kept);
   over budget: ``stf_qm`` 459,738 (150 k), ``stf_adm`` 221,162 (200 k), ``stf_csr``
@@ -43,13 +45,13 @@ Targets missed or not measured
   flop drives a RAM macro's pins directly (``stf_buf`` into the ``stf_rd`` ROB macros,
   ``stf_mcr`` into its refcount table); closed only in layout, where a block is clean.
 * Timing is before placement: ideal clock, no wire load.
-* Layout blocks over 40,000 cells or 16 macros: ``stf_qm`` less its sub-blocks, 71,327
-  cells (``make synth BUILD=reduced``): no cut along its hierarchy fits (its top alone is
-  58,718); the RTL split that would is in the unit contracts (Layout blocks), not made.
-  Default build (``make synth-unit UNIT=stf_mcr BUILD=default``; the other units not
-  run): ``stf_mcr`` less its sub-blocks 41,400 cells (its FIFO ``u_out`` not cut out). A
-  unit's glue has no netlist of its own with its sub-blocks as black boxes, so ``make
-  pnr`` cannot lay it out yet.
+* Layout blocks over 40,000 cells or 16 macros: none in the reduced build (``stf_qm``
+  less its sub-blocks 14,698 cells since its per-queue state split, ``make synth-unit
+  UNIT=stf_qm BUILD=reduced``). Default build (``make synth-unit UNIT=stf_mcr
+  BUILD=default``; the other units not run): ``stf_mcr`` less its sub-blocks 41,400
+  cells (its FIFO ``u_out`` not cut out); stf_qm's halves hold 80 queues each there,
+  not 24, and are not measured. A unit's glue has no netlist of its own with its
+  sub-blocks as black boxes, so ``make pnr`` cannot lay it out yet.
 * ``make pnr``: six blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
   ``stf_sch_p1``, ``stf_lnk_mem_link``, ``stf_lnk_mem_next``); ``stf_rd_p0`` ran out of
   its 7 GB cap in detailed route twice, ``stf_lnk_mem_info_lo`` out of its 10 GB cap

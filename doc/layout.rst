@@ -25,8 +25,11 @@ stf_buf     75,359  64     4,522     over 40,000 cells: needs sub-blocks
 stf_csr     105,384 26     5,014     sub-blocks (below), glue 38,651 cells
 stf_mcr     118,210 22     2,531     sub-blocks (below), glue 13 macros
 stf_adm     178,576 0      4,965     sub-blocks (below), glue 13,635 cells
-stf_qm      231,997 0      6,242     sub-blocks (below); glue over 40,000 cells
+stf_qm      231,997 0      6,242     sub-blocks (below), glue 14,698 cells [1]_
 =========== ======= ====== ========= ==============================================
+
+.. [1] With the per-queue state split out, from ``make synth-unit UNIT=stf_qm
+   BUILD=reduced`` (``make synth`` not rerun on it).
 
 Units past about 40,000 cells take too long to route on this machine; they are laid out
 as their sub-blocks and glue (the unit less its sub-blocks; glue figures of ``make synth
@@ -40,8 +43,10 @@ netlist as it was (same SHA-1 after the cut). ``stf_buf_bank`` is ``g_bank[0].g_
 (the banks are the same module); ``stf_lnk_mem_<name>`` is the instance ``u_<name>`` of
 ``stf_lnk_mem``, ``stf_csr_ctr_eq<p>`` and ``_fq<p>`` the event lanes of pipe p,
 ``stf_qm_node_next`` and ``stf_qm_wq_info`` ``u_next`` and ``u_info.u_wq`` of stf_qm,
+``stf_qm_qstate<h>`` its ``g_qstate[h].u_qstate``,
 ``stf_mcr_rc_tbl<c>`` ``u_rc.g_tbl[c].u_tbl`` of stf_mcr. From ``make synth
-BUILD=reduced`` of this tree:
+BUILD=reduced`` of this tree (``stf_qm_qstate<h>``: ``make synth-unit UNIT=stf_qm
+BUILD=reduced``, not yet in a ``make synth`` run):
 
 ===================== ======= ====== ========= ===========================================
 block                 cells   macros port bits layout
@@ -59,6 +64,8 @@ stf_qm_cnt            24,636  0      182       40 % (default); not run
 stf_qm_llsum          18,818  0      201       40 % (default); not run
 stf_qm_node_next      25,037  0      507       40 % (default); not run
 stf_qm_wq_info        37,877  0      974       40 % (default); not run
+stf_qm_qstate0        32,171  0      2,261     40 % (default); not run
+stf_qm_qstate1        32,833  0      2,261     40 % (default); not run
 stf_csr_ctr_eq0       4,963   4      397       macro block, 40 % (default); not run
 stf_csr_ctr_fq0       6,080   5      490       macro block, 40 % (default); not run
 stf_csr_ctr_eq1       4,964   4      397       macro block, 40 % (default); not run

@@ -422,6 +422,13 @@ are identical (``stf_buf_bank``).
   staging, its write rings (``stf_qm_wq``), read channels, bank arbitration, forwarding.
 * ``stf_qm_wq_info`` (``u_qm.u_info.u_wq``): the INFO memory's write rings; the rest of
   that ``stf_qm_node`` is in the glue, as the whole instance is 46,245 cells.
+* ``stf_qm_qstate0``, ``stf_qm_qstate1`` (``u_qm.g_qstate[h].u_qstate``, ``stf_qm_qstate``):
+  the per-queue state of the first and second half of the queues (head, successor and
+  tail node, head INFO, fetch states) and its next-state logic. Each block takes every
+  enqueue, dequeue, fetch and cut event and keeps its own queues'; its reads (the tail
+  for the link stage, one or two frames and the successor for the dequeue, the head node
+  for a picked fetch, the job's head) are AND-OR over its queues, zero for the other
+  half's, and the glue ORs the two. No stage is added: every path keeps its cycle.
 * ``stf_csr_ctr_eq<p>``, ``stf_csr_ctr_fq<p>`` (``u_csr.u_stats.g_pipe_lane[p].u_eq``,
   ``u_fq``): the event lanes, 4 and 5 macros each.
 * ``stf_csr_cq`` (``u_csr.u_stats.u_cq``, its ``stf_csr_ctr`` inside), ``stf_csr_pfc``
@@ -431,17 +438,20 @@ are identical (``stf_buf_bank``).
   table, 8 fakeregfile_128x64; the rest of stf_mcr keeps 13 macros.
 
 Reduced build, from ``make synth BUILD=reduced`` (``syn/synth_report.py``, Layout
-blocks):
+blocks); stf_qm's rows from ``make synth-unit UNIT=stf_qm BUILD=reduced`` with the
+per-queue state split (``make synth`` not run on it):
 
 ========================  ===============  ==============================================
 block                     cells, macros    glue of the unit (cells, macros)
 ========================  ===============  ==============================================
 ``stf_adm_q``             29,863, 0        stf_adm: 13,635, 0
 ``stf_adm_pg``            36,943, 0
-``stf_qm_cnt``            24,636, 0        stf_qm: 71,327, 0: **over** (below)
-``stf_qm_llsum``          18,818, 0
-``stf_qm_node_next``      25,037, 0
-``stf_qm_wq_info``        37,877, 0
+``stf_qm_cnt``            25,068, 0        stf_qm: 14,698, 0
+``stf_qm_llsum``          18,822, 0
+``stf_qm_node_next``      25,721, 0
+``stf_qm_wq_info``        37,866, 0
+``stf_qm_qstate0``        32,171, 0
+``stf_qm_qstate1``        32,833, 0
 ``stf_csr_ctr_eq0``       4,963, 4         stf_csr: 38,651, 0
 ``stf_csr_ctr_fq0``       6,080, 5
 ``stf_csr_ctr_eq1``       4,964, 4
@@ -453,14 +463,17 @@ block                     cells, macros    glue of the unit (cells, macros)
 ``stf_mcr_rc_tbl1``       252, 8
 ========================  ===============  ==============================================
 
-stf_qm's glue does not fit along the present hierarchy: its top alone is 58,718 cells
-(18,718 over), with the INFO ``stf_qm_node`` logic (8,368), the four head-fetch arbiters
-and ``stf_qm_cut`` (4,241) 71,327 (31,327 over). About 5,000 of the top's flops are
-per-queue state (head, tail and successor node, head INFO, states: 105 a queue, 48
-queues). The split that would fit, not made: the per-queue state and its next-state
-logic (Per-queue state and Per-queue next state in stf_qm) in a module instantiated once
-per half of the queues, estimated from that flop count at 25,000–28,000 cells each,
-leaving about 15,000–20,000 in the glue.
+stf_qm's glue is its top (2,417 cells: the link stage, the fetch channel registers,
+jobs, the count lanes' registers, held cells and the joins), the INFO ``stf_qm_node``
+logic outside its rings (8,080), the four head-fetch arbiters (2,340) and ``stf_qm_cut``
+(1,861). Before the split its top alone was 58,718 cells and the glue 71,327 (over);
+the two halves were estimated at 25,000–28,000 cells each from their flops (105 a
+queue, 24 queues a half) and are 32,171 and 32,833. The unit grows by 9,484 cells to
+187,179: the halves and the top are 67,421 cells where the top was 58,718, probably as
+each read is now an AND-OR with a queue compare per queue in each half, where it was
+one index mux over all queues. WC setup slack +353.9 ps (+358.5 before), BC +1,026.1,
+hold +95.5 / +47.4 ps. Each half has 2,261 port bits, most of them the head INFO of its
+queues (``o_q_head``). Default build not run: a half there holds 80 queues, not 24.
 
 Default build: only ``make synth-unit UNIT=stf_mcr BUILD=default`` was run. Its release
 tables are 270 cells and 8 macros each, the rest of stf_mcr 41,400 cells and 14 macros:
@@ -478,6 +491,8 @@ stf_adm           80,441 → 80,441       +282.3 / +643.6 →     +95.6 / +46.2
                                         same (same netlist)
 stf_qm            178,494 → 177,695     +358.5 / +1,041.9 →   +95.5 / +47.4
                                         +358.5 / +1,031.6
+stf_qm, split     177,695 → 187,179     +358.5 / +1,031.6 →   +95.5 / +47.4
+                                        +353.9 / +1,026.1
 stf_csr           105,579 → 99,559      +729.8 / +839.7 →     +76.1 / +15.6
                                         +545.3 / +839.7
 stf_mcr           35,789 → 36,047       +666.9 / +872.9 →     +50.2 / −0.6
@@ -582,16 +597,17 @@ ll        unicast    queued lossless frames                         leak (lossy 
   reads it, merges the other, and writes it back. A slot is bound while a count is
   nonzero. A queue with no slot free when its first lossless frame arrives is not
   tracked: its cut releases U and Umin but not P and HR (known issue).
-* ``make synth-unit UNIT=stf_qm BUILD=reduced``: 177,695 standard cells (top 58,718,
-  INFO rings 46,245, NEXT rings 25,037, ``stf_qm_cnt`` 24,636, ``stf_qm_llsum`` 18,818,
-  ``stf_qm_cut`` 1,841), worst slack +358.5 ps after ``repair_design``; 178,494 before
-  the layout sub-blocks were kept, 231,997 and +3.0 ps before this rework. Budget 60,000:
-  not met.
+* ``make synth-unit UNIT=stf_qm BUILD=reduced``: 187,179 standard cells (per-queue state
+  32,171 and 32,833, INFO memory 45,946, NEXT memory 25,721, ``stf_qm_cnt`` 25,068,
+  ``stf_qm_llsum`` 18,822, top 2,417, ``stf_qm_cut`` 1,861, arbiters 4 × 585), worst
+  slack +353.9 ps after ``repair_design``; 177,695 and +358.5 ps before the per-queue
+  state was split out (top 58,718), 178,494 before the layout sub-blocks were kept,
+  231,997 and +3.0 ps before this rework. Budget 60,000: not met.
 * ``make synth-unit UNIT=stf_qm`` (default build): 459,738 standard cells (top 206,095,
   ``stf_qm_cnt`` 82,883, ``stf_qm_llsum`` 78,894, INFO rings 50,624, NEXT rings 29,957,
   ``stf_qm_cut`` 4,417), worst slack +43.0 ps after ``repair_design`` (lossless-sum
-  enqueue lane: slot lookup, read of its count, add, write-back). Budget 150,000 and the
-  +150 ps margin: not met.
+  enqueue lane: slot lookup, read of its count, add, write-back), before the per-queue
+  state was split out; not rerun since. Budget 150,000 and the +150 ps margin: not met.
 
 Free-cell manager (stf_fcm)
 ---------------------------

@@ -211,7 +211,8 @@ mutants`, `make formal` and `make coverage` pass (`.ci/run`, above), and `make s
 meets 425 MHz at WC before placement on both builds (default not rerun since the layout
 sub-blocks were kept). Still open: `make pnr` (six of the
 reduced build's blocks clean; `stf_adm`, `stf_csr` and `stf_mcr` cut into layout
-sub-blocks, not laid out yet; `stf_qm` less its sub-blocks is over 40,000 cells), the area budgets of four units and both totals, the
+sub-blocks, not laid out yet; `stf_qm` cut too, its glue 14,698 cells in `make synth-unit
+UNIT=stf_qm BUILD=reduced`), the area budgets of four units and both totals, the
 CI core-time budget, and the failing tests and limits listed in `doc/known_issues.rst`.
 
 ## Known issues
