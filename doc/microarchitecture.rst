@@ -463,17 +463,18 @@ block                     cells, macros    glue of the unit (cells, macros)
 ``stf_mcr_rc_tbl1``       252, 8
 ========================  ===============  ==============================================
 
-stf_qm's glue is its top (2,417 cells: the link stage, the fetch channel registers,
-jobs, the count lanes' registers, held cells and the joins), the INFO ``stf_qm_node``
-logic outside its rings (8,080), the four head-fetch arbiters (2,340) and ``stf_qm_cut``
-(1,861). Before the split its top alone was 58,718 cells and the glue 71,327 (over);
-the two halves were estimated at 25,000–28,000 cells each from their flops (105 a
-queue, 24 queues a half) and are 32,171 and 32,833. The unit grows by 9,484 cells to
-187,179: the halves and the top are 67,421 cells where the top was 58,718, probably as
-each read is now an AND-OR with a queue compare per queue in each half, where it was
-one index mux over all queues. WC setup slack +353.9 ps (+358.5 before), BC +1,026.1,
-hold +95.5 / +47.4 ps. Each half has 2,261 port bits, most of them the head INFO of its
-queues (``o_q_head``). Default build not run: a half there holds 80 queues, not 24.
+stf_qm's glue (``make synth-unit UNIT=stf_qm BUILD=reduced``) is its top (2,417 cells:
+the link stage, the fetch channel registers, jobs, the count lanes' registers, held
+cells and the joins), the INFO ``stf_qm_node`` logic outside its rings (8,080), the four
+head-fetch arbiters (2,340) and ``stf_qm_cut`` (1,861). Before the split its top alone
+was 58,718 cells and the glue 71,327 (over, ``make synth BUILD=reduced``); the two
+halves were estimated at 25,000–28,000 cells each from their flops (105 a queue, 24
+queues a half) and are 32,171 and 32,833. The unit grows by 9,484 cells to 187,179: the
+halves and the top are 67,421 cells where the top was 58,718, probably as each read is
+now an AND-OR with a queue compare per queue in each half, where it was one index mux
+over all queues. WC setup slack +353.9 ps (+358.5 before), BC +1,026.1, hold +95.5 /
++47.4 ps. Each half has 2,261 port bits, 1,248 of them the head INFO of its queues
+(``o_q_head``). Default build not run: a half there holds 80 queues, not 24.
 
 Default build: only ``make synth-unit UNIT=stf_mcr BUILD=default`` was run. Its release
 tables are 270 cells and 8 macros each, the rest of stf_mcr 41,400 cells and 14 macros:
