@@ -1,6 +1,7 @@
 // Header check of stf_csr: every register of sw/stf_regs.h read, written and swept over
-// APB against the header's offsets, masks and reset values; counters and their writes, logs,
-// interrupts and refused writes. Event inputs are packed by hand from the stf_pkg records (MSB first).
+// APB against the header's offsets, masks and reset values (PORT_EN, LOSSLESS_TC and TC_QMAP
+// also in o_cfg); counters and their writes, logs, interrupts and refused writes. Event
+// inputs are packed by hand from the stf_pkg records (MSB first).
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -52,6 +53,24 @@ constexpr int LL_WINDOW = 6;  // LOSSLESS_TC rule: SOP requests in the decision 
 constexpr int CFG_INJ_MASK = 0;        // cfg_t ends {inj_arm, inj_mem[3], inj_mask[8]}
 constexpr int CFG_INJ_MEM = 8;
 constexpr int CFG_INJ_ARM = 11;
+// Field offsets of cfg_t (stf_pkg), from its low end up to port_en
+constexpr int QPP_W = clog2(STF_QUEUES_PER_PORT);
+constexpr int CCNT_W = clog2(9216 / 128 + 1);  // cells of a 9,216-byte frame, 128 bytes a cell
+constexpr int CFG_CREDIT_INIT = 12;
+constexpr int CFG_CAL = CFG_CREDIT_INIT + STF_NUM_PORTS * 8;
+constexpr int CFG_QUANTUM = CFG_CAL + STF_NUM_PIPES * STF_CAL_SLOTS * clog2(STF_PORTS_PER_PIPE);
+constexpr int CFG_SP = CFG_QUANTUM + STF_NUM_QUEUES * 16;
+constexpr int CFG_ALPHA = CFG_SP + STF_NUM_QUEUES;
+constexpr int CFG_QMIN = CFG_ALPHA + STF_NUM_QUEUES * 4;
+constexpr int CFG_ALPHA_MC = CFG_QMIN + STF_NUM_UC_QUEUES * CNT_W;
+constexpr int CFG_HR_LIMIT = CFG_ALPHA_MC + 4;
+constexpr int CFG_XON_TH = CFG_HR_LIMIT + CCNT_W + 2;
+constexpr int CFG_XOFF_TH = CFG_XON_TH + STF_NUM_TC * CNT_W;
+constexpr int CFG_LL_FLOOR = CFG_XOFF_TH + STF_NUM_TC * CNT_W;
+constexpr int CFG_TC_MCQMAP = CFG_LL_FLOOR + 3 * CNT_W;
+constexpr int CFG_TC_QMAP = CFG_TC_MCQMAP + STF_NUM_TC;
+constexpr int CFG_LOSSLESS_TC = CFG_TC_QMAP + STF_NUM_TC * QPP_W;
+constexpr int CFG_PORT_EN = CFG_LOSSLESS_TC + STF_NUM_TC;
 
 Vstf_csr* dut;
 int fails;
@@ -315,10 +334,25 @@ bool reserved(uint32_t a) {
          (a >= STF_WIN_WRED_BASE && a <= STF_WIN_WRED_END);
 }
 
+// The configuration the units see (o_cfg) follows PORT_EN, LOSSLESS_TC and TC_QMAP
+uint32_t cfg_image(uint32_t addr) {
+  if (addr == STF_PORT_EN) return get_bits(dut->o_cfg, CFG_PORT_EN, STF_NUM_PORTS);
+  if (addr == STF_LOSSLESS_TC) return get_bits(dut->o_cfg, CFG_LOSSLESS_TC, STF_NUM_TC);
+  uint32_t qmap = 0;
+  for (int tc = 0; tc < STF_NUM_TC; tc++) {
+    qmap |= get_bits(dut->o_cfg, CFG_TC_QMAP + tc * QPP_W, QPP_W) << STF_TC_QMAP_SHIFT(tc);
+  }
+  return qmap;
+}
+
 void check_reg(const Reg& r, const char* phase) {
   Apb a = apb(false, r.addr);
   if (a.err) fail(r.name + " PSLVERR (" + phase + ")", r.addr, 0, 1);
   if (a.data != r.cur) fail(r.name + " (" + phase + ")", r.addr, r.cur, a.data);
+  if (r.addr == STF_PORT_EN || r.addr == STF_LOSSLESS_TC || r.addr == STF_TC_QMAP) {
+    uint32_t got = cfg_image(r.addr);
+    if (got != r.cur) fail(r.name + " in o_cfg (" + phase + ")", r.addr, r.cur, got);
+  }
 }
 
 void expect(const char* name, uint32_t addr, uint32_t exp) {
