@@ -7,8 +7,8 @@ COPT        ?= -O1
 # Verilator's slow code (constructors, initial and settle, coverage set-up) runs once
 COPT_SLOW   ?= -O0
 VJOBS       ?= 4
-# VGROUPS=0 compiles each generated file alone (the mutants' copies: ccache then misses
-# only the files a fault changes); unset, Verilator joins them into --build-jobs groups
+# VGROUPS=n joins the generated files into about n compiles, 0 compiles each alone; unset,
+# Verilator joins them into --build-jobs groups (the mutants' copies take 8: run_mutants.py)
 VGROUPS     ?=
 VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
                -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=$(COPT_SLOW) OPT_GLOBAL=$(COPT)" \

@@ -34,6 +34,8 @@ ap.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
 ap.add_argument("--build-dir", default="build", help="the unmutated tree's build folder")
 ap.add_argument("--jobs", type=int, default=3, help="mutants built and run at once")
 ap.add_argument("--build-jobs", type=int, default=3, help="C++ jobs per mutant build")
+ap.add_argument("--groups", type=int, default=8,
+                help="C++ files a copy's generated code is joined into (0: each file alone)")
 ap.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one test run")
 ap.add_argument("--only", default="", help="regex on the mutant id")
 ap.add_argument("--run-waived", action="store_true", help="build and run the waived ones too")
@@ -194,8 +196,11 @@ def mutant(row):
         return row, "waived", f"{where}: not run: {row['reason']}", time.time() - start
     target = os.path.join("build", binary(test))
     # Copies are built plain at -O0: a top-level bench with coverage at -O1 takes over 25
-    # minutes a copy. The copies share one compiler cache (Makefile) and compile each
-    # generated file alone (VGROUPS=0), so a copy compiles only the files its fault changes.
+    # minutes a copy. The copies share one compiler cache (Makefile); the generated files
+    # are joined into --groups compiles, so a copy compiles only the groups its fault
+    # changes. Each compile loads the 127 MB precompiled header: file by file (0), the first
+    # reduced copy took twice the core time it takes in 8 groups (a copy that reuses the
+    # cache, the same); asked for 16, Verilator left them ungrouped.
     # Slow code at -Og: with the fast code's flags its precompiled header would be the same
     # cache entry, built twice at once and kept in one version only, so half the objects miss
     env = dict(os.environ)
@@ -203,8 +208,8 @@ def mutant(row):
     env.setdefault("CCACHE_BASEDIR", ROOT)
     with open(log, "w") as lf:
         rc = subprocess.run(["make", "-C", os.path.join(work, "src"), "B=build", "COPT=-O0",
-                             "COPT_SLOW=-Og", "TB_COV=0", "VGROUPS=0", f"VJOBS={args.build_jobs}",
-                             target],
+                             "COPT_SLOW=-Og", "TB_COV=0", f"VGROUPS={args.groups}",
+                             f"VJOBS={args.build_jobs}", target],
                             stdout=lf, stderr=subprocess.STDOUT, env=env).returncode
     if rc != 0:
         return row, "error", f"build of the mutant failed (not a kill), log {log}", time.time() - start
