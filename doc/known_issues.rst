@@ -72,6 +72,8 @@ Targets missed or not measured
 * CI core time: ``.ci/run`` took 237.2 core-minutes on this tree with a layout run beside
   it, over the 200 budget; 188.8 on the idle machine at 9950fcb (the code since: two more
   listed soak seeds, scripts outside CI). Contention inflates it; the idle margin is small.
+  The cuts since (mutant copies compiled in groups, ``m30`` on the ``stf_csr`` unit bench)
+  were measured alone, not by a whole CI run.
 * ``stf_qm_cnt`` does not elaborate below 256 cells (sums narrower than a frame's
   delta), so the ``stf_qm`` formal build has 256.
 
@@ -130,7 +132,12 @@ Weaknesses
 * ``make formal`` limits its tasks by wall-clock time, so a heavily loaded machine can
   fail it.
 * ``make mutants``: a copy whose fault adds or removes a model variable changes a
-  generated header that every generated file includes, so it rebuilds in full (``m08``).
+  generated header that every generated file includes, so it rebuilds in full (``m08``,
+  ``m18``, ``m25``).
+* ``make mutants``: a copy's grouped compiles take up to 0.7 GB each on the reduced bench
+  (file by file 0.2), up to nine at once.
+* ``make mutants`` runs each mutant's test on the unmutated binaries too, beside the same
+  run in ``make test`` (seven top-level and six unit tests).
 * ``stf_fcm``: one bitmap read-modify-write a bank a cycle, so a bank's frees can wait up
   to 137 cycles while it is allocated every cycle (unit one-bank storm).
 * ``stf_qm`` write rings take 99.7 % of offered copies at two a cycle (``qm_rate``).

@@ -111,9 +111,23 @@ core-minutes** (user and system, `/usr/bin/time`; by `.ci/time_shell` and
 `.ci/coretime.py`: test runs 97.5, mutants 75.0, bench builds 32.8, formal 15.4, unit
 benches 10.1, elab 4.5, lint 1.9), over the 200 budget on the loaded machine (known
 issues). Verilator builds compile the run-once code at `-O0` and the rest at `-O1`,
-through ccache (`build/ccache`, installed by `.ci/run`); mutant copies compile file by
-file behind a first copy that fills the cache, but a fault that adds or removes a model
-variable changes a header every generated file includes, and six copies rebuild in full.
+through ccache (`build/ccache`, installed by `.ci/run`). At `-O2` the default bench had
+taken 25 core-minutes and was not done when it was stopped
+(`make build/o2/dv/default/Vtb_top B=build/o2 COPT=-O2 VGROUPS=4 VJOBS=2`; the whole `-O1`
+build, `VJOBS=2`, took 8.8, both under load); the `stf_qm` unit bench at `-O0` builds in
+1.6 core-minutes against 2.6 but runs its eight tests in 2.5 against 0.3
+(`make build/uq0/unit/stf_qm/Vtb B=build/uq0 COPT=-O0 COPT_SLOW=-Og VGROUPS=8 VJOBS=1` and
+the same at `-O1`, then `dv/run_tests.py --only "unit stf_qm"` on each), so both stay at
+`-O1`. Mutant copies join their generated files into 8 compiles
+(`run_mutants.py --groups`) behind a first copy of each binary that fills the cache: one
+by one, each compile loaded the 127 MB precompiled header, and the first reduced copy took
+7.8 core-minutes against 3.9 in groups, a copy that reuses the cache 0.9 both ways
+(`run_mutants.py --only` on the reduced bench's mutants, both ways side by side under
+load, timed by `.ci/time_shell`). The first copy of each top-level bench and each copy
+whose fault adds or removes a model variable (a header every generated file includes)
+build in full: `m02`, `m06`, `m08`, `m18`, `m25`; `m30`, one of the latter, runs on the
+`stf_csr` unit bench now. These cuts were measured alone; CI has not been run as a whole
+since.
 
 ## Synthesis and timing
 
