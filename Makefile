@@ -7,8 +7,8 @@ COPT        ?= -O1
 # Verilator's slow code (constructors, initial and settle, coverage set-up) runs once
 COPT_SLOW   ?= -O0
 VJOBS       ?= 4
-# VGROUPS=n joins the generated files into about n compiles, 0 compiles each alone; unset,
-# Verilator joins them into --build-jobs groups (the mutants' copies take 8: run_mutants.py)
+# VGROUPS=n joins the generated files into about n groups (large files stay alone), 0
+# compiles each alone; unset, into --build-jobs groups (the mutants' copies: 8, run_mutants.py)
 VGROUPS     ?=
 VFLAGS      := --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
                -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=$(COPT_SLOW) OPT_GLOBAL=$(COPT)" \

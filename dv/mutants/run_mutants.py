@@ -35,7 +35,7 @@ ap.add_argument("--build-dir", default="build", help="the unmutated tree's build
 ap.add_argument("--jobs", type=int, default=3, help="mutants built and run at once")
 ap.add_argument("--build-jobs", type=int, default=3, help="C++ jobs per mutant build")
 ap.add_argument("--groups", type=int, default=8,
-                help="C++ files a copy's generated code is joined into (0: each file alone)")
+                help="groups a copy's generated files are joined into (0: each alone)")
 ap.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of one test run")
 ap.add_argument("--only", default="", help="regex on the mutant id")
 ap.add_argument("--run-waived", action="store_true", help="build and run the waived ones too")
@@ -197,7 +197,7 @@ def mutant(row):
     target = os.path.join("build", binary(test))
     # Copies are built plain at -O0: a top-level bench with coverage at -O1 takes over 25
     # minutes a copy. The copies share one compiler cache (Makefile); the generated files
-    # are joined into --groups compiles, so a copy compiles only the groups its fault
+    # are joined into --groups groups, so a copy compiles only the groups its fault
     # changes. Each compile loads the 127 MB precompiled header: file by file (0), the first
     # reduced copy took twice the core time it takes in 8 groups (a copy that reuses the
     # cache, the same); asked for 16, Verilator left them ungrouped.
