@@ -118,16 +118,18 @@ build, `VJOBS=2`, took 8.8, both under load); the `stf_qm` unit bench at `-O0` b
 1.6 core-minutes against 2.6 but runs its eight tests in 2.5 against 0.3
 (`make build/uq0/unit/stf_qm/Vtb B=build/uq0 COPT=-O0 COPT_SLOW=-Og VGROUPS=8 VJOBS=1` and
 the same at `-O1`, then `dv/run_tests.py --only "unit stf_qm"` on each), so both stay at
-`-O1`. Mutant copies join their generated files into 8 compiles
-(`run_mutants.py --groups`) behind a first copy of each binary that fills the cache: one
-by one, each compile loaded the 127 MB precompiled header, and the first reduced copy took
-7.8 core-minutes against 3.9 in groups, a copy that reuses the cache 0.9 both ways
-(`run_mutants.py --only` on the reduced bench's mutants, both ways side by side under
-load, timed by `.ci/time_shell`). The first copy of each top-level bench and each copy
-whose fault adds or removes a model variable (a header every generated file includes)
-build in full: `m02`, `m06`, `m08`, `m18`, `m25`; `m30`, one of the latter, runs on the
-`stf_csr` unit bench now. These cuts were measured alone; CI has not been run as a whole
-since.
+`-O1`. Mutant copies join their generated files into 8 groups (`run_mutants.py --groups`)
+behind a first copy of each binary that fills the cache: one by one, each compile loaded
+the 127 MB precompiled header. Side by side under load (`run_mutants.py --only` on the
+reduced bench's mutants, timed by `.ci/time_shell`), the first reduced copy took 3.9
+core-minutes in groups against 7.8 one by one, `m08`'s full rebuild 3.6 against 7.4, and
+the five copies that reuse the cache 4.2 against 4.0; the first default copy
+(`--only m16`) took 4.6, against 8.9 for `m02` one by one in a whole `.ci/run` of
+01a1023 the same hour. The first copy of each top-level bench and each copy whose
+fault adds or removes a model variable (a header every generated file includes) build in
+full: `m02`, `m06`, `m08`, `m18`, `m25`; `m30`, one of the latter, runs on the `stf_csr`
+unit bench now (its copy 0.2, the bench's first 0.6). These cuts were measured alone; CI
+has not been run as a whole since.
 
 ## Synthesis and timing
 
