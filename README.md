@@ -121,15 +121,15 @@ the same at `-O1`, then `dv/run_tests.py --only "unit stf_qm"` on each), so both
 `-O1`. Mutant copies join their generated files into 8 groups (`run_mutants.py --groups`)
 behind a first copy of each binary that fills the cache: one by one, each compile loaded
 the 127 MB precompiled header. Side by side under load (`run_mutants.py --only` on the
-reduced bench's mutants, timed by `.ci/time_shell`), the first reduced copy took 3.9
-core-minutes in groups against 7.8 one by one, `m08`'s full rebuild 3.6 against 7.4, and
-the five copies that reuse the cache 4.2 against 4.0; the first default copy
-(`--only m16`) took 4.6, against 8.9 for `m02` one by one in a whole `.ci/run` of
-01a1023 the same hour. The first copy of each top-level bench and each copy whose
-fault adds or removes a model variable (a header every generated file includes) build in
-full: `m02`, `m06`, `m08`, `m18`, `m25`; `m30`, one of the latter, runs on the `stf_csr`
-unit bench now (its copy 0.2, the bench's first 0.6). These cuts were measured alone; CI
-has not been run as a whole since.
+reduced bench's mutants, timed by `.ci/time_shell`), the eight reduced copies took 14.3
+core-minutes in groups against 26.0 one by one (the first 3.9 against 7.8, the full
+rebuilds of `m08` and `m25` 3.6 and 2.5 against 7.4 and 6.7, the five that reuse the cache
+4.2 against 4.0); the first default copy (`--only m16`) took 4.6, against 8.9 for `m02`
+one by one in a whole `.ci/run` of 01a1023 the same hour. The first copy of each top-level
+bench and each copy whose fault adds or removes a model variable (a header every generated
+file includes) build in full: `m02`, `m06`, `m08`, `m18`, `m25`; `m30`, one of the latter,
+runs on the `stf_csr` unit bench now (its copy 0.2, the bench's first 0.6). These cuts
+were measured alone; CI has not been run as a whole since.
 
 ## Synthesis and timing
 
