@@ -788,3 +788,15 @@ is the directed test of the design.
        equals the model again.
      - ``watchdog_exit_edge`` default and reduced (drain rounds); the watchdog tests of
        ``tests.list``.
+   * - 79
+     - ``soak`` mixed_a 190012: ``PORT_EN`` of port 4 set again while its drain reads a
+       25-cell frame; the drain finishes that frame (6 cycles a cell) before the port's
+       read context takes the next one, so a frame of another queue waits 70 counted
+       cycles against the proposed work gap of 50, which had no case for a drain still
+       running after a re-enable.
+     - minor
+     - The work gap (Latency) does not count until the release of the frame the drain
+       took before the write reached the read context; the test bench leaves out that
+       stretch as far as it can see it (the port's next beat, the model's held frames,
+       their no-wait release).
+     - ``soak`` mixed_a 190012 (listed), 190000 … 190019.

@@ -223,6 +223,9 @@ head frame's TC is not paused, that frame's last ingress beat accepted 7 or more
 before (ingress 5, queue 2), and two or more credits (one is kept), offers a beat within
 ``WORK_GAP = 50`` cycles, counted as the pause bound counts (cycles with the pipe's
 ``tready`` high). 50: the pause bound's path from the choice to the egress register.
+After a port is enabled again while its drain runs (Egress AXI4-Stream), the gap does not
+count until the release of the frame the drain took before the write reached the read
+context (Port drain: 6 cycles a cell); the port's other frames wait for that context.
 
 Ordering
 --------

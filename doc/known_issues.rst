@@ -22,10 +22,6 @@ Failing tests
   holds a drained lossless frame (``QDEPTH[39]`` 0 in the block, 40 in the model) and has a
   lossless frame in the other bucket (``LL_USED`` / ``HR_USED`` 262 / 339, block 294 / 267),
   yet checks the pin exactly.
-* ``soak`` mixed_a, fresh seed 190012 (specification side): ``PORT_EN`` of port 4 is set
-  again while its drain finishes a 25-cell frame (6 cycles a cell, Port drain), so the
-  port's next frame waits 70 counted cycles; the proposed work-gap bound of 50 has no case
-  for a drain still running after a re-enable.
 
 Targets missed or not measured
 ------------------------------
@@ -61,10 +57,11 @@ Targets missed or not measured
   start while all 16 ports start at once (first frame past the idle-block latency).
 * Fresh soak seeds on this tree's model (``make soak N=20 SOAK_BASE=…``, plain benches with
   ``B=build_plain TB_COV=0``): default, reduced and mixed_b 20 of 20 each on both benches
-  (190000 … 190019); mixed_a plain 58 of 60 (140000 … 140020 less the listed 140007,
-  180000 … 180019 and 190000 … 190019: 180008 and 190012 fail, above), coverage 59 of 60
-  (150000 … 150021 less the listed 150008 and 150017, 170000 … 170019, 190000 … 190019:
-  190012 fails).
+  (190000 … 190019); mixed_a plain 59 of 60 (140000 … 140020 less the listed 140007,
+  180000 … 180019 and 190000 … 190019: 180008 fails, above; 190000 … 190019 run again
+  after the work gap's re-enable case), coverage 60 of 60 (150000 … 150021 less the
+  listed 150008 and 150017, 170000 … 170019, 190000 … 190019; of these only 190012 run
+  again after that case).
 * ``make formal``: the free-list proof's 8-cell build never uses a bank's RAM stack; the
   stack is checked by the 32-cell bounded run (depth 15) and the Verilator run only.
 * ``make formal``: ``stf_qm`` order bounded at depth 6; ``stf_sch`` progress bounded at
@@ -111,6 +108,10 @@ Verification limits
   the specification's bound.
 * Line-rate checks leave multicast copies out; the egress-lag check runs only in the
   permutation, mesh and incast tests; the work-gap bound of 50 is a proposed figure.
+* Work gap after a re-enable while a drain runs: the drain's frame is not visible, so the
+  gap is not counted up to the port's next beat, at most to the no-wait release of the
+  largest held frame the drain may have taken (up to 6 cycles a cell from the write); a
+  drain slowed by waits past that bound counts against the 50.
 * ``incast_line_rate`` runs at XOFF_TH 32 / XON_TH 16; the default thresholds are not run
   sustained.
 * WRED and ECN: profile and seed write lags not checked at the top level; ``wred_profile``

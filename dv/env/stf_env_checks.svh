@@ -27,6 +27,17 @@ class stf_env_checks;
   int worst_gap[NUM_PORTS];
   longint worst_gap_cycle[NUM_PORTS];
   int backlog_run[NUM_PORTS];
+  // A re-enable while the port's drain still runs: the drain finishes the frame it has
+  // taken (interface specification, Latency, Work gap). The bench does not see which held
+  // frame that is, so the gap is not counted until the port's next beat, until each held
+  // frame the drain may have taken is released or sent (model), or until the no-wait Port
+  // drain release of the largest of them, whichever comes first.
+  longint reen_keys[NUM_PORTS][$];
+  longint reen_until[NUM_PORTS];
+  longint reen_from[NUM_PORTS];
+  int reen_count;  // re-enables with a drain possibly running
+  longint reen_cycles;  // counted cycles left out of the gap
+  longint reen_longest;  // longest exempt stretch, cycles from the write
   longint wire_busy[NUM_PORTS];
   longint starved[NUM_PORTS];  // wire idle although a frame waits past the latency target
   // lag
@@ -70,6 +81,7 @@ class stf_env_checks;
   function void reset();
     foreach (gap_run[p]) begin
       gap_run[p] = 0;
+      reen_keys[p].delete();
       backlog_run[p] = 0;
       ideal_end[p] = 0;
       dwrr_set[p] = '0;
@@ -126,6 +138,10 @@ class stf_env_checks;
   function void sample (longint cycle);
     for (int p = 0; p < NUM_PIPES; p++) sample_ingress(p, cycle);
     for (int i = 0; i < NUM_PORTS; i++) begin
+      if (env.model.port_en[i] && !port_en_seen[i]) reenable_drain(i);
+      if (!env.model.port_en[i]) reen_keys[i].delete();
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
       if (work_on) sample_work(i, cycle);
       if (dwrr_on) sample_dwrr(i);
     end
@@ -136,6 +152,51 @@ class stf_env_checks;
     // a double-bit flip armed, or a queue cut: the leak is known only later
     if ($countones(env.model.reg_value('h00A0) & 32'hFF00) >= 2 || env.model.frames_cut > 0)
       free_stopped = 1;
+  endfunction
+
+  // Port enabled again (write's access phase w): the held frames the drain may have taken
+  // by the time the write reaches the read context (w + 1), each releasing by w + 1 + 6n + 3
+  // with no wait (Port drain: first grant d + 2, 6 cycles a cell, release r + 2; a copy a
+  // cycle sooner). One whose earliest release is later was not yet taken.
+  function void reenable_drain(int port);
+    longint w = env.model.port_en_w;
+    reen_keys[port].delete();
+    reen_until[port] = w;
+    for (int k = 0; k < QUEUES_PER_PORT_ALL; k++) begin
+      int qq = queue_of(port, k);
+      foreach (env.model.q[qq][i]) begin
+        stf_exp e = env.model.q[qq][i];
+        longint kk = env.model.key(port, e.frame.id);
+        int n = env.model.drain_cells(e);
+        longint release_by = w + 1 + 6 * ((n > 0) ? n : 1) + 3;
+        if (!env.model.drain_reenabled.exists(kk)) continue;
+        if (e.dr_known && e.dr_min > release_by) continue;
+        reen_keys[port].push_back(kk);
+        if (release_by > reen_until[port]) reen_until[port] = release_by;
+      end
+    end
+    if (reen_keys[port].size() == 0) return;
+    reen_from[port] = w;
+    reen_count++;
+    if (env.model.tracing())
+      $display("MT %0d work gap of port %0d not counted: %0d held frames the drain may run, until %0d at most",
+               env.model.adm_cycle, port, reen_keys[port].size(), reen_until[port]);
+  endfunction
+
+  // The port's drain may still run a frame taken before a re-enable
+  function bit reen_running(int port, longint cycle, bit beat);
+    bit left = 0;
+    if (reen_keys[port].size() == 0) return 0;
+    foreach (reen_keys[port][i]) if (env.model.drain_reenabled.exists(reen_keys[port][i])) left = 1;
+    if (beat || !left || cycle > reen_until[port]) begin
+      string why = beat ? "beat" : (!left ? "held frames released or sent" : "drain bound");
+      if (cycle - reen_from[port] > reen_longest) reen_longest = cycle - reen_from[port];
+      if (env.model.tracing())
+        $display("MT %0d work gap of port %0d counted again (%s)", env.model.adm_cycle, port, why);
+      reen_keys[port].delete();
+      return 0;
+    end
+    return 1;
   endfunction
 
   function void sample_ingress(int pipe, longint cycle);
@@ -161,6 +222,11 @@ class stf_env_checks;
     else if (backlog_run[port] > LATENCY_BOUND - SCHED_VISIBLE + 1) starved[port]++;
     // gap: counted only in cycles with the pipe's tready high, as the pause bound counts
     if (env.eg_vif[pipe].tready !== 1'b1) return;
+    if (reen_running(port, cycle, beat)) begin
+      if (work && credit && !fifo_full) reen_cycles++;
+      gap_run[port] = 0;
+      return;
+    end
     if (work && credit && !beat && !fifo_full) gap_run[port]++;
     else gap_run[port] = 0;
     if (gap_run[port] > worst_gap[port]) begin
@@ -415,6 +481,8 @@ class stf_env_checks;
     $display("LINE %s: worst gap %0d cycles (port %0d, bound %0d), worst lag %0d cycles (port %0d, bound %0d), lowest port %6.2f Gb/s backlogged (port %0d), total %7.2f Gb/s",
              label, worst_gap[gap_port], gap_port, WORK_GAP, worst_lag[lag_port], lag_port,
              MAX_FRAME_TIME, port_gbps(low_port), low_port, total);
+    $display("LINE %s: work gap not counted in %0d cycles after %0d re-enables with a drain running (longest %0d cycles from the write)",
+             label, reen_cycles, reen_count, reen_longest);
   endfunction
 
   // Offered ingress rate per source from the first tenth of its frames on: the driver
