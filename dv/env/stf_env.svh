@@ -284,7 +284,33 @@ class stf_env;
       checks.free_poll();
       drain_poll();
       reclaim_poll();
+      pool_trace();
     join_none
+  endtask
+
+  // +POOL_TRACE=<from>:<to>: LL_USED and HR_USED read every 16 cycles in that window and
+  // printed beside the model's (a debug aid: the reads move the other polls)
+  task pool_trace();
+    longint from, to;
+    string arg;
+    if (!$value$plusargs("POOL_TRACE=%s", arg)) return;
+    if ($sscanf(arg, "%d:%d", from, to) != 2) return;
+    forever begin
+      bit [31:0] ll, hr;
+      bit err;
+      longint at;
+      int ll_was, hr_was;
+      wait_cycles(16);
+      if (sys.cycle < from || in_reset || sys.init_done !== 1'b1) continue;
+      if (sys.cycle > to) return;
+      at = model.adm_cycle;
+      ll_was = model.ll_used;
+      hr_was = model.hr_used;
+      csr_read('h0088, ll, err);
+      csr_read('h008C, hr, err);
+      $display("POOL %0d..%0d LL_USED %0d HR_USED %0d, model %0d %0d before the reads, %0d %0d after",
+               at, model.adm_cycle, ll[15:0], hr[15:0], ll_was, hr_was, model.ll_used, model.hr_used);
+    end
   endtask
 
   // While RECLAIM may be above RECLAIM_ALLOW, read it every few cycles: the walker's frees

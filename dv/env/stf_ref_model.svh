@@ -490,6 +490,7 @@ class stf_ref_model;
       port_en_w = adm_cycle;  // the access phase's edge: the last step was at w
       foreach (uc_sop_first[i])
         if (old[i] != port_en[i] && uc_sop_first[i] == port_en_w - 1) pe_sop_old++;
+      if (tracing()) $display("MT %0d PORT_EN 0x%0h (was 0x%0h)", adm_cycle, port_en, old[NUM_PORTS-1:0]);
       drain_disabled(old[NUM_PORTS-1:0] & ~port_en);
       drain_reenable(~old[NUM_PORTS-1:0] & port_en);
     end
@@ -532,6 +533,11 @@ class stf_ref_model;
     e.dr_avail = max2l(dq_write[e.port] + 2, adm_cycle);
     e.dr_known = !drain_reenabled.exists(kk);
     drain_earliest(e, prev);
+    if (tracing())
+      $display("MT %0d drain holds id %0d port %0d queue %0d cells %0d PG %0d/%0d%s, earliest release %0d",
+               adm_cycle, e.frame.id, e.port, e.queue, drain_cells(e), e.frame.sb.src, e.frame.sb.tc,
+               e.copy ? " copy" : (!e.frame.lossless ? "" : (e.frame.hr_bucket ? " HEADROOM" : " LOSSLESS")),
+               e.dr_min);
     dq[e.queue].push_back(e);
     dq_frames++;
     drain_active = 1;
@@ -623,6 +629,9 @@ class stf_ref_model;
         for (int i = dq[qq].size() - 1; i >= 0; i--) begin
           stf_exp e = dq[qq][i];
           longint kk = key(e.port, e.frame.id);
+          if (tracing())
+            $display("MT %0d re-enable id %0d port %0d queue %0d cells %0d, earliest release %0d (known %0d)",
+                     adm_cycle, e.frame.id, e.port, qq, drain_cells(e), e.dr_min, e.dr_known);
           q[qq].push_front(e);
           by_key[kk] = e;
           drained_key.delete(kk);
@@ -812,6 +821,9 @@ class stf_ref_model;
       else if (pcnt[i][g] - hr[i][g] - ph[i][g] >= xoff_th[g] || floor_lo) nxt = 1;
       else if (hr_lo == 0 && pcnt[i][g] - ph[i][g] <= xon_th[g]) nxt = 0;
       if (nxt != xoff_lo[i][g]) begin
+        if (tracing())
+          $display("MT %0d XOFF[%0d][%0d] %0d without the held charges (%0d held cells of the PG, %0d lossless)",
+                   adm_cycle, i, g, nxt, ph[i][g], ll_all);
         xoff_lo[i][g] = nxt;
         xoff_lo_changed[i][g] = adm_cycle;
       end
@@ -820,6 +832,8 @@ class stf_ref_model;
       else if (pcnt[i][g] - hr[i][g] >= xoff_th[g] || floor_amb) nxt = 1;
       else if (hr[i][g] == 0 && pcnt[i][g] <= xon_th[g] && !floor_amb) nxt = 0;
       if (nxt != xoff_hi2[i][g]) begin
+        if (tracing())
+          $display("MT %0d XOFF[%0d][%0d] %0d with the open buckets' cells (%0d)", adm_cycle, i, g, nxt, ll_amb);
         xoff_hi2[i][g] = nxt;
         xoff_hi2_changed[i][g] = adm_cycle;
       end
@@ -1350,6 +1364,9 @@ class stf_ref_model;
         else if (pcnt[i][g] - hr[i][g] >= xoff_th[g] || floor_low) nxt = 1;
         else if (hr[i][g] == 0 && pcnt[i][g] <= xon_th[g]) nxt = 0;
         if (nxt != xoff[i][g]) begin
+          if (tracing())
+            $display("MT %0d XOFF[%0d][%0d] %0d: P %0d HR %0d LL_USED %0d floor %0d", adm_cycle, i, g, nxt,
+                     pcnt[i][g], hr[i][g], ll_used, floor_low);
           xoff[i][g] = nxt;
           if (nxt) xoff_cnt[i][g]++;
           // a register write reaches the XOFF logic after an unstated delay: give it 16
@@ -1410,11 +1427,15 @@ class stf_ref_model;
         return;
       end
       f.hr_bucket = xoff[src][tc];  // the frame's bucket for all its cells
+      if (tracing())
+        $display("MT %0d SOP id %0d lossless PG %0d/%0d queue %0d bucket %s", adm_cycle, f.id, src, tc, f.queue,
+                 f.hr_bucket ? "HEADROOM" : "LOSSLESS");
       // a held drain leaves XOFF open: the block may have taken the other bucket
       if (drain_active && xoff_lo[src][tc] != xoff[src][tc]) begin
         drain_ambig_pg[f.id] = src * NUM_TC + tc;
         drain_ambig_cells[f.id] = f.nbeats();
         drain_ambig_buckets++;
+        if (tracing()) $display("MT %0d SOP id %0d lossless, bucket open (PG %0d/%0d)", adm_cycle, f.id, src, tc);
       end
     end else if (!f.mc) begin
       int margin = scaled(alpha[f.queue], sh) - (u[f.queue] - umin[f.queue]);
@@ -1988,8 +2009,8 @@ class stf_ref_model;
     end
     wd.evaluate(a, q, port_en, wd_pause);
     if (tracing())
-      $display("MT %0d end: SHFREE %0d SHARED %0d MC_USED %0d", a, shfree_hist[a%HIST], shared_used,
-               mc_used);
+      $display("MT %0d end: SHFREE %0d SHARED %0d MC_USED %0d LL_USED %0d HR_USED %0d", a,
+               shfree_hist[a%HIST], shared_used, mc_used, ll_used, hr_used);
   endfunction
 
   function bit events_pending();
