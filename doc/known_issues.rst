@@ -17,11 +17,13 @@ Failing tests
   ``DT_LIMIT`` (SOP at 15,982: U 67, Umin 7, SHFREE 944) is sent by the block, which had
   released a unicast frame a port drain held (``QDEPTH[28]`` 0 in the block, 50 in the
   model) that the model keeps in SHARED_USED until ``QDEPTH`` shows the drain.
-* ``soak`` mixed_a, fresh seed 180008 (model side, traced in part): the model clears
-  ``o_pfc_xoff[0][4]`` at 29,467 on ``LL_FLOOR`` and the block keeps it; the model still
-  holds a drained lossless frame (``QDEPTH[39]`` 0 in the block, 40 in the model) and has a
-  lossless frame in the other bucket (``LL_USED`` / ``HR_USED`` 262 / 339, block 294 / 267),
-  yet checks the pin exactly.
+* ``soak`` mixed_a, fresh seed 180008 (model side): port 9, disabled at 29,123, holds
+  lossless frame 379 (PG 14/5, 40 cells); the block's drain releases it by about 29,170
+  (``LL_USED`` 243, then 225), from LOSSLESS as the PG has no HEADROOM then; the model
+  releases it at the ``QDEPTH`` poll at 29,427, headroom first, from HEADROOM the PG took
+  from 29,285. With nothing held the relays agree while ``LL_USED`` differs (262 against
+  294), so at 29,467 the model clears ``o_pfc_xoff[0][4]`` on ``LL_FLOOR`` and the block
+  keeps it; a fix needs the drain's release cycle (Port drain in the model, below).
 
 Targets missed or not measured
 ------------------------------
@@ -79,7 +81,8 @@ Verification limits
   XOFF and SHFREE between bounds after it, admission up to the poll lag.
 * Port drain in the model: a drained frame's or packet's charges leave at the ``QDEPTH``
   poll that shows the drain, not at the block's drain read, so a test between the two can
-  differ (the three soak seeds above); two reworks that carried the release between bounds
+  differ, and a lossless frame's release takes HEADROOM as it stands at the poll (the
+  three soak seeds above); two reworks that carried the release between bounds
   took the tests those bounds leave open as admitted, and a refused one kept its cells in
   U and SHARED_USED and broke other seeds (mixed_a 140009, 140019, 180003), so neither is in.
 * Replication stalls are not modelled (copy nodes out; the copy hand-off FIFO full, which
