@@ -17,15 +17,13 @@ Failing tests
   ``DT_LIMIT`` (SOP at 15,982: U 67, Umin 7, SHFREE 944) is sent by the block, which had
   released a unicast frame a port drain held (``QDEPTH[28]`` 0 in the block, 50 in the
   model) that the model keeps in SHARED_USED until ``QDEPTH`` shows the drain.
-* ``soak`` mixed_a, fresh seed 180008 (model side, traced in part): the model clears
-  ``o_pfc_xoff[0][4]`` at 29,467 on ``LL_FLOOR`` and the block keeps it; the model still
-  holds a drained lossless frame (``QDEPTH[39]`` 0 in the block, 40 in the model) and has a
-  lossless frame in the other bucket (``LL_USED`` / ``HR_USED`` 262 / 339, block 294 / 267),
-  yet checks the pin exactly.
-* ``soak`` mixed_a, fresh seed 190012 (specification side): ``PORT_EN`` of port 4 is set
-  again while its drain finishes a 25-cell frame (6 cycles a cell, Port drain), so the
-  port's next frame waits 70 counted cycles; the proposed work-gap bound of 50 has no case
-  for a drain still running after a re-enable.
+* ``soak`` mixed_a, fresh seed 180008 (model side): port 9, disabled at 29,123, holds
+  lossless frame 379 (PG 14/5, 40 cells); the block's drain releases it by about 29,170
+  (``LL_USED`` 243, then 225), from LOSSLESS as the PG has no HEADROOM then; the model
+  releases it at the ``QDEPTH`` poll at 29,427, headroom first, from HEADROOM the PG took
+  from 29,285. With nothing held the relays agree while ``LL_USED`` differs (262 against
+  294), so at 29,467 the model clears ``o_pfc_xoff[0][4]`` on ``LL_FLOOR`` and the block
+  keeps it; a fix needs the drain's release cycle (Port drain in the model, below).
 
 Targets missed or not measured
 ------------------------------
@@ -63,10 +61,11 @@ Targets missed or not measured
   start while all 16 ports start at once (first frame past the idle-block latency).
 * Fresh soak seeds on this tree's model (``make soak N=20 SOAK_BASE=…``, plain benches with
   ``B=build_plain TB_COV=0``): default, reduced and mixed_b 20 of 20 each on both benches
-  (190000 … 190019); mixed_a plain 58 of 60 (140000 … 140020 less the listed 140007,
-  180000 … 180019 and 190000 … 190019: 180008 and 190012 fail, above), coverage 59 of 60
-  (150000 … 150021 less the listed 150008 and 150017, 170000 … 170019, 190000 … 190019:
-  190012 fails).
+  (190000 … 190019); mixed_a plain 59 of 60 (140000 … 140020 less the listed 140007,
+  180000 … 180019 and 190000 … 190019: 180008 fails, above; 190000 … 190019 run again
+  after the work gap's re-enable case), coverage 60 of 60 (150000 … 150021 less the
+  listed 150008 and 150017, 170000 … 170019, 190000 … 190019; of these only 190012 run
+  again after that case).
 * ``make formal``: the free-list proof through the RAM stacks (``fl_stack``) lowers the
   banks' ``SPILL_TH`` and ``FILL_TH`` to 1 by a harness defparam, which Verilator rejects, so
   it has no Verilator run; at the unit's 8 and 6 the stack is checked only by the 32-cell
@@ -88,7 +87,8 @@ Verification limits
   XOFF and SHFREE between bounds after it, admission up to the poll lag.
 * Port drain in the model: a drained frame's or packet's charges leave at the ``QDEPTH``
   poll that shows the drain, not at the block's drain read, so a test between the two can
-  differ (the three soak seeds above); two reworks that carried the release between bounds
+  differ, and a lossless frame's release takes HEADROOM as it stands at the poll (the
+  three soak seeds above); two reworks that carried the release between bounds
   took the tests those bounds leave open as admitted, and a refused one kept its cells in
   U and SHARED_USED and broke other seeds (mixed_a 140009, 140019, 180003), so neither is in.
 * Replication stalls are not modelled (copy nodes out; the copy hand-off FIFO full, which
@@ -117,6 +117,10 @@ Verification limits
   the specification's bound.
 * Line-rate checks leave multicast copies out; the egress-lag check runs only in the
   permutation, mesh and incast tests; the work-gap bound of 50 is a proposed figure.
+* Work gap after a re-enable while a drain runs: the drain's frame is not visible, so the
+  gap is not counted up to the port's next beat, at most to the no-wait release of the
+  largest held frame the drain may have taken (up to 6 cycles a cell from the write); a
+  drain slowed by waits past that bound counts against the 50.
 * ``incast_line_rate`` runs at XOFF_TH 32 / XON_TH 16; the default thresholds are not run
   sustained.
 * WRED and ECN: profile and seed write lags not checked at the top level; ``wred_profile``
