@@ -128,6 +128,10 @@ $(foreach b,$(STF_LNK_MEM_8),$(eval STF_UTIL_$(b) = 56)$(eval STF_ASPECT_$(b) = 
 # die would be 334 um. Cut for four rows of four (2.2 high for 1 wide, 55 %).
 STF_UTIL_stf_buf_bank   = 55
 STF_ASPECT_stf_buf_bank = 2.2
+# stf_mcr_rc_tbl<c>: eight fakeregfile_128x64 (8.4 x 33.6 um, 18.4 x 43.6 with the halo)
+# and 252 cells; at 40 % the square core (75 um) holds less than the eight halos. Two rows
+# of four fit at 30 % on a core 1.2 high for 1 wide (80 x 96 um).
+$(foreach b,stf_mcr_rc_tbl0 stf_mcr_rc_tbl1,$(eval STF_UTIL_$(b) = 30)$(eval STF_ASPECT_$(b) = 1.2))
 export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_BLOCK)),$(STF_UTIL_$(STF_UNIT)),40)
 export CORE_ASPECT_RATIO = $(or $(STF_ASPECT_$(STF_BLOCK)),1)
 export CORE_MARGIN       = 2
