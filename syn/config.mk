@@ -132,6 +132,14 @@ STF_ASPECT_stf_buf_bank = 2.2
 # and 252 cells; at 40 % the square core (75 um) holds less than the eight halos. Two rows
 # of four fit at 30 % on a core 1.2 high for 1 wide (80 x 96 um).
 $(foreach b,stf_mcr_rc_tbl0 stf_mcr_rc_tbl1,$(eval STF_UTIL_$(b) = 30)$(eval STF_ASPECT_$(b) = 1.2))
+# The stf_csr sub-blocks: fakeregfile_64x64 of 14.4 x 34 um with their 3 um halo (below).
+# The four of an event lane fit only in a row (57 um): 33 %, a 68 um core. The five of a
+# free-queue lane, in a row (72 um) or three and two: 30 %, 79 um. stf_csr_cq's five at
+# 45 % (80 um); stf_csr_pfc, mostly cells (two macros), at 50 % as stf_cng.
+$(foreach b,stf_csr_ctr_eq0 stf_csr_ctr_eq1,$(eval STF_UTIL_$(b) = 33))
+$(foreach b,stf_csr_ctr_fq0 stf_csr_ctr_fq1,$(eval STF_UTIL_$(b) = 30))
+STF_UTIL_stf_csr_cq  = 45
+STF_UTIL_stf_csr_pfc = 50
 export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_BLOCK)),$(STF_UTIL_$(STF_UNIT)),40)
 export CORE_ASPECT_RATIO = $(or $(STF_ASPECT_$(STF_BLOCK)),1)
 export CORE_MARGIN       = 2
@@ -144,7 +152,10 @@ export PLACE_DENSITY     = 0.60
 # stf_rd's fakeregfile_64x64 have their 208 pins on one 28 um edge at 0.135 um, each on
 # an M4 track of its own that runs straight out: 3 um is enough there.
 STF_HALO_stf_rd = 3 3
-export MACRO_PLACE_HALO  = $(or $(STF_HALO_$(STF_UNIT)),5 5)
+# The stf_csr sub-blocks hold the same fakeregfile_64x64 (stf_csr_sweep a _128x64): 3 um.
+$(foreach b,stf_csr_ctr_eq0 stf_csr_ctr_eq1 stf_csr_ctr_fq0 stf_csr_ctr_fq1 stf_csr_cq \
+  stf_csr_pfc stf_csr_sweep,$(eval STF_HALO_$(b) = 3 3))
+export MACRO_PLACE_HALO  = $(or $(STF_HALO_$(STF_BLOCK)),$(STF_HALO_$(STF_UNIT)),5 5)
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
