@@ -176,11 +176,17 @@ export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
 # this closes it is not yet run (-balance_levels is obsolete in this OpenROAD).
 # stf_fcm: its 12 macro clock pins in groups of up to 30 crashed CTS (index out of range
 # in SinkClustering::findBestMatching); groups of up to 12 run. stf_buf_bank's 16 crashed
-# the same way: groups of up to 16.
+# the same way: groups of up to 16. So did stf_mcr_rc_tbl0's and _tbl1's eight: groups of
+# up to eight, and the stf_csr sub-blocks' groups are their macro counts from the start.
 STF_MACRO_CLUSTER_stf_fcm = 12
 STF_MACRO_CLUSTER_stf_buf_bank = 16
+STF_MACRO_CLUSTER_stf_mcr_rc_tbl0 = 8
+STF_MACRO_CLUSTER_stf_mcr_rc_tbl1 = 8
+$(foreach b,stf_csr_ctr_eq0 stf_csr_ctr_eq1,$(eval STF_MACRO_CLUSTER_$(b) = 4))
+$(foreach b,stf_csr_ctr_fq0 stf_csr_ctr_fq1 stf_csr_cq,$(eval STF_MACRO_CLUSTER_$(b) = 5))
+STF_MACRO_CLUSTER_stf_csr_pfc = 2
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-                  -macro_clustering_size $(or $(STF_MACRO_CLUSTER_$(STF_UNIT)),30) \
+                  -macro_clustering_size $(or $(STF_MACRO_CLUSTER_$(STF_BLOCK)),$(STF_MACRO_CLUSTER_$(STF_UNIT)),30) \
                   -macro_clustering_max_diameter 50
 # Repair hold and setup with a margin for the change from estimated to routed wires
 export HOLD_SLACK_MARGIN  = 20
