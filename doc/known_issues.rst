@@ -50,13 +50,13 @@ Targets missed or not measured
   run): ``stf_mcr`` less its sub-blocks 41,400 cells (its FIFO ``u_out`` not cut out). A
   unit's glue has no netlist of its own with its sub-blocks as black boxes, so ``make
   pnr`` cannot lay it out yet.
-* ``make pnr``: six blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
-  ``stf_sch_p1``, ``stf_lnk_mem_link``, ``stf_lnk_mem_next``); ``stf_rd_p0`` ran out of
+* ``make pnr``: seven blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
+  ``stf_sch_p1``, ``stf_lnk_mem_link``, ``stf_lnk_mem_next``, ``stf_mcr_rc_tbl0``); ``stf_rd_p0`` ran out of
   its 7 GB cap in detailed route twice, ``stf_lnk_mem_info_lo`` out of its 10 GB cap
   there on a die cut to its macros; ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_info_hi``
   and ``stf_buf_bank`` clean to global route, detailed route not run (about 9 to 14 GB
-  each: Layout, Detailed-route memory); ``stf_ing_p1``, ``stf_buf_xbar`` and the sub-blocks of ``stf_adm``, ``stf_qm``,
-  ``stf_csr`` and ``stf_mcr`` not run.
+  each: Layout, Detailed-route memory); ``stf_ing_p1``, ``stf_buf_xbar`` and the other sub-blocks of ``stf_adm``, ``stf_qm``,
+  ``stf_csr`` and ``stf_mcr`` not run to the end.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
 * Fresh soak seeds on this tree's model (``make soak N=20 SOAK_BASE=…``, plain benches with

@@ -53,21 +53,22 @@ stf_lnk_mem_link      1,351   4      184       macro block, 58 %, core 1.4 high 
 stf_lnk_mem_next      2,769   8      352       macro block, 56 %, core 2.8 high for 1 wide
 stf_lnk_mem_info_lo   3,708   8      504       macro block, 56 %, core 2.8 high for 1 wide
 stf_lnk_mem_info_hi   3,621   8      504       macro block, 56 %, core 2.8 high for 1 wide
-stf_adm_q             29,863  0      1,772     40 % (default); not run
+stf_adm_q             29,863  0      1,772     40 % (default); not run (8.8 GB estimate)
 stf_adm_pg            36,943  0      2,224     40 % (default); not run
-stf_qm_cnt            24,636  0      182       40 % (default); not run
-stf_qm_llsum          18,818  0      201       40 % (default); not run
-stf_qm_node_next      25,037  0      507       40 % (default); not run
+stf_qm_cnt            24,636  0      182       40 % (default); not run (7.3 GB estimate)
+stf_qm_llsum          18,818  0      201       40 % (default); not run (5.8 GB estimate)
+stf_qm_node_next      25,037  0      507       40 % (default); not run (7.5 GB estimate)
 stf_qm_wq_info        37,877  0      974       40 % (default); not run
-stf_csr_ctr_eq0       4,963   4      397       macro block, 40 % (default); not run
-stf_csr_ctr_fq0       6,080   5      490       macro block, 40 % (default); not run
-stf_csr_ctr_eq1       4,964   4      397       macro block, 40 % (default); not run
-stf_csr_ctr_fq1       6,036   5      490       macro block, 40 % (default); not run
-stf_csr_cq            13,467  5      444       macro block, 40 % (default); not run
-stf_csr_pfc           8,085   2      333       macro block, 40 % (default); not run
-stf_csr_sweep         17,313  1      501       macro block, 40 % (default); not run
-stf_mcr_rc_tbl0       252     8      49        macro block, 40 % (default); not run
-stf_mcr_rc_tbl1       252     8      49        macro block, 40 % (default); not run
+stf_csr_ctr_eq0       4,963   4      397       macro block, 33 %, 3 um halo
+stf_csr_ctr_fq0       6,080   5      490       macro block, 30 %, 3 um halo
+stf_csr_ctr_eq1       4,964   4      397       macro block, 33 %, 3 um halo
+stf_csr_ctr_fq1       6,036   5      490       macro block, 30 %, 3 um halo
+stf_csr_cq            13,467  5      444       macro block, 45 %, 3 um halo
+stf_csr_pfc           8,085   2      333       macro block, 50 %, 3 um halo
+stf_csr_sweep         17,313  1      501       40 % (default), 3 um halo; not run (5.5 GB
+                                               estimate)
+stf_mcr_rc_tbl0       252     8      49        macro block, 30 %, core 1.2 high for 1 wide
+stf_mcr_rc_tbl1       252     8      49        macro block, 30 %, core 1.2 high for 1 wide
 ===================== ======= ====== ========= ===========================================
 
 ``stf_sch_p*`` is now sized by its cells at 50 % (it was 22 % for an older netlist's
@@ -121,17 +122,23 @@ floorplan      square core, 2 um margin; utilization per block, 40 % by default;
                larger than its cells and port bits need (detailed-route memory, below);
                stf_lnk_mem_link 58 % on a core 1.4 times as high as wide (its four
                fakerams in a row), the other stf_lnk_mem blocks 56 % on one 2.8 times
-               (two rows of four), stf_buf_bank 55 % on one 2.2 times (four rows of four)
+               (two rows of four), stf_buf_bank 55 % on one 2.2 times (four rows of four),
+               stf_mcr_rc_tbl* 30 % on one 1.2 times (two rows of four); the stf_csr
+               sub-blocks sized for their macro rows: event lanes 33 %, free-queue lanes
+               30 %, stf_csr_cq 45 %, stf_csr_pfc 50 %
 pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
                41 slots per um of die side); stf_rd and stf_ing add M6 and M7 (about 74
                slots per um); none on an edge stretch that a macro's pin side faces within
                30 um, 5 um on stf_rd (``syn/pnr_pins.tcl``, after macro placement)
 macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across for the 138
                pins on a fakeram edge), 3 um on stf_rd's fakeregfiles (each of their 208
-               pins has an M4 track of its own); rows 2 um short of the macros
+               pins has an M4 track of its own) and on the stf_csr sub-blocks' (the same
+               fakeregfile_64x64); rows 2 um short of the macros
 clock tree     macro clock pins clustered (30 within 50 um) as the flops are, stf_fcm's 12
-               in groups of up to 12 and stf_buf_bank's 16 in groups of up to 16 (30
-               crashed CTS: index out of range in ``SinkClustering::findBestMatching``);
+               in groups of up to 12, stf_buf_bank's 16 in groups of up to 16 and
+               stf_mcr_rc_tbl*'s 8 in groups of up to 8 (30 crashed CTS: index out of
+               range in ``SinkClustering::findBestMatching``), the stf_csr sub-blocks' in
+               groups of their macro count;
                hold closes after routing on stf_sch_p* (three fakeregfiles) and
                stf_lnk_mem_link (four fakerams)
 repair         setup and hold margin 20 ps
@@ -310,6 +317,7 @@ stf_lnk_mem_info_hi global route clean on a die cut to its macros; detailed rout
 stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
                     detailed route not run
 stf_buf_xbar        not run
+stf_mcr_rc_tbl0     clean on its second attempt (the first crashed in CTS)
 =================== ================================================================
 
 Config hashes of the runs (``syn/pnr_run.py``, Running): the runs before the per-block
@@ -572,6 +580,38 @@ place        27,318           +437.0   +858.9   +245.7   +119.8   535   873
 cts          27,343           +24.5    +553.9   +202.4   +119.0   69    701
 grt          28,079 0         +27.0    +602.9   +247.0   +121.6   3,273 1,569
 ============ ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_mcr_rc_tbl0 (netlist c0d49ef31a5a as ``make synth BUILD=reduced`` cuts it, eight
+fakeregfile_128x64 of 8.4 × 33.6 um and 252 cells; 49 pins on M4/M5), on a core cut
+for two rows of four macros (30 %, 1.2 high for 1 wide): die 83.6 × 99.5 um, core
+7,576 um². The first attempt (``make pnr BUILD=reduced BLOCK="stf_mcr_rc_tbl0
+stf_mcr_rc_tbl1" SYN_DIR=<make synth BUILD=reduced> PNR_JOBS=2 PNR_MEM_MB=2500
+PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of 2026-12-21 00:17 UTC: commit 2ccddd2d4c33,
+config 563c870d9e0e) crashed in CTS on the macro clock net as stf_fcm's did (eight sinks
+in groups of up to 30). The second, the same command with groups of up to eight
+(resumed at CTS; run of 00:31 UTC: commit 8f3256944c88, config 674b622b1185), is clean
+to global route (6.1 % of the M2–M7 resources, no overflow); its detailed route ran out
+of the 2,500 MB cap at 40–50 % of the first pass (2,185 MB at 40 %) and resumed from
+that global route with ``PNR_MEM_MB=3500`` (run of 00:39 UTC, the same commit and
+config). The first pass left 115 violations, the next 10, 4, 1, 1 and none: 0 DRC
+violations, no unrouted net, 1,753 s and 2,819 MB peak in that detailed route. Final
+WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps, no total negative slack at
+either corner:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_mcr_rc_tbl0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       1,170            +1,339.7 +1,385.7 +170.3   +84.7    153   320
+place           4,337            +1,124.3 +1,330.8 +135.8   +67.6    133   457
+cts             4,349            +949.0   +1,179.1 +136.3   +68.3    20    346
+grt             4,349  0         +918.2   +1,197.8 +139.0   +69.8    43    508
+drt             –      0         –        –        –        –        1,753 2,819
+final           4,349            +947.5   +1,218.4 +136.3   +66.1    53    488
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+The fit of Detailed-route memory puts this block at about 1.4 GB (4,349 cells, 7,576
+um²): half of what it took. Its eight macros' blockages and pin shapes weigh more than
+the fit's area term allows, as on the eight-macro stf_lnk_mem blocks.
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
