@@ -609,9 +609,9 @@ drt             –      0         –        –        –        –        1
 final           4,349            +947.5   +1,218.4 +136.3   +66.1    53    488
 =============== ====== ========= ======== ======== ======== ======== ===== =====
 
-The fit of Detailed-route memory puts this block at about 1.4 GB (4,349 cells, 7,576
-um²): half of what it took. Its eight macros' blockages and pin shapes weigh more than
-the fit's area term allows, as on the eight-macro stf_lnk_mem blocks.
+The fit of Detailed-route memory puts this block at about 2.2 GB (4,349 cells, 7,576
+um²), 0.6 GB under what it took: as on the eight-macro stf_lnk_mem blocks, the fit is
+low for a die mostly of macros.
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
