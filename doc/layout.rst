@@ -91,6 +91,12 @@ report then fails for the stages not run)
   (``PNR_JOBS``, 1) only while another cap's worth is free too; a block that does not
   find that within an hour is not run and fails. A rerun of ``make pnr`` also resumes a
   block whose netlist is unchanged; remove ``build/pnr/<build>/<block>`` to start afresh.
+* The cap counts address space, not resident memory, and glibc reserves address space
+  for a malloc arena per thread (up to eight per core). Under a 1,500 MB cap the macro
+  placer's partitioner could not start its threads (``std::system_error``, resource
+  temporarily unavailable: stf_ing_p1, and the stf_csr sub-blocks at 300 MB resident);
+  with ``MALLOC_ARENA_MAX=2`` in the environment of ``make pnr`` the same steps ran
+  under that cap. It changes where memory is reserved, not what the tools do.
 * ``syn/config.mk`` takes the block as ``STF_BLOCK`` and the build as ``STF_BUILD``; the
   flow skips synthesis and reads ``SYNTH_NETLIST_FILES``.
 * A run records, at its start, the commit, the RTL tree, the netlist's SHA-1 and a config
@@ -318,6 +324,7 @@ stf_buf_bank        global route clean on its second attempt (the first crashed 
                     detailed route not run
 stf_buf_xbar        not run
 stf_mcr_rc_tbl0     clean on its second attempt (the first crashed in CTS)
+stf_mcr_rc_tbl1     clean on its second attempt (the first crashed in CTS)
 =================== ================================================================
 
 Config hashes of the runs (``syn/pnr_run.py``, Running): the runs before the per-block
@@ -609,8 +616,28 @@ drt             –      0         –        –        –        –        1
 final           4,349            +947.5   +1,218.4 +136.3   +66.1    53    488
 =============== ====== ========= ======== ======== ======== ======== ===== =====
 
-The fit of Detailed-route memory puts this block at about 2.2 GB (4,349 cells, 7,576
-um²), 0.6 GB under what it took: as on the eight-macro stf_lnk_mem blocks, the fit is
+stf_mcr_rc_tbl1 (netlist 651cbaf3f68c; the same floorplan, commands and commits, config
+84e49fb54859: its own hash, as the block's name is in the flow's design name) took the
+same course: CTS crashed on the first attempt, the second ran out of the 2,500 MB cap at
+30–40 % of the first pass (2,030 MB at 30 %), and its detailed route resumed from that
+global route with ``PNR_MEM_MB=3500`` (run of 01:10 UTC, ``MALLOC_ARENA_MAX=2`` in the
+environment: Running). Clean: 0 DRC violations (115, 10, 4, 1, 1 and none after each
+pass), no unrouted net; every stage's slack and cell count equal to stf_mcr_rc_tbl0's,
+1,526 s and 2,887 MB peak in detailed route, 1,942 s in all:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_mcr_rc_tbl1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       1,170            +1,339.7 +1,385.7 +170.3   +84.7    165   320
+place           4,337            +1,124.3 +1,330.8 +135.8   +67.6    142   457
+cts             4,349            +949.0   +1,179.1 +136.3   +68.3    19    346
+grt             4,349  0         +918.2   +1,197.8 +139.0   +69.8    41    513
+drt             –      0         –        –        –        –        1,526 2,887
+final           4,349            +947.5   +1,218.4 +136.3   +66.1    49    487
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+The fit of Detailed-route memory puts each table at about 2.2 GB (4,349 cells, 7,576
+um²), 0.6–0.7 GB under what they took: as on the eight-macro stf_lnk_mem blocks, the fit is
 low for a die mostly of macros.
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
