@@ -50,9 +50,9 @@ Targets missed or not measured
   run): ``stf_mcr`` less its sub-blocks 41,400 cells (its FIFO ``u_out`` not cut out). A
   unit's glue has no netlist of its own with its sub-blocks as black boxes, so ``make
   pnr`` cannot lay it out yet.
-* ``make pnr``: eight blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
+* ``make pnr``: nine blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
   ``stf_sch_p1``, ``stf_lnk_mem_link``, ``stf_lnk_mem_next``, ``stf_mcr_rc_tbl0``,
-  ``stf_mcr_rc_tbl1``); ``stf_rd_p0`` ran out of
+  ``stf_mcr_rc_tbl1``, ``stf_csr_ctr_eq0``); ``stf_rd_p0`` ran out of
   its 7 GB cap in detailed route twice, ``stf_lnk_mem_info_lo`` out of its 10 GB cap
   there on a die cut to its macros; ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_info_hi``
   and ``stf_buf_bank`` clean to global route, detailed route not run (about 9 to 14 GB

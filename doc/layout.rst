@@ -325,6 +325,7 @@ stf_buf_bank        global route clean on its second attempt (the first crashed 
 stf_buf_xbar        not run
 stf_mcr_rc_tbl0     clean on its second attempt (the first crashed in CTS)
 stf_mcr_rc_tbl1     clean on its second attempt (the first crashed in CTS)
+stf_csr_ctr_eq0     clean
 =================== ================================================================
 
 Config hashes of the runs (``syn/pnr_run.py``, Running): the runs before the per-block
@@ -639,6 +640,37 @@ final           4,349            +947.5   +1,218.4 +136.3   +66.1    49    487
 The fit of Detailed-route memory puts each table at about 2.2 GB (4,349 cells, 7,576
 um²), 0.6–0.7 GB under what they took: as on the eight-macro stf_lnk_mem blocks, the fit is
 low for a die mostly of macros.
+
+The stf_csr sub-blocks (netlists as ``make synth BUILD=reduced`` cuts them; event lanes
+four fakeregfile_64x64, free-queue lanes and stf_csr_cq five, stf_csr_pfc two), each on a
+square core sized for its macro row with 3 um halos (Settings). Each went to global
+route with ``make pnr BUILD=reduced BLOCK="stf_csr_ctr_eq0 stf_csr_ctr_eq1
+stf_csr_ctr_fq0 stf_csr_ctr_fq1 stf_csr_pfc stf_csr_cq" SYN_DIR=<make synth
+BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=1500 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, one
+block after another (runs of 2026-12-21 00:47 to 01:47 UTC, commits 8f3256944c88 to
+b8ef96c95946, which changed no setting of these blocks). A first pass of that command
+stopped each block in macro placement, the partitioner unable to start its threads
+under the cap; with ``MALLOC_ARENA_MAX=2`` (Running) each resumed there and reached
+global route with no overflow. Detailed route resumed from that global route, one block
+at a time, with ``PNR_MEM_MB=3500`` (same environment).
+
+stf_csr_ctr_eq0 (netlist 3cb6d9909111, config adfd25dced4f), clean: die 71.5 um square,
+core 4,534 um², 397 pins; global route 9.9 % of the M2–M7 resources. Detailed route (run
+of 01:37 UTC, commit 0d02f94b4703) left 721 violations after the first pass, then 80, 29
+and none: 0 DRC violations, no unrouted net, 1,388 s and 3,110 MB peak (the fit of
+Detailed-route memory: 2.6 GB). Final WC / BC setup +907.4 / +1,417.8 ps, hold +68.3 /
++18.6 ps, no total negative slack at either corner:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_ctr_eq0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       5,225            +1,317.9 +1,466.0 +76.9    +34.5    135   335
+place           7,137            +973.3   +1,350.5 +77.8    +23.5    162   482
+cts             7,194            +949.2   +1,373.7 +67.6    +21.3    43    368
+grt             7,216  0         +860.6   +1,388.9 +70.3    +20.2    245   548
+drt             –      0         –        –        –        –        1,388 3,110
+final           7,216            +907.4   +1,417.8 +68.3    +18.6    34    548
+=============== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15

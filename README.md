@@ -184,6 +184,7 @@ synth` synthesizes it; `make pnr-report` prints the table
 | `stf_buf_bank` | 2026-12-20 | RTL 95a290513a71 (this tree), config 4bd63cdfb72a, netlist 8e88f115614b of `make synth BUILD=reduced` | second attempt (the first crashed in CTS), core cut to four rows of four macros: global route clean, no overflow; WC / BC setup +27.0 / +602.9 ps, hold +247.0 / +121.6 ps; 28,079 cells, 2,061 pins, 57.2 % of 81,938 µm²; 4,005 s, 1,569 MB to global route (`make pnr BUILD=reduced BLOCK=stf_buf_bank PNR_STAGE=grt`); detailed route not run (about 14 GB by the estimate of Layout, Detailed-route memory) |
 | `stf_mcr_rc_tbl0` | 2026-12-21 | RTL 95a290513a71 (this tree), config 674b622b1185, netlist c0d49ef31a5a of `make synth BUILD=reduced` | clean (second attempt: the first crashed in CTS), core cut to two rows of four macros: 0 unrouted, 0 DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49 pins, 32.0 % of 7,576 µm²; 2,155 s, 2,819 MB (`make pnr BUILD=reduced BLOCK=stf_mcr_rc_tbl0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500`, detailed route resumed from global route) |
 | `stf_mcr_rc_tbl1` | 2026-12-21 | RTL 95a290513a71 (this tree), config 84e49fb54859, netlist 651cbaf3f68c of `make synth BUILD=reduced` | clean (second attempt: the first crashed in CTS), core cut to two rows of four macros: 0 unrouted, 0 DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49 pins, 32.0 % of 7,576 µm²; 1,942 s, 2,887 MB (`make pnr BUILD=reduced BLOCK=stf_mcr_rc_tbl1 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500`, detailed route resumed from global route) |
+| `stf_csr_ctr_eq0` | 2026-12-21 | RTL 95a290513a71 (this tree), config adfd25dced4f, netlist 3cb6d9909111 of `make synth BUILD=reduced` | clean: 0 unrouted, 0 DRC; WC / BC setup +907.4 / +1,417.8 ps, hold +68.3 / +18.6 ps; 7,216 cells, 397 pins, 35.3 % of 4,534 µm²; 2,007 s, 3,110 MB (`make pnr BUILD=reduced BLOCK=stf_csr_ctr_eq0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500`, detailed route resumed from global route) |
 
 The config hash is the block's own since `make pnr` records one per block (`doc/layout.rst`,
 Running; the table there maps the earlier runs' hashes). `stf_ing_p1` is not run: its
