@@ -58,23 +58,24 @@ stf_lnk_mem_link      1,351   4      184       macro block, 58 %, core 1.4 high 
 stf_lnk_mem_next      2,769   8      352       macro block, 56 %, core 2.8 high for 1 wide
 stf_lnk_mem_info_lo   3,708   8      504       macro block, 56 %, core 2.8 high for 1 wide
 stf_lnk_mem_info_hi   3,621   8      504       macro block, 56 %, core 2.8 high for 1 wide
-stf_adm_q             29,863  0      1,772     40 % (default); not run
+stf_adm_q             29,863  0      1,772     40 % (default); not run (8.8 GB estimate)
 stf_adm_pg            36,943  0      2,224     40 % (default); not run
-stf_qm_cnt            24,636  0      182       40 % (default); not run
-stf_qm_llsum          18,818  0      201       40 % (default); not run
-stf_qm_node_next      25,037  0      507       40 % (default); not run
+stf_qm_cnt            24,636  0      182       40 % (default); not run (7.3 GB estimate)
+stf_qm_llsum          18,818  0      201       40 % (default); not run (5.8 GB estimate)
+stf_qm_node_next      25,037  0      507       40 % (default); not run (7.5 GB estimate)
 stf_qm_wq_info        37,877  0      974       40 % (default); not run
 stf_qm_qstate0        32,171  0      2,261     40 % (default); not run
 stf_qm_qstate1        32,833  0      2,261     40 % (default); not run
-stf_csr_ctr_eq0       4,963   4      397       macro block, 40 % (default); not run
-stf_csr_ctr_fq0       6,080   5      490       macro block, 40 % (default); not run
-stf_csr_ctr_eq1       4,964   4      397       macro block, 40 % (default); not run
-stf_csr_ctr_fq1       6,036   5      490       macro block, 40 % (default); not run
-stf_csr_cq            13,467  5      444       macro block, 40 % (default); not run
-stf_csr_pfc           8,085   2      333       macro block, 40 % (default); not run
-stf_csr_sweep         17,313  1      501       macro block, 40 % (default); not run
-stf_mcr_rc_tbl0       252     8      49        macro block, 40 % (default); not run
-stf_mcr_rc_tbl1       252     8      49        macro block, 40 % (default); not run
+stf_csr_ctr_eq0       4,963   4      397       macro block, 33 %, 3 um halo
+stf_csr_ctr_fq0       6,080   5      490       macro block, 30 %, 3 um halo
+stf_csr_ctr_eq1       4,964   4      397       macro block, 33 %, 3 um halo
+stf_csr_ctr_fq1       6,036   5      490       macro block, 30 %, 3 um halo
+stf_csr_cq            13,467  5      444       macro block, 45 %, 3 um halo
+stf_csr_pfc           8,085   2      333       macro block, 50 %, 3 um halo
+stf_csr_sweep         17,313  1      501       40 % (default), 3 um halo; not run (5.5 GB
+                                               estimate)
+stf_mcr_rc_tbl0       252     8      49        macro block, 30 %, core 1.2 high for 1 wide
+stf_mcr_rc_tbl1       252     8      49        macro block, 30 %, core 1.2 high for 1 wide
 ===================== ======= ====== ========= ===========================================
 
 ``stf_sch_p*`` is now sized by its cells at 50 % (it was 22 % for an older netlist's
@@ -97,6 +98,12 @@ report then fails for the stages not run)
   (``PNR_JOBS``, 1) only while another cap's worth is free too; a block that does not
   find that within an hour is not run and fails. A rerun of ``make pnr`` also resumes a
   block whose netlist is unchanged; remove ``build/pnr/<build>/<block>`` to start afresh.
+* The cap counts address space, not resident memory, and glibc reserves address space
+  for a malloc arena per thread (up to eight per core). Under a 1,500 MB cap the macro
+  placer's partitioner could not start its threads (``std::system_error``, resource
+  temporarily unavailable: stf_ing_p1, and the stf_csr sub-blocks at 300 MB resident);
+  with ``MALLOC_ARENA_MAX=2`` in the environment of ``make pnr`` the same steps ran
+  under that cap. It changes where memory is reserved, not what the tools do.
 * ``syn/config.mk`` takes the block as ``STF_BLOCK`` and the build as ``STF_BUILD``; the
   flow skips synthesis and reads ``SYNTH_NETLIST_FILES``.
 * A run records, at its start, the commit, the RTL tree, the netlist's SHA-1 and a config
@@ -128,17 +135,23 @@ floorplan      square core, 2 um margin; utilization per block, 40 % by default;
                larger than its cells and port bits need (detailed-route memory, below);
                stf_lnk_mem_link 58 % on a core 1.4 times as high as wide (its four
                fakerams in a row), the other stf_lnk_mem blocks 56 % on one 2.8 times
-               (two rows of four), stf_buf_bank 55 % on one 2.2 times (four rows of four)
+               (two rows of four), stf_buf_bank 55 % on one 2.2 times (four rows of four),
+               stf_mcr_rc_tbl* 30 % on one 1.2 times (two rows of four); the stf_csr
+               sub-blocks sized for their macro rows: event lanes 33 %, free-queue lanes
+               30 %, stf_csr_cq 45 %, stf_csr_pfc 50 %
 pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
                41 slots per um of die side); stf_rd and stf_ing add M6 and M7 (about 74
                slots per um); none on an edge stretch that a macro's pin side faces within
                30 um, 5 um on stf_rd (``syn/pnr_pins.tcl``, after macro placement)
 macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across for the 138
                pins on a fakeram edge), 3 um on stf_rd's fakeregfiles (each of their 208
-               pins has an M4 track of its own); rows 2 um short of the macros
+               pins has an M4 track of its own) and on the stf_csr sub-blocks' (the same
+               fakeregfile_64x64); rows 2 um short of the macros
 clock tree     macro clock pins clustered (30 within 50 um) as the flops are, stf_fcm's 12
-               in groups of up to 12 and stf_buf_bank's 16 in groups of up to 16 (30
-               crashed CTS: index out of range in ``SinkClustering::findBestMatching``);
+               in groups of up to 12, stf_buf_bank's 16 in groups of up to 16 and
+               stf_mcr_rc_tbl*'s 8 in groups of up to 8 (30 crashed CTS: index out of
+               range in ``SinkClustering::findBestMatching``), the stf_csr sub-blocks' in
+               groups of their macro count;
                hold closes after routing on stf_sch_p* (three fakeregfiles) and
                stf_lnk_mem_link (four fakerams)
 repair         setup and hold margin 20 ps
@@ -317,6 +330,9 @@ stf_lnk_mem_info_hi global route clean on a die cut to its macros; detailed rout
 stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
                     detailed route not run
 stf_buf_xbar        not run
+stf_mcr_rc_tbl0     clean on its second attempt (the first crashed in CTS)
+stf_mcr_rc_tbl1     clean on its second attempt (the first crashed in CTS)
+stf_csr_ctr_eq0     clean
 =================== ================================================================
 
 Config hashes of the runs (``syn/pnr_run.py``, Running): the runs before the per-block
@@ -579,6 +595,89 @@ place        27,318           +437.0   +858.9   +245.7   +119.8   535   873
 cts          27,343           +24.5    +553.9   +202.4   +119.0   69    701
 grt          28,079 0         +27.0    +602.9   +247.0   +121.6   3,273 1,569
 ============ ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_mcr_rc_tbl0 (netlist c0d49ef31a5a as ``make synth BUILD=reduced`` cuts it, eight
+fakeregfile_128x64 of 8.4 × 33.6 um and 252 cells; 49 pins on M4/M5), on a core cut
+for two rows of four macros (30 %, 1.2 high for 1 wide): die 83.6 × 99.5 um, core
+7,576 um². The first attempt (``make pnr BUILD=reduced BLOCK="stf_mcr_rc_tbl0
+stf_mcr_rc_tbl1" SYN_DIR=<make synth BUILD=reduced> PNR_JOBS=2 PNR_MEM_MB=2500
+PNR_CORES=2 PNR_MIN_FREE_MB=1500``, run of 2026-12-21 00:17 UTC: commit 2ccddd2d4c33,
+config 563c870d9e0e) crashed in CTS on the macro clock net as stf_fcm's did (eight sinks
+in groups of up to 30). The second, the same command with groups of up to eight
+(resumed at CTS; run of 00:31 UTC: commit 8f3256944c88, config 674b622b1185), is clean
+to global route (6.1 % of the M2–M7 resources, no overflow); its detailed route ran out
+of the 2,500 MB cap at 40–50 % of the first pass (2,185 MB at 40 %) and resumed from
+that global route with ``PNR_MEM_MB=3500`` (run of 00:39 UTC, the same commit and
+config). The first pass left 115 violations, the next 10, 4, 1, 1 and none: 0 DRC
+violations, no unrouted net, 1,753 s and 2,819 MB peak in that detailed route. Final
+WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps, no total negative slack at
+either corner:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_mcr_rc_tbl0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       1,170            +1,339.7 +1,385.7 +170.3   +84.7    153   320
+place           4,337            +1,124.3 +1,330.8 +135.8   +67.6    133   457
+cts             4,349            +949.0   +1,179.1 +136.3   +68.3    20    346
+grt             4,349  0         +918.2   +1,197.8 +139.0   +69.8    43    508
+drt             –      0         –        –        –        –        1,753 2,819
+final           4,349            +947.5   +1,218.4 +136.3   +66.1    53    488
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_mcr_rc_tbl1 (netlist 651cbaf3f68c; the same floorplan, commands and commits, config
+84e49fb54859: its own hash, as the block's name is in the flow's design name) took the
+same course: CTS crashed on the first attempt, the second ran out of the 2,500 MB cap at
+30–40 % of the first pass (2,030 MB at 30 %), and its detailed route resumed from that
+global route with ``PNR_MEM_MB=3500`` (run of 01:10 UTC, ``MALLOC_ARENA_MAX=2`` in the
+environment: Running). Clean: 0 DRC violations (115, 10, 4, 1, 1 and none after each
+pass), no unrouted net; every stage's slack and cell count equal to stf_mcr_rc_tbl0's,
+1,526 s and 2,887 MB peak in detailed route, 1,942 s in all:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_mcr_rc_tbl1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       1,170            +1,339.7 +1,385.7 +170.3   +84.7    165   320
+place           4,337            +1,124.3 +1,330.8 +135.8   +67.6    142   457
+cts             4,349            +949.0   +1,179.1 +136.3   +68.3    19    346
+grt             4,349  0         +918.2   +1,197.8 +139.0   +69.8    41    513
+drt             –      0         –        –        –        –        1,526 2,887
+final           4,349            +947.5   +1,218.4 +136.3   +66.1    49    487
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+The fit of Detailed-route memory puts each table at about 2.2 GB (4,349 cells, 7,576
+um²), 0.6–0.7 GB under what they took: as on the eight-macro stf_lnk_mem blocks, the fit is
+low for a die mostly of macros.
+
+The stf_csr sub-blocks (netlists as ``make synth BUILD=reduced`` cuts them; event lanes
+four fakeregfile_64x64, free-queue lanes and stf_csr_cq five, stf_csr_pfc two), each on a
+square core sized for its macro row with 3 um halos (Settings). Each went to global
+route with ``make pnr BUILD=reduced BLOCK="stf_csr_ctr_eq0 stf_csr_ctr_eq1
+stf_csr_ctr_fq0 stf_csr_ctr_fq1 stf_csr_pfc stf_csr_cq" SYN_DIR=<make synth
+BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=1500 PNR_CORES=2 PNR_MIN_FREE_MB=1500``, one
+block after another (runs of 2026-12-21 00:47 to 01:47 UTC, commits 8f3256944c88 to
+b8ef96c95946, which changed no setting of these blocks). A first pass of that command
+stopped each block in macro placement, the partitioner unable to start its threads
+under the cap; with ``MALLOC_ARENA_MAX=2`` (Running) each resumed there and reached
+global route with no overflow. Detailed route resumed from that global route, one block
+at a time, with ``PNR_MEM_MB=3500`` (same environment).
+
+stf_csr_ctr_eq0 (netlist 3cb6d9909111, config adfd25dced4f), clean: die 71.5 um square,
+core 4,534 um², 397 pins; global route 9.9 % of the M2–M7 resources. Detailed route (run
+of 01:37 UTC, commit 0d02f94b4703) left 721 violations after the first pass, then 80, 29
+and none: 0 DRC violations, no unrouted net, 1,388 s and 3,110 MB peak (the fit of
+Detailed-route memory: 2.6 GB). Final WC / BC setup +907.4 / +1,417.8 ps, hold +68.3 /
++18.6 ps, no total negative slack at either corner:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_ctr_eq0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       5,225            +1,317.9 +1,466.0 +76.9    +34.5    135   335
+place           7,137            +973.3   +1,350.5 +77.8    +23.5    162   482
+cts             7,194            +949.2   +1,373.7 +67.6    +21.3    43    368
+grt             7,216  0         +860.6   +1,388.9 +70.3    +20.2    245   548
+drt             –      0         –        –        –        –        1,388 3,110
+final           7,216            +907.4   +1,417.8 +68.3    +18.6    34    548
+=============== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15

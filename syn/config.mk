@@ -129,6 +129,18 @@ $(foreach b,$(STF_LNK_MEM_8),$(eval STF_UTIL_$(b) = 56)$(eval STF_ASPECT_$(b) = 
 # die would be 334 um. Cut for four rows of four (2.2 high for 1 wide, 55 %).
 STF_UTIL_stf_buf_bank   = 55
 STF_ASPECT_stf_buf_bank = 2.2
+# stf_mcr_rc_tbl<c>: eight fakeregfile_128x64 (8.4 x 33.6 um, 18.4 x 43.6 with the halo)
+# and 252 cells; at 40 % the square core (75 um) holds less than the eight halos. Two rows
+# of four fit at 30 % on a core 1.2 high for 1 wide (80 x 96 um).
+$(foreach b,stf_mcr_rc_tbl0 stf_mcr_rc_tbl1,$(eval STF_UTIL_$(b) = 30)$(eval STF_ASPECT_$(b) = 1.2))
+# The stf_csr sub-blocks: fakeregfile_64x64 of 14.4 x 34 um with their 3 um halo (below).
+# The four of an event lane fit only in a row (57 um): 33 %, a 68 um core. The five of a
+# free-queue lane, in a row (72 um) or three and two: 30 %, 79 um. stf_csr_cq's five at
+# 45 % (80 um); stf_csr_pfc, mostly cells (two macros), at 50 % as stf_cng.
+$(foreach b,stf_csr_ctr_eq0 stf_csr_ctr_eq1,$(eval STF_UTIL_$(b) = 33))
+$(foreach b,stf_csr_ctr_fq0 stf_csr_ctr_fq1,$(eval STF_UTIL_$(b) = 30))
+STF_UTIL_stf_csr_cq  = 45
+STF_UTIL_stf_csr_pfc = 50
 export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_BLOCK)),$(STF_UTIL_$(STF_UNIT)),40)
 export CORE_ASPECT_RATIO = $(or $(STF_ASPECT_$(STF_BLOCK)),1)
 export CORE_MARGIN       = 2
@@ -141,7 +153,10 @@ export PLACE_DENSITY     = 0.60
 # stf_rd's fakeregfile_64x64 have their 208 pins on one 28 um edge at 0.135 um, each on
 # an M4 track of its own that runs straight out: 3 um is enough there.
 STF_HALO_stf_rd = 3 3
-export MACRO_PLACE_HALO  = $(or $(STF_HALO_$(STF_UNIT)),5 5)
+# The stf_csr sub-blocks hold the same fakeregfile_64x64 (stf_csr_sweep a _128x64): 3 um.
+$(foreach b,stf_csr_ctr_eq0 stf_csr_ctr_eq1 stf_csr_ctr_fq0 stf_csr_ctr_fq1 stf_csr_cq \
+  stf_csr_pfc stf_csr_sweep,$(eval STF_HALO_$(b) = 3 3))
+export MACRO_PLACE_HALO  = $(or $(STF_HALO_$(STF_BLOCK)),$(STF_HALO_$(STF_UNIT)),5 5)
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
@@ -162,11 +177,17 @@ export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
 # this closes it is not yet run (-balance_levels is obsolete in this OpenROAD).
 # stf_fcm: its 12 macro clock pins in groups of up to 30 crashed CTS (index out of range
 # in SinkClustering::findBestMatching); groups of up to 12 run. stf_buf_bank's 16 crashed
-# the same way: groups of up to 16.
+# the same way: groups of up to 16. So did stf_mcr_rc_tbl0's and _tbl1's eight: groups of
+# up to eight, and the stf_csr sub-blocks' groups are their macro counts from the start.
 STF_MACRO_CLUSTER_stf_fcm = 12
 STF_MACRO_CLUSTER_stf_buf_bank = 16
+STF_MACRO_CLUSTER_stf_mcr_rc_tbl0 = 8
+STF_MACRO_CLUSTER_stf_mcr_rc_tbl1 = 8
+$(foreach b,stf_csr_ctr_eq0 stf_csr_ctr_eq1,$(eval STF_MACRO_CLUSTER_$(b) = 4))
+$(foreach b,stf_csr_ctr_fq0 stf_csr_ctr_fq1 stf_csr_cq,$(eval STF_MACRO_CLUSTER_$(b) = 5))
+STF_MACRO_CLUSTER_stf_csr_pfc = 2
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-                  -macro_clustering_size $(or $(STF_MACRO_CLUSTER_$(STF_UNIT)),30) \
+                  -macro_clustering_size $(or $(STF_MACRO_CLUSTER_$(STF_BLOCK)),$(STF_MACRO_CLUSTER_$(STF_UNIT)),30) \
                   -macro_clustering_max_diameter 50
 # Repair hold and setup with a margin for the change from estimated to routed wires
 export HOLD_SLACK_MARGIN  = 20
