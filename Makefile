@@ -169,7 +169,7 @@ PIPE     ?=
 UNIT_DIR := $(SYN_DIR)/unit/$(UNIT)$(if $(PIPE),_p$(PIPE))
 synth-unit:
 	@mkdir -p $(UNIT_DIR)/timing
-	rm -f $(UNIT_DIR)/timing/* $(UNIT_DIR)/$(UNIT).v
+	rm -f $(UNIT_DIR)/timing/* $(UNIT_DIR)/$(UNIT).v $(UNIT_DIR)/$(UNIT)_glue*.v
 	start=$$(date +%s); \
 	python3 syn/synth_units.py $(BUILD) $(UNIT_DIR) 1 $(UNIT) $(PIPE) && \
 	echo $$(( $$(date +%s) - start )) > $(UNIT_DIR)/timing/synth_seconds

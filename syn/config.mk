@@ -19,9 +19,16 @@ STF_SUB_TOP = $(or $(if $(filter stf_lnk_mem_%,$(1)),stf_lnk_mem), \
                    $(if $(filter stf_qm_node_%,$(1)),stf_qm_node), \
                    $(if $(filter stf_qm_wq_%,$(1)),stf_qm_wq), \
                    $(if $(filter stf_mcr_rc_tbl%,$(1)),stf_ram_tp),$(1))
+# A glue block (stf_mcr_glue) is a unit less its sub-blocks: the unit's netlist with each
+# sub-block a black box (syn/synth_units.py), laid out with the sub-blocks as macros. Its
+# settings are its own (STF_UNIT is the block), not the whole unit's.
+STF_GLUE_BLOCKS = $(addsuffix _glue,stf_buf stf_lnk stf_adm stf_qm stf_csr stf_mcr)
 ifneq ($(filter $(STF_BLOCK),$(STF_SUB_BLOCKS)),)
 STF_TOP   := $(strip $(call STF_SUB_TOP,$(STF_BLOCK)))
 STF_UNIT  := $(STF_TOP)
+else ifneq ($(filter $(STF_BLOCK),$(STF_GLUE_BLOCKS)),)
+STF_TOP   := $(patsubst %_glue,%,$(STF_BLOCK))
+STF_UNIT  := $(STF_BLOCK)
 else ifneq ($(STF_BLOCK),)
 STF_PIPE  := $(filter 0 1,$(lastword $(subst _p, ,$(STF_BLOCK))))
 STF_TOP   := $(patsubst %_p$(STF_PIPE),%,$(STF_BLOCK))
@@ -179,6 +186,19 @@ export POST_CTS_TCL          = $(STF_CORNERS_TCL)
 export POST_GLOBAL_ROUTE_TCL = $(STF_CORNERS_TCL)
 export POST_DETAIL_ROUTE_TCL = $(STF_CORNERS_TCL)
 export POST_FINAL_REPORT_TCL = $(STF_CORNERS_TCL)
+
+# Glue blocks: each sub-block is a macro read from the abstract of its own layout run (LEF
+# and a timing model per corner, named after the block), which syn/pnr_run.py writes to
+# STF_ABSTRACT_DIR for the blocks of STF_GLUE_MACROS (the black boxes of the glue netlist).
+# The sub-blocks' grids bring their power pins up on M6: syn/pnr_glue_pdn.tcl adds M7
+# straps over them.
+ifneq ($(filter $(STF_BLOCK),$(STF_GLUE_BLOCKS)),)
+ADDITIONAL_LEFS += $(foreach b,$(STF_GLUE_MACROS),$(STF_ABSTRACT_DIR)/$(b).lef)
+WC_LIB_FILES    += $(foreach b,$(STF_GLUE_MACROS),$(STF_ABSTRACT_DIR)/$(b)_WC.lib)
+BC_LIB_FILES    += $(foreach b,$(STF_GLUE_MACROS),$(STF_ABSTRACT_DIR)/$(b)_BC.lib)
+LIB_FILES       += $(foreach b,$(STF_GLUE_MACROS),$(STF_ABSTRACT_DIR)/$(b)_WC.lib)
+PDN_TCL          = $(STF_ROOT)/syn/pnr_glue_pdn.tcl
+endif
 
 # Routing on M2-M7 (M1 is the cells' own; setRC.tcl has no model above M7); the clock
 # on M4 and above. The fakerams block M1-M4, so only the upper layers cross them.

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Table of the layout runs of make pnr, one row per block and flow stage, from the flow's
 metrics, logs and the per-corner reports of syn/pnr_corners.tcl. Fails on a missing or
-unparsed report, an unrouted net, a DRC violation or negative slack at either corner."""
+unparsed report, an unrouted net, a DRC violation or negative slack at either corner, and a
+glue block whose sub-blocks' abstracts are not from clean final layouts."""
 import json
 import re
 import sys
@@ -102,6 +103,74 @@ def fmt(v, spec):
     return format(v, spec)
 
 
+def report_block(build, pnr_dir, block, out=print):
+    """The rows of one block (printed with out) and its failures."""
+    failures = []
+    nick = f"stf_{build}_{block}"
+    home = pnr_dir / block
+    logs = home / "logs/asap7" / nick / "base"
+    reports = home / "reports/asap7" / nick / "base"
+    run = home / "run.json"
+    info = json.loads(run.read_text()) if run.exists() else {}
+    status = info.get("status", "not run")
+    if status != "done":
+        failures.append(f"{block}: {status}")
+    if info.get("commit"):
+        out(f"{block:<11} run of {info.get('date')}: commit {info['commit']}, rtl "
+            f"{info['rtl']}, config {info['config']}, netlist {info['netlist']}, "
+            f"{status}")
+    # a glue's layout is clean only on clean final layouts of its sub-blocks
+    if block.endswith("_glue") and info.get("commit") and not info.get("abstracts"):
+        failures.append(f"{block}: no sub-block abstracts recorded")
+    for sub, abstract in info.get("abstracts", {}).items():
+        note = "" if abstract["clean"] else ", not a clean final layout"
+        out(f"{block:<11} abstract of {sub}: {abstract['stage']}, LEF {abstract['lef']}{note}")
+        if not abstract["clean"]:
+            failures.append(f"{block}: abstract of {sub} from {abstract['stage']}{note}")
+    fp = logs / "2_1_floorplan.json"
+    fpm = json.loads(fp.read_text()) if fp.exists() else {}
+    pins, core = fpm.get("floorplan__design__io"), fpm.get("floorplan__design__core__area")
+    last, total_secs, peak, printed = None, 0, 0, False
+    for stage in STAGES:
+        row, errors = read_stage(home, reports, logs, stage)
+        failures += [f"{block}: {e}" for e in errors]
+        if row is None:
+            failures.append(f"{block}: {stage[0]} not reached")
+            continue
+        last = None if row["stage"].endswith("!") else row
+        printed = True
+        total_secs += row.get("secs", 0)
+        peak = max(peak, row.get("peak", 0))
+        wc, bc = row.get("WC", [None] * 4), row.get("BC", [None] * 4)
+        unrouted = row.get("unrouted", row.get("overflow"))
+        util = None if row.get("util") is None else 100 * row["util"]
+        out(f"{block:<11} {row['stage']:<9} {fmt(row.get('cells'), '>7')} "
+            f"{fmt(row.get('macros'), '>6')} {fmt(pins, '>5')} {fmt(core, '>9.0f')} "
+            f"{fmt(util, '>5.1f')} {fmt(unrouted, '>8')} {fmt(row.get('drc'), '>5')} "
+            f"{fmt(wc[0], '>8.1f')} {fmt(wc[1], '>10.1f')} {fmt(bc[0], '>8.1f')} "
+            f"{fmt(bc[1], '>10.1f')} {fmt(wc[2], '>8.1f')} {fmt(bc[2], '>8.1f')} "
+            f"{fmt(row.get('secs'), '>7')} {fmt(row.get('peak'), '>7')}")
+        for v, what in ((row.get("unrouted"), "unrouted nets"), (row.get("drc"),
+                        "DRC violations"), (row.get("overflow"), "global-route overflow")):
+            if v:
+                failures.append(f"{block}: {row['stage']}: {v} {what}")
+    if printed:
+        out(f"{block:<11} {'total':<9} {'':>7} {'':>6} {'':>5} {'':>9} {'':>5} {'':>8} "
+            f"{'':>5} {'':>8} {'':>10} {'':>8} {'':>10} {'':>8} {'':>8} "
+            f"{total_secs:>7} {peak:>7}")
+    if last is not None and last["stage"] == "final":
+        for corner in ("WC", "BC"):
+            ws, tns, hold, _ = last.get(corner, [0, 0, 0, 0])
+            if ws < 0 or hold < 0:
+                failures.append(f"{block}: final: {corner} setup {ws} ps, hold {hold} ps")
+    return failures
+
+
+def block_failures(build, pnr_dir, block):
+    """What keeps a block's layout from being clean (none: clean to the final report)."""
+    return report_block(build, pnr_dir, block, out=lambda *a: None)
+
+
 def main():
     if len(sys.argv) < 3:
         sys.exit("usage: pnr_report.py <build> <pnr dir> [<block> ...]")
@@ -116,55 +185,7 @@ def main():
     print(head)
     failures = []
     for block in blocks:
-        nick = f"stf_{build}_{block}"
-        home = pnr_dir / block
-        logs = home / "logs/asap7" / nick / "base"
-        reports = home / "reports/asap7" / nick / "base"
-        run = home / "run.json"
-        info = json.loads(run.read_text()) if run.exists() else {}
-        status = info.get("status", "not run")
-        if status != "done":
-            failures.append(f"{block}: {status}")
-        if info.get("commit"):
-            print(f"{block:<11} run of {info.get('date')}: commit {info['commit']}, rtl "
-                  f"{info['rtl']}, config {info['config']}, netlist {info['netlist']}, "
-                  f"{status}")
-        fp = logs / "2_1_floorplan.json"
-        fpm = json.loads(fp.read_text()) if fp.exists() else {}
-        pins, core = fpm.get("floorplan__design__io"), fpm.get("floorplan__design__core__area")
-        last, total_secs, peak, printed = None, 0, 0, False
-        for stage in STAGES:
-            row, errors = read_stage(home, reports, logs, stage)
-            failures += [f"{block}: {e}" for e in errors]
-            if row is None:
-                failures.append(f"{block}: {stage[0]} not reached")
-                continue
-            last = None if row["stage"].endswith("!") else row
-            printed = True
-            total_secs += row.get("secs", 0)
-            peak = max(peak, row.get("peak", 0))
-            wc, bc = row.get("WC", [None] * 4), row.get("BC", [None] * 4)
-            unrouted = row.get("unrouted", row.get("overflow"))
-            util = None if row.get("util") is None else 100 * row["util"]
-            print(f"{block:<11} {row['stage']:<9} {fmt(row.get('cells'), '>7')} "
-                  f"{fmt(row.get('macros'), '>6')} {fmt(pins, '>5')} {fmt(core, '>9.0f')} "
-                  f"{fmt(util, '>5.1f')} {fmt(unrouted, '>8')} {fmt(row.get('drc'), '>5')} "
-                  f"{fmt(wc[0], '>8.1f')} {fmt(wc[1], '>10.1f')} {fmt(bc[0], '>8.1f')} "
-                  f"{fmt(bc[1], '>10.1f')} {fmt(wc[2], '>8.1f')} {fmt(bc[2], '>8.1f')} "
-                  f"{fmt(row.get('secs'), '>7')} {fmt(row.get('peak'), '>7')}")
-            for v, what in ((row.get("unrouted"), "unrouted nets"), (row.get("drc"),
-                            "DRC violations"), (row.get("overflow"), "global-route overflow")):
-                if v:
-                    failures.append(f"{block}: {row['stage']}: {v} {what}")
-        if printed:
-            print(f"{block:<11} {'total':<9} {'':>7} {'':>6} {'':>5} {'':>9} {'':>5} {'':>8} "
-                  f"{'':>5} {'':>8} {'':>10} {'':>8} {'':>10} {'':>8} {'':>8} "
-                  f"{total_secs:>7} {peak:>7}")
-        if last is not None and last["stage"] == "final":
-            for corner in ("WC", "BC"):
-                ws, tns, hold, _ = last.get(corner, [0, 0, 0, 0])
-                if ws < 0 or hold < 0:
-                    failures.append(f"{block}: final: {corner} setup {ws} ps, hold {hold} ps")
+        failures += report_block(build, pnr_dir, block)
     for f in failures:
         print(f"FAIL {f}")
     print("pnr: " + ("FAIL" if failures else "PASS"))

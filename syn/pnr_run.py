@@ -22,7 +22,16 @@ BLOCKS = ["stf_ing_p0", "stf_ing_p1", "stf_fcm", "stf_buf", "stf_lnk", "stf_adm"
           "stf_lnk_mem_info_lo", "stf_lnk_mem_info_hi", "stf_adm_q", "stf_adm_pg",
           "stf_qm_cnt", "stf_qm_llsum", "stf_qm_node_next", "stf_qm_wq_info",
           "stf_csr_ctr_eq0", "stf_csr_ctr_fq0", "stf_csr_ctr_eq1", "stf_csr_ctr_fq1",
-          "stf_csr_cq", "stf_csr_pfc", "stf_csr_sweep", "stf_mcr_rc_tbl0", "stf_mcr_rc_tbl1"]
+          "stf_csr_cq", "stf_csr_pfc", "stf_csr_sweep", "stf_mcr_rc_tbl0", "stf_mcr_rc_tbl1",
+          "stf_buf_glue", "stf_lnk_glue", "stf_adm_glue", "stf_qm_glue", "stf_csr_glue",
+          "stf_mcr_glue"]
+# A glue block (the unit less its sub-blocks) takes each sub-block, a black box of its
+# netlist, as a macro: the abstract (LEF, a timing model at WC and BC) of the sub-block's
+# own run, from its final layout if that is clean, else from its last finished stage (a
+# floorplan or placement trial; make pnr-report then fails the glue).
+GLUE_UNITS = {b: b[:-len("_glue")] for b in BLOCKS if b.endswith("_glue")}
+ABSTRACT_STAGES = ["6_final", "5_route", "5_1_grt", "4_cts", "3_place", "2_floorplan"]
+INST_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(?:\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
 
 
 # the flow's last result of each stage that make pnr can stop after (PNR_STAGE)
@@ -42,13 +51,13 @@ def flow_env():
     return {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 
-def flow_settings(build, block):
+def flow_settings(build, block, extra=()):
     """'NAME: value' lines of the variables syn/config.mk exports, as the flow resolves them
     for the block, with the repository path written as '.'."""
     names = sorted(set(EXPORT_RE.findall((ROOT / "syn/config.mk").read_text())) - SOURCE_VARS)
     proc = subprocess.run(["make", "--no-print-directory", "-C", FLOW,
                            f"DESIGN_CONFIG={ROOT}/syn/config.mk", f"STF_BUILD={build}",
-                           f"STF_BLOCK={block}"] + [f"print-{n}" for n in names],
+                           f"STF_BLOCK={block}", *extra] + [f"print-{n}" for n in names],
                           capture_output=True, text=True, env=flow_env())
     lines = [line for line in proc.stdout.splitlines() if line.split(":")[0] in names]
     if proc.returncode or len(lines) != len(names):
@@ -57,20 +66,92 @@ def flow_settings(build, block):
     return [line.replace(str(ROOT), ".") for line in lines]
 
 
-def config_hash(build, block):
-    text = "\n".join(flow_settings(build, block)) + "\n"
-    data = text.encode() + b"".join((ROOT / f).read_bytes() for f in CONFIG_FILES)
+def flow_var(build, block, name):
+    proc = subprocess.run(["make", "--no-print-directory", "-C", FLOW,
+                           f"DESIGN_CONFIG={ROOT}/syn/config.mk", f"STF_BUILD={build}",
+                           f"STF_BLOCK={block}", f"print-{name}"],
+                          capture_output=True, text=True, env=flow_env())
+    m = re.search(rf"^{name}: (\S+)$", proc.stdout, re.M)
+    if not m:
+        sys.exit(f"pnr_run: {block}: {name} not resolved")
+    return m.group(1)
+
+
+def config_hash(build, block, extra=()):
+    text = "\n".join(flow_settings(build, block, extra)) + "\n"
+    files = CONFIG_FILES + (["syn/pnr_glue_pdn.tcl"] if block in GLUE_UNITS else [])
+    data = text.encode() + b"".join((ROOT / f).read_bytes() for f in files)
     return hashlib.sha1(data).hexdigest()[:12]
 
 
-def hashes(netlist, build, block):
+def sha1(path):
+    return hashlib.sha1(Path(path).read_bytes()).hexdigest()[:12]
+
+
+def glue_macros(netlist):
+    """The sub-blocks of a glue netlist: the instance types that are block names."""
+    return sorted({t for t in INST_RE.findall(netlist.read_text()) if t in BLOCKS})
+
+
+def write_abstracts(block, args, home, macros):
+    """Each sub-block's abstract, from its run under args.out, into home/abstracts with the
+    macro and its timing model named after the sub-block (its run's top is the RTL module,
+    which several sub-blocks share). Returns {sub-block: where it came from}, or an error."""
+    out = home / "abstracts"
+    out.mkdir(parents=True, exist_ok=True)
+    info = {}
+    for sub in macros:
+        nick = f"stf_{args.build}_{sub}"
+        sub_home = Path(args.out).resolve() / sub
+        results = sub_home / "results/asap7" / nick / "base"
+        copy = results / "1_2_yosys.v"
+        if not copy.exists():
+            return f"no layout run of {sub} ({sub_home})"
+        clean = False
+        run = sub_home / "run.json"
+        if run.exists() and json.loads(run.read_text()).get("status") == "done":
+            from pnr_report import block_failures
+            clean = not block_failures(args.build, Path(args.out), sub)
+        stages = [s for s in ABSTRACT_STAGES if (results / f"{s}.odb").exists()]
+        stages = [s for s in stages if clean or s != "6_final"]
+        if not stages:
+            return f"{sub}: no finished stage to take an abstract from"
+        stem = stages[0]
+        design = flow_var(args.build, sub, "DESIGN_NAME")
+        proc = subprocess.run(
+            ["prlimit", f"--as={args.mem_mb * 1024 * 1024}", "make", "--no-print-directory",
+             "-C", FLOW, f"DESIGN_CONFIG={ROOT}/syn/config.mk", f"STF_BUILD={args.build}",
+             f"STF_BLOCK={sub}", f"STF_NETLIST={copy}", f"WORK_HOME={sub_home}",
+             f"NUM_CORES={args.cores}", f"ABSTRACT_SOURCE={stem}", "do-generate_abstract"],
+            capture_output=True, text=True, env=dict(flow_env(), TMPDIR="/tmp"))
+        views = {".lef": results / f"{design}.lef", "_WC.lib": results / f"{design}_WC.lib",
+                 "_BC.lib": results / f"{design}_BC.lib"}
+        if proc.returncode or not all(v.exists() for v in views.values()):
+            return f"{sub}: abstract from {stem} not written:\n{proc.stdout[-2000:]}"
+        names = re.compile(rf"(?<![\w$]){re.escape(design)}(?![\w$])")
+        for suffix, view in views.items():
+            text = names.sub(sub, view.read_text())
+            if suffix.endswith(".lib"):  # one library a corner
+                text = text.replace(f"library ({sub})", f"library ({sub}{suffix[:-4]})", 1)
+            dest = out / f"{sub}{suffix}"
+            # rewritten only when changed, so that a resumed run keeps its finished steps
+            if not dest.exists() or dest.read_text() != text:
+                dest.write_text(text)
+        info[sub] = {"stage": stem, "clean": clean and stem == "6_final",
+                     "lef": sha1(out / f"{sub}.lef")}
+        print(f"pnr_run: {block}: abstract of {sub} from {stem}"
+              f"{'' if info[sub]['clean'] else ' (not a clean final layout)'}", flush=True)
+    return info
+
+
+def hashes(netlist, build, block, extra=()):
     """What the run is made from: RTL tree (git, '+' if edited since), config, netlist."""
     def git(*a):
         return subprocess.run(["git", "-C", str(ROOT), *a], capture_output=True,
                               text=True).stdout.strip()
     rtl = git("rev-parse", "--short=12", "HEAD:rtl") + ("+" if git("status", "--porcelain",
                                                                "rtl") else "")
-    cfg = config_hash(build, block)
+    cfg = config_hash(build, block, extra)
     net = hashlib.sha1(netlist.read_bytes()).hexdigest()[:12]
     return {"commit": git("rev-parse", "--short=12", "HEAD"), "rtl": rtl, "config": cfg,
             "netlist": net}
@@ -95,10 +176,20 @@ def start(block, args):
     results = home / "results/asap7" / nick / "base"
     target = home / "logs/asap7" / nick / "base/6_report.log" if args.stage == "final" \
         else results / STAGE_ODB[args.stage]
+    extra, abstracts = [], None
+    if block in GLUE_UNITS:
+        macros = glue_macros(netlist)
+        abstracts = write_abstracts(block, args, home, macros)
+        if isinstance(abstracts, str):
+            print(f"pnr_run: {block}: {abstracts}")
+            (home / "run.json").write_text(json.dumps({"status": "no abstract: " +
+                                                       abstracts.splitlines()[0]}))
+            return None
+        extra = [f"STF_GLUE_MACROS={' '.join(macros)}", f"STF_ABSTRACT_DIR={home / 'abstracts'}"]
     cmd = ["prlimit", f"--as={args.mem_mb * 1024 * 1024}", "make", "--no-print-directory",
            "-C", FLOW, f"DESIGN_CONFIG={ROOT}/syn/config.mk", f"STF_BUILD={args.build}",
            f"STF_BLOCK={block}", f"STF_NETLIST={netlist}", f"WORK_HOME={home}",
-           f"NUM_CORES={args.cores}", str(target)]
+           f"NUM_CORES={args.cores}", *extra, str(target)]
     # A stopped run resumes at its first unfinished step if its netlist is unchanged: the
     # flow's netlist copy has no canonicalize output, so make would redo every step.
     copy = results / "1_2_yosys.v"
@@ -110,8 +201,11 @@ def start(block, args):
     proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
                             env=dict(flow_env(), TMPDIR="/tmp"))
     print(f"pnr_run: {block} started ({home / 'flow.log'})", flush=True)
+    record = hashes(netlist, args.build, block, extra)
+    if abstracts is not None:
+        record["abstracts"] = abstracts
     return {"block": block, "home": home, "proc": proc, "log": log, "start": time.time(),
-            "hashes": hashes(netlist, args.build, block), "date": time.strftime("%Y-%m-%d %H:%M UTC", time.gmtime())}
+            "hashes": record, "date": time.strftime("%Y-%m-%d %H:%M UTC", time.gmtime())}
 
 
 def finish(run, status):
@@ -147,9 +241,14 @@ def main():
         # a run starts (or resumes) with twice the floor free, a second one only while
         # another cap's worth is free too
         free = mem_available_mb()
-        if waiting and len(running) < args.jobs and free > 2 * args.min_free_mb and \
+        pending = waiting + [r["block"] for r in running]
+        ready = [b for b in waiting if b not in GLUE_UNITS or not any(
+            p.startswith(GLUE_UNITS[b] + "_") and p != b for p in pending)]
+        if ready and len(running) < args.jobs and free > 2 * args.min_free_mb and \
                 (not running or free > args.mem_mb + args.min_free_mb):
-            run = start(waiting.pop(0), args)
+            # a glue starts after its unit's sub-blocks of this make pnr are done
+            waiting.remove(ready[0])
+            run = start(ready[0], args)
             if run is None:
                 failed = True
             else:

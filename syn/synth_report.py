@@ -10,7 +10,7 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from synth_units import SUB_BLOCKS  # noqa: E402
+from synth_units import SUB_BLOCKS, block_copies, glue_paths  # noqa: E402
 
 MACRO_RE = re.compile(r"^fake(ram|regfile)")
 BLOCK_CELLS, BLOCK_MACROS = 40000, 16  # layout block limits (microarchitecture)
@@ -175,7 +175,7 @@ def main():
     else:
         print("macros: none in this unit\n")  # a unit without RAMs (stf_adm)
 
-    print_blocks(modules, areas, memo, top)
+    print_blocks(modules, areas, memo, top, base, sys.argv[2])
 
     raw_wns = read_value(timing / "raw_wns.rpt", "worst slack")
     raw_tns = read_value(timing / "raw_tns.rpt", "tns")
@@ -239,14 +239,31 @@ def main():
     print_paths(timing / "hold20_bc.rpt", corners["BC"][2], top_insts, top)
 
 
-def print_blocks(modules, areas, memo, top):
+def glue_count(path, unit, areas):
+    """(standard cells, macros, black boxes) of a glue netlist: the black boxes are the
+    sub-blocks, instances of a block name."""
+    if not path.exists():
+        fail(f"missing glue netlist {path}")
+    modules = parse_netlist(path, unit)
+    blocks = {block for block, _, _ in SUB_BLOCKS}
+    boxes = 0
+    for mod in modules:
+        for typ, _ in modules[mod]:
+            boxes += typ in blocks
+        modules[mod] = [(t, i) for t, i in modules[mod] if t not in blocks]
+    cells, _, macros, _ = tally(modules, areas, unit, {})
+    return cells, sum(macros.values()), boxes
+
+
+def print_blocks(modules, areas, memo, top, base, build):
     """Layout blocks: each sub-block of SUB_BLOCKS (with the copies of its module that no
-    other block names) and each unit less its sub-blocks, against the block limits."""
+    other block names) and each unit's glue (the unit less its sub-blocks), against the
+    block limits; a glue's own netlist must hold the same cells and macros."""
     units = [(typ, inst) for typ, inst in modules[top] if typ in modules]
     if top != "stf_top":
         units = [(top, top)]
     named = {module for _, _, module in SUB_BLOCKS}
-    rows = []
+    rows, glues = [], []
     for mod, inst in units:
         tree, todo = set(), [mod]
         while todo:
@@ -254,22 +271,29 @@ def print_blocks(modules, areas, memo, top):
             tree.add(name)
             todo += [t for t, _ in modules[name] if t in modules and t not in tree]
         cells, _, macros, _ = tally(modules, areas, mod, memo)
-        glue_cells, glue_macros = cells, sum(macros.values())
+        glue_cells, glue_macros, copies_all = cells, sum(macros.values()), 0
         for block, unit, module in SUB_BLOCKS:
             if unit != mod:
                 continue
             if module not in modules:
                 fail(f"no module {module} in the netlist for layout block {block}")
-            like = re.compile(re.sub(r"\\\[\d+\\\]", r"\\[\\d+\\]", re.escape(module)) + "$")
-            copies = [m for m in tree if m == module or (like.match(m) and m not in named)]
+            copies = block_copies(module, tree, named)
             for copy in copies:
                 c, _, m, _ = tally(modules, areas, copy, memo)
                 glue_cells -= c
                 glue_macros -= sum(m.values())
+            copies_all += len(copies)
             c, _, m, _ = tally(modules, areas, module, memo)
             rows.append((block, module.split("$", 1)[1], c, sum(m.values()), len(copies)))
-        if glue_cells != cells:
-            rows.append((f"{mod} less its sub-blocks", inst, glue_cells, glue_macros, 1))
+        if copies_all:
+            rows.append((f"{mod}_glue", f"{inst} less its sub-blocks", glue_cells,
+                         glue_macros, 1))
+            path = glue_paths(build, base, mod, top != "stf_top")[0]
+            got = glue_count(path, mod, areas)
+            glues.append((f"{mod}_glue", path, got))
+            if got != (glue_cells, glue_macros, copies_all):
+                fail(f"glue netlist {path}: {got[0]:,} cells, {got[1]} macros, {got[2]} "
+                     f"black boxes; {glue_cells:,}, {glue_macros} and {copies_all} expected")
         else:
             rows.append((mod, inst, cells, glue_macros, 1))
     print(f"Layout blocks (at most {BLOCK_CELLS:,} std cells and {BLOCK_MACROS} macros each)")
@@ -277,6 +301,9 @@ def print_blocks(modules, areas, memo, top):
     for block, inst, c, m, n in rows:
         over = "  OVER" if c > BLOCK_CELLS or m > BLOCK_MACROS else ""
         print(f"{block:<34} {c:>10,} {m:>6} {n:>6}  {inst}{over}")
+    for block, path, (c, m, n) in glues:
+        print(f"{block} netlist: {c:,} std cells, {m} macros, {n} sub-blocks as black boxes "
+              f"(as above): {path}")
     print()
 
 

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Bottom-up synthesis of one build with the OpenROAD flow's synthesis step: each unit alone
 (the per-pipe units once per pipe), then stf_top with every unit a black box, then one
-netlist of the whole design for timing. Usage: synth_units.py <build> <work dir> <jobs>
-[<unit> [<pipe>]]; with a unit, that unit alone (netlist <work dir>/<unit>.v). STF_SYN_ONLY
-names units to rerun, the others' netlists are reused."""
+netlist of the whole design for timing, and the layout sub-blocks' and glue netlists.
+Usage: synth_units.py <build> <work dir> <jobs> [<unit> [<pipe>]]; with a unit, that unit
+alone (netlist <work dir>/<unit>.v, glue <work dir>/<unit>_glue.v). STF_SYN_ONLY names
+units to rerun, the others' netlists are reused."""
 import os
 import re
 import subprocess
@@ -47,6 +48,8 @@ SUB_BLOCKS = [
     ("stf_mcr_rc_tbl0", "stf_mcr", "stf_ram_tp$stf_mcr.u_rc.g_tbl[0].u_tbl"),
     ("stf_mcr_rc_tbl1", "stf_mcr", "stf_ram_tp$stf_mcr.u_rc.g_tbl[1].u_tbl"),
 ]
+GLUE_UNITS = sorted({unit for _, unit, _ in SUB_BLOCKS})
+YOSYS = os.environ.get("YOSYS_EXE", "yosys")
 
 
 def fail(msg):
@@ -160,6 +163,61 @@ def write_sub_blocks(build, work, results):
         print(f"netlist of layout block {block}: {out}")
 
 
+def block_copies(module, names, named):
+    """The modules among names that are the sub-block module or a copy of it (the same path
+    but for array indices), less those another block names (stf_buf_bank's copies)."""
+    like = re.compile(re.sub(r"\\\[\d+\\\]", r"\\[\\d+\\]", re.escape(module)) + "$")
+    return [m for m in names if m == module or (like.match(m) and m not in named)]
+
+
+def glue_paths(build, work, unit, alone):
+    """The glue netlist of a unit and its black-box file: beside the unit's netlist for
+    make synth-unit, where make pnr looks for block <unit>_glue for make synth."""
+    if alone:
+        return work / f"{unit}_glue.v", work / f"{unit}_glue_blackboxes.v"
+    nick = f"stf_{build}_{unit}_glue"
+    base = work / nick / "results/asap7" / nick / "base"
+    return base / "1_2_yosys.v", base / "1_2_yosys_blackboxes.v"
+
+
+def write_glue(build, work, unit, netlist, alone):
+    """The unit's netlist less its sub-blocks (a Yosys step): each instance of a sub-block
+    module, or of a copy of it, becomes an instance of a black box named after its block,
+    which make pnr reads as a macro from the block's abstract. The black boxes (ports only)
+    go to a file of their own, as a macro's model would: in the netlist OpenROAD would link
+    them as empty modules, not macros."""
+    names = [n.lstrip("\\") for n in MODULE_RE.findall(netlist.read_text())]
+    named = {module for _, _, module in SUB_BLOCKS}
+    out, boxes = glue_paths(build, work, unit, alone)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    script = [f"read_verilog {netlist}"]
+    blocks = []
+    for block, owner, module in SUB_BLOCKS:
+        if owner != unit:
+            continue
+        if module not in names:
+            fail(f"no module {module} in the netlist of {unit} for layout block {block}")
+        blocks.append(block)
+        script += [f"copy {module} {block}", f"blackbox {block}"]
+        script += [f"chtype -map {m} {block}" for m in block_copies(module, names, named)]
+    # hierarchy drops the sub-block modules and what only they instantiate
+    script += [f"hierarchy -top {unit}", f"write_verilog -noattr {out}.tmp",
+               f"write_verilog -noattr -blackboxes {boxes}"]
+    ys = out.parent / f"{unit}_glue.ys"
+    ys.write_text("\n".join(script) + "\n")
+    log = out.parent / f"{unit}_glue.log"
+    rc = subprocess.run([YOSYS, "-q", "-l", str(log), "-s", str(ys)],
+                        stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT).returncode
+    tmp = Path(f"{out}.tmp")
+    if rc != 0 or not tmp.exists():
+        fail(f"glue netlist of {unit} not written (Yosys exit {rc}, {log})")
+    tmp.write_text(f"// {out.parent.name if not alone else unit}: {unit}'s netlist less its "
+                   f"sub-blocks, {' '.join(blocks)} as black boxes ({boxes.name})\n" +
+                   tmp.read_text())
+    tmp.replace(out)
+    print(f"glue netlist of {unit}: {out}")
+
+
 def top_netlist(text, units):
     """stf_top as synthesized with black boxes: drop the parameter lists of the unit
     instances (the unit netlists are elaborated already) and point each per-pipe
@@ -199,6 +257,8 @@ def one_unit(build, work, top, pipe):
     out = work / f"{top}.v"
     out.write_text(netlist.read_text())
     print(f"netlist of {nick}: {out}")
+    if top in GLUE_UNITS:
+        write_glue(build, work, top, out, True)
 
 
 def main():
@@ -255,6 +315,9 @@ def main():
     out.write_text("".join(parts))
     print(f"netlist of the whole design: {out}")
     write_sub_blocks(build, work, results)
+    for (top, _), _, netlist, *_ in results:
+        if top in GLUE_UNITS:
+            write_glue(build, work, top, netlist, False)
 
 
 if __name__ == "__main__":
