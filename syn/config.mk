@@ -13,12 +13,13 @@ STF_SUB_BLOCKS = stf_buf_xbar stf_buf_bank stf_lnk_mem_link stf_lnk_mem_next \
                  stf_lnk_mem_info_lo stf_lnk_mem_info_hi stf_adm_q stf_adm_pg stf_qm_cnt \
                  stf_qm_llsum stf_qm_node_next stf_qm_wq_info stf_csr_ctr_eq0 stf_csr_ctr_fq0 \
                  stf_csr_ctr_eq1 stf_csr_ctr_fq1 stf_csr_cq stf_csr_pfc stf_csr_sweep \
-                 stf_mcr_rc_tbl0 stf_mcr_rc_tbl1
+                 stf_mcr_rc_tbl0 stf_mcr_rc_tbl1 stf_mcr_out
 STF_SUB_TOP = $(or $(if $(filter stf_lnk_mem_%,$(1)),stf_lnk_mem), \
                    $(if $(filter stf_csr_ctr_%,$(1)),stf_csr_ctr), \
                    $(if $(filter stf_qm_node_%,$(1)),stf_qm_node), \
                    $(if $(filter stf_qm_wq_%,$(1)),stf_qm_wq), \
-                   $(if $(filter stf_mcr_rc_tbl%,$(1)),stf_ram_tp),$(1))
+                   $(if $(filter stf_mcr_rc_tbl%,$(1)),stf_ram_tp), \
+                   $(if $(filter stf_mcr_out,$(1)),stf_fifo),$(1))
 # A glue block (stf_mcr_glue) is a unit less its sub-blocks: the unit's netlist with each
 # sub-block a black box (syn/synth_units.py), laid out with the sub-blocks as macros. Its
 # settings are its own (STF_UNIT is the block), not the whole unit's.

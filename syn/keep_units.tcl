@@ -10,7 +10,8 @@ foreach unit {stf_ing stf_fcm stf_buf stf_buf_xbar stf_buf_bank stf_lnk stf_lnk_
 }
 # Sub-blocks that are some instances of a module only: the counter RAMs of the stats
 # lanes (not those inside stf_csr_cq, stf_csr_pfc and stf_csr_sweep), the write queue of
-# stf_qm's INFO memory, and stf_mcr_rc's release tables
+# stf_qm's INFO memory, stf_mcr_rc's release tables and stf_mcr's output FIFO
 setattr -mod -set keep_hierarchy 1 "stf_csr_ctr\$stf_csr.u_stats.g_pipe_lane*"
 setattr -mod -set keep_hierarchy 1 "stf_qm_wq\$stf_qm.u_info.u_wq"
 setattr -mod -set keep_hierarchy 1 "stf_ram_tp\$stf_mcr.u_rc.g_tbl*"
+setattr -mod -set keep_hierarchy 1 "stf_fifo\$stf_mcr.u_out"

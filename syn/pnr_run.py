@@ -23,6 +23,7 @@ BLOCKS = ["stf_ing_p0", "stf_ing_p1", "stf_fcm", "stf_buf", "stf_lnk", "stf_adm"
           "stf_qm_cnt", "stf_qm_llsum", "stf_qm_node_next", "stf_qm_wq_info",
           "stf_csr_ctr_eq0", "stf_csr_ctr_fq0", "stf_csr_ctr_eq1", "stf_csr_ctr_fq1",
           "stf_csr_cq", "stf_csr_pfc", "stf_csr_sweep", "stf_mcr_rc_tbl0", "stf_mcr_rc_tbl1",
+          "stf_mcr_out",
           "stf_buf_glue", "stf_lnk_glue", "stf_adm_glue", "stf_qm_glue", "stf_csr_glue",
           "stf_mcr_glue"]
 # A glue block (the unit less its sub-blocks) takes each sub-block, a black box of its

@@ -47,6 +47,7 @@ SUB_BLOCKS = [
     ("stf_csr_sweep", "stf_csr", "stf_csr_sweep$stf_csr.u_stats.u_sweep"),
     ("stf_mcr_rc_tbl0", "stf_mcr", "stf_ram_tp$stf_mcr.u_rc.g_tbl[0].u_tbl"),
     ("stf_mcr_rc_tbl1", "stf_mcr", "stf_ram_tp$stf_mcr.u_rc.g_tbl[1].u_tbl"),
+    ("stf_mcr_out", "stf_mcr", "stf_fifo$stf_mcr.u_out"),
 ]
 GLUE_UNITS = sorted({unit for _, unit, _ in SUB_BLOCKS})
 YOSYS = os.environ.get("YOSYS_EXE", "yosys")
