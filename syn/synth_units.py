@@ -212,9 +212,9 @@ def write_glue(build, work, unit, netlist, alone):
     tmp = Path(f"{out}.tmp")
     if rc != 0 or not tmp.exists():
         fail(f"glue netlist of {unit} not written (Yosys exit {rc}, {log})")
-    tmp.write_text(f"// {out.parent.name if not alone else unit}: {unit}'s netlist less its "
-                   f"sub-blocks, {' '.join(blocks)} as black boxes ({boxes.name})\n" +
-                   tmp.read_text())
+    name = f"{unit}_glue" if alone else f"stf_{build}_{unit}_glue"
+    tmp.write_text(f"// {name}: {unit}'s netlist less its sub-blocks, {' '.join(blocks)} as "
+                   f"black boxes ({boxes.name})\n" + tmp.read_text())
     tmp.replace(out)
     print(f"glue netlist of {unit}: {out}")
 
