@@ -172,8 +172,8 @@ export PRE_IO_PLACEMENT_TCL = $(STF_ROOT)/syn/pnr_pins.tcl
 # the same way: groups of up to 16.
 STF_MACRO_CLUSTER_stf_fcm = 12
 STF_MACRO_CLUSTER_stf_buf_bank = 16
-# stf_mcr_glue: 13 RAM macros and the two release-table abstracts, whose 15 clock pins in
-# groups of up to 30 crashed CTS the same way: groups of up to 15
+# stf_mcr_glue: 22 macro clock pins (13 RAM macros, the two release-table abstracts) in
+# groups of up to 30 crashed CTS the same way; groups of up to 15 run
 STF_MACRO_CLUSTER_stf_mcr_glue = 15
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                   -macro_clustering_size $(or $(STF_MACRO_CLUSTER_$(STF_UNIT)),30) \
