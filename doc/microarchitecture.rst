@@ -429,6 +429,11 @@ are identical (``stf_buf_bank``).
   access path, watermarks and ``stf_csr_errs`` stay in the glue.
 * ``stf_mcr_rc_tbl<c>`` (``u_mcr.u_rc.g_tbl[c].u_tbl``, ``stf_ram_tp``): one release
   table, 8 fakeregfile_128x64; the rest of stf_mcr keeps 13 macros.
+* ``stf_mcr_out`` (``u_mcr.u_out``, ``stf_fifo``): the copy-job output FIFO, flops only;
+  cut out so that the default build's glue fits.
+
+The glue of a unit is the block ``<unit>_glue`` (``stf_mcr_glue``): the unit's netlist with
+each sub-block a black box, laid out with the sub-blocks as macros (Layout, Glue blocks).
 
 Reduced build, from ``make synth BUILD=reduced`` (``syn/synth_report.py``, Layout
 blocks):
@@ -449,9 +454,14 @@ block                     cells, macros    glue of the unit (cells, macros)
 ``stf_csr_cq``            13,467, 5
 ``stf_csr_pfc``           8,085, 2
 ``stf_csr_sweep``         17,313, 1
-``stf_mcr_rc_tbl0``       252, 8           stf_mcr: 35,543, 13
+``stf_mcr_rc_tbl0``       252, 8           stf_mcr: 28,413, 13
 ``stf_mcr_rc_tbl1``       252, 8
+``stf_mcr_out``           7,130, 0
 ========================  ===============  ==============================================
+
+The stf_mcr rows are of ``make synth-unit UNIT=stf_mcr BUILD=reduced`` with ``u_out`` cut
+out (the same cells as ``make synth``'s stf_mcr, which had kept ``u_out`` as a module by
+size already; its glue was 35,543 cells with ``u_out`` in it).
 
 stf_qm's glue does not fit along the present hierarchy: its top alone is 58,718 cells
 (18,718 over), with the INFO ``stf_qm_node`` logic (8,368), the four head-fetch arbiters
@@ -463,9 +473,11 @@ per half of the queues, estimated from that flop count at 25,000–28,000 cells 
 leaving about 15,000–20,000 in the glue.
 
 Default build: only ``make synth-unit UNIT=stf_mcr BUILD=default`` was run. Its release
-tables are 270 cells and 8 macros each, the rest of stf_mcr 41,400 cells and 14 macros:
-1,400 cells over. Cutting ``u_mcr.u_out`` (``stf_fifo``, 7,896 cells) out as well would
-fit it; not done. The other three units are not run in the default build.
+tables are 270 cells and 8 macros each, ``stf_mcr_out`` 7,896 cells, the glue 33,504
+cells and 14 macros: within the limits (41,400 cells, 1,400 over, before ``u_out`` was cut
+out). The other three units are not run in the default build. Cutting ``u_out`` out
+leaves stf_mcr's netlist as it was in both builds (36,047 and 41,940 cells, the same
+slacks as below): the flow had kept it as a module by size already.
 
 Keeping the sub-blocks, ``make synth-unit BUILD=reduced`` of each unit (and ``UNIT=stf_mcr
 BUILD=default``), before → after
