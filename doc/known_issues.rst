@@ -46,17 +46,25 @@ Targets missed or not measured
 * Layout blocks over 40,000 cells or 16 macros: ``stf_qm`` less its sub-blocks, 71,327
   cells (``make synth BUILD=reduced``): no cut along its hierarchy fits (its top alone is
   58,718); the RTL split that would is in the unit contracts (Layout blocks), not made.
-  Default build (``make synth-unit UNIT=stf_mcr BUILD=default``; the other units not
-  run): ``stf_mcr`` less its sub-blocks 41,400 cells (its FIFO ``u_out`` not cut out). A
-  unit's glue has no netlist of its own with its sub-blocks as black boxes, so ``make
-  pnr`` cannot lay it out yet.
+  Default build: only ``stf_mcr`` is run (``make synth-unit UNIT=stf_mcr
+  BUILD=default``); its blocks fit.
+* Glue blocks (``make pnr BLOCK=<unit>_glue``): none clean; only ``stf_mcr_glue`` is run,
+  in trials. Its power grid fails on the release tables' clean final layouts
+  (``PDN-0006``): the glue's M7 straps reach a sub-block's M6 power pins only where M7 is
+  free over it, and the routed tables use M7, which their abstracts block whole; the
+  sub-blocks of a glue would have to route to M6 only or bring their pins up on M7. On
+  abstracts from placement the tables' clock pin is their unbuffered clock net (401.6
+  fF), and the glue's paths into them fail (WC setup −896.9 ps after global route).
 * ``make pnr``: six blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
   ``stf_sch_p1``, ``stf_lnk_mem_link``, ``stf_lnk_mem_next``); ``stf_rd_p0`` ran out of
   its 7 GB cap in detailed route twice, ``stf_lnk_mem_info_lo`` out of its 10 GB cap
   there on a die cut to its macros; ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_info_hi``
   and ``stf_buf_bank`` clean to global route, detailed route not run (about 9 to 14 GB
-  each: Layout, Detailed-route memory); ``stf_ing_p1``, ``stf_buf_xbar`` and the sub-blocks of ``stf_adm``, ``stf_qm``,
-  ``stf_csr`` and ``stf_mcr`` not run.
+  each: Layout, Detailed-route memory); ``stf_mcr_rc_tbl0`` and ``_tbl1`` find no macro
+  placement at the default 40 % (MPL-0065), and at 30 % on a core 1.2 high for 1 wide (a
+  setting tried, not in this config) crash in CTS (their 8 macro clock pins in groups of
+  up to 30); ``stf_ing_p1``, ``stf_buf_xbar``, ``stf_mcr_out`` and the sub-blocks of
+  ``stf_adm``, ``stf_qm`` and ``stf_csr`` not run.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
 * Fresh soak seeds on this tree's model (``make soak N=20 SOAK_BASE=…``, plain benches with

@@ -30,8 +30,8 @@ stf_qm      231,997 0      6,242     sub-blocks (below); glue over 40,000 cells
 
 Units past about 40,000 cells take too long to route on this machine; they are laid out
 as their sub-blocks and glue (the unit less its sub-blocks; glue figures of ``make synth
-BUILD=reduced`` of this tree, ``syn/synth_report.py``, Layout blocks). The glue is not a
-block of ``make pnr`` yet: it needs a netlist with its sub-blocks as black boxes.
+BUILD=reduced`` of this tree, ``syn/synth_report.py``, Layout blocks). Each glue is a block
+of its own, ``<unit>_glue`` (below, Glue blocks).
 
 The layout sub-blocks (unit contracts, Layout blocks) are blocks too. ``make synth`` cuts
 each one's netlist from its unit's (the module and what it instantiates, top renamed to
@@ -68,10 +68,55 @@ stf_csr_pfc           8,085   2      333       macro block, 40 % (default); not 
 stf_csr_sweep         17,313  1      501       macro block, 40 % (default); not run
 stf_mcr_rc_tbl0       252     8      49        macro block, 40 % (default); not run
 stf_mcr_rc_tbl1       252     8      49        macro block, 40 % (default); not run
+stf_mcr_out           7,130   0      179       40 % (default); not run
 ===================== ======= ====== ========= ===========================================
+
+``stf_mcr_out`` is of ``make synth-unit UNIT=stf_mcr BUILD=reduced``.
 
 ``stf_sch_p*`` is now sized by its cells at 50 % (it was 22 % for an older netlist's
 4,651 port bits).
+
+Glue blocks
+-----------
+
+``make synth`` writes, for each unit with sub-blocks, the glue netlist: the unit's netlist
+with every instance of a sub-block module (or of a copy of it, as stf_buf_bank's) made an
+instance of a black box named after its block, the sub-block modules and what only they
+instantiate dropped (a Yosys step in ``syn/synth_units.py``). It lies where ``make pnr``
+looks for block ``<unit>_glue``
+(``build/synth/<build>/stf_<build>_<unit>_glue/results/asap7/stf_<build>_<unit>_glue/base/1_2_yosys.v``);
+``make synth-unit`` writes it beside the unit's netlist (``<unit>_glue.v``). The black
+boxes' ports are in a file beside it (``…_blackboxes.v``): in the netlist OpenROAD would
+link them as empty modules, not macros. ``syn/synth_report.py`` counts the glue netlist's
+cells, macros and black boxes in its Layout blocks table and fails when they are not the
+unit's less its sub-blocks.
+
+``make pnr BLOCK=stf_mcr_glue`` lays a glue out with each sub-block as a macro:
+
+* ``syn/pnr_run.py`` takes the sub-blocks from the glue netlist (its instances of block
+  names) and writes each one's abstract from the sub-block's own run
+  (``build/pnr/<build>/<sub-block>``) with the flow's ``generate_abstract`` step: a LEF with
+  the occupied layers blocked and a timing model at WC and at BC, from the final layout
+  if ``make pnr-report`` finds that run clean, else from its last finished stage
+  (``ABSTRACT_SOURCE``: ``5_route``, ``5_1_grt``, ``4_cts``, ``3_place`` or
+  ``2_floorplan``); in one ``make pnr`` a glue starts after its unit's sub-blocks. The views
+  go to ``build/pnr/<build>/<glue>/abstracts``, the macro, cell and library named after
+  the sub-block (a sub-block run's top is its RTL module, which the release tables share),
+  and are rewritten only when they change, so a resumed run keeps its finished steps.
+  The flow's own ``BLOCKS`` is not used: it looks for the sub-blocks' runs inside the
+  glue's work folder, under the glue's nickname.
+* ``syn/config.mk`` adds them for a glue block only (``ADDITIONAL_LEFS``, the WC and BC
+  Liberty lists), so no other block's config hash changes; the macro placer places them
+  with the glue's RAM macros (5 um halo).
+* Power: a sub-block's grid brings VDD and VSS up as pins on M6, the top layer of the
+  platform grid. ``syn/pnr_glue_pdn.tcl`` (hashed for glue blocks only) adds M7 straps
+  (0.288 um every 10.8 um) across the glue, connected to its M6 grid and to the
+  sub-blocks' M6 pins. That needs M7 free over a sub-block, as in an abstract of
+  placement or global route. A routed sub-block whose nets use M7 has M7 blocked in its
+  abstract, and the grid fails (``PDN-0006``, the release tables' final layouts, below):
+  the sub-blocks of a glue have to route to M6 only or bring their power pins up on M7.
+* The run records each abstract's stage and LEF hash; ``make pnr-report`` prints them and
+  fails the glue while an abstract is not from a clean final layout.
 
 Running
 -------
@@ -310,6 +355,11 @@ stf_lnk_mem_info_hi global route clean on a die cut to its macros; detailed rout
 stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
                     detailed route not run
 stf_buf_xbar        not run
+stf_mcr_rc_tbl<c>   global route clean (settings below); clean to the final report in
+                    a run with the same block hashes (the copy the glue trial took)
+stf_mcr_glue        trials, not clean (below): to global route on placement abstracts of
+                    the release tables, clean to CTS on global-route ones; on their
+                    final layouts the power grid fails
 =================== ================================================================
 
 Config hashes of the runs (``syn/pnr_run.py``, Running): the runs before the per-block
@@ -329,6 +379,65 @@ stf_lnk_mem_link 1st 3ad03ed3efee     5f6a812fa412 855a268304db (58 %, 1.4 high)
 stf_fcm 1st          3ad03ed3efee     b34cace7b80d dc3ac9af4044 (CTS groups of 12), its 2nd
 stf_buf_bank 1st     13d6191fede9     13d6191fede9 4bd63cdfb72a (CTS groups of 16), its 2nd
 ==================== ================ ============ =======================================
+
+stf_mcr_glue, trials (``make pnr BUILD=reduced BLOCK=stf_mcr_glue
+SYN_DIR=build/synth/reduced PNR_MEM_MB=2600 PNR_MIN_FREE_MB=1500 PNR_STAGE=…``, RTL
+95a290513a71). The glue netlist (4bacf87343ec) is ``syn/synth_units.py``'s glue step on
+the stf_mcr netlist of ``make synth BUILD=reduced`` of that RTL before ``u_out`` was cut
+out: 35,543 cells, 13 RAM macros and the two release tables as black boxes. The release
+tables ran on settings not in this config (30 %, a core 1.2 high for 1 wide, CTS groups
+of 8; block hashes 674b622b1185 and 84e49fb54859): global route clean, WC setup +918.2
+ps, hold +139.0 / +69.8 ps (``syn/reports/pnr_stf_mcr_rc_tbl.rpt``); a run with the same
+hashes is clean to the final report (0 DRC, WC / BC setup +947.5 / +1,218.4 ps, hold
++136.3 / +66.1 ps), and the third trial took its abstracts from a copy of it.
+
+1. Abstracts from the tables' placement (config 423fa2f60b88, CTS groups of 15;
+   ``syn/reports/pnr_stf_mcr_glue_trial1.rpt``). Die 285.3 um a
+   side (core 79,046 um² at 40 %), 2,613 pins on M4 and M5; the M7 straps reach both
+   tables (at least 126 M6–M7 vias a net in each). Global route left no overflow (4.8 %
+   of the M2–M7 resources). The timing is not the design's: a placement abstract's
+   clock pin is the table's unbuffered clock net (401.6 fF, no insertion delay), which
+   the glue's clock reached 1.24 ns late at BC; hold repair put about fifty buffers on
+   each path into the tables' ports, and global route's repair then found those paths
+   failing setup (worst endpoint ``u_rc/g_tbl[0].u_tbl/i_raddr[3]``).
+
+   ========== ====== ========= ======== ======== ======== ======== ===== =====
+   stage      cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+   ========== ====== ========= ======== ======== ======== ======== ===== =====
+   floorplan  36,128           +659.8   +863.3   +50.2    −0.6     156   481
+   place      46,923           +205.7   +812.0   +67.1    +9.6     1,132 1,156
+   cts        51,387           −9.8     +572.9   +23.7    −206.2   447   931
+   grt        52,000 0         −896.9   −850.0   −409.8   −1,545.5 2,048 1,847
+   ========== ====== ========= ======== ======== ======== ======== ===== =====
+
+   The first CTS crashed as stf_fcm's did (22 macro clock pins in groups of up to 30).
+
+2. Abstracts from the tables' global route (clock pin 12.9 fF, 99.6 ps insertion at BC;
+   ``B=build/t2``, ``PNR_STAGE=cts``, config 90c9d9641e31;
+   ``syn/reports/pnr_stf_mcr_glue_trial2.rpt``): clean to CTS, no total negative slack;
+   the worst WC path is ``u_out``'s into the port ``o_cpy`` (+38.0 ps), the worst hold
+   path at BC into a refcount RAM (+20.0 ps). Global route not run (the first trial's
+   took 2,048 s on the loaded machine).
+
+   ========== ====== ======== ======== ======== ======== ===== =====
+   stage      cells  WC setup BC setup WC hold  BC hold  s     MB
+   ========== ====== ======== ======== ======== ======== ===== =====
+   floorplan  36,128 +659.8   +863.3   +50.2    −0.6     147   481
+   place      46,930 +192.4   +811.9   +64.9    +8.2     851   1,156
+   cts        48,238 +37.3    +686.2   +27.9    +19.7    175   915
+   ========== ====== ======== ======== ======== ======== ===== =====
+
+3. Abstracts from the tables' clean final layouts (``B=build/t3``, ``PNR_STAGE=cts``;
+   ``syn/reports/pnr_stf_mcr_glue_trial3.rpt``): the power grid fails, ``PDN-0006`` (VSS
+   on M6 is blocked by obstructions on M7 for ``u_rc/g_tbl[0].u_tbl``): the routed tables
+   use M7, which their abstracts block whole (Glue blocks, power).
+
+The three configs differ in the abstracts' folder only (the block hash covers
+``STF_ABSTRACT_DIR``); the first trial's floorplan and placement ran on 7694498bdea1, the
+same less the CTS groups.
+
+By the estimate of Detailed-route memory the glue's detailed route would take about 20
+GB (52,000 cells on a 79,046 um² core); not run.
 
 stf_sch_p0 (``make synth-unit UNIT=stf_sch PIPE=0 BUILD=reduced``: netlist 7a02ac6fb91c,
 the same as ``make synth``'s d3cae3adfd54 once the ``src`` paths are removed; three
