@@ -127,7 +127,7 @@ corners, the 20 worst paths by unit, and run time and peak memory per step, and 
 a missing section; the reports of the figures below are in `syn/reports/`. `make
 synth-unit UNIT=… [PIPE=n]` runs one unit alone the same way. Both write each unit's glue
 netlist (the unit with its layout sub-blocks as black boxes, for `make pnr`), whose cells
-the report checks against the unit's (`doc/layout.rst`, Glue blocks).
+the report checks against the unit's (Layout, Glue blocks).
 
 | `make synth` | std cells | macros | WC setup WNS | BC setup WNS | hold WNS WC / BC | run time, peak memory |
 |---|---|---|---|---|---|---|
@@ -186,7 +186,7 @@ final layout). Latest results, each on the sources named:
 | `stf_lnk_mem_info_lo` | 2026-12-20 | RTL 95a290513a71 (this tree), config 704a83ee7f1d, netlist 5930e5ed5220 of `make synth BUILD=reduced` | second attempt (the first found no macro placement), core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +179.9 / +541.0 ps, hold +103.3 / +50.8 ps; 18,119 cells, 504 pins, 57.1 % of 49,292 µm²; detailed route out of its 10 GB cap at 80–90 % of the first pass (9,683 MB; `make pnr BUILD=reduced BLOCK=stf_lnk_mem_info_lo PNR_MEM_MB=10000 PNR_MIN_FREE_MB=1500`): fails |
 | `stf_lnk_mem_info_hi` | 2026-12-20 | RTL 95a290513a71 (this tree), config 59a8efb1929d, netlist 08232ab40b45 of `make synth BUILD=reduced` | core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +337.9 / +637.1 ps, hold +75.2 / +42.3 ps; 17,711 cells, 504 pins, 57.1 % of 49,257 µm²; 404 s, 872 MB to global route (`make pnr BUILD=reduced BLOCK=stf_lnk_mem_info_hi PNR_STAGE=grt`); detailed route not run |
 | `stf_buf_bank` | 2026-12-20 | RTL 95a290513a71 (this tree), config 4bd63cdfb72a, netlist 8e88f115614b of `make synth BUILD=reduced` | second attempt (the first crashed in CTS), core cut to four rows of four macros: global route clean, no overflow; WC / BC setup +27.0 / +602.9 ps, hold +247.0 / +121.6 ps; 28,079 cells, 2,061 pins, 57.2 % of 81,938 µm²; 4,005 s, 1,569 MB to global route (`make pnr BUILD=reduced BLOCK=stf_buf_bank PNR_STAGE=grt`); detailed route not run (about 14 GB by the estimate of Layout, Detailed-route memory) |
-| `stf_mcr_glue` | 2026-12-21 | RTL 95a290513a71 (this tree), config 423fa2f60b88 (the abstracts' folder aside), glue netlist 4bacf87343ec (`make synth BUILD=reduced`'s stf_mcr before `u_out` was cut out: 35,543 cells, 13 macros, the two release tables as black boxes) | trials, not clean (`doc/layout.rst`, Runs): on the tables' placement abstracts global route has no overflow (52,000 cells, 2,613 pins, 41.1 % of 79,046 µm², 1,847 MB), but their clock pin is the unbuffered clock net and the paths into them fail (WC setup −896.9 ps, BC hold −1,545.5 ps); on their global-route abstracts clean to CTS (48,238 cells, WC / BC setup +37.3 / +686.2 ps, hold +27.9 / +19.7 ps; global route not run); on the tables' clean final layouts the power grid fails (`PDN-0006`: the tables route on M7, where the glue's straps would reach their M6 pins) (`make pnr BUILD=reduced BLOCK=stf_mcr_glue PNR_STAGE=grt` / `=cts`) |
+| `stf_mcr_glue` | 2026-12-21 | RTL 95a290513a71 (this tree), config 423fa2f60b88 (the abstracts' folder aside), glue netlist 4bacf87343ec (`make synth BUILD=reduced`'s stf_mcr before `u_out` was cut out: 35,543 cells, 13 macros, the two release tables as black boxes) | trials, not clean (Layout, Runs): on the tables' placement abstracts global route has no overflow (52,000 cells, 2,613 pins, 41.1 % of 79,046 µm², 1,847 MB), but their clock pin is the unbuffered clock net and the paths into them fail (WC setup −896.9 ps, BC hold −1,545.5 ps); on their global-route abstracts clean to CTS (48,238 cells, WC / BC setup +37.3 / +686.2 ps, hold +27.9 / +19.7 ps; global route not run); on the tables' clean final layouts the power grid fails (`PDN-0006`: the tables route on M7, where the glue's straps would reach their M6 pins) (`make pnr BUILD=reduced BLOCK=stf_mcr_glue PNR_STAGE=grt` / `=cts`) |
 
 The config hash is the block's own since `make pnr` records one per block (`doc/layout.rst`,
 Running; the table there maps the earlier runs' hashes). `stf_ing_p1` is not run: its
