@@ -50,14 +50,21 @@ Targets missed or not measured
   cells (its FIFO ``u_out`` not cut out); stf_qm's halves hold 80 queues each there,
   not 24, and are not measured. A unit's glue has no netlist of its own with its
   sub-blocks as black boxes, so ``make pnr`` cannot lay it out yet.
+* Glue blocks (``make pnr BLOCK=<unit>_glue``): none clean; only ``stf_mcr_glue`` is run,
+  in trials. Its power grid fails on the release tables' clean final layouts
+  (``PDN-0006``): the glue's M7 straps reach a sub-block's M6 power pins only where M7 is
+  free over it, and the routed tables use M7, which their abstracts block whole; the
+  sub-blocks of a glue would have to route to M6 only or bring their pins up on M7. On
+  abstracts from placement the tables' clock pin is their unbuffered clock net (401.6
+  fF), and the glue's paths into them fail (WC setup −896.9 ps after global route).
 * ``make pnr``: nine blocks clean (``stf_cng``, ``stf_ing_p0``, ``stf_sch_p0``,
   ``stf_sch_p1``, ``stf_lnk_mem_link``, ``stf_lnk_mem_next``, ``stf_mcr_rc_tbl0``,
   ``stf_mcr_rc_tbl1``, ``stf_csr_ctr_eq0``); ``stf_rd_p0`` ran out of
   its 7 GB cap in detailed route twice, ``stf_lnk_mem_info_lo`` out of its 10 GB cap
   there on a die cut to its macros; ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_info_hi``
   and ``stf_buf_bank`` clean to global route, detailed route not run (about 9 to 14 GB
-  each: Layout, Detailed-route memory); ``stf_ing_p1``, ``stf_buf_xbar`` and the other sub-blocks of ``stf_adm``, ``stf_qm``,
-  ``stf_csr`` and ``stf_mcr`` not run to the end.
+  each: Layout, Detailed-route memory); ``stf_ing_p1``, ``stf_buf_xbar``, ``stf_mcr_out``, the sub-blocks of ``stf_adm`` and
+  ``stf_qm`` and the other ``stf_csr`` sub-blocks not run to the end.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
 * Fresh soak seeds on this tree's model (``make soak N=20 SOAK_BASE=…``, plain benches with

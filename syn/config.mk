@@ -13,16 +13,24 @@ STF_SUB_BLOCKS = stf_buf_xbar stf_buf_bank stf_lnk_mem_link stf_lnk_mem_next \
                  stf_lnk_mem_info_lo stf_lnk_mem_info_hi stf_adm_q stf_adm_pg stf_qm_cnt \
                  stf_qm_llsum stf_qm_node_next stf_qm_wq_info stf_qm_qstate0 stf_qm_qstate1 \
                  stf_csr_ctr_eq0 stf_csr_ctr_fq0 stf_csr_ctr_eq1 stf_csr_ctr_fq1 stf_csr_cq \
-                 stf_csr_pfc stf_csr_sweep stf_mcr_rc_tbl0 stf_mcr_rc_tbl1
+                 stf_csr_pfc stf_csr_sweep stf_mcr_rc_tbl0 stf_mcr_rc_tbl1 stf_mcr_out
 STF_SUB_TOP = $(or $(if $(filter stf_lnk_mem_%,$(1)),stf_lnk_mem), \
                    $(if $(filter stf_csr_ctr_%,$(1)),stf_csr_ctr), \
                    $(if $(filter stf_qm_node_%,$(1)),stf_qm_node), \
                    $(if $(filter stf_qm_wq_%,$(1)),stf_qm_wq), \
                    $(if $(filter stf_qm_qstate%,$(1)),stf_qm_qstate), \
-                   $(if $(filter stf_mcr_rc_tbl%,$(1)),stf_ram_tp),$(1))
+                   $(if $(filter stf_mcr_rc_tbl%,$(1)),stf_ram_tp), \
+                   $(if $(filter stf_mcr_out,$(1)),stf_fifo),$(1))
+# A glue block (stf_mcr_glue) is a unit less its sub-blocks: the unit's netlist with each
+# sub-block a black box (syn/synth_units.py), laid out with the sub-blocks as macros. Its
+# settings are its own (STF_UNIT is the block), not the whole unit's.
+STF_GLUE_BLOCKS = $(addsuffix _glue,stf_buf stf_lnk stf_adm stf_qm stf_csr stf_mcr)
 ifneq ($(filter $(STF_BLOCK),$(STF_SUB_BLOCKS)),)
 STF_TOP   := $(strip $(call STF_SUB_TOP,$(STF_BLOCK)))
 STF_UNIT  := $(STF_TOP)
+else ifneq ($(filter $(STF_BLOCK),$(STF_GLUE_BLOCKS)),)
+STF_TOP   := $(patsubst %_glue,%,$(STF_BLOCK))
+STF_UNIT  := $(STF_BLOCK)
 else ifneq ($(STF_BLOCK),)
 STF_PIPE  := $(filter 0 1,$(lastword $(subst _p, ,$(STF_BLOCK))))
 STF_TOP   := $(patsubst %_p$(STF_PIPE),%,$(STF_BLOCK))
@@ -186,6 +194,9 @@ STF_MACRO_CLUSTER_stf_mcr_rc_tbl1 = 8
 $(foreach b,stf_csr_ctr_eq0 stf_csr_ctr_eq1,$(eval STF_MACRO_CLUSTER_$(b) = 4))
 $(foreach b,stf_csr_ctr_fq0 stf_csr_ctr_fq1 stf_csr_cq,$(eval STF_MACRO_CLUSTER_$(b) = 5))
 STF_MACRO_CLUSTER_stf_csr_pfc = 2
+# stf_mcr_glue: 22 macro clock pins (13 RAM macros, the two release-table abstracts) in
+# groups of up to 30 crashed CTS the same way; groups of up to 15 run
+STF_MACRO_CLUSTER_stf_mcr_glue = 15
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                   -macro_clustering_size $(or $(STF_MACRO_CLUSTER_$(STF_BLOCK)),$(STF_MACRO_CLUSTER_$(STF_UNIT)),30) \
                   -macro_clustering_max_diameter 50
@@ -201,6 +212,19 @@ export POST_CTS_TCL          = $(STF_CORNERS_TCL)
 export POST_GLOBAL_ROUTE_TCL = $(STF_CORNERS_TCL)
 export POST_DETAIL_ROUTE_TCL = $(STF_CORNERS_TCL)
 export POST_FINAL_REPORT_TCL = $(STF_CORNERS_TCL)
+
+# Glue blocks: each sub-block is a macro read from the abstract of its own layout run (LEF
+# and a timing model per corner, named after the block), which syn/pnr_run.py writes to
+# STF_ABSTRACT_DIR for the blocks of STF_GLUE_MACROS (the black boxes of the glue netlist).
+# The sub-blocks' grids bring their power pins up on M6: syn/pnr_glue_pdn.tcl adds M7
+# straps over them.
+ifneq ($(filter $(STF_BLOCK),$(STF_GLUE_BLOCKS)),)
+ADDITIONAL_LEFS += $(foreach b,$(STF_GLUE_MACROS),$(STF_ABSTRACT_DIR)/$(b).lef)
+WC_LIB_FILES    += $(foreach b,$(STF_GLUE_MACROS),$(STF_ABSTRACT_DIR)/$(b)_WC.lib)
+BC_LIB_FILES    += $(foreach b,$(STF_GLUE_MACROS),$(STF_ABSTRACT_DIR)/$(b)_BC.lib)
+LIB_FILES       += $(foreach b,$(STF_GLUE_MACROS),$(STF_ABSTRACT_DIR)/$(b)_WC.lib)
+PDN_TCL          = $(STF_ROOT)/syn/pnr_glue_pdn.tcl
+endif
 
 # Routing on M2-M7 (M1 is the cells' own; setRC.tcl has no model above M7); the clock
 # on M4 and above. The fakerams block M1-M4, so only the upper layers cross them.

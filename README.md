@@ -141,7 +141,9 @@ and after `repair_design`; before placement (ideal clock, no wire load, reset le
 `syn/synth_report.py` prints cells per unit, macros, failing endpoints per unit, both
 corners, the 20 worst paths by unit, and run time and peak memory per step, and fails on
 a missing section; the reports of the figures below are in `syn/reports/`. `make
-synth-unit UNIT=… [PIPE=n]` runs one unit alone the same way.
+synth-unit UNIT=… [PIPE=n]` runs one unit alone the same way. Both write each unit's glue
+netlist (the unit with its layout sub-blocks as black boxes, for `make pnr`), whose cells
+the report checks against the unit's (Layout, Glue blocks).
 
 | `make synth` | std cells | macros | WC setup WNS | BC setup WNS | hold WNS WC / BC | run time, peak memory |
 |---|---|---|---|---|---|---|
@@ -181,9 +183,11 @@ Cells per unit (the `make synth` runs above) against the area budgets:
 
 `make pnr [BUILD=reduced] [BLOCK=…]` lays out the reduced build (4,096 cells) block by block
 with the stock OpenROAD flow from one config (`syn/config.mk`, `STF_BLOCK`) and one SDC, a
-block being one unit, or a layout sub-block of one (unit contracts, Layout blocks), as `make
-synth` synthesizes it; `make pnr-report` prints the table
-(`doc/layout.rst`). Latest results, each on the sources named:
+block being one unit, a layout sub-block of one (unit contracts, Layout blocks), or a
+unit's glue (`<unit>_glue`: the unit less its sub-blocks, which it takes as macros from
+the abstracts of their own runs), as `make synth` synthesizes it; `make pnr-report` prints
+the table (`doc/layout.rst`; a glue is not clean while an abstract is not from a clean
+final layout). Latest results, each on the sources named:
 
 | block | date | sources | result |
 |---|---|---|---|
@@ -201,6 +205,7 @@ synth` synthesizes it; `make pnr-report` prints the table
 | `stf_mcr_rc_tbl0` | 2026-12-21 | RTL 95a290513a71 (this tree), config 674b622b1185, netlist c0d49ef31a5a of `make synth BUILD=reduced` | clean (second attempt: the first crashed in CTS), core cut to two rows of four macros: 0 unrouted, 0 DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49 pins, 32.0 % of 7,576 µm²; 2,155 s, 2,819 MB (`make pnr BUILD=reduced BLOCK=stf_mcr_rc_tbl0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500`, detailed route resumed from global route) |
 | `stf_mcr_rc_tbl1` | 2026-12-21 | RTL 95a290513a71 (this tree), config 84e49fb54859, netlist 651cbaf3f68c of `make synth BUILD=reduced` | clean (second attempt: the first crashed in CTS), core cut to two rows of four macros: 0 unrouted, 0 DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49 pins, 32.0 % of 7,576 µm²; 1,942 s, 2,887 MB (`make pnr BUILD=reduced BLOCK=stf_mcr_rc_tbl1 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500`, detailed route resumed from global route) |
 | `stf_csr_ctr_eq0` | 2026-12-21 | RTL 95a290513a71 (this tree), config adfd25dced4f, netlist 3cb6d9909111 of `make synth BUILD=reduced` | clean: 0 unrouted, 0 DRC; WC / BC setup +907.4 / +1,417.8 ps, hold +68.3 / +18.6 ps; 7,216 cells, 397 pins, 35.3 % of 4,534 µm²; 2,007 s, 3,110 MB (`make pnr BUILD=reduced BLOCK=stf_csr_ctr_eq0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500`, detailed route resumed from global route) |
+| `stf_mcr_glue` | 2026-12-21 | RTL 95a290513a71 (this tree), config 423fa2f60b88 (the abstracts' folder aside), glue netlist 4bacf87343ec (`make synth BUILD=reduced`'s stf_mcr before `u_out` was cut out: 35,543 cells, 13 macros, the two release tables as black boxes) | trials, not clean (Layout, Runs): on the tables' placement abstracts global route has no overflow (52,000 cells, 2,613 pins, 41.1 % of 79,046 µm², 1,847 MB), but their clock pin is the unbuffered clock net and the paths into them fail (WC setup −896.9 ps, BC hold −1,545.5 ps); on their global-route abstracts clean to CTS (48,238 cells, WC / BC setup +37.3 / +686.2 ps, hold +27.9 / +19.7 ps; global route not run); on the tables' clean final layouts the power grid fails (`PDN-0006`: the tables route on M7, where the glue's straps would reach their M6 pins) (`make pnr BUILD=reduced BLOCK=stf_mcr_glue PNR_STAGE=grt` / `=cts`) |
 
 The config hash is the block's own since `make pnr` records one per block (`doc/layout.rst`,
 Running; the table there maps the earlier runs' hashes). `stf_ing_p1` is not run: its
