@@ -802,7 +802,8 @@ point k     ``i_valid[k]``, ``i_queue[k]``, ``i_depth[k]`` from stf_adm
   ``R < (U − MIN) << SLOPE``) as one carry-save level and one carry chain, beside
   ``U ≥ MIN`` and ``U ≥ MAX``, and the verdict flop. No stage is added: the verdict is
   registered in the evaluation cycle as before, so no lag at the ports changes.
-  ``make synth-unit UNIT=stf_cng BUILD=reduced``: see the known issues for the figures.
+  ``make synth-unit UNIT=stf_cng BUILD=reduced``; its cells against the budget: Layout,
+  Synthesis.
 * State: 8 profiles of 2 × ``CNT_W`` + 6 flops, ``NUM_QUEUES`` × 3 index flops (480 in the
   default build), 4 × 16 LFSR flops. An LFSR advances at the edge ending its evaluation
   cycle; a seed write (``csr_req_t.wr``) at the same edge wins. A profile or index write
