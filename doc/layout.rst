@@ -940,63 +940,125 @@ clean final layout. Stage by stage and the commands' detail: Runs.
    * - ``stf_cng``
      - 2026-12-20
      - RTL ea0ae7a428da, config 885ae7f5c9c3, netlist of ``make synth BUILD=reduced``
-     - clean: 0 unrouted, 0 DRC; WC / BC setup +172.6 / +574.4 ps, hold +94.9 / +46.5 ps; 14,457 cells, 469 pins, 51.4 % of 3,224 µm²; 1,541 s, 4,260 MB (``make pnr BUILD=reduced BLOCK=stf_cng``)
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +172.6 / +574.4 ps, hold +94.9 / +46.5 ps;
+       14,457 cells, 469 pins, 51.4 % of 3,224 µm²; 1,541 s, 4,260 MB (``make pnr
+       BUILD=reduced BLOCK=stf_cng``)
    * - ``stf_ing_p0``
      - 2026-12-20
-     - RTL 2772ddea58ed (``stf_ing`` as on this tree), config 3ad03ed3efee, netlist c114826e8d1d of ``make synth BUILD=reduced``
-     - clean: 0 unrouted, 0 DRC; WC / BC setup +425.5 / +702.9 ps, hold +86.5 / +23.9 ps; 21,103 cells, 4,369 pins, 55.0 % of 6,844 µm²; 6,013 s, 7,360 MB (``make pnr BUILD=reduced BLOCK=stf_ing_p0 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``)
+     - RTL 2772ddea58ed (``stf_ing`` as on this tree), config 3ad03ed3efee, netlist
+       c114826e8d1d of ``make synth BUILD=reduced``
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +425.5 / +702.9 ps, hold +86.5 / +23.9 ps;
+       21,103 cells, 4,369 pins, 55.0 % of 6,844 µm²; 6,013 s, 7,360 MB (``make pnr
+       BUILD=reduced BLOCK=stf_ing_p0 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``)
    * - ``stf_rd_p0``
      - 2026-12-20
      - RTL 743e56d12b0c (``stf_rd`` as on this tree), config 885ae7f5c9c3
-     - global route clean (WC +461.0 ps, hold +85.6 / +20.1 ps); detailed route out of its 7 GB cap at 80–90 % of the first pass: fails
+     - global route clean (WC +461.0 ps, hold +85.6 / +20.1 ps); detailed route out of its
+       7 GB cap at 80–90 % of the first pass: fails
    * - ``stf_sch_p0``
      - 2026-12-20
-     - RTL 95a290513a71, config a8469da166e6 (block hash 4d67cfaabef4), netlist 7a02ac6fb91c of ``make synth-unit UNIT=stf_sch PIPE=0 BUILD=reduced``
-     - clean: 0 unrouted, 0 DRC; WC / BC setup +62.8 / +520.5 ps, hold +97.8 / +25.3 ps; 23,970 cells, 1,125 pins, 52.6 % of 6,327 µm²; 6,947 s, 6,721 MB (``make pnr BUILD=reduced BLOCK=stf_sch_p0 PNR_MEM_MB=9000 PNR_MIN_FREE_MB=1500``)
+     - RTL 95a290513a71, config a8469da166e6 (block hash 4d67cfaabef4), netlist
+       7a02ac6fb91c of ``make synth-unit UNIT=stf_sch PIPE=0 BUILD=reduced``
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +62.8 / +520.5 ps, hold +97.8 / +25.3 ps;
+       23,970 cells, 1,125 pins, 52.6 % of 6,327 µm²; 6,947 s, 6,721 MB (``make pnr
+       BUILD=reduced BLOCK=stf_sch_p0 PNR_MEM_MB=9000 PNR_MIN_FREE_MB=1500``)
    * - ``stf_lnk_mem_link``
      - 2026-12-20
-     - RTL 95a290513a71, config 855a268304db, netlist 8168a83b0ed5 of ``make synth BUILD=reduced``
-     - clean (core cut to its row of macros): 0 unrouted, 0 DRC; WC / BC setup +708.4 / +832.6 ps, hold +104.5 / +50.9 ps; 8,238 cells, 184 pins, 59.1 % of 23,663 µm²; 1,571 s, 4,366 MB (``make pnr BUILD=reduced BLOCK=stf_lnk_mem_link PNR_MEM_MB=8000 PNR_MIN_FREE_MB=1500``)
+     - RTL 95a290513a71, config 855a268304db, netlist 8168a83b0ed5 of ``make synth
+       BUILD=reduced``
+     - clean (core cut to its row of macros): 0 unrouted, 0 DRC; WC / BC setup +708.4 /
+       +832.6 ps, hold +104.5 / +50.9 ps; 8,238 cells, 184 pins, 59.1 % of 23,663 µm²;
+       1,571 s, 4,366 MB (``make pnr BUILD=reduced BLOCK=stf_lnk_mem_link PNR_MEM_MB=8000
+       PNR_MIN_FREE_MB=1500``)
    * - ``stf_fcm``
      - 2026-12-20
-     - RTL 95a290513a71, config dc3ac9af4044, netlist 6d8a7f8a12a6 of ``make synth-unit UNIT=stf_fcm BUILD=reduced``
-     - CTS groups of up to 12: global route clean, no overflow; WC / BC setup +24.8 / +661.2 ps, hold +78.2 / +20.0 ps; 31,150 cells, 2,140 pins, 41.0 % of 41,819 µm²; 1,879 s, 1,167 MB to global route (``make pnr BUILD=reduced BLOCK=stf_fcm PNR_STAGE=grt``); detailed route not run
+     - RTL 95a290513a71, config dc3ac9af4044, netlist 6d8a7f8a12a6 of ``make synth-unit
+       UNIT=stf_fcm BUILD=reduced``
+     - CTS groups of up to 12: global route clean, no overflow; WC / BC setup +24.8 /
+       +661.2 ps, hold +78.2 / +20.0 ps; 31,150 cells, 2,140 pins, 41.0 % of 41,819 µm²;
+       1,879 s, 1,167 MB to global route (``make pnr BUILD=reduced BLOCK=stf_fcm
+       PNR_STAGE=grt``); detailed route not run
    * - ``stf_sch_p1``
      - 2026-12-20
-     - RTL 95a290513a71, config 0b50f4e1a326, netlist 733d6bac5af6 of ``make synth BUILD=reduced``
-     - clean: 0 unrouted, 0 DRC; WC / BC setup +57.1 / +496.6 ps, hold +94.2 / +26.8 ps; 23,852 cells, 1,125 pins, 52.7 % of 6,280 µm²; 6,000 s, 7,078 MB (``make pnr BUILD=reduced BLOCK=stf_sch_p1 PNR_MEM_MB=9000 PNR_MIN_FREE_MB=1500``, detailed route resumed from global route)
+     - RTL 95a290513a71, config 0b50f4e1a326, netlist 733d6bac5af6 of ``make synth
+       BUILD=reduced``
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +57.1 / +496.6 ps, hold +94.2 / +26.8 ps;
+       23,852 cells, 1,125 pins, 52.7 % of 6,280 µm²; 6,000 s, 7,078 MB (``make pnr
+       BUILD=reduced BLOCK=stf_sch_p1 PNR_MEM_MB=9000 PNR_MIN_FREE_MB=1500``, detailed
+       route resumed from global route)
    * - ``stf_lnk_mem_next``
      - 2026-12-20
-     - RTL 95a290513a71, config e6e9e3bb8a53, netlist 66371114d5a7 of ``make synth BUILD=reduced``
-     - clean (core cut to two rows of four macros): 0 unrouted, 0 DRC; WC / BC setup +533.9 / +748.6 ps, hold +100.8 / +48.6 ps; 16,816 cells, 352 pins, 57.1 % of 49,029 µm²; 3,239 s, 9,852 MB (``make pnr BUILD=reduced BLOCK=stf_lnk_mem_next PNR_MEM_MB=11500 PNR_MIN_FREE_MB=1500``, detailed route resumed from global route)
+     - RTL 95a290513a71, config e6e9e3bb8a53, netlist 66371114d5a7 of ``make synth
+       BUILD=reduced``
+     - clean (core cut to two rows of four macros): 0 unrouted, 0 DRC; WC / BC setup
+       +533.9 / +748.6 ps, hold +100.8 / +48.6 ps; 16,816 cells, 352 pins, 57.1 % of
+       49,029 µm²; 3,239 s, 9,852 MB (``make pnr BUILD=reduced BLOCK=stf_lnk_mem_next
+       PNR_MEM_MB=11500 PNR_MIN_FREE_MB=1500``, detailed route resumed from global route)
    * - ``stf_lnk_mem_info_lo``
      - 2026-12-20
-     - RTL 95a290513a71, config 704a83ee7f1d, netlist 5930e5ed5220 of ``make synth BUILD=reduced``
-     - core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +179.9 / +541.0 ps, hold +103.3 / +50.8 ps; 18,119 cells, 504 pins, 57.1 % of 49,292 µm²; detailed route out of its 10 GB cap at 80–90 % of the first pass (9,683 MB; ``make pnr BUILD=reduced BLOCK=stf_lnk_mem_info_lo PNR_MEM_MB=10000 PNR_MIN_FREE_MB=1500``): fails
+     - RTL 95a290513a71, config 704a83ee7f1d, netlist 5930e5ed5220 of ``make synth
+       BUILD=reduced``
+     - core cut to two rows of four macros: global route clean, no overflow; WC / BC setup
+       +179.9 / +541.0 ps, hold +103.3 / +50.8 ps; 18,119 cells, 504 pins, 57.1 % of
+       49,292 µm²; detailed route out of its 10 GB cap at 80–90 % of the first pass (9,683
+       MB; ``make pnr BUILD=reduced BLOCK=stf_lnk_mem_info_lo PNR_MEM_MB=10000
+       PNR_MIN_FREE_MB=1500``): fails
    * - ``stf_lnk_mem_info_hi``
      - 2026-12-20
-     - RTL 95a290513a71, config 59a8efb1929d, netlist 08232ab40b45 of ``make synth BUILD=reduced``
-     - core cut to two rows of four macros: global route clean, no overflow; WC / BC setup +337.9 / +637.1 ps, hold +75.2 / +42.3 ps; 17,711 cells, 504 pins, 57.1 % of 49,257 µm²; 404 s, 872 MB to global route (``make pnr BUILD=reduced BLOCK=stf_lnk_mem_info_hi PNR_STAGE=grt``); detailed route not run
+     - RTL 95a290513a71, config 59a8efb1929d, netlist 08232ab40b45 of ``make synth
+       BUILD=reduced``
+     - core cut to two rows of four macros: global route clean, no overflow; WC / BC setup
+       +337.9 / +637.1 ps, hold +75.2 / +42.3 ps; 17,711 cells, 504 pins, 57.1 % of 49,257
+       µm²; 404 s, 872 MB to global route (``make pnr BUILD=reduced
+       BLOCK=stf_lnk_mem_info_hi PNR_STAGE=grt``); detailed route not run
    * - ``stf_buf_bank``
      - 2026-12-20
-     - RTL 95a290513a71, config 4bd63cdfb72a, netlist 8e88f115614b of ``make synth BUILD=reduced``
-     - CTS groups of up to 16, core cut to four rows of four macros: global route clean, no overflow; WC / BC setup +27.0 / +602.9 ps, hold +247.0 / +121.6 ps; 28,079 cells, 2,061 pins, 57.2 % of 81,938 µm²; 4,005 s, 1,569 MB to global route (``make pnr BUILD=reduced BLOCK=stf_buf_bank PNR_STAGE=grt``); detailed route not run (about 14 GB by the estimate of Detailed-route memory)
+     - RTL 95a290513a71, config 4bd63cdfb72a, netlist 8e88f115614b of ``make synth
+       BUILD=reduced``
+     - CTS groups of up to 16, core cut to four rows of four macros: global route clean,
+       no overflow; WC / BC setup +27.0 / +602.9 ps, hold +247.0 / +121.6 ps; 28,079
+       cells, 2,061 pins, 57.2 % of 81,938 µm²; 4,005 s, 1,569 MB to global route (``make
+       pnr BUILD=reduced BLOCK=stf_buf_bank PNR_STAGE=grt``); detailed route not run
+       (about 14 GB by the estimate of Detailed-route memory)
    * - ``stf_mcr_rc_tbl0``
      - 2026-12-21
-     - RTL 95a290513a71, config 674b622b1185, netlist c0d49ef31a5a of ``make synth BUILD=reduced``
-     - clean (CTS groups of up to 8), core cut to two rows of four macros: 0 unrouted, 0 DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49 pins, 32.0 % of 7,576 µm²; 2,155 s, 2,819 MB (``make pnr BUILD=reduced BLOCK=stf_mcr_rc_tbl0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500``, detailed route resumed from global route)
+     - RTL 95a290513a71, config 674b622b1185, netlist c0d49ef31a5a of ``make synth
+       BUILD=reduced``
+     - clean (CTS groups of up to 8), core cut to two rows of four macros: 0 unrouted, 0
+       DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49
+       pins, 32.0 % of 7,576 µm²; 2,155 s, 2,819 MB (``make pnr BUILD=reduced
+       BLOCK=stf_mcr_rc_tbl0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500``, detailed route
+       resumed from global route)
    * - ``stf_mcr_rc_tbl1``
      - 2026-12-21
-     - RTL 95a290513a71, config 84e49fb54859, netlist 651cbaf3f68c of ``make synth BUILD=reduced``
-     - clean (CTS groups of up to 8), core cut to two rows of four macros: 0 unrouted, 0 DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49 pins, 32.0 % of 7,576 µm²; 1,942 s, 2,887 MB (``make pnr BUILD=reduced BLOCK=stf_mcr_rc_tbl1 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500``, detailed route resumed from global route)
+     - RTL 95a290513a71, config 84e49fb54859, netlist 651cbaf3f68c of ``make synth
+       BUILD=reduced``
+     - clean (CTS groups of up to 8), core cut to two rows of four macros: 0 unrouted, 0
+       DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49
+       pins, 32.0 % of 7,576 µm²; 1,942 s, 2,887 MB (``make pnr BUILD=reduced
+       BLOCK=stf_mcr_rc_tbl1 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500``, detailed route
+       resumed from global route)
    * - ``stf_csr_ctr_eq0``
      - 2026-12-21
-     - RTL 95a290513a71, config adfd25dced4f, netlist 3cb6d9909111 of ``make synth BUILD=reduced``
-     - clean: 0 unrouted, 0 DRC; WC / BC setup +907.4 / +1,417.8 ps, hold +68.3 / +18.6 ps; 7,216 cells, 397 pins, 35.3 % of 4,534 µm²; 2,007 s, 3,110 MB (``make pnr BUILD=reduced BLOCK=stf_csr_ctr_eq0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500``, detailed route resumed from global route)
+     - RTL 95a290513a71, config adfd25dced4f, netlist 3cb6d9909111 of ``make synth
+       BUILD=reduced``
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +907.4 / +1,417.8 ps, hold +68.3 / +18.6
+       ps; 7,216 cells, 397 pins, 35.3 % of 4,534 µm²; 2,007 s, 3,110 MB (``make pnr
+       BUILD=reduced BLOCK=stf_csr_ctr_eq0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500``,
+       detailed route resumed from global route)
    * - ``stf_mcr_glue``
      - 2026-12-21
-     - RTL 95a290513a71, config 423fa2f60b88 (the abstracts' folder aside), glue netlist 4bacf87343ec (``make synth BUILD=reduced``'s stf_mcr with ``u_out`` in it: 35,543 cells, 13 macros, the two release tables as black boxes)
-     - trials, not clean (Runs): on the tables' placement abstracts global route has no overflow (52,000 cells, 2,613 pins, 41.1 % of 79,046 µm², 1,847 MB), but their clock pin is the unbuffered clock net and the paths into them fail (WC setup −896.9 ps, BC hold −1,545.5 ps); on their global-route abstracts clean to CTS (48,238 cells, WC / BC setup +37.3 / +686.2 ps, hold +27.9 / +19.7 ps; global route not run); on the tables' clean final layouts the power grid fails (``PDN-0006``: the tables route on M7, where the glue's straps would reach their M6 pins) (``make pnr BUILD=reduced BLOCK=stf_mcr_glue PNR_STAGE=grt`` / ``=cts``)
+     - RTL 95a290513a71, config 423fa2f60b88 (the abstracts' folder aside), glue netlist
+       4bacf87343ec (``make synth BUILD=reduced``'s stf_mcr with ``u_out`` in it: 35,543
+       cells, 13 macros, the two release tables as black boxes)
+     - trials, not clean (Runs): on the tables' placement abstracts global route has no
+       overflow (52,000 cells, 2,613 pins, 41.1 % of 79,046 µm², 1,847 MB), but their
+       clock pin is the unbuffered clock net and the paths into them fail (WC setup −896.9
+       ps, BC hold −1,545.5 ps); on their global-route abstracts clean to CTS (48,238
+       cells, WC / BC setup +37.3 / +686.2 ps, hold +27.9 / +19.7 ps; global route not
+       run); on the tables' clean final layouts the power grid fails (``PDN-0006``: the
+       tables route on M7, where the glue's straps would reach their M6 pins) (``make pnr
+       BUILD=reduced BLOCK=stf_mcr_glue PNR_STAGE=grt`` / ``=cts``)
 
 Each config hash is the block's own (Running; Runs maps the hashes older runs recorded).
 ``stf_ing_p1`` is not run: its netlist differs from ``stf_ing_p0``'s in one connection.
