@@ -1060,7 +1060,8 @@ clean final layout. Stage by stage and the commands' detail: Runs.
        tables route on M7, where the glue's straps would reach their M6 pins) (``make pnr
        BUILD=reduced BLOCK=stf_mcr_glue PNR_STAGE=grt`` / ``=cts``)
 
-Each config hash is the block's own (Running; Runs maps the hashes older runs recorded).
+Each config hash is the block's own (Running; Runs maps the runs that recorded a hash of
+the config files).
 ``stf_ing_p1`` is not run: its netlist differs from ``stf_ing_p0``'s in one connection.
 ``stf_rd_p1`` is run to global route only (clean: WC setup +448.3 ps, hold +93.5 / +21.5
 ps, no overflow; config 98803cf322da, netlist 926d15472ffa; ``make pnr BUILD=reduced
