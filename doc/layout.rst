@@ -892,8 +892,8 @@ the whole run from scratch (3 and 2 jobs, machine shared with other runs):
 =================== ========= ====== ==================== ========== ============ ============
 ``BUILD=default``   1,232,407 392    +43.0 ps, 0 failing  +1,182.4   +47.3 / −2.3 95 min,
                                                           ps         ps           6.6 GB
-``BUILD=reduced``   580,533   195    +319.9 ps, 0 failing +1,205.8   +47.3 / −2.3 67 min,
-                                                          ps         ps           3.3 GB
+``BUILD=reduced``   590,017   195    +319.9 ps, 0 failing +1,205.8   +47.3 / −2.3 31 min
+                                                          ps         ps
 =================== ========= ====== ==================== ========== ============ ============
 
 Worst paths: default, stf_qm's lossless-sum enqueue lane (``stf_qm_llsum``), short of the
@@ -907,7 +907,7 @@ Cells per unit against the area budgets:
 ================== =============== ======= =============== =========
 unit               reduced         budget  default         budget
 ================== =============== ======= =============== =========
-stf_qm             177,695         60,000  459,738         150,000
+stf_qm             187,179         60,000  459,738         150,000
 stf_adm            80,441          80,000  221,162         200,000
 stf_csr            99,559          75,000  199,025         100,000
 stf_sch (a pipe)   22,009 / 21,886 20,000  56,956 / 57,638 40,000
@@ -918,7 +918,7 @@ stf_cng            14,059          15,000  26,153          30,000
 stf_rd (a pipe)    13,075 / 13,170 20,000  18,954 / 18,941 25,000
 stf_ing (a pipe)   17,682          25,000  17,894          25,000
 stf_lnk            11,625          –       15,708          –
-**total**          **580,533**     530,000 **1,232,407**   1,000,000
+**total**          **590,017**     530,000 **1,232,407**   1,000,000
 ================== =============== ======= =============== =========
 
 Latest results
