@@ -17,7 +17,7 @@ Failing tests
 Targets missed
 --------------
 
-* Area, reduced: 580,533 cells against 530,000 — over: ``stf_qm`` 177,695 (60 k),
+* Area, reduced: 590,017 cells against 530,000 — over: ``stf_qm`` 187,179 (60 k),
   ``stf_csr`` 99,559 (75 k), ``stf_adm`` 80,441 (80 k), ``stf_sch`` 22,009 a pipe (20 k).
 * Area, default: 1,232,407 cells against 1,000,000 — over: ``stf_qm`` 459,738 (150 k),
   ``stf_adm`` 221,162 (200 k), ``stf_csr`` 199,025 (100 k), ``stf_sch`` 57,638 (40 k).
@@ -25,8 +25,6 @@ Targets missed
   lane does lookup, read, add and write-back in one cycle.
 * BC hold before the clock tree: −2.3 ps in both builds — a flop drives a RAM macro's pins
   directly (``stf_buf`` into the ROBs, ``stf_mcr`` its refcounts); closed only in layout.
-* CI core time: 237.2 core-minutes on 2d5a1c0 beside a layout run, 188.8 idle at 9950fcb,
-  against 200 — contention inflates it; the idle margin is small.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s — 1 … 4 wire-idle cycles at the start
   while all 16 ports start at once (first frame past the idle-block latency).
 * ``make pnr BUILD=reduced``: not every block clean (Layout, Latest results) — the blocks

@@ -118,9 +118,9 @@ builds, the register header, and the reduced build laid out block by block.
 
 | check | state on this tree |
 |---|---|
-| `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | passed in `.ci/run` on 2d5a1c0; on this tree TBD |
+| `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | passed in `.ci/run` on eb6ce54, whose RTL, tests and scripts this tree keeps (the commits since change documentation and the layout and synthesis scripts) |
 | `make synth`, default build | TBD |
-| `make synth BUILD=reduced` | TBD |
+| `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement; area over (590,017 cells against 530,000) |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
 | `make pnr BUILD=reduced` | open: TBD of TBD blocks clean; no glue block clean |
 | `make gls` (outside CI) | passed on the reduced netlist 10d7ccb1779e |
