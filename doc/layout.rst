@@ -315,27 +315,27 @@ files a kind. Verilator reports one UNOPTFLAT (``stf_mcr``'s ``o_cpy`` port vect
 bits feed one another through other units at the vector level Verilator orders by, as the
 RTL builds' vectors do); it costs speed only.
 
-Run on this tree's netlist (``make synth BUILD=reduced`` with the layout sub-blocks kept:
-580,533 cells, of which 65,844 ``DFFHQx4`` flops, 70 cell kinds, 195 macros; SHA-1
-10d7ccb1779e), ``make gls GLS_SYN_DIR=… VJOBS=6``, the machine shared with a layout run
-(2026-12-20):
+Run on this tree's netlist (``make synth BUILD=reduced``: 590,017 cells, of which 65,844
+``DFFHQx4`` flops, 70 cell kinds, 195 macros; SHA-1 ecb8f4adc46b), ``make gls
+GLS_SYN_DIR=… VJOBS=2``, the machine shared with a synthesis run and layout runs
+(2026-12-21):
 
 =================== ============================================ ==========================
 step                result                                       time, peak memory
 =================== ============================================ ==========================
-gls-netlist         pass: 514,689 cells as assigns, 65,844       8.5 s, 0.64 GB
+gls-netlist         pass: 524,173 cells as assigns, 65,844       13.3 s, 0.65 GB
                     flops as regs; cell check 70 kinds, 3,459
                     patterns, no mismatch
-gls-smoke build     pass                                         Verilator 448 s wall,
-                                                                 4.93 GB; C++ 126 s wall,
-                                                                 605 s CPU on 6 jobs,
-                                                                 1.62 GB
-gls-smoke run       pass: ``TEST PASS smoke``, seed 11: 25       44 s; 40 µs simulated,
-                    frames kept, 10 copies, a runt and an        about 17,000 cycles: 380
-                    errored frame dropped, 603 counters read     cycles a second
+gls-smoke build     pass                                         Verilator 478 s wall,
+                                                                 5.01 GB; C++ 295 s wall,
+                                                                 430 s CPU on 2 jobs,
+                                                                 1.43 GB
+gls-smoke run       pass: ``TEST PASS smoke``, seed 11: 25       97 s
+                    frames kept, 10 copies, a runt and an
+                    errored frame dropped, 603 counters read
                     against the model
-gls-reset           pass: 0 unknown samples from the last reset  iverilog 89 s, 6.51 GB;
-                    cycle to 1,129 cycles after it;              vvp 211 s, 2.35 GB
+gls-reset           pass: 0 unknown samples from the last reset  iverilog 72 s, 6.62 GB;
+                    cycle to 1,129 cycles after it;              vvp 183 s, 2.39 GB
                     ``o_init_done`` at cycle 1,025 (NC / NB =
                     1,024); ID and STATUS read as specified
 =================== ============================================ ==========================

@@ -106,7 +106,7 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | TBD | `make synth` |
 | synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | 590,017 standard cells (over) and 195 macros; WC setup +319.9 ps, 0 failing; BC setup +1,205.8 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth BUILD=reduced` |
 | layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC | TBD of TBD blocks clean (Layout, Latest results) | `make pnr BUILD=reduced`, `make pnr-report` |
-| gate level, netlist of `make synth BUILD=reduced` (580,533 cells, 195 macros, SHA-1 10d7ccb1779e) | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
+| gate level, netlist of `make synth BUILD=reduced` (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b) | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
 
 Synthesis method, cells per unit against the area budgets, and the CI time by step are in
 the layout notes (Synthesis) and the verification notes (CI time).
@@ -123,7 +123,7 @@ builds, the register header, and the reduced build laid out block by block.
 | `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement; area over (590,017 cells against 530,000) |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
 | `make pnr BUILD=reduced` | open: TBD of TBD blocks clean; no glue block clean |
-| `make gls` (outside CI) | passed on the reduced netlist 10d7ccb1779e |
+| `make gls` (outside CI) | passed on this tree's reduced netlist ecb8f4adc46b |
 
 Not run: `make pnr` of the default build; `make gls` of the default build; the glue blocks
 other than the `stf_mcr_glue` trials. The failing tests, missed targets and limits are
