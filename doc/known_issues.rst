@@ -19,9 +19,9 @@ Targets missed
 
 * Area, reduced: 590,017 cells against 530,000 — over: ``stf_qm`` 187,179 (60 k),
   ``stf_csr`` 99,559 (75 k), ``stf_adm`` 80,441 (80 k), ``stf_sch`` 22,009 a pipe (20 k).
-* Area, default: 1,232,407 cells against 1,000,000 — over: ``stf_qm`` 459,738 (150 k),
-  ``stf_adm`` 221,162 (200 k), ``stf_csr`` 199,025 (100 k), ``stf_sch`` 57,638 (40 k).
-* 425 MHz, default: +43.0 ps at WC, short of the +150 ps aim — ``stf_qm_llsum``'s enqueue
+* Area, default: 1,245,974 cells against 1,000,000 — over: ``stf_qm`` 482,392 (150 k),
+  ``stf_adm`` 221,162 (200 k), ``stf_csr`` 189,658 (100 k), ``stf_sch`` 57,638 (40 k).
+* 425 MHz, default: +71.2 ps at WC, short of the +150 ps aim — ``stf_qm_llsum``'s enqueue
   lane does lookup, read, add and write-back in one cycle.
 * BC hold before the clock tree: −2.3 ps in both builds — a flop drives a RAM macro's pins
   directly (``stf_buf`` into the ROBs, ``stf_mcr`` its refcounts); closed only in layout.
@@ -44,9 +44,10 @@ Not run
   (global route clean) — about 9 to 14 GB each by the detailed-route memory estimate.
 * Layout of ``stf_ing_p1``, ``stf_buf_xbar``, ``stf_mcr_out``, the ``stf_adm`` and
   ``stf_qm`` sub-blocks and the other ``stf_csr`` sub-blocks — not run to the end.
-* Layout of the default build — only ``stf_mcr`` is measured as blocks there (glue 33,504
-  cells, 14 macros); ``stf_qm``'s halves hold 80 queues each there, not measured.
-* ``make gls`` of the default build (1,232,407 cells) — ``make gls`` runs the reduced
+* Layout of the default build — not required (layout is of the reduced build); eleven of
+  its blocks are over 40,000 cells (``make synth``: ``stf_qm_qstate0/1`` 112,509 and
+  113,955, ``stf_adm_q`` 113,322, ``stf_csr_glue`` 100,227, …), so it would need more cuts.
+* ``make gls`` of the default build (1,245,974 cells) — ``make gls`` runs the reduced
   netlist.
 * Whole-design timing after placement — ``make synth`` times before placement (ideal
   clock, no wire load); placed timing is per layout block only.

@@ -880,17 +880,15 @@ endpoints per unit, both corners, the 20 worst paths by unit, and run time and p
 per step, and fails on a missing section. ``make synth-unit UNIT=… [PIPE=n]`` runs one
 unit alone the same way. Both write each unit's glue netlist (Glue blocks).
 
-Figures of the reports in ``syn/reports/`` (sources as each report's header names them:
-units of 8d40eab, stf_mcr of 4f1a603; reduced: stf_qm, stf_adm, stf_csr and stf_mcr with
-their layout sub-blocks kept, ``SYN_ONLY="stf_qm stf_adm stf_csr stf_mcr"``, 24 min and
-3.3 GB; default: without them), after ``repair_design``. Run time and peak memory are of
-the whole run from scratch (3 and 2 jobs, machine shared with other runs):
+Figures of the reports in ``syn/reports/``: every unit from scratch on this tree, after
+``repair_design``, two jobs on a machine shared with layout runs and simulations (peak
+memory of the reduced run not measured whole; its largest unit took 0.82 GB):
 
 =================== ========= ====== ==================== ========== ============ ============
 ``make synth``      std cells macros WC setup WNS         BC setup   hold WC / BC run time,
                                                           WNS                     peak memory
 =================== ========= ====== ==================== ========== ============ ============
-``BUILD=default``   1,232,407 392    +43.0 ps, 0 failing  +1,182.4   +47.3 / −2.3 95 min,
+``BUILD=default``   1,245,974 392    +71.2 ps, 0 failing  +1,182.4   +47.3 / −2.3 58 min,
                                                           ps         ps           6.6 GB
 ``BUILD=reduced``   590,017   195    +319.9 ps, 0 failing +1,205.8   +47.3 / −2.3 31 min
                                                           ps         ps
@@ -907,18 +905,18 @@ Cells per unit against the area budgets:
 ================== =============== ======= =============== =========
 unit               reduced         budget  default         budget
 ================== =============== ======= =============== =========
-stf_qm             187,179         60,000  459,738         150,000
+stf_qm             187,179         60,000  482,392         150,000
 stf_adm            80,441          80,000  221,162         200,000
-stf_csr            99,559          75,000  199,025         100,000
+stf_csr            99,559          75,000  189,658         100,000
 stf_sch (a pipe)   22,009 / 21,886 20,000  56,956 / 57,638 40,000
 stf_fcm            21,869          30,000  46,022          70,000
-stf_mcr            36,047          50,000  41,660          70,000
+stf_mcr            36,047          50,000  41,940          70,000
 stf_buf            33,734          55,000  34,662          140,000
 stf_cng            14,059          15,000  26,153          30,000
 stf_rd (a pipe)    13,075 / 13,170 20,000  18,954 / 18,941 25,000
 stf_ing (a pipe)   17,682          25,000  17,894          25,000
 stf_lnk            11,625          –       15,708          –
-**total**          **590,017**     530,000 **1,232,407**   1,000,000
+**total**          **590,017**     530,000 **1,245,974**   1,000,000
 ================== =============== ======= =============== =========
 
 Latest results

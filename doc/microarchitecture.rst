@@ -616,11 +616,11 @@ ll        unicast    queued lossless frames                         leak (lossy 
   slack +353.9 ps after ``repair_design``; 177,695 and +358.5 ps before the per-queue
   state was split out (top 58,718), 178,494 before the layout sub-blocks were kept,
   231,997 and +3.0 ps before this rework. Budget 60,000: not met.
-* ``make synth-unit UNIT=stf_qm`` (default build): 459,738 standard cells (top 206,095,
-  ``stf_qm_cnt`` 82,883, ``stf_qm_llsum`` 78,894, INFO rings 50,624, NEXT rings 29,957,
-  ``stf_qm_cut`` 4,417), worst slack +43.0 ps after ``repair_design`` (lossless-sum
-  enqueue lane: slot lookup, read of its count, add, write-back), before the per-queue
-  state was split out; not rerun since. Budget 150,000 and the +150 ps margin: not met.
+* ``make synth`` (default build): stf_qm 482,392 standard cells (per-queue state 112,509
+  and 113,955 for 80 queues each, ``stf_qm_cnt`` 83,726, ``stf_qm_llsum`` 78,995, INFO
+  rings 41,532, NEXT memory 28,971, glue 22,704), worst slack +71.2 ps after
+  ``repair_design`` (lossless-sum enqueue lane: slot lookup, read of its count, add,
+  write-back). Budget 150,000 and the +150 ps margin: not met.
 
 Free-cell manager (stf_fcm)
 ---------------------------

@@ -103,7 +103,7 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | coverage | 90 % of lines and branches, every cover point | 99.3 % of lines, 96.7 % of branches, 49 of 49 cover points (170 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
 | soak, fresh seeds | clean | default, reduced, mixed_b: 20 of 20 each on the plain and the coverage benches (seeds 190000 … 190019); mixed_a: 59 of 60 plain (140000 … 140020 less 140007, 180000 … 180019, 190000 … 190019) and 60 of 60 coverage (150000 … 150021 less 150008 and 150017, 170000 … 170019, 190000 … 190019); 140007, 150008 and 180008 listed (known issues); 190012 passes with the work-gap exemption for a re-enable during a drain (`pass` in `tests.list`) | `make soak N=20 SOAK_BASE=190000 B=build_plain TB_COV=0`, `make soak N=20 SOAK_BASE=190000` (mixed_a also from 140000, 150000, 170000, 180000) |
 | CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 143.5 core-minutes, 21 min 47 s wall, every check passing, on eb6ce54 with a synthesis run and layout runs beside it (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
-| synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | TBD | `make synth` |
+| synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth` |
 | synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | 590,017 standard cells (over) and 195 macros; WC setup +319.9 ps, 0 failing; BC setup +1,205.8 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth BUILD=reduced` |
 | layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC | TBD of TBD blocks clean (Layout, Latest results) | `make pnr BUILD=reduced`, `make pnr-report` |
 | gate level, netlist of `make synth BUILD=reduced` (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b) | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
@@ -119,7 +119,7 @@ builds, the register header, and the reduced build laid out block by block.
 | check | state on this tree |
 |---|---|
 | `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | passed in `.ci/run` on eb6ce54, whose RTL, tests and scripts this tree keeps (the commits since change documentation and the layout and synthesis scripts) |
-| `make synth`, default build | TBD |
+| `make synth`, default build | runs on this tree; 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000) |
 | `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement; area over (590,017 cells against 530,000) |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
 | `make pnr BUILD=reduced` | open: TBD of TBD blocks clean; no glue block clean |
