@@ -264,6 +264,7 @@ class stf_env;
                           "o_pfc_xoff[%0d][%0d] = %0d during a port drain, model XOFF %0d with the held charges, %0d without, since cycle %0d",
                           i, g, port_vif.pfc_xoff[i][g], model.xoff[i][g], model.xoff_lo[i][g], since));
     end else if (!wd_hold[i][g] && edge_cycle - model.xoff_changed[i][g] > 5 &&
+                 edge_cycle - model.xoff_lo_changed[i][g] > 5 && edge_cycle - model.xoff_hi2_changed[i][g] > 5 &&
                  port_vif.pfc_xoff[i][g] !== model.xoff[i][g])
       stf_status::error($sformatf(
                         "o_pfc_xoff[%0d][%0d] = %0d, model XOFF %0d since cycle %0d",
@@ -283,6 +284,7 @@ class stf_env;
       run_sample();
       checks.free_poll();
       drain_poll();
+      open_probe();
       reclaim_poll();
       pool_trace();
     join_none
@@ -363,6 +365,75 @@ class stf_env;
         if (!ok || err) stf_status::error($sformatf("drain poll: QDEPTH[%0d] read failed", qq));
         model.drain_observe(qq, int'(d[15:0]), u_before);
         @(negedge sys.clk);  // the APB free for the test between reads
+      end
+    end
+  endtask
+
+  // A SHFREE test a port drain left open, taken as admitted: QDEPTH of its queue tells
+  // whether the block took its cells (model snapshots 3 cycles before the read and after
+  // it; dr_probe_resolve)
+  task open_probe();
+    forever begin
+      wait_cycles(1);
+      if (in_reset || reset_left > 0 || loopback || stf_status::dev_run || sys.init_done !== 1'b1)
+        continue;
+      for (int qq = 0; qq < NUM_QUEUES; qq++) begin
+        bit [31:0] d;
+        bit err, ok;
+        int v0[$], v1[$], dec0, dec1;
+        stf_frame fs0[$], fs1[$];
+        if (!model.dr_probe_due(qq)) continue;
+        while (apb_busy || apb_want > 0) @(negedge sys.clk);
+        if (!model.dr_probe_due(qq)) continue;
+        apb_busy = 1;
+        model.dr_probe_snap(qq, v0, fs0, dec0);
+        wait_cycles(3);
+        apb.transfer(0, 16'('h2000 + 4 * qq), 0, 0, d, err, ok);
+        @(negedge sys.clk);
+        model.dr_probe_snap(qq, v1, fs1, dec1);
+        apb_busy = 0;
+        apb_last = sys.cycle;
+        if (in_reset || reset_left > 0) break;
+        if (!ok || err) stf_status::error($sformatf("open probe: QDEPTH[%0d] read failed", qq));
+        if (fs0 == fs1 && dec0 == dec1) model.dr_probe_resolve(qq, int'(d[15:0]), v0, v1, fs0);
+      end
+      // an open drain admission dropped at EOP: DT_LIMIT at SOP or not, from DROP[DT_LIMIT]
+      if (model.dr_reason_due()) begin
+        bit [31:0] d;
+        bit err, ok;
+        longint from;
+        while (apb_busy || apb_want > 0) @(negedge sys.clk);
+        if (model.dr_reason_due()) begin
+          apb_busy = 1;
+          from = model.adm_cycle;
+          apb.transfer(0, 16'h3214, 0, 0, d, err, ok);
+          apb_busy = 0;
+          apb_last = sys.cycle;
+          if (!ok || err) stf_status::error("open probe: DROP[5] read failed");
+          else if (!in_reset && reset_left == 0 && model.dt_changed_at < from) model.dr_reason_resolve(int'(d));
+        end
+      end
+      // a drained lossless frame's HEADROOM share, an open bucket: HR of the PG from PG_CELLS
+      begin
+        int src, tc, v0[$], v1[$], dec0, dec1;
+        stf_frame fs0[$], fs1[$];
+        bit [31:0] d;
+        bit err, ok;
+        if (!model.pg_probe_due(src, tc)) continue;
+        while (apb_busy || apb_want > 0) @(negedge sys.clk);
+        if (!model.pg_probe_due(src, tc)) continue;
+        apb_busy = 1;
+        model.pg_probe_snap(src, tc, v0, fs0, dec0);
+        wait_cycles(3);
+        apb.transfer(0, 16'('h9800 + 'h40 * src + 4 * tc), 0, 0, d, err, ok);
+        @(negedge sys.clk);
+        model.pg_probe_snap(src, tc, v1, fs1, dec1);
+        apb_busy = 0;
+        apb_last = sys.cycle;
+        if (in_reset || reset_left > 0) continue;
+        if (!ok || err) stf_status::error($sformatf("open probe: PG_CELLS[%0d][%0d] read failed", src, tc));
+        if (dec0 == dec1 && fs0 == fs1 && v0.size() == v1.size())
+          model.pg_probe_resolve(src, tc, int'(d[31:16]), v0, v1, fs0);
       end
     end
   endtask

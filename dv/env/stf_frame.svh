@@ -52,6 +52,12 @@ class stf_frame;
   bit rc_ecn_open;  // its ECN mark turns on open admissions' cells in U[q]: either is taken
   int rc_bound;  // an open SHFREE test at SOP: most RECLAIM an admission shows (-1: none)
   longint rc_at;  // adm cycle of the SHFREE it sampled
+  bit dr_open;  // SOP test a port drain's release leaves open: taken as admitted, probed
+  // a held lossless frame: HR of its PG at the start of each cycle its drain release may
+  // have taken (the HEADROOM share of that release lies between), another held frame of the PG
+  int dr_hr_min = -1;
+  int dr_hr_max = -1;
+  bit dr_hr_multi;
   int sop_u, sop_umin, sop_shfree;  // what its SOP decision saw (lossy unicast)  // store-and-forward peer: cycle its wire time started (-1: none)
 
   function int nbeats();
@@ -109,6 +115,7 @@ class stf_exp;
   longint dr_avail;  // its own earliest dequeue
   longint dr_grant_last, dr_ret, dr_min;  // last read grant, its return, the release
   int rc_bound;  // an open copy test: as stf_frame's
+  bit dr_open;  // copy test a port drain's release leaves open: taken as admitted, probed
   bit rc_ecn_open;
   longint rc_at;
 endclass

@@ -215,7 +215,11 @@ class stf_ref_model;
   // drain_reenabled: each is sent or was drained, told apart by egress order and QDEPTH.
   // XOFF while charges are held lies between two relays: the model's (every held charge
   // still in) and xoff_lo (every held charge out); drain_check says how a PG is checked.
-  localparam int DRAIN_SETTLE = 300;  // cycles after the write before QDEPTH is read
+  // QDEPTH of a held queue is read from its first frame's earliest release, and from
+  // DRAIN_SETTLE cycles after the write in any case; +DRAIN_POLL_LATE=1 reads only from
+  // then (a probe: more SHFREE tests left open)
+  localparam int DRAIN_SETTLE = 300;
+  bit drain_poll_late;
   localparam byte DC_EXACT = 0, DC_BOUNDS = 1, DC_ANY = 2;
   stf_exp dq[NUM_QUEUES][$];
   int dq_frames;
@@ -235,12 +239,42 @@ class stf_ref_model;
   // relays at their SOP decision): PG by frame id, until their release
   int drain_ambig_pg[int unsigned];
   int drain_ambig_cells[int unsigned];
+  stf_frame drain_ambig_f[int unsigned];
+  int dr_bucket_resolved, dr_bucket_flipped;
   // figures for the report
   longint drain_bound_cycles, drain_any_cycles;  // PG-cycles checked between bounds / not at all
   int drain_polls, drain_unresolved, drain_released, drain_whole_frames, drain_resent;
   int drain_ambig_buckets, drain_sop_close;
   int drain_early_ok;  // releases seen by QDEPTH, each checked against its earliest cycle
   longint drain_worst;  // most cycles from a disable write to a release seen
+  // SHFREE tests a held drain leaves open (Lags: between its earliest release and the
+  // QDEPTH read that shows it). Each test is decided again with every held charge that may
+  // have left taken out, and the cells of the open admissions below too; one that admits
+  // only then is taken as admitted and resolved by a QDEPTH read of its queue (dr_probe_*),
+  // a later frame of its queue leaving first, or its egress. A refusal is undone.
+  int shfree_dhi_hist[HIST];  // SHFREE with those charges out, rc_lo's excess
+  // SHFREE with the open buckets' cells in both pools (a lossless frame whose bucket the
+  // drain left open may be in the other one): a test it refuses and the model admits is open too
+  int shfree_dlo_hist[HIST];
+  int dr_q_out[NUM_QUEUES];  // U[q] - Umin[q] cells those charges hold
+  int dr_mc_out;  // MC_USED cells of packets whose copies left are all held, may have left
+  int u_end[NUM_QUEUES];  // U[q] at the end of the last adm cycle
+  int u_dec_seq[NUM_QUEUES];  // adm cycles in which U[q] fell
+  int dr_open_tests, dr_open_admit, dr_open_refuse, dr_open_egress, dr_open_order;
+  int dr_open_mc, dr_open_minonly, dr_open_reason, dr_open_lost, dr_probes, dr_probe_miss;
+  stf_frame dr_reason_q[$];  // open drain admissions dropped at EOP, fate not yet read
+  longint dt_changed_at;  // last adm cycle DROP[DT_LIMIT] moved in the model
+  int dt_cnt_end;
+  int dr_reason_reads, dr_reason_sop, dr_reason_eop, dr_reason_miss;
+  // A drained lossless frame's release takes min(HR, cells) from HEADROOM as HR stood in its
+  // cycle, which QDEPTH does not show: while the HEADROOM share is open (its PG's HR moved
+  // in the window) the model applies the share at the QDEPTH read, and PG_CELLS of the PG
+  // (dr_split_*) gives the block's; per PG: shares applied, least and most the block took
+  bit dr_split[NUM_PORTS][NUM_TC];
+  int dr_split_applied[NUM_PORTS][NUM_TC], dr_split_lo[NUM_PORTS][NUM_TC], dr_split_hi[NUM_PORTS][NUM_TC];
+  int hr_end[NUM_PORTS][NUM_TC];
+  int hr_dec_seq[NUM_PORTS][NUM_TC];
+  int dr_splits, dr_split_exact, dr_split_fixed, dr_split_probes, dr_split_miss;
 
   function new();
     string arg;
@@ -254,6 +288,7 @@ class stf_ref_model;
     void'($value$plusargs("MC_NODE_RET_LAG=%d", mc_node_ret_lag));
     mc_u_lag = MC_U_LAG;
     void'($value$plusargs("MC_U_LAG=%d", mc_u_lag));
+    void'($value$plusargs("DRAIN_POLL_LATE=%d", drain_poll_late));
     mc_end_lag = MC_NOCOPY_BASE + 1 - mc_rep_start;
     reset();
     if ($value$plusargs("MODEL_TRACE=%s", arg)) begin
@@ -662,7 +697,8 @@ class stf_ref_model;
   function bit drain_poll_due(int qq);
     stf_exp held[$];
     int sum = 0;
-    if (dq[qq].size() > 0) return adm_cycle >= dq_from[dq[qq][0].port];
+    if (dq[qq].size() > 0)
+      return adm_cycle >= dq_from[dq[qq][0].port] || (!drain_poll_late && drain_may_release(dq[qq][0]));
     if (q[qq].size() == 0 || !drain_reenabled.exists(key(q[qq][0].port, q[qq][0].frame.id)))
       return 0;
     drain_held(qq, held);
@@ -739,6 +775,7 @@ class stf_ref_model;
       whole_cells[port] += e.frame.nbeats();
     end
     whole_any[port] = 1;
+    e.frame.dr_hr_min = -1;  // sent: an egress release
     void'(dq[e.queue].pop_front());
     drain_rechain(e.queue);  // the frames behind it wait for no drain of it
     dq_frames--;
@@ -769,6 +806,7 @@ class stf_ref_model;
     if (drain_reenabled.exists(kk)) begin
       drain_reenabled.delete(kk);
       drain_count(e, -1);
+      e.frame.dr_hr_min = -1;  // sent: an egress release
       drain_resent++;
     end
   endfunction
@@ -785,10 +823,352 @@ class stf_ref_model;
   endfunction
 
   function string drain_report();
-    return $sformatf(
+    return {$sformatf(
+        "DRAIN open SHFREE tests %0d: %0d admitted, %0d refused (undone), %0d confirmed at egress, %0d refused by queue order; %0d QDEPTH probes (%0d matching no single outcome); multicast SOP taken as admitted %0d; left as decided with the charges in: %0d MIN-only, %0d with a WRED drop verdict; %0d left the queues unresolved\n",
+        dr_open_tests, dr_open_admit, dr_open_refuse, dr_open_egress, dr_open_order, dr_probes, dr_probe_miss,
+        dr_open_mc, dr_open_minonly, dr_open_reason, dr_open_lost), $sformatf(
+        "DRAIN open admissions dropped at EOP: %0d DROP[DT_LIMIT] reads (%0d telling no outcome), %0d refused at SOP, %0d kept to their EOP reason, %0d left\n",
+        dr_reason_reads, dr_reason_miss, dr_reason_sop, dr_reason_eop, dr_reason_q.size()), $sformatf(
+        "DRAIN lossless releases %0d: HEADROOM share known %0d, open %0d (%0d corrected); open buckets read from PG_CELLS %0d (%0d in the other bucket); %0d PG_CELLS reads, %0d matching no single outcome\n",
+        dr_splits, dr_split_exact, dr_splits - dr_split_exact, dr_split_fixed, dr_bucket_resolved, dr_bucket_flipped,
+        dr_split_probes, dr_split_miss), $sformatf(
         "DRAIN %0d QDEPTH reads (%0d matching no release), %0d frames released by the port drain (latest %0d cycles after the write; %0d seen by QDEPTH, none before its earliest cycle), %0d sent whole after the write, %0d sent after a re-enable; o_pfc_xoff between bounds %0d PG-cycles, unchecked %0d PG-cycles (%0d lossless frames whose bucket the drain left open); %0d lossy SOP decisions a held drain could turn",
         drain_polls, drain_unresolved, drain_released, drain_worst, drain_early_ok, drain_whole_frames, drain_resent,
-        drain_bound_cycles, drain_any_cycles, drain_ambig_buckets, drain_sop_close);
+        drain_bound_cycles, drain_any_cycles, drain_ambig_buckets, drain_sop_close)};
+  endfunction
+
+  // Once a cycle, after its SHFREE: SHFREE, U[q] - Umin[q] and MC_USED with every held
+  // charge the drain may have released taken out (a queue releases in order, a packet with
+  // its last copy once replication has ended), and the open admissions' cells with them
+  function void dr_update();
+    int sh_gain = 0;
+    int ll_out = 0;
+    int umin_out[int];
+    int pkt_held[int unsigned];
+    stf_frame pkt_of[int unsigned];
+    int rsv = min_rsv;
+    int base;
+    dr_q_out = '{default: 0};
+    dr_mc_out = 0;
+    shfree_dlo_hist[adm_cycle%HIST] = shfree();
+    if (drain_ambig_f.size() > 0) begin
+      int amb = 0;
+      foreach (drain_ambig_f[id]) amb += drain_ambig_f[id].charged;
+      shfree_dlo_hist[adm_cycle%HIST] = clamp0(
+          shfree_base() + max2(ll_pool, ll_used) + max2(hr_pool, hr_used) - max2(ll_pool, ll_used + amb) -
+          max2(hr_pool, hr_used + amb) - clamp0(rc_lo - RECLAIM_ALLOW));
+      if (shfree_dlo_hist[adm_cycle%HIST] > shfree()) shfree_dlo_hist[adm_cycle%HIST] = shfree();
+    end
+    if (!drain_active && rc_open_uc.size() + rc_open_cpy.size() == 0) begin
+      shfree_dhi_hist[adm_cycle%HIST] = shfree();
+      return;
+    end
+    for (int qq = 0; qq < NUM_QUEUES; qq++) begin
+      stf_exp held[$];
+      drain_held(qq, held);
+      foreach (held[i]) begin
+        stf_exp e = held[i];
+        if (!drain_may_release(e)) break;
+        if (e.copy) begin
+          if (!pkt_held.exists(e.frame.id)) pkt_held[e.frame.id] = 0;
+          pkt_held[e.frame.id]++;
+          pkt_of[e.frame.id] = e.frame;
+          continue;
+        end
+        if (e.frame.lossless) begin
+          ll_out += e.frame.charged;
+        end else begin
+          sh_gain += e.frame.charged - e.frame.cnt_a;
+          if (!umin_out.exists(qq)) umin_out[qq] = 0;
+          umin_out[qq] += e.frame.cnt_a;
+          dr_q_out[qq] += e.frame.charged - e.frame.cnt_a;
+        end
+      end
+    end
+    foreach (pkt_held[id])
+    if (pkt_held[id] == pkt_of[id].copies_left && pkt_of[id].rep_end >= 0) begin
+      sh_gain += pkt_of[id].charged;
+      dr_mc_out += pkt_of[id].charged;
+    end
+    foreach (rc_open_uc[i])
+    if (rc_open_uc[i].dr_open) begin
+      stf_frame f = rc_open_uc[i];
+      sh_gain += f.charged - f.cnt_a;
+      dr_q_out[f.queue] += f.charged - f.cnt_a;
+      if (!umin_out.exists(f.queue)) umin_out[f.queue] = 0;
+      umin_out[f.queue] += f.cnt_a;
+    end
+    foreach (rc_open_cpy[i]) if (rc_open_cpy[i].dr_open) dr_q_out[rc_open_cpy[i].queue] += rc_open_cpy[i].frame.cells_stored();
+    foreach (umin_out[qq]) rsv -= min_space(qq) - max2(qmin[qq], umin[qq] - umin_out[qq]);
+    base = NUM_CELLS - max2(ll_pool, ll_used - ll_out) - max2(hr_pool, clamp0(hr_used - ll_out)) - rsv -
+        (shared_used - sh_gain) - leaked - SKID;
+    shfree_dhi_hist[adm_cycle%HIST] = max2(shfree(), clamp0(base - clamp0(rc_lo - RECLAIM_ALLOW)));
+  endfunction
+
+  // A SHFREE test the model refuses: would it admit with the held charges out?
+  function bit dr_admits(int k, int used_out, longint at);
+    return used_out < scaled(k, shfree_dhi_hist[at%HIST]);
+  endfunction
+
+  // A SHFREE test the model admits: would it refuse with the open buckets' cells in both pools?
+  function bit dr_refuses(int k, int used, longint at);
+    return used >= scaled(k, shfree_dlo_hist[at%HIST]);
+  endfunction
+
+  // Cells each open drain admission of queue qq holds in U[qq] (none: not worth a probe);
+  // a queue with held drain frames of its own is not probed
+  function void dr_probe_ents(int qq, output stf_frame fs[$], output int cells[$]);
+    stf_exp held[$];
+    fs.delete();
+    cells.delete();
+    drain_held(qq, held);
+    if (held.size() > 0) return;
+    foreach (rc_open_uc[i])
+    if (rc_open_uc[i].dr_open && rc_open_uc[i].queue == qq && rc_open_uc[i].sop_admit) begin
+      fs.push_back(rc_open_uc[i]);
+      cells.push_back(rc_open_uc[i].charged);
+    end
+    foreach (rc_open_cpy[i])
+    if (rc_open_cpy[i].dr_open && rc_open_cpy[i].queue == qq) begin
+      bit pending = 0;
+      foreach (cpy_q[k]) if (cpy_q[k].exp_entry.frame == rc_open_cpy[i].frame && cpy_q[k].exp_entry.queue == qq) pending = 1;
+      fs.push_back(rc_open_cpy[i].frame);
+      cells.push_back(pending ? 0 : rc_open_cpy[i].frame.cells_stored());
+    end
+  endfunction
+
+  // DROP[DT_LIMIT] worth a read: a fate to tell, counted by the block (lag 16), and no
+  // DT_LIMIT fate of the model's in the 20 cycles before
+  function bit dr_reason_due();
+    return dr_reason_q.size() > 0 && adm_cycle >= dr_reason_q[$].eop_cycle + 24 && adm_cycle >= dt_changed_at + 20;
+  endfunction
+
+  // DROP[DT_LIMIT] read as v (no DT_LIMIT fate of the model's since the read began): k of
+  // the open admissions dropped at EOP were refused at SOP; told apart when k is 0 or all
+  function void dr_reason_resolve(int v);
+    int k = v - drop_cnt[DR_DT_LIMIT];
+    dr_reason_reads++;
+    if (k != 0 && k != dr_reason_q.size()) begin
+      dr_reason_miss++;
+      if (tracing()) $display("MT %0d DROP[5] %0d, model %0d: %0d open fates", adm_cycle, v, drop_cnt[DR_DT_LIMIT], dr_reason_q.size());
+      return;
+    end
+    foreach (dr_reason_q[i]) begin
+      stf_frame f = dr_reason_q[i];
+      if (tracing()) $display("MT %0d DROP[5] %0d: id %0d %s", adm_cycle, v, f.id, (k > 0) ? "DT_LIMIT at SOP" : f.reason.name());
+      if (k > 0) begin
+        drop_cnt[f.reason]--;
+        drop_cnt[DR_DT_LIMIT]++;
+        f.reason = DR_DT_LIMIT;
+        dr_reason_sop++;
+      end else begin
+        dr_reason_eop++;
+      end
+    end
+    dr_reason_q.delete();
+    dt_cnt_end = drop_cnt[DR_DT_LIMIT];  // not a fate of the model's: no wait for it
+  endfunction
+
+  function bit dr_probe_due(int qq);
+    stf_frame fs[$];
+    int cells[$];
+    int n = 0;
+    if (rc_open_uc.size() + rc_open_cpy.size() == 0) return 0;
+    dr_probe_ents(qq, fs, cells);
+    foreach (cells[i]) n += (cells[i] > 0);
+    return n > 0 && fs.size() <= 4;
+  endfunction
+
+  // U[qq] for each subset of the open admissions refused (bit i: the i-th refused)
+  function void dr_probe_snap(int qq, output int vals[$], output stf_frame fs[$], output int dec);
+    int cells[$];
+    vals.delete();
+    dr_probe_ents(qq, fs, cells);
+    dec = u_dec_seq[qq];
+    for (int m = 0; m < (1 << fs.size()); m++) begin
+      int v = u[qq];
+      foreach (cells[i]) if (m[i]) v -= cells[i];
+      vals.push_back(v);
+    end
+  endfunction
+
+  // QDEPTH[qq] read as depth between two snapshots (no fall of U[qq] between them, so each
+  // subset's value only rose): the one subset whose range holds it is the block's outcome
+  function void dr_probe_resolve(int qq, int depth, int v0[$], int v1[$], stf_frame fs[$]);
+    int match = -1;
+    int n = 0;
+    dr_probes++;
+    foreach (v0[m]) if (depth >= v0[m] && depth <= v1[m]) begin
+      match = m;
+      n++;
+    end
+    if (n != 1) begin
+      dr_probe_miss++;
+      if (tracing()) $display("MT %0d open probe queue %0d QDEPTH %0d: %0d outcomes match", adm_cycle, qq, depth, n);
+      return;
+    end
+    foreach (fs[i]) begin
+      if (tracing())
+        $display("MT %0d open probe queue %0d QDEPTH %0d: id %0d %s", adm_cycle, qq, depth, fs[i].id,
+                 match[i] ? "refused" : "admitted");
+      dr_resolve(fs[i], qq, !match[i]);
+    end
+  endfunction
+
+  // The block's outcome of an open drain admission of frame f (its copy in qq)
+  function void dr_resolve(stf_frame f, int qq, bit admitted);
+    int idx[$];
+    stf_exp e = null;
+    if (f.mc) begin
+      idx = rc_open_cpy.find_first_index(x) with (x.frame == f && x.queue == qq);
+      if (idx.size() == 0) return;
+      e = rc_open_cpy[idx[0]];
+      if (admitted) rc_open_cpy.delete(idx[0]);
+    end else begin
+      idx = rc_open_uc.find_first_index(x) with (x == f);
+      if (idx.size() == 0) return;
+      if (admitted) rc_open_uc.delete(idx[0]);
+      foreach (q[qq][i]) if (q[qq][i].frame == f) e = q[qq][i];
+      if (e == null) begin
+        // not enqueued yet (before its EOP decision)
+        e = new();
+        e.frame = f;
+        e.queue = qq;
+        e.port = dest_of(f);
+      end
+    end
+    if (admitted) begin
+      dr_open_admit++;
+      if (f.mc) e.dr_open = 0;
+      else f.dr_open = 0;
+      return;
+    end
+    dr_open_refuse++;
+    rc_refuse(e);
+  endfunction
+
+  // Lossless frames whose bucket the held drain left open (drain_ambig), charged so far
+  function void pg_probe_ents(int src, int tc, output stf_frame fs[$]);
+    fs.delete();
+    foreach (drain_ambig_pg[id])
+    if (drain_ambig_pg[id] == src * NUM_TC + tc && drain_ambig_f[id].charged > 0) fs.push_back(drain_ambig_f[id]);
+  endfunction
+
+  // A PG whose HR the block may hold otherwise: a HEADROOM share open, or a lossless frame
+  // of it charged whose bucket is open
+  // A held lossless frame of the PG that the drain may have released: its HR is open too
+  function bit pg_held_open(int src, int tc);
+    for (int qq = 0; qq < NUM_UC_QUEUES; qq++) begin
+      stf_exp held[$];
+      drain_held(qq, held);
+      foreach (held[i])
+      if (!held[i].copy && held[i].frame.lossless && held[i].frame.sb.src == src && held[i].frame.sb.tc == tc &&
+          drain_may_release(held[i]))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit pg_probe_due(output int src, output int tc);
+    bit any = drain_ambig_pg.size() > 0;
+    foreach (dr_split[i, g]) any |= dr_split[i][g];
+    if (!any) return 0;
+    foreach (dr_split[i, g]) begin
+      stf_frame fs[$];
+      if (!lossless_tc[g] && !dr_split[i][g]) continue;
+      pg_probe_ents(i, g, fs);
+      if (fs.size() > 4 || (!dr_split[i][g] && fs.size() == 0)) continue;
+      if (pg_held_open(i, g)) continue;
+      begin
+        src = i;
+        tc  = g;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // HR of the PG for each outcome: bit j of m, the j-th open frame in the other bucket;
+  // k, the k-th HEADROOM share total of an open share
+  function void pg_probe_snap(int src, int tc, output int vals[$], output stf_frame fs[$], output int dec);
+    int ns = dr_split[src][tc] ? dr_split_hi[src][tc] - dr_split_lo[src][tc] + 1 : 1;
+    vals.delete();
+    dec = hr_dec_seq[src][tc];
+    pg_probe_ents(src, tc, fs);
+    for (int m = 0; m < (1 << fs.size()); m++)
+    for (int k = 0; k < ns; k++) begin
+      int v = hr[src][tc];
+      if (dr_split[src][tc]) v += dr_split_applied[src][tc] - (dr_split_lo[src][tc] + k);
+      foreach (fs[j]) if (m[j]) v += fs[j].hr_bucket ? -fs[j].cnt_a : fs[j].charged;
+      vals.push_back(v);
+    end
+  endfunction
+
+  // PG_CELLS' HR read as hrv between two snapshots (HR did not fall between them)
+  function void pg_probe_resolve(int src, int tc, int hrv, int v0[$], int v1[$], stf_frame fs[$]);
+    int ns = dr_split[src][tc] ? dr_split_hi[src][tc] - dr_split_lo[src][tc] + 1 : 1;
+    int match = -1;
+    int n = 0;
+    int m, k;
+    dr_split_probes++;
+    foreach (v0[x]) if (hrv >= v0[x] && hrv <= v1[x]) begin
+      match = x;
+      n++;
+    end
+    if (n != 1) begin
+      dr_split_miss++;
+      if (tracing()) $display("MT %0d PG_CELLS[%0d][%0d] HR %0d: %0d outcomes match", adm_cycle, src, tc, hrv, n);
+      return;
+    end
+    m = match / ns;
+    k = match % ns;
+    if (dr_split[src][tc]) begin
+      int d = dr_split_applied[src][tc] - (dr_split_lo[src][tc] + k);
+      if (tracing())
+        $display("MT %0d PG_CELLS[%0d][%0d] HR %0d: HEADROOM share %0d, %0d applied", adm_cycle, src, tc, hrv,
+                 dr_split_lo[src][tc] + k, dr_split_applied[src][tc]);
+      hr[src][tc] += d;
+      hr_used += d;
+      ll_used -= d;
+      if (d != 0) dr_split_fixed++;
+      dr_split[src][tc] = 0;
+    end
+    foreach (fs[j]) begin
+      stf_frame f = fs[j];
+      if (tracing())
+        $display("MT %0d PG_CELLS[%0d][%0d] HR %0d: id %0d bucket %s", adm_cycle, src, tc, hrv, f.id,
+                 (f.hr_bucket ^ m[j]) ? "HEADROOM" : "LOSSLESS");
+      if (m[j]) begin
+        // the block's XOFF at its SOP decision was the other relay's
+        if (f.hr_bucket) begin
+          hr[src][tc] -= f.cnt_a;
+          hr_used -= f.cnt_a;
+          ll_used += f.cnt_a;
+          f.cnt_a = 0;
+        end else begin
+          hr[src][tc] += f.charged;
+          hr_used += f.charged;
+          ll_used -= f.charged;
+          f.cnt_a = f.charged;
+          if (hr[src][tc] > peak_hr[src][tc]) peak_hr[src][tc] = hr[src][tc];
+        end
+        f.hr_bucket = !f.hr_bucket;
+        dr_bucket_flipped++;
+        if (xoff[src][tc] != xoff_lo[src][tc]) begin
+          xoff[src][tc] = xoff_lo[src][tc];
+          xoff_changed[src][tc] = adm_cycle;
+        end
+      end else if (xoff_lo[src][tc] != xoff[src][tc]) begin
+        xoff_lo[src][tc] = xoff[src][tc];
+        xoff_lo_changed[src][tc] = adm_cycle;
+      end
+      dr_bucket_resolved++;
+      drain_ambig_pg.delete(f.id);
+      drain_ambig_cells.delete(f.id);
+      drain_ambig_f.delete(f.id);
+    end
+    dirty = 1;
+    update_xoff();
   endfunction
 
   // Once a cycle while a drain holds charges: the lower relay and how each PG is checked
@@ -804,6 +1184,13 @@ class stf_ref_model;
       drain_held(qq, held);
       foreach (held[i]) begin
         stf_frame f = held[i].frame;
+        // HR at the start of the next cycle, from the cycle before its earliest release
+        if (f.lossless && !held[i].copy && (!held[i].dr_known || adm_cycle + 1 >= held[i].dr_min)) begin
+          int h = hr[f.sb.src][f.sb.tc];
+          if (f.dr_hr_min < 0 || h < f.dr_hr_min) f.dr_hr_min = h;
+          if (h > f.dr_hr_max) f.dr_hr_max = h;
+          if (ph[f.sb.src][f.sb.tc] > 0) f.dr_hr_multi = 1;
+        end
         if (!f.lossless || !drain_may_release(held[i])) continue;
         ph[f.sb.src][f.sb.tc] += f.charged;
         ll_all += f.charged;
@@ -845,6 +1232,13 @@ class stf_ref_model;
     end
     foreach (drain_ambig_pg[id]) begin
       drain_check[drain_ambig_pg[id] / NUM_TC][drain_ambig_pg[id] % NUM_TC] = DC_ANY;
+      apart = 1;
+    end
+    // a HEADROOM share open: HR of its PG, LL_USED against LL_FLOOR of every lossless PG
+    foreach (dr_split[i, g])
+    if (dr_split[i][g]) begin
+      for (int k = 0; k < NUM_PORTS; k++)
+      for (int c = 0; c < NUM_TC; c++) if (lossless_tc[c]) drain_check[k][c] = DC_ANY;
       apart = 1;
     end
     drain_active = apart || dq_frames > 0 || drain_reenabled.size() > 0;
@@ -1093,10 +1487,19 @@ class stf_ref_model;
   function void rc_prune();
     for (int i = rc_open_uc.size() - 1; i >= 0; i--) begin
       stf_frame f = rc_open_uc[i];
-      if (f.eop_done && (f.reason != DR_NONE || !by_key.exists(key(dest_of(f), f.id)))) rc_open_uc.delete(i);
+      if (f.eop_done && (f.reason != DR_NONE || !by_key.exists(key(dest_of(f), f.id)))) begin
+        // an open drain admission dropped at EOP: DT_LIMIT at SOP or its EOP reason, which
+        // only the DROP counters tell apart
+        if (f.dr_open && f.reason != DR_NONE && f.reason != DR_DT_LIMIT) dr_reason_q.push_back(f);
+        else if (f.dr_open) dr_open_lost++;
+        rc_open_uc.delete(i);
+      end
     end
     for (int i = rc_open_cpy.size() - 1; i >= 0; i--)
-      if (!by_key.exists(key(rc_open_cpy[i].port, rc_open_cpy[i].frame.id))) rc_open_cpy.delete(i);
+      if (!by_key.exists(key(rc_open_cpy[i].port, rc_open_cpy[i].frame.id))) begin
+        if (rc_open_cpy[i].dr_open) dr_open_lost++;
+        rc_open_cpy.delete(i);
+      end
   endfunction
 
   // An open test's outcome as the block took it: narrow the bounds with it
@@ -1143,6 +1546,7 @@ class stf_ref_model;
       rc_open_uc.delete(idx[0]);
     end
     rc_open_admit++;
+    if (e.copy ? e.dr_open : e.frame.dr_open) dr_open_egress++;
     if (e.copy) rc_narrow(1, e.rc_bound, e.rc_at);
     else rc_narrow(1, e.frame.rc_bound, e.frame.rc_at);
   endfunction
@@ -1151,14 +1555,21 @@ class stf_ref_model;
   // the block refused is not undone (the run fails on the order); rc_refuse is kept for
   // when the resolution is sound under the ordering checks
   function bit rc_skip_open(stf_exp e);
+    stf_exp refused[$];
     foreach (q[e.queue][i]) begin
       stf_exp h = q[e.queue][i];
       if (h == e) break;
-      if (rc_is_open(h) || (h.copy && rc_open_mcf.exists(h.frame.id)))
+      // an open drain admission ahead: the block refused it
+      if ((h.copy ? h.dr_open : h.frame.dr_open) && rc_is_open(h)) refused.push_back(h);
+      else if (rc_is_open(h) || (h.copy && rc_open_mcf.exists(h.frame.id)))
         errors.push_back($sformatf("frame id %0d queue %0d: admission left open by the reclaim bounds and taken as admitted; id %0d of its queue left first",
                                    h.frame.id, e.queue, e.frame.id));
     end
-    return 0;
+    foreach (refused[i]) begin
+      dr_open_order++;
+      dr_resolve(refused[i].frame, refused[i].queue, 0);
+    end
+    return refused.size() > 0;
   endfunction
 
   function bit rc_is_open(stf_exp e);
@@ -1185,9 +1596,11 @@ class stf_ref_model;
     int idx[$];
     int len = stat_len(f);
     idx = q[e.queue].find_first_index(x) with (x == e);
-    if (idx.size() > 0) q[e.queue].delete(idx[0]);
-    by_key.delete(key(e.port, f.id));
-    queued_frames--;
+    if (idx.size() > 0) begin  // an open drain admission may not be enqueued yet
+      q[e.queue].delete(idx[0]);
+      by_key.delete(key(e.port, f.id));
+      queued_frames--;
+    end
     dirty = 1;
     rc_open_refuse++;
     if (e.copy) rc_narrow(0, e.rc_bound, e.rc_at);
@@ -1289,6 +1702,7 @@ class stf_ref_model;
     if (drain_ambig_pg.exists(f.id)) begin
       drain_ambig_pg.delete(f.id);
       drain_ambig_cells.delete(f.id);
+      drain_ambig_f.delete(f.id);
     end
     if (tracing())
       $display("MT %0d release id %0d mc %0d queue %0d cells %0d (MIN %0d)", adm_cycle, f.id, f.mc,
@@ -1307,6 +1721,33 @@ class stf_ref_model;
     end else if (f.lossless) begin
       int hr_old = hr[src][tc] - hr_new[src][tc];
       int from_hr = (hr_old < n) ? hr_old : n;
+      if (f.dr_hr_min >= 0) begin
+        // released by a port drain in a cycle QDEPTH does not show
+        int lo = f.dr_hr_multi ? 0 : ((hr_old < f.dr_hr_min) ? hr_old : f.dr_hr_min);
+        int hi = (hr_old > f.dr_hr_max) ? hr_old : f.dr_hr_max;
+        if (lo > n) lo = n;
+        if (hi > n) hi = n;
+        dr_splits++;
+        if (lo == hi) begin
+          dr_split_exact++;
+          from_hr = lo;
+        end else begin
+          if (!dr_split[src][tc]) begin
+            dr_split_applied[src][tc] = 0;
+            dr_split_lo[src][tc] = 0;
+            dr_split_hi[src][tc] = 0;
+          end
+          dr_split[src][tc] = 1;
+          dr_split_applied[src][tc] += from_hr;
+          dr_split_lo[src][tc] += lo;
+          dr_split_hi[src][tc] += hi;
+          drain_active = 1;
+          if (tracing())
+            $display("MT %0d drained lossless id %0d PG %0d/%0d: HEADROOM share %0d .. %0d, %0d applied", adm_cycle,
+                     f.id, src, tc, lo, hi, from_hr);
+        end
+        f.dr_hr_min = -1;
+      end
       u[f.queue] -= n;
       hr[src][tc] -= from_hr;
       hr_used -= from_hr;
@@ -1434,6 +1875,7 @@ class stf_ref_model;
       if (drain_active && xoff_lo[src][tc] != xoff[src][tc]) begin
         drain_ambig_pg[f.id] = src * NUM_TC + tc;
         drain_ambig_cells[f.id] = f.nbeats();
+        drain_ambig_f[f.id] = f;
         drain_ambig_buckets++;
         if (tracing()) $display("MT %0d SOP id %0d lossless, bucket open (PG %0d/%0d)", adm_cycle, f.id, src, tc);
       end
@@ -1444,6 +1886,23 @@ class stf_ref_model;
                               rc_open_u(f.queue), open, f.rc_bound);
       f.rc_at = adm_cycle - 2;
       if (open) rc_open_uc.push_back(f);
+      // refused with the held drain charges in, admitted with them out: open (MIN-only and
+      // a WRED drop verdict are left as decided: the probe cannot tell them apart)
+      if ((over_dt && dr_admits(alpha[f.queue], u[f.queue] - umin[f.queue] - dr_q_out[f.queue], adm_cycle - 2)) ||
+          (!over_dt && !open && dr_refuses(alpha[f.queue], u[f.queue] - umin[f.queue], adm_cycle - 2))) begin
+        dr_open_tests++;
+        if (umin[f.queue] < qmin[f.queue]) begin
+          dr_open_minonly++;
+        end else if (verdict == WV_DROP) begin
+          dr_open_reason++;
+        end else begin
+          over_dt = 0;
+          f.dr_open = 1;
+          f.rc_bound = -1;
+          rc_open_uc.push_back(f);
+          if (tracing()) $display("MT %0d SOP id %0d queue %0d: SHFREE test open on a port drain, taken as admitted", adm_cycle, f.id, f.queue);
+        end
+      end
       if (tracing())
         $display("MT %0d SOP id %0d queue %0d U %0d Umin %0d SHFREE(a-2) %0d margin %0d", adm_cycle,
                  f.id, f.queue, u[f.queue], umin[f.queue], sh, margin);
@@ -1467,6 +1926,12 @@ class stf_ref_model;
       bit admit = sh_admit(alpha_mc, mc_used, adm_cycle - 2, 0, open, bound);
       rc_open_mc += open;
       if (open) rc_open_mcf[f.id] = 1;
+      // open on a port drain: taken as admitted, not resolved (as the reclaim bounds' case)
+      if (!admit && dr_admits(alpha_mc, mc_used - dr_mc_out, adm_cycle - 2)) begin
+        admit = 1;
+        dr_open_mc++;
+        rc_open_mcf[f.id] = 1;
+      end
       if (!admit) begin
         mc_dt_drops++;
         count_drop(f, DR_DT_LIMIT);
@@ -1650,6 +2115,7 @@ class stf_ref_model;
     int verdict = WV_NONE;
     bit u_ok;
     bit open = 0;
+    bit dopen = 0;
     bit ecn_open = 0;
     int bound;
     int bit_index = $countones(f.sb.bitmap & ((port_map_t'(1) << p) - 1));  // j, port order
@@ -1684,6 +2150,17 @@ class stf_ref_model;
     if (c < lim_n && c < lim_p) begin
       ecn_open = rc_wred_open(2 + (bit_index & 1), qq, (u[qq] > DEPTH_MAX) ? DEPTH_MAX : u[qq]);
       verdict = wred_eval(2 + (bit_index & 1), qq, (u[qq] > DEPTH_MAX) ? DEPTH_MAX : u[qq]);
+    end
+    // refused with the held drain charges in, admitted with them out: open, taken as admitted
+    if (c < lim_n && c < lim_p && !open && ((!u_ok && dr_admits(alpha[qq], u[qq] - dr_q_out[qq], adm_cycle - mc_sh_lag)) ||
+                                             (u_ok && dr_refuses(alpha[qq], u[qq], adm_cycle - mc_sh_lag)))) begin
+      dr_open_tests++;
+      if (verdict == WV_DROP) begin
+        dr_open_reason++;
+      end else begin
+        u_ok = 1;
+        dopen = 1;
+      end
     end
     if (!(c < lim_n && c < lim_p && u_ok) || verdict == WV_DROP) begin
       if (c < lim_n && c < lim_p && u_ok) begin
@@ -1730,10 +2207,11 @@ class stf_ref_model;
       if (mark) stat_q(qq, QK_ECN_FRAMES, 1);
       enqueue(f, p, qq, 1, mark);
       q[qq][$].rc_ecn_open = ecn_open;
-      if (open) begin
+      if (open || dopen) begin
         stf_exp ce = q[qq][$];
-        ce.rc_bound = bound;
+        ce.rc_bound = dopen ? -1 : bound;
         ce.rc_at = adm_cycle - mc_sh_lag;
+        ce.dr_open = dopen;
         rc_open_cpy.push_back(ce);
       end
       // a pair selected before a disable: enqueued, then drained
@@ -1997,6 +2475,17 @@ class stf_ref_model;
     shfree_hist[a%HIST] = shfree();
     shfree_lo_hist[a%HIST] = shfree_low();
     rc_lo_hist[a%HIST] = rc_lo;
+    dr_update();
+    if (drop_cnt[DR_DT_LIMIT] != dt_cnt_end) dt_changed_at = a;
+    dt_cnt_end = drop_cnt[DR_DT_LIMIT];
+    foreach (u[qq]) begin
+      if (u[qq] < u_end[qq]) u_dec_seq[qq]++;
+      u_end[qq] = u[qq];
+    end
+    foreach (hr[i, g]) begin
+      if (hr[i][g] < hr_end[i][g]) hr_dec_seq[i][g]++;
+      hr_end[i][g] = hr[i][g];
+    end
     stat_sample();
     ll_busy_hist[ll_slot(a)] = (ll_used != 0 || hr_used != 0);
     while (ll_wr_q.size() > 0 && ll_wr_q[0].at <= a) begin
@@ -2523,6 +3012,9 @@ class stf_ref_model;
     drain_reenabled.delete();
     drain_ambig_pg.delete();
     drain_ambig_cells.delete();
+    drain_ambig_f.delete();
+    dr_bucket_resolved = 0;
+    dr_bucket_flipped = 0;
     drain_active = 0;
     drain_check = '{default: DC_EXACT};
     foreach (whole_cells[p]) begin
@@ -2637,8 +3129,38 @@ class stf_ref_model;
     pe_copy_new = 0;
     pe_sop_old = 0;
     pe_sop_new = 0;
+    dr_open_tests = 0;
+    dr_open_admit = 0;
+    dr_open_refuse = 0;
+    dr_open_egress = 0;
+    dr_open_order = 0;
+    dr_open_mc = 0;
+    dr_open_minonly = 0;
+    dr_open_reason = 0;
+    dr_open_lost = 0;
+    dr_probes = 0;
+    dr_probe_miss = 0;
+    dr_q_out = '{default: 0};
+    dr_mc_out = 0;
+    u_end = '{default: 0};
+    dr_reason_q.delete();
+    dt_changed_at = 0;
+    dt_cnt_end = 0;
+    dr_reason_reads = 0;
+    dr_reason_sop = 0;
+    dr_reason_eop = 0;
+    dr_reason_miss = 0;
+    hr_end = '{default: 0};
+    dr_split = '{default: 0};
+    dr_splits = 0;
+    dr_split_exact = 0;
+    dr_split_fixed = 0;
+    dr_split_probes = 0;
+    dr_split_miss = 0;
     foreach (shfree_hist[h]) begin
       shfree_hist[h] = shfree();
+      shfree_dhi_hist[h] = shfree();
+      shfree_dlo_hist[h] = shfree();
       shfree_lo_hist[h] = shfree();
       rc_lo_hist[h] = 0;
     end
