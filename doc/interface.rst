@@ -460,7 +460,10 @@ decision sees:
   egress release in a cycle at or after a stated earliest one, the waits not seen at the
   ports. P, HR and XOFF of their PGs, ``LL_POOL − LL_USED`` against ``LL_FLOOR`` (XOFF of
   every lossless PG) and SHFREE follow the releases, so between that cycle and the
-  ``QDEPTH`` read that shows a release they are known only between bounds.
+  ``QDEPTH`` read that shows a release they are known only between bounds. A drained
+  lossless frame takes its HEADROOM share as HR stands in its release cycle, which that
+  read does not show, so HR, ``HR_USED`` and ``LL_USED`` can stay between bounds after it
+  until they are read (``PG_CELLS``, ``HR_USED``, ``LL_USED``).
 
 A beat's charge happens 5 cycles after it is accepted; its bucket uses the counters as
 they stand at the start of that cycle (including the same frame's earlier cells, and pipe
