@@ -9,21 +9,14 @@ notes (Limits).
 Failing tests
 -------------
 
-* ``soak`` mixed_a, fresh seed 140007 (model side): the block released three multicast
-  packets whose last copies a port disable drained; the model holds them in SHARED_USED
-  until ``QDEPTH`` shows the drain, so it refuses ``DT_LIMIT`` on SHFREE 1,016 where the
-  block saw 1,080, a test the Lags leave between bounds.
-* ``soak`` mixed_a, fresh seed 150008 (model side): a frame the model refuses
-  ``DT_LIMIT`` (SOP at 15,982: U 67, Umin 7, SHFREE 944) is sent by the block, which had
-  released a unicast frame a port drain held (``QDEPTH[28]`` 0 in the block, 50 in the
-  model) that the model keeps in SHARED_USED until ``QDEPTH`` shows the drain.
-* ``soak`` mixed_a, fresh seed 180008 (model side): port 9, disabled at 29,123, holds
-  lossless frame 379 (PG 14/5, 40 cells); the block's drain releases it by about 29,170
-  (``LL_USED`` 243, then 225), from LOSSLESS as the PG has no HEADROOM then; the model
-  releases it at the ``QDEPTH`` poll at 29,427, headroom first, from HEADROOM the PG took
-  from 29,285. With nothing held the relays agree while ``LL_USED`` differs (262 against
-  294), so at 29,467 the model clears ``o_pfc_xoff[0][4]`` on ``LL_FLOOR`` and the block
-  keeps it; a fix needs the drain's release cycle (Port drain in the model, below).
+* ``soak`` mixed_a, fresh seed 200014 (model side; the model before the open-admission
+  rework fails it the same way, at 32,872): port 6 is disabled at 14,059 and enabled
+  again at 16,565 with 12 frames of queue 24 held, the first lossless frame 127 (PG 2/5,
+  51 cells); ``QDEPTH`` shows its release only at 32,990, and while it may have been
+  released the buckets of PG 2/5's lossless frames stay open. At 33,000 the block holds
+  ``LL_USED`` 289 and ``HR_USED`` 94, the model 218 and 165 (71 cells in HEADROOM that the
+  block keeps in LOSSLESS, past ``LL_POOL`` 286), so the block keeps
+  ``o_pfc_xoff[0][7]`` on ``LL_FLOOR`` where the model clears it.
 
 Targets missed or not measured
 ------------------------------
@@ -67,13 +60,12 @@ Targets missed or not measured
   ``stf_qm`` and the other ``stf_csr`` sub-blocks not run to the end.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s, from 1 … 4 wire-idle cycles at the
   start while all 16 ports start at once (first frame past the idle-block latency).
-* Fresh soak seeds on this tree's model (``make soak N=20 SOAK_BASE=…``, plain benches with
-  ``B=build_plain TB_COV=0``): default, reduced and mixed_b 20 of 20 each on both benches
-  (190000 … 190019); mixed_a plain 59 of 60 (140000 … 140020 less the listed 140007,
-  180000 … 180019 and 190000 … 190019: 180008 fails, above; 190000 … 190019 run again
-  after the work gap's re-enable case), coverage 60 of 60 (150000 … 150021 less the
-  listed 150008 and 150017, 170000 … 170019, 190000 … 190019; of these only 190012 run
-  again after that case).
+* Fresh soak seeds on this tree's model (``make soak N=30 BUILD=mixed_a SOAK_BASE=200000``,
+  plain bench with ``B=build_plain TB_COV=0``): mixed_a 29 of 30 (200000 … 200029: 200014
+  fails, above); mixed_a 140007, 140009, 140019, 150008, 180003 and 180008 pass on the
+  same bench. The other builds' fresh seeds (190000 … 190019, 20 of 20 each on both
+  benches) and mixed_a's on the coverage bench were run on the model before its
+  open-admission rework and not since.
 * ``make formal``: the free-list proof through the RAM stacks (``fl_stack``) lowers the
   banks' ``SPILL_TH`` and ``FILL_TH`` to 1 by a harness defparam, which Verilator rejects, so
   it has no Verilator run; at the unit's 8 and 6 the stack is checked only by the 32-cell
@@ -92,13 +84,18 @@ Verification limits
 -------------------
 
 * Port drain: each drained frame's release is checked against its earliest cycle only;
-  XOFF and SHFREE between bounds after it, admission up to the poll lag.
+  ``o_pfc_xoff`` between bounds after it, and not compared while a drained lossless
+  frame's HEADROOM share or a lossless frame's bucket is open (until ``PG_CELLS`` shows
+  it).
 * Port drain in the model: a drained frame's or packet's charges leave at the ``QDEPTH``
-  poll that shows the drain, not at the block's drain read, so a test between the two can
-  differ, and a lossless frame's release takes HEADROOM as it stands at the poll (the
-  three soak seeds above); two reworks that carried the release between bounds
-  took the tests those bounds leave open as admitted, and a refused one kept its cells in
-  U and SHARED_USED and broke other seeds (mixed_a 140009, 140019, 180003), so neither is in.
+  read that shows the drain; SHFREE tests between its earliest release and that read that
+  the held charges could turn are taken from the block (``QDEPTH`` of the frame's queue,
+  queue order, egress, ``DROP[DT_LIMIT]`` for one dropped at EOP) and a refusal is undone.
+  Not resolved, left as decided with the charges in and counted: MIN-only frames, tests
+  with a WRED drop verdict (DT_LIMIT or WRED), multicast SOP tests (taken as admitted). A
+  lossless frame's open bucket is taken from ``PG_CELLS`` only for up to four such frames
+  a PG and not while a held frame of its PG may have been released (soak mixed_a 200014,
+  above).
 * Replication stalls are not modelled (copy nodes out; the copy hand-off FIFO full, which
   needs both pipes' ``tready`` low together in 12 cycles); the soak keeps multicast
   thresholds at alpha ≥ 2.

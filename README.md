@@ -99,7 +99,7 @@ on this tree (logs in `build/logs/`). Gaps count cycles with the pipe's `tready`
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
 | formal, free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 2, 8 cells in 2 banks of 4 rows, and again with the banks' spill and fill levels at 1 so freed cells go through the RAM stacks; a cell allocated, freed and allocated again is covered at step 15, through a stack at step 21) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42); 349 s and 11.8 core-minutes inside `.ci/run` before the stack tasks, 13.4 core-minutes with them (3 jobs, outside `.ci/run`, at load 40 to 45) | `make formal` |
 | coverage: 90 % of lines and branches, every cover point | met | 99.3 % of lines, 96.7 % of branches, 49 of 49 cover points (170 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
-| soak, fresh seeds | clean | default, reduced, mixed_b: 20 of 20 each on the plain and the coverage benches (seeds 190000 … 190019); mixed_a: 58 of 60 plain (140000 … 140020, 180000 … 180019, 190000 … 190019) and 59 of 60 coverage (150000 … 150021, 170000 … 170019, 190000 … 190019); 180008 and 190012 fail, listed in known issues with 140007 and 150008 | `make soak N=20 SOAK_BASE=190000 B=build_plain TB_COV=0`, `make soak N=20 SOAK_BASE=190000` (mixed_a also from 140000, 150000, 170000, 180000) |
+| soak, fresh seeds | clean | mixed_a: 29 of 30 plain (200000 … 200029; 200014 fails, listed in known issues); default, reduced, mixed_b: 20 of 20 each on the plain and the coverage benches (seeds 190000 … 190019), run before the model's open-admission change and not since | `make soak N=30 BUILD=mixed_a SOAK_BASE=200000 B=build_plain TB_COV=0`, `make soak N=20 SOAK_BASE=190000` (and with `B=build_plain TB_COV=0`) |
 
 `.ci/run` (`make -j8 lint test elab mutants formal coverage`) on a clean clone of
 2d5a1c0 (this tree before its last documentation commits), with an empty `HOME` and a
