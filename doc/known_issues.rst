@@ -9,10 +9,8 @@ notes (Limits, CI time) and the formal checks (Limits).
 Failing tests
 -------------
 
-* ``soak`` mixed_a 140007 and 150008 (``known``) — model: a drained frame's charges leave
-  at the ``QDEPTH`` poll, so it refuses a ``DT_LIMIT`` the block admits.
-* ``soak`` mixed_a 180008 (``known``) — model: a drained lossless frame leaves at the poll,
-  from HEADROOM, so it clears an ``o_pfc_xoff`` bit (``LL_FLOOR``) the block keeps.
+* ``soak`` mixed_a 200014 (``known``) — model: a re-enabled port's held lossless frame
+  leaves its PG's buckets open, and the model clears an ``o_pfc_xoff`` bit the block keeps.
 
 Targets missed
 --------------
@@ -65,9 +63,11 @@ Verification limits
 -------------------
 
 * Port drain: a drained frame's release is checked against its earliest cycle only — after
-  it, XOFF and SHFREE between bounds, admission up to the poll lag.
-* Port drain in the model: charges leave at the ``QDEPTH`` poll, not at the drain read — a
-  test between the two can differ (the three soak seeds above).
+  it XOFF between bounds; ``o_pfc_xoff`` not compared while a lossless share or bucket is open.
+* Port drain in the model: MIN-only frames, tests with a WRED drop verdict and multicast SOP
+  tests a drain leaves open are left as decided — only SHFREE tests are taken from the block.
+* Open lossless buckets after a drain: taken from ``PG_CELLS`` for up to four frames a PG,
+  and not while a held frame of the PG may have been released (soak mixed_a 200014).
 * Replication stalls not modelled (copy nodes out; hand-off FIFO full) — the soak keeps
   multicast thresholds at alpha ≥ 2.
 * Copy hand-off FIFO (16 pairs) can fill, no test drives it full (``c_handoff_stall``) —
