@@ -118,12 +118,16 @@ STF_UTIL_stf_buf = 35
 STF_PIN_LAYERS_stf_ing = 2
 STF_PIN_LAYERS_stf_rd  = 2
 # The sub-blocks of cells only (stf_csr_sweep: one fakeregfile_128x64) at 50 %, as
-# stf_cng and stf_sch. At 50 % stf_qm_qstate<h> (2,261 port bits) and stf_adm_pg (2,224)
-# get a die of about 100 um, whose M4/M5 slots their pins would half fill: two layers.
+# stf_cng and stf_sch. At 50 % stf_qm_qstate<h> (2,261 port bits, 3,718 um2 of cells)
+# and stf_adm_pg (2,224 bits, 4,133 um2) get a die of about 90 um, whose M4/M5 slots
+# their pins would fill past half (61 %, 57 %): two layers. stf_buf_xbar: 12,762 bits on
+# 4,023 um2 of cells, a die of about 245 um for 70 % of two layers' slots: 7 %.
 $(foreach b,stf_csr_sweep stf_mcr_out stf_qm_cnt stf_qm_llsum stf_qm_node_next \
   stf_qm_wq_info stf_qm_qstate0 stf_qm_qstate1 stf_adm_q stf_adm_pg,$(eval STF_UTIL_$(b) = 50))
 STF_PIN_LAYERS_stf_qm_qstate = 2
 STF_PIN_LAYERS_stf_adm_pg    = 2
+STF_UTIL_stf_buf_xbar       = 7
+STF_PIN_LAYERS_stf_buf_xbar = 2
 ifeq ($(STF_PIN_LAYERS_$(STF_UNIT)),2)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
