@@ -45,41 +45,43 @@ netlist as it was (same SHA-1 after the cut). ``stf_buf_bank`` is ``g_bank[0].g_
 ``stf_qm_node_next`` and ``stf_qm_wq_info`` ``u_next`` and ``u_info.u_wq`` of stf_qm,
 ``stf_qm_qstate<h>`` its ``g_qstate[h].u_qstate``,
 ``stf_mcr_rc_tbl<c>`` ``u_rc.g_tbl[c].u_tbl`` of stf_mcr. From ``make synth
-BUILD=reduced`` of this tree (``stf_qm_qstate<h>``: ``make synth-unit UNIT=stf_qm
-BUILD=reduced``, not yet in a ``make synth`` run):
+BUILD=reduced`` of this tree:
 
 ===================== ======= ====== ========= ===========================================
 block                 cells   macros port bits layout
 ===================== ======= ====== ========= ===========================================
-stf_buf_xbar          19,518  0      12,762    pin-limited: about 172 um a side with two
-                                               pin layers; not run
+stf_buf_xbar          19,518  0      12,762    pin-limited: 7 %, two pin layers, a die of
+                                               about 245 um (70 % of the slots); not run
 stf_buf_bank          3,554   16     2,061     macro block, 55 %, core 2.2 high for 1 wide
 stf_lnk_mem_link      1,351   4      184       macro block, 58 %, core 1.4 high for 1 wide
 stf_lnk_mem_next      2,769   8      352       macro block, 56 %, core 2.8 high for 1 wide
 stf_lnk_mem_info_lo   3,708   8      504       macro block, 56 %, core 2.8 high for 1 wide
 stf_lnk_mem_info_hi   3,621   8      504       macro block, 56 %, core 2.8 high for 1 wide
-stf_adm_q             29,863  0      1,772     40 % (default); not run (8.8 GB estimate)
-stf_adm_pg            36,943  0      2,224     40 % (default); not run
-stf_qm_cnt            24,636  0      182       40 % (default); not run (7.3 GB estimate)
-stf_qm_llsum          18,818  0      201       40 % (default); not run (5.8 GB estimate)
-stf_qm_node_next      25,037  0      507       40 % (default); not run (7.5 GB estimate)
-stf_qm_wq_info        37,877  0      974       40 % (default); not run
-stf_qm_qstate0        32,171  0      2,261     40 % (default); not run
-stf_qm_qstate1        32,833  0      2,261     40 % (default); not run
+stf_adm_q             29,863  0      1,772     50 %
+stf_adm_pg            36,943  0      2,224     50 %, two pin layers
+stf_qm_cnt            25,068  0      182       50 %
+stf_qm_llsum          18,822  0      201       50 %
+stf_qm_node_next      25,721  0      507       50 %
+stf_qm_wq_info        37,866  0      974       50 %
+stf_qm_qstate0        32,171  0      2,261     50 %, two pin layers
+stf_qm_qstate1        32,833  0      2,261     50 %, two pin layers
 stf_csr_ctr_eq0       4,963   4      397       macro block, 33 %, 3 um halo
 stf_csr_ctr_fq0       6,080   5      490       macro block, 30 %, 3 um halo
 stf_csr_ctr_eq1       4,964   4      397       macro block, 33 %, 3 um halo
 stf_csr_ctr_fq1       6,036   5      490       macro block, 30 %, 3 um halo
 stf_csr_cq            13,467  5      444       macro block, 45 %, 3 um halo
 stf_csr_pfc           8,085   2      333       macro block, 50 %, 3 um halo
-stf_csr_sweep         17,313  1      501       40 % (default), 3 um halo; not run (5.5 GB
-                                               estimate)
+stf_csr_sweep         17,313  1      501       50 %, 3 um halo
 stf_mcr_rc_tbl0       252     8      49        macro block, 30 %, core 1.2 high for 1 wide
 stf_mcr_rc_tbl1       252     8      49        macro block, 30 %, core 1.2 high for 1 wide
-stf_mcr_out           7,130   0      179       40 % (default); not run
+stf_mcr_out           7,130   0      179       50 %
 ===================== ======= ====== ========= ===========================================
 
-``stf_mcr_out`` is of ``make synth-unit UNIT=stf_mcr BUILD=reduced``.
+The blocks of cells only are at 50 %, as stf_cng and stf_sch; at 50 % stf_qm_qstate<h>
+and stf_adm_pg get a die of about 90 um whose M4/M5 slots their port bits would fill past
+half (61 % and 57 %), so they take pins on M6 and M7 too. stf_buf_xbar's 12,762 port bits
+fill 70 % of the slots of two pin layers on a die of about 245 um, which its 4,023 um² of
+cells fill to 7 %.
 
 ``stf_sch_p*`` is now sized by its cells at 50 % (it was 22 % for an older netlist's
 4,651 port bits).
@@ -183,10 +185,12 @@ floorplan      square core, 2 um margin; utilization per block, 40 % by default;
                (two rows of four), stf_buf_bank 55 % on one 2.2 times (four rows of four),
                stf_mcr_rc_tbl* 30 % on one 1.2 times (two rows of four); the stf_csr
                sub-blocks sized for their macro rows: event lanes 33 %, free-queue lanes
-               30 %, stf_csr_cq 45 %, stf_csr_pfc 50 %
+               30 %, stf_csr_cq 45 %, stf_csr_pfc 50 %; the sub-blocks of cells only
+               (stf_csr_sweep with its one fakeregfile, stf_mcr_out, those of stf_qm and
+               stf_adm) 50 %; stf_buf_xbar 7 %, a die sized for its port bits
 pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
-               41 slots per um of die side); stf_rd and stf_ing add M6 and M7 (about 74
-               slots per um); none on an edge stretch that a macro's pin side faces within
+               41 slots per um of die side); stf_rd, stf_ing, stf_qm_qstate*, stf_adm_pg
+               and stf_buf_xbar add M6 and M7 (about 74 slots per um); none on an edge stretch that a macro's pin side faces within
                30 um, 5 um on stf_rd (``syn/pnr_pins.tcl``, after macro placement)
 macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across for the 138
                pins on a fakeram edge), 3 um on stf_rd's fakeregfiles (each of their 208
