@@ -382,6 +382,7 @@ stf_buf_xbar        not run
 stf_mcr_rc_tbl0     clean on its second attempt (the first crashed in CTS)
 stf_mcr_rc_tbl1     clean on its second attempt (the first crashed in CTS)
 stf_csr_ctr_eq0     clean
+stf_mcr_out         clean
 stf_mcr_glue        trials, not clean (below): to global route on placement abstracts of
                     the release tables, clean to CTS on global-route ones; on their
                     final layouts the power grid fails
@@ -789,6 +790,34 @@ grt             7,216  0         +860.6   +1,388.9 +70.3    +20.2    245   548
 drt             –      0         –        –        –        –        1,388 3,110
 final           7,216            +907.4   +1,417.8 +68.3    +18.6    34    548
 =============== ====== ========= ======== ======== ======== ======== ===== =====
+
+The sub-blocks below ran on the netlists of ``make synth BUILD=reduced`` of RTL tree
+434607273519 (2026-12-21), which cut stf_qm_qstate0 and _1 and stf_mcr_out too. Each went
+to global route first, ``make pnr BUILD=reduced BLOCK=<block> SYN_DIR=<make synth
+BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=1500 PNR_MIN_FREE_MB=1500 PNR_CORES=2``
+(``MALLOC_ARENA_MAX=2``, Running; stf_csr_sweep 2,000, stf_qm_llsum 1,900), and its
+detailed route resumed from that global route with the same command less ``PNR_STAGE``,
+under the cap named; several ran side by side on the shared machine, their caps 11,000 MB
+together at most (13,000 after 03:10 UTC). Commit 0e22bd96aeef for every run.
+
+stf_mcr_out (netlist 1eb7e64ad0c7, config 03e3bc5a0016), clean: die 49.0 um square at
+50 %, core 1,999 um², 179 pins; global route 10.7 % of the M2–M7 resources, no
+overflow. Detailed route (``PNR_MEM_MB=3000``, run of 03:00 UTC) left 1,246 violations
+after the first pass, then 81, 17 and none: 0 DRC violations, no unrouted net, 835 s
+and 2,737 MB peak (the fit of Detailed-route memory: 2.4 GB). Final WC / BC setup
++629.7 / +1,125.2 ps, hold +103.6 / +51.5 ps, no total negative slack at either corner;
+1,246 s in all:
+
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_mcr_out cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan   7,130            +1,221.7 +1,445.8 +104.0   +50.9    33    343
+place       7,264            +781.8   +1,213.9 +103.9   +51.3    83    482
+cts         7,405            +620.1   +1,111.8 +104.5   +52.1    27    462
+grt         7,405  0         +572.8   +1,067.7 +105.4   +52.4    233   528
+drt         –      0         –        –        –        –        835   2,737
+final       7,405            +629.7   +1,125.2 +103.6   +51.5    35    530
+=========== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
