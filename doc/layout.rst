@@ -383,6 +383,7 @@ stf_mcr_rc_tbl0     clean on its second attempt (the first crashed in CTS)
 stf_mcr_rc_tbl1     clean on its second attempt (the first crashed in CTS)
 stf_csr_ctr_eq0     clean
 stf_mcr_out         clean
+stf_csr_ctr_fq0     clean
 stf_mcr_glue        trials, not clean (below): to global route on placement abstracts of
                     the release tables, clean to CTS on global-route ones; on their
                     final layouts the power grid fails
@@ -818,6 +819,24 @@ grt         7,405  0         +572.8   +1,067.7 +105.4   +52.4    233   528
 drt         –      0         –        –        –        –        835   2,737
 final       7,405            +629.7   +1,125.2 +103.6   +51.5    35    530
 =========== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_ctr_fq0 (netlist 6b6bb2ee0b7b, config 8dcd2939ee27), clean: die 82.7 um square
+at 30 %, core 6,156 um², five macros, 490 pins; global route 10.2 % of the M2–M7
+resources, no overflow. Detailed route (``PNR_MEM_MB=4500``, run of 03:07 UTC) left 1,261
+violations after the first pass, then 140, 57 and none: 0 DRC violations, no unrouted
+net, 1,155 s and 3,815 MB peak (the fit: 3.1 GB). Final WC / BC setup +853.7 / +1,381.4
+ps, hold +76.0 / +26.6 ps, no total negative slack at either corner; 1,607 s in all:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_ctr_fq0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       6,408            +1,254.0 +1,441.4 +76.9    +36.6    142   340
+place           8,747            +917.8   +1,299.8 +77.7    +23.4    93    503
+cts             8,837            +905.1   +1,347.8 +70.7    +20.5    27    387
+grt             8,852  0         +844.8   +1,352.0 +73.2    +20.6    152   588
+drt             –      0         –        –        –        –        1,155 3,815
+final           8,852            +853.7   +1,381.4 +76.0    +26.6    38    617
+=============== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
