@@ -384,6 +384,7 @@ stf_mcr_rc_tbl1     clean on its second attempt (the first crashed in CTS)
 stf_csr_ctr_eq0     clean
 stf_mcr_out         clean
 stf_csr_ctr_fq0     clean
+stf_csr_ctr_fq1     clean
 stf_mcr_glue        trials, not clean (below): to global route on placement abstracts of
                     the release tables, clean to CTS on global-route ones; on their
                     final layouts the power grid fails
@@ -836,6 +837,26 @@ cts             8,837            +905.1   +1,347.8 +70.7    +20.5    27    387
 grt             8,852  0         +844.8   +1,352.0 +73.2    +20.6    152   588
 drt             –      0         –        –        –        –        1,155 3,815
 final           8,852            +853.7   +1,381.4 +76.0    +26.6    38    617
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_ctr_fq1 (netlist 9fcc21f1f362, config 84b05efd9974), clean: die 82.6 um square
+at 30 %, core 6,152 um², five macros, 490 pins; global route 10.1 % of the M2–M7
+resources, no overflow. Detailed route (``PNR_MEM_MB=4500``, run of 03:16 UTC) left 1,016
+violations after the first pass, then 113, 49, 2, 2 and none: 0 DRC violations, no
+unrouted net, 1,204 s and 4,237 MB peak (the fit: 3.1 GB; resident 3.3 GB at most in the
+first pass, 3.5 GB in the second and 3.9 GB in the third). Final WC / BC setup +978.0 /
++1,400.8 ps, hold +77.0 / +27.5 ps, no total negative slack at either corner; 1,705 s in
+all:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_ctr_fq1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       6,364            +1,254.0 +1,441.4 +76.9    +36.6    172   339
+place           8,719            +986.8   +1,301.9 +77.5    +23.2    112   504
+cts             8,867            +1,021.3 +1,343.1 +77.2    +19.9    34    393
+grt             8,867  0         +962.7   +1,360.5 +77.5    +28.3    138   591
+drt             –      0         –        –        –        –        1,204 4,237
+final           8,867            +978.0   +1,400.8 +77.0    +27.5    45    594
 =============== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
