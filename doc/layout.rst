@@ -385,6 +385,8 @@ stf_csr_ctr_eq0     clean
 stf_mcr_out         clean
 stf_csr_ctr_fq0     clean
 stf_csr_ctr_fq1     clean
+stf_csr_ctr_eq1     global route clean; detailed route out of memory at a 3,500 and a
+                    4,500 MB cap, five violations left from its fourth pass on
 stf_mcr_glue        trials, not clean (below): to global route on placement abstracts of
                     the release tables, clean to CTS on global-route ones; on their
                     final layouts the power grid fails
@@ -857,6 +859,27 @@ cts             8,867            +1,021.3 +1,343.1 +77.2    +19.9    34    393
 grt             8,867  0         +962.7   +1,360.5 +77.5    +28.3    138   591
 drt             –      0         –        –        –        –        1,204 4,237
 final           8,867            +978.0   +1,400.8 +77.0    +27.5    45    594
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_ctr_eq1 (netlist 7d646b6981fd, config 53b4bf11f4f4), clean to global route (die
+71.5 um square at 33 %, core 4,531 um², 397 pins; 10.0 % of the M2–M7 resources, no
+overflow); detailed route out of memory twice: fails. Its first pass left 885
+violations, the next 77 and 47, and from the fourth on five stayed (an M1 spacing, a V3
+cut spacing, two M4 shorts and an M4 end-of-line keepout) while each pass took more
+memory: resident 2.3 GB in the first pass, 2.5 GB in the second, 4.1 GB at 80 % of the
+sixth. The first attempt (``PNR_MEM_MB=3500``, run of 02:58 UTC) ran out of the cap at
+40 % of the sixth pass (3,381 MB peak), the second (``PNR_MEM_MB=4500``, run of 03:28
+UTC) at 80 % of it (4,305 MB peak, 926 s). stf_csr_ctr_eq0, the same module on the same
+settings, had cleared its violations in the fourth pass.
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_ctr_eq1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       5,226            +1,317.9 +1,466.0 +76.9    +34.5    92    335
+place           7,107            +1,039.8 +1,381.8 +77.5    +27.7    64    482
+cts             7,152            +1,016.7 +1,401.4 +73.0    +20.3    31    367
+grt             7,152  0         +907.2   +1,395.0 +70.9    +34.7    131   549
+drt             –                –        –        –        –        926   4,305
 =============== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
