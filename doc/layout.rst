@@ -868,7 +868,7 @@ violations, the next 77 and 47, and from the fourth on five stayed (an M1 spacin
 cut spacing, two M4 shorts and an M4 end-of-line keepout) while each pass took more
 memory: resident 2.3 GB in the first pass, 2.5 GB in the second, 4.1 GB at 80 % of the
 sixth. The first attempt (``PNR_MEM_MB=3500``, run of 02:58 UTC) ran out of the cap at
-40 % of the sixth pass (3,381 MB peak), the second (``PNR_MEM_MB=4500``, run of 03:28
+40 % of a pass past the fourth (3,381 MB peak), the second (``PNR_MEM_MB=4500``, run of 03:28
 UTC) at 80 % of it (4,305 MB peak, 926 s). stf_csr_ctr_eq0, the same module on the same
 settings, had cleared its violations in the fourth pass.
 
