@@ -387,6 +387,8 @@ stf_csr_ctr_fq0     clean
 stf_csr_ctr_fq1     clean
 stf_csr_ctr_eq1     global route clean; detailed route out of memory at a 3,500 and a
                     4,500 MB cap, five violations left from its fourth pass on
+stf_csr_pfc         global route clean; detailed route out of memory at a 4,500 MB cap,
+                    five violations left from its fourth pass on
 stf_mcr_glue        trials, not clean (below): to global route on placement abstracts of
                     the release tables, clean to CTS on global-route ones; on their
                     final layouts the power grid fails
@@ -881,6 +883,25 @@ cts             7,152            +1,016.7 +1,401.4 +73.0    +20.3    31    367
 grt             7,152  0         +907.2   +1,395.0 +70.9    +34.7    131   549
 drt             –                –        –        –        –        926   4,305
 =============== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_pfc (netlist a8420c725cef, config f7ecd8e257b1), clean to global route (die
+58.6 um square at 50 %, core 2,960 um², two macros, 333 pins; 12.7 % of the M2–M7
+resources, no overflow); detailed route out of memory: fails. As on stf_csr_ctr_eq1, the
+first pass left 1,403 violations, the next 140 and 87, and from the fourth on five stayed
+(four M1 and one M3 metal spacing) while each pass took more memory: resident 2.5 GB in
+the first pass, 2.8 GB in the second, 4.0 GB at 40 % of the sixth, where the 4,500 MB
+cap ran out (``PNR_MEM_MB=4500``, run of 03:43 UTC; 4,307 MB peak, 959 s). A start with
+a 4,000 MB cap was stopped by hand a minute into detailed route for the larger cap.
+
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_pfc cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan   8,212            +959.2   +1,321.0 +77.4    +22.4    108   348
+place       9,247            +736.3   +1,208.1 +87.0    +28.2    100   498
+cts         9,388            +941.6   +1,333.4 +81.4    +38.2    31    389
+grt         9,388  0         +890.5   +1,301.3 +84.3    +38.4    251   567
+drt         –                –        –        –        –        959   4,307
+=========== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
