@@ -387,6 +387,7 @@ stf_csr_ctr_fq0     clean
 stf_csr_ctr_fq1     clean
 stf_csr_ctr_eq1     global route clean; detailed route out of memory at a 3,500 and a
                     4,500 MB cap, five violations left from its fourth pass on
+stf_qm_llsum        global route clean (run to global route only)
 stf_csr_pfc         global route clean; detailed route out of memory at a 4,500 MB cap,
                     five violations left from its fourth pass on
 stf_mcr_glue        trials, not clean (below): to global route on placement abstracts of
@@ -902,6 +903,21 @@ cts         9,388            +941.6   +1,333.4 +81.4    +38.2    31    389
 grt         9,388  0         +890.5   +1,301.3 +84.3    +38.4    251   567
 drt         –                –        –        –        –        959   4,307
 =========== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_qm_llsum (netlist 85ad65f07302, config 4bc43971a6e3; ``PNR_MEM_MB=1900``, run of
+03:10 UTC), clean to global route: die 73.0 um square at 50 %, core 4,725 um², 201 pins;
+24.1 % of the M2–M7 resources, no overflow; WC total negative slack −1,031.3 ps after
+placement, none after CTS. Detailed route not run (the fit: 5.4 GB; no room under the
+machine's memory share before the runs had to end):
+
+============ ====== ========= ======== ======== ======== ======== ===== =====
+stf_qm_llsum cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+============ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan    18,822           +174.1   +648.8   +105.4   +52.3    41    402
+place        18,709           −16.5    +520.3   +110.1   +54.0    218   627
+cts          18,917           +59.9    +519.9   +109.7   +54.9    239   602
+grt          18,917 0         +27.2    +470.9   +111.7   +55.6    495   905
+============ ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
