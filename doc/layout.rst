@@ -907,8 +907,7 @@ drt         –                –        –        –        –        959  
 stf_qm_llsum (netlist 85ad65f07302, config 4bc43971a6e3; ``PNR_MEM_MB=1900``, run of
 03:10 UTC), clean to global route: die 73.0 um square at 50 %, core 4,725 um², 201 pins;
 24.1 % of the M2–M7 resources, no overflow; WC total negative slack −1,031.3 ps after
-placement, none after CTS. Detailed route not run (the fit: 5.4 GB; no room under the
-machine's memory share before the runs had to end):
+placement, none after CTS. Detailed route not run (the fit: 5.4 GB):
 
 ============ ====== ========= ======== ======== ======== ======== ===== =====
 stf_qm_llsum cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
