@@ -805,7 +805,8 @@ BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=1500 PNR_MIN_FREE_MB=1500 PNR_CORES=2``
 (``MALLOC_ARENA_MAX=2``, Running; stf_csr_sweep 2,000, stf_qm_llsum 1,900), and its
 detailed route resumed from that global route with the same command less ``PNR_STAGE``,
 under the cap named; several ran side by side on the shared machine, their caps 11,000 MB
-together at most (13,000 after 03:10 UTC). Commit 0e22bd96aeef for every run.
+together at most (13,000 after 03:10 UTC). Commits 0e22bd96aeef and later, none of which
+changed the settings of a block before its run (its hash is the same at each start).
 
 stf_mcr_out (netlist 1eb7e64ad0c7, config 03e3bc5a0016), clean: die 49.0 um square at
 50 %, core 1,999 um², 179 pins; global route 10.7 % of the M2–M7 resources, no
