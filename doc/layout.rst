@@ -385,6 +385,7 @@ stf_csr_ctr_eq0     clean
 stf_mcr_out         clean
 stf_csr_ctr_fq0     clean
 stf_csr_ctr_fq1     clean
+stf_csr_cq          clean
 stf_csr_ctr_eq1     global route clean; detailed route out of memory at a 3,500 and a
                     4,500 MB cap, five violations left from its fourth pass on
 stf_qm_llsum        global route clean (run to global route only)
@@ -918,6 +919,25 @@ place        18,709           −16.5    +520.3   +110.1   +54.0    218   627
 cts          18,917           +59.9    +519.9   +109.7   +54.9    239   602
 grt          18,917 0         +27.2    +470.9   +111.7   +55.6    495   905
 ============ ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_cq (netlist ab13dd4733c3, config a72590deaf9f), clean: die 84.1 um square at
+45 %, core 6,370 um², five macros, 444 pins; global route 16.3 % of the M2–M7 resources,
+no overflow. Detailed route (``PNR_MEM_MB=7000``, run of 03:42 UTC; a start with a
+6,400 MB cap was stopped by hand a minute in, for the larger cap) left 4,600 violations
+after the first pass, then 1,029, 830, 35 and none: 0 DRC violations, no unrouted net,
+2,293 s and 4,984 MB peak (the fit: 4.8 GB). Final WC / BC setup +299.7 / +1,051.5 ps,
+hold +76.5 / +20.0 ps, no total negative slack at either corner; 3,195 s in all:
+
+========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_cq cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan  13,805           +379.2   +1,057.9 +76.9    +36.0    205   377
+place      15,422           +107.6   +900.4   +77.5    +22.1    270   661
+cts        15,588           +347.4   +1,054.3 +76.8    +20.3    61    482
+grt        15,619 0         +259.0   +988.1   +77.2    +20.1    286   743
+drt        –      0         –        –        –        –        2,293 4,984
+final      15,619           +299.7   +1,051.5 +76.5    +20.0    80    789
+========== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
