@@ -386,6 +386,7 @@ stf_mcr_out         clean
 stf_csr_ctr_fq0     clean
 stf_csr_ctr_fq1     clean
 stf_csr_cq          clean
+stf_csr_sweep       clean
 stf_csr_ctr_eq1     global route clean; detailed route out of memory at a 3,500 and a
                     4,500 MB cap, five violations left from its fourth pass on
 stf_qm_llsum        global route clean (run to global route only)
@@ -938,6 +939,24 @@ grt        15,619 0         +259.0   +988.1   +77.2    +20.1    286   743
 drt        –      0         –        –        –        –        2,293 4,984
 final      15,619           +299.7   +1,051.5 +76.5    +20.0    80    789
 ========== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_sweep (netlist 3431d1f71727, config 43b82b978df3), clean: die 72.7 um square at
+50 %, core 4,685 um², one macro, 501 pins; global route 17.6 % of the M2–M7 resources, no
+overflow. Detailed route (``PNR_MEM_MB=5900``, run of 04:00 UTC) left 3,800 violations
+after the first pass, then 647, 444, 18, 2, 2 and none: 0 DRC violations, no unrouted
+net, 2,247 s and 5,355 MB peak (the fit: 5.2 GB). Final WC / BC setup +309.6 / +1,026.6
+ps, hold +73.1 / +13.2 ps, no total negative slack at either corner; 3,132 s in all:
+
+============= ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_sweep cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+============= ====== ========= ======== ======== ======== ======== ===== =====
+floorplan     17,376           +569.7   +1,125.6 +76.1    +15.6    215   391
+place         17,964           +139.8   +918.9   +76.6    +17.1    213   689
+cts           18,159           +361.1   +1,059.2 +72.4    +32.7    73    583
+grt           18,159 0         +277.3   +987.2   +71.5    +27.5    309   758
+drt           –      0         –        –        –        –        2,247 5,355
+final         18,159           +309.6   +1,026.6 +73.1    +13.2    75    767
+============= ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
