@@ -387,8 +387,8 @@ stf_csr_ctr_fq0     clean
 stf_csr_ctr_fq1     clean
 stf_csr_cq          clean
 stf_csr_sweep       clean
-stf_csr_ctr_eq1     clean on its second attempt (30 %, a 6,000 MB cap); detailed route
-                    out of memory on the first, at 3,500 and 4,500 MB caps
+stf_csr_ctr_eq1     clean on its third run (30 %, a 6,000 MB cap); detailed route out of
+                    memory on the first two (33 %, 3,500 and 4,500 MB caps)
 stf_qm_llsum        global route clean (run to global route only)
 stf_csr_pfc         global route clean; detailed route out of memory at a 4,500 MB cap,
                     five violations left from its fourth pass on
@@ -869,12 +869,12 @@ final           8,867            +978.0   +1,400.8 +77.0    +27.5    45    594
 
 stf_csr_ctr_eq1 (netlist 7d646b6981fd, config 53b4bf11f4f4), clean to global route (die
 71.5 um square at 33 %, core 4,531 um², 397 pins; 10.0 % of the M2–M7 resources, no
-overflow); detailed route out of memory twice on its first attempt. Its first pass left 885
+overflow); detailed route out of memory in both runs on these settings. Its first pass left 885
 violations, the next 77 and 47, and from the fourth on five stayed (an M1 spacing, a V3
 cut spacing, two M4 shorts and an M4 end-of-line keepout) while each pass took more
 memory: resident 2.3 GB in the first pass, 2.5 GB in the second, 4.1 GB at 80 % of the
-sixth. The first attempt (``PNR_MEM_MB=3500``, run of 02:58 UTC) ran out of the cap at
-40 % of a pass past the fourth (3,381 MB peak), the second (``PNR_MEM_MB=4500``, run of 03:28
+sixth. The first run (``PNR_MEM_MB=3500``, of 02:58 UTC) ran out of the cap at 40 % of
+a pass past the fourth (3,381 MB peak), the second (``PNR_MEM_MB=4500``, run of 03:28
 UTC) at 80 % of it (4,305 MB peak, 926 s). stf_csr_ctr_eq0, the same module on the same
 settings, had cleared its violations in the fourth pass.
 
@@ -888,7 +888,7 @@ grt             7,152  0         +907.2   +1,395.0 +70.9    +34.7    131   549
 drt             –                –        –        –        –        926   4,305
 =============== ====== ========= ======== ======== ======== ======== ===== =====
 
-The second attempt, at 30 % (``syn/config.mk``; config 43bb7fe020db; ``make pnr
+The third run, at 30 % (``syn/config.mk``; config 43bb7fe020db; ``make pnr
 BUILD=reduced BLOCK=stf_csr_ctr_eq1 SYN_DIR=<make synth BUILD=reduced> PNR_MEM_MB=6000
 PNR_MIN_FREE_MB=1500 PNR_CORES=2``, run of 04:22 UTC from the floorplan), is clean: die
 74.8 um square, core 4,981 um²; global route 8.8 % of the resources, no overflow. Detailed
@@ -896,9 +896,9 @@ route left 839 violations after the first pass, then 79, 47, 2, 2 and none: the 
 pass cleared the last two and took 5.1 GB resident where the first five had taken 2.4 to
 2.7 GB. 0 DRC violations, no unrouted net, 749 s and 5,601 MB peak. Final WC / BC setup
 +968.8 / +1,436.1 ps, hold +76.4 / +37.5 ps, no total negative slack at either corner;
-1,046 s in all. So the first attempt's caps, not its placement, were what failed: a
-detailed route on these blocks needs room for a sixth pass of about twice the first's
-memory.
+1,046 s in all. The first two runs' sixth pass had reached 4.1 GB and was still growing
+when their caps ran out; this one's took 5.1 GB: a detailed route on these blocks needs
+room for a sixth pass of about twice the first's memory.
 
 =============== ====== ========= ======== ======== ======== ======== ===== =====
 stf_csr_ctr_eq1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
