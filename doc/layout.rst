@@ -379,6 +379,8 @@ stf_lnk_mem_info_hi global route clean on a die cut to its macros; detailed rout
 stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
                     detailed route not run
 stf_buf_xbar        not run
+stf_qm_cnt,         not run (stf_qm_node_next, stf_qm_wq_info, stf_qm_qstate0 and _1,
+                    stf_adm_q and stf_adm_pg alike)
 stf_mcr_rc_tbl0     clean on its second attempt (the first crashed in CTS)
 stf_mcr_rc_tbl1     clean on its second attempt (the first crashed in CTS)
 stf_csr_ctr_eq0     clean
@@ -807,8 +809,8 @@ BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=1500 PNR_MIN_FREE_MB=1500 PNR_CORES=2``
 (``MALLOC_ARENA_MAX=2``, Running; stf_csr_sweep 2,000, stf_qm_llsum 1,900), and its
 detailed route resumed from that global route with the same command less ``PNR_STAGE``,
 under the cap named; several ran side by side on the shared machine, their caps 11,000 MB
-together at most (13,000 after 03:10 UTC). Commits 0e22bd96aeef and later, none of which
-changed the settings of a block before its run (its hash is the same at each start).
+together at most (13,000 after 03:10 UTC). Commits 0e22bd96aeef and later; a block's
+config hash is the same for its global route and its detailed route.
 
 stf_mcr_out (netlist 1eb7e64ad0c7, config 03e3bc5a0016), clean: die 49.0 um square at
 50 %, core 1,999 um², 179 pins; global route 10.7 % of the M2–M7 resources, no
