@@ -379,8 +379,8 @@ stf_lnk_mem_info_hi global route clean on a die cut to its macros; detailed rout
 stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
                     detailed route not run
 stf_buf_xbar        not run
-stf_qm_cnt,         not run (stf_qm_node_next, stf_qm_wq_info, stf_qm_qstate0 and _1,
-                    stf_adm_q and stf_adm_pg alike)
+stf_qm_cnt          not run, nor are stf_qm_node_next, stf_qm_wq_info, stf_qm_qstate0 and
+                    _1, stf_adm_q and stf_adm_pg
 stf_mcr_rc_tbl0     clean on its second attempt (the first crashed in CTS)
 stf_mcr_rc_tbl1     clean on its second attempt (the first crashed in CTS)
 stf_csr_ctr_eq0     clean
