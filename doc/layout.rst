@@ -392,8 +392,9 @@ stf_csr_sweep       clean
 stf_csr_ctr_eq1     clean on its third run (30 %, a 6,000 MB cap); detailed route out of
                     memory on the first two (33 %, 3,500 and 4,500 MB caps)
 stf_qm_llsum        global route clean (run to global route only)
-stf_csr_pfc         global route clean; detailed route out of memory at a 4,500 MB cap,
-                    five violations left from its fourth pass on
+stf_csr_pfc         clean on its second attempt (45 %); detailed route out of memory on
+                    the first (50 %, a 4,500 MB cap), five violations left from its
+                    fourth pass on
 stf_mcr_glue        trials, not clean (below): to global route on placement abstracts of
                     the release tables, clean to CTS on global-route ones; on their
                     final layouts the power grid fails
@@ -915,7 +916,8 @@ final           7,241            +968.8   +1,436.1 +76.4    +37.5    32    566
 
 stf_csr_pfc (netlist a8420c725cef, config f7ecd8e257b1), clean to global route (die
 58.6 um square at 50 %, core 2,960 um², two macros, 333 pins; 12.7 % of the M2–M7
-resources, no overflow); detailed route out of memory: fails. As on stf_csr_ctr_eq1, the
+resources, no overflow); detailed route out of memory on this first attempt. As on
+stf_csr_ctr_eq1's first runs, the
 first pass left 1,403 violations, the next 140 and 87, and from the fourth on five stayed
 (four M1 and one M3 metal spacing) while each pass took more memory: resident 2.5 GB in
 the first pass, 2.8 GB in the second, 4.0 GB at 40 % of the sixth, where the 4,500 MB
@@ -930,6 +932,26 @@ place       9,247            +736.3   +1,208.1 +87.0    +28.2    100   498
 cts         9,388            +941.6   +1,333.4 +81.4    +38.2    31    389
 grt         9,388  0         +890.5   +1,301.3 +84.3    +38.4    251   567
 drt         –                –        –        –        –        959   4,307
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+
+The second attempt, at 45 % (``syn/config.mk``; config ca80614730fb; to global route
+with ``PNR_STAGE=grt PNR_MEM_MB=1000``, run of 04:25 UTC from the floorplan, then
+detailed route resumed from it with ``PNR_MEM_MB=6000``, run of 04:39 UTC), is clean:
+die 61.6 um square, core 3,289 um²; global route 11.5 % of the resources, no overflow.
+Detailed route left 1,530 violations after the first pass, then 132, 68 and none: 0 DRC
+violations, no unrouted net, 788 s and 3,150 MB peak. Final WC / BC setup +946.5 /
++1,337.2 ps, hold +72.4 / +35.1 ps, no total negative slack at either corner; 1,198 s in
+all:
+
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_pfc cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan   8,212            +959.2   +1,321.0 +77.4    +22.4    173   348
+place       9,287            +761.3   +1,215.9 +79.8    +34.2    71    502
+cts         9,426            +960.3   +1,336.6 +72.4    +35.0    22    393
+grt         9,426  0         +898.3   +1,299.6 +74.7    +37.5    112   574
+drt         –      0         –        –        –        –        788   3,150
+final       9,426            +946.5   +1,337.2 +72.4    +35.1    32    576
 =========== ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_qm_llsum (netlist 85ad65f07302, config 4bc43971a6e3; ``PNR_MEM_MB=1900``, run of
