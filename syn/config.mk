@@ -162,7 +162,7 @@ STF_UTIL_stf_csr_cq  = 45
 STF_UTIL_stf_csr_pfc = 50
 # stf_csr_ctr_eq1 and stf_csr_pfc at 33 % and 50 % kept five DRC violations (M1 and M3
 # spacing, M4 shorts) from the fourth detailed-route pass on, each later pass taking more
-# memory (4.3 GB at the sixth): a second attempt with more room, 30 % and 45 %.
+# memory (4.3 GB at the sixth): a second attempt with more room, 30 % and 45 % (both clean).
 STF_UTIL_stf_csr_ctr_eq1 = 30
 STF_UTIL_stf_csr_pfc     = 45
 export CORE_UTILIZATION  = $(or $(STF_UTIL_$(STF_BLOCK)),$(STF_UTIL_$(STF_UNIT)),40)
