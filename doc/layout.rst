@@ -45,41 +45,43 @@ netlist as it was (same SHA-1 after the cut). ``stf_buf_bank`` is ``g_bank[0].g_
 ``stf_qm_node_next`` and ``stf_qm_wq_info`` ``u_next`` and ``u_info.u_wq`` of stf_qm,
 ``stf_qm_qstate<h>`` its ``g_qstate[h].u_qstate``,
 ``stf_mcr_rc_tbl<c>`` ``u_rc.g_tbl[c].u_tbl`` of stf_mcr. From ``make synth
-BUILD=reduced`` of this tree (``stf_qm_qstate<h>``: ``make synth-unit UNIT=stf_qm
-BUILD=reduced``, not yet in a ``make synth`` run):
+BUILD=reduced`` of this tree:
 
 ===================== ======= ====== ========= ===========================================
 block                 cells   macros port bits layout
 ===================== ======= ====== ========= ===========================================
-stf_buf_xbar          19,518  0      12,762    pin-limited: about 172 um a side with two
-                                               pin layers; not run
+stf_buf_xbar          19,518  0      12,762    pin-limited: 7 %, two pin layers, a die of
+                                               about 245 um (70 % of the slots); not run
 stf_buf_bank          3,554   16     2,061     macro block, 55 %, core 2.2 high for 1 wide
 stf_lnk_mem_link      1,351   4      184       macro block, 58 %, core 1.4 high for 1 wide
 stf_lnk_mem_next      2,769   8      352       macro block, 56 %, core 2.8 high for 1 wide
 stf_lnk_mem_info_lo   3,708   8      504       macro block, 56 %, core 2.8 high for 1 wide
 stf_lnk_mem_info_hi   3,621   8      504       macro block, 56 %, core 2.8 high for 1 wide
-stf_adm_q             29,863  0      1,772     40 % (default); not run (8.8 GB estimate)
-stf_adm_pg            36,943  0      2,224     40 % (default); not run
-stf_qm_cnt            24,636  0      182       40 % (default); not run (7.3 GB estimate)
-stf_qm_llsum          18,818  0      201       40 % (default); not run (5.8 GB estimate)
-stf_qm_node_next      25,037  0      507       40 % (default); not run (7.5 GB estimate)
-stf_qm_wq_info        37,877  0      974       40 % (default); not run
-stf_qm_qstate0        32,171  0      2,261     40 % (default); not run
-stf_qm_qstate1        32,833  0      2,261     40 % (default); not run
+stf_adm_q             29,863  0      1,772     50 %
+stf_adm_pg            36,943  0      2,224     50 %, two pin layers
+stf_qm_cnt            25,068  0      182       50 %
+stf_qm_llsum          18,822  0      201       50 %
+stf_qm_node_next      25,721  0      507       50 %
+stf_qm_wq_info        37,866  0      974       50 %
+stf_qm_qstate0        32,171  0      2,261     50 %, two pin layers
+stf_qm_qstate1        32,833  0      2,261     50 %, two pin layers
 stf_csr_ctr_eq0       4,963   4      397       macro block, 33 %, 3 um halo
 stf_csr_ctr_fq0       6,080   5      490       macro block, 30 %, 3 um halo
 stf_csr_ctr_eq1       4,964   4      397       macro block, 33 %, 3 um halo
 stf_csr_ctr_fq1       6,036   5      490       macro block, 30 %, 3 um halo
 stf_csr_cq            13,467  5      444       macro block, 45 %, 3 um halo
 stf_csr_pfc           8,085   2      333       macro block, 50 %, 3 um halo
-stf_csr_sweep         17,313  1      501       40 % (default), 3 um halo; not run (5.5 GB
-                                               estimate)
+stf_csr_sweep         17,313  1      501       50 %, 3 um halo
 stf_mcr_rc_tbl0       252     8      49        macro block, 30 %, core 1.2 high for 1 wide
 stf_mcr_rc_tbl1       252     8      49        macro block, 30 %, core 1.2 high for 1 wide
-stf_mcr_out           7,130   0      179       40 % (default); not run
+stf_mcr_out           7,130   0      179       50 %
 ===================== ======= ====== ========= ===========================================
 
-``stf_mcr_out`` is of ``make synth-unit UNIT=stf_mcr BUILD=reduced``.
+The blocks of cells only are at 50 %, as stf_cng and stf_sch; at 50 % stf_qm_qstate<h>
+and stf_adm_pg get a die of about 90 um whose M4/M5 slots their port bits would fill past
+half (61 % and 57 %), so they take pins on M6 and M7 too. stf_buf_xbar's 12,762 port bits
+fill 70 % of the slots of two pin layers on a die of about 245 um, which its 4,023 um² of
+cells fill to 7 %.
 
 ``stf_sch_p*`` is now sized by its cells at 50 % (it was 22 % for an older netlist's
 4,651 port bits).
@@ -183,10 +185,12 @@ floorplan      square core, 2 um margin; utilization per block, 40 % by default;
                (two rows of four), stf_buf_bank 55 % on one 2.2 times (four rows of four),
                stf_mcr_rc_tbl* 30 % on one 1.2 times (two rows of four); the stf_csr
                sub-blocks sized for their macro rows: event lanes 33 %, free-queue lanes
-               30 %, stf_csr_cq 45 %, stf_csr_pfc 50 %
+               30 %, stf_csr_cq 45 %, stf_csr_pfc 50 %; the sub-blocks of cells only
+               (stf_csr_sweep with its one fakeregfile, stf_mcr_out, those of stf_qm and
+               stf_adm) 50 %; stf_buf_xbar 7 %, a die sized for its port bits
 pins           M4 left and right, M5 top and bottom, one every two tracks (0.096 um, about
-               41 slots per um of die side); stf_rd and stf_ing add M6 and M7 (about 74
-               slots per um); none on an edge stretch that a macro's pin side faces within
+               41 slots per um of die side); stf_rd, stf_ing, stf_qm_qstate*, stf_adm_pg
+               and stf_buf_xbar add M6 and M7 (about 74 slots per um); none on an edge stretch that a macro's pin side faces within
                30 um, 5 um on stf_rd (``syn/pnr_pins.tcl``, after macro placement)
 macros         5 um halo (10 um channels: about 200 M5 and 270 M3 tracks across for the 138
                pins on a fakeram edge), 3 um on stf_rd's fakeregfiles (each of their 208
@@ -375,9 +379,22 @@ stf_lnk_mem_info_hi global route clean on a die cut to its macros; detailed rout
 stf_buf_bank        global route clean on its second attempt (the first crashed in CTS);
                     detailed route not run
 stf_buf_xbar        not run
+stf_qm_cnt          not run, nor are stf_qm_node_next, stf_qm_wq_info, stf_qm_qstate0 and
+                    _1, stf_adm_q and stf_adm_pg
 stf_mcr_rc_tbl0     clean on its second attempt (the first crashed in CTS)
 stf_mcr_rc_tbl1     clean on its second attempt (the first crashed in CTS)
 stf_csr_ctr_eq0     clean
+stf_mcr_out         clean
+stf_csr_ctr_fq0     clean
+stf_csr_ctr_fq1     clean
+stf_csr_cq          clean
+stf_csr_sweep       clean
+stf_csr_ctr_eq1     clean on its third run (30 %, a 6,000 MB cap); detailed route out of
+                    memory on the first two (33 %, 3,500 and 4,500 MB caps)
+stf_qm_llsum        global route clean (run to global route only)
+stf_csr_pfc         clean on its second attempt (45 %); detailed route out of memory on
+                    the first (50 %, a 4,500 MB cap), five violations left from its
+                    fourth pass on
 stf_mcr_glue        trials, not clean (below): to global route on placement abstracts of
                     the release tables, clean to CTS on global-route ones; on their
                     final layouts the power grid fails
@@ -785,6 +802,208 @@ grt             7,216  0         +860.6   +1,388.9 +70.3    +20.2    245   548
 drt             –      0         –        –        –        –        1,388 3,110
 final           7,216            +907.4   +1,417.8 +68.3    +18.6    34    548
 =============== ====== ========= ======== ======== ======== ======== ===== =====
+
+The sub-blocks below ran on the netlists of ``make synth BUILD=reduced`` of RTL tree
+434607273519 (2026-12-21), which cut stf_qm_qstate0 and _1 and stf_mcr_out too. Each went
+to global route first, ``make pnr BUILD=reduced BLOCK=<block> SYN_DIR=<make synth
+BUILD=reduced> PNR_STAGE=grt PNR_MEM_MB=1500 PNR_MIN_FREE_MB=1500 PNR_CORES=2``
+(``MALLOC_ARENA_MAX=2``, Running; stf_csr_sweep 2,000, stf_qm_llsum 1,900), and its
+detailed route resumed from that global route with the same command less ``PNR_STAGE``,
+under the cap named; several ran side by side on the shared machine, their caps 11,000 MB
+together at most (13,000 after 03:10 UTC). Commits 0e22bd96aeef and later; a block's
+config hash is the same for its global route and its detailed route.
+
+stf_mcr_out (netlist 1eb7e64ad0c7, config 03e3bc5a0016), clean: die 49.0 um square at
+50 %, core 1,999 um², 179 pins; global route 10.7 % of the M2–M7 resources, no
+overflow. Detailed route (``PNR_MEM_MB=3000``, run of 03:00 UTC) left 1,246 violations
+after the first pass, then 81, 17 and none: 0 DRC violations, no unrouted net, 835 s
+and 2,737 MB peak (the fit of Detailed-route memory: 2.4 GB). Final WC / BC setup
++629.7 / +1,125.2 ps, hold +103.6 / +51.5 ps, no total negative slack at either corner;
+1,246 s in all:
+
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_mcr_out cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan   7,130            +1,221.7 +1,445.8 +104.0   +50.9    33    343
+place       7,264            +781.8   +1,213.9 +103.9   +51.3    83    482
+cts         7,405            +620.1   +1,111.8 +104.5   +52.1    27    462
+grt         7,405  0         +572.8   +1,067.7 +105.4   +52.4    233   528
+drt         –      0         –        –        –        –        835   2,737
+final       7,405            +629.7   +1,125.2 +103.6   +51.5    35    530
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_ctr_fq0 (netlist 6b6bb2ee0b7b, config 8dcd2939ee27), clean: die 82.7 um square
+at 30 %, core 6,156 um², five macros, 490 pins; global route 10.2 % of the M2–M7
+resources, no overflow. Detailed route (``PNR_MEM_MB=4500``, run of 03:07 UTC) left 1,261
+violations after the first pass, then 140, 57 and none: 0 DRC violations, no unrouted
+net, 1,155 s and 3,815 MB peak (the fit: 3.1 GB). Final WC / BC setup +853.7 / +1,381.4
+ps, hold +76.0 / +26.6 ps, no total negative slack at either corner; 1,607 s in all:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_ctr_fq0 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       6,408            +1,254.0 +1,441.4 +76.9    +36.6    142   340
+place           8,747            +917.8   +1,299.8 +77.7    +23.4    93    503
+cts             8,837            +905.1   +1,347.8 +70.7    +20.5    27    387
+grt             8,852  0         +844.8   +1,352.0 +73.2    +20.6    152   588
+drt             –      0         –        –        –        –        1,155 3,815
+final           8,852            +853.7   +1,381.4 +76.0    +26.6    38    617
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_ctr_fq1 (netlist 9fcc21f1f362, config 84b05efd9974), clean: die 82.6 um square
+at 30 %, core 6,152 um², five macros, 490 pins; global route 10.1 % of the M2–M7
+resources, no overflow. Detailed route (``PNR_MEM_MB=4500``, run of 03:16 UTC) left 1,016
+violations after the first pass, then 113, 49, 2, 2 and none: 0 DRC violations, no
+unrouted net, 1,204 s and 4,237 MB peak (the fit: 3.1 GB; resident 3.3 GB at most in the
+first pass, 3.5 GB in the second and 3.9 GB in the third). Final WC / BC setup +978.0 /
++1,400.8 ps, hold +77.0 / +27.5 ps, no total negative slack at either corner; 1,705 s in
+all:
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_ctr_fq1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       6,364            +1,254.0 +1,441.4 +76.9    +36.6    172   339
+place           8,719            +986.8   +1,301.9 +77.5    +23.2    112   504
+cts             8,867            +1,021.3 +1,343.1 +77.2    +19.9    34    393
+grt             8,867  0         +962.7   +1,360.5 +77.5    +28.3    138   591
+drt             –      0         –        –        –        –        1,204 4,237
+final           8,867            +978.0   +1,400.8 +77.0    +27.5    45    594
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_ctr_eq1 (netlist 7d646b6981fd, config 53b4bf11f4f4), clean to global route (die
+71.5 um square at 33 %, core 4,531 um², 397 pins; 10.0 % of the M2–M7 resources, no
+overflow); detailed route out of memory in both runs on these settings. Its first pass left 885
+violations, the next 77 and 47, and from the fourth on five stayed (an M1 spacing, a V3
+cut spacing, two M4 shorts and an M4 end-of-line keepout) while each pass took more
+memory: resident 2.3 GB in the first pass, 2.5 GB in the second, 4.1 GB at 80 % of the
+sixth. The first run (``PNR_MEM_MB=3500``, of 02:58 UTC) ran out of the cap at 40 % of
+a pass past the fourth (3,381 MB peak), the second (``PNR_MEM_MB=4500``, run of 03:28
+UTC) at 80 % of it (4,305 MB peak, 926 s). stf_csr_ctr_eq0, the same module on the same
+settings, had cleared its violations in the fourth pass.
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_ctr_eq1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       5,226            +1,317.9 +1,466.0 +76.9    +34.5    92    335
+place           7,107            +1,039.8 +1,381.8 +77.5    +27.7    64    482
+cts             7,152            +1,016.7 +1,401.4 +73.0    +20.3    31    367
+grt             7,152  0         +907.2   +1,395.0 +70.9    +34.7    131   549
+drt             –                –        –        –        –        926   4,305
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+The third run, at 30 % (``syn/config.mk``; config 43bb7fe020db; ``make pnr
+BUILD=reduced BLOCK=stf_csr_ctr_eq1 SYN_DIR=<make synth BUILD=reduced> PNR_MEM_MB=6000
+PNR_MIN_FREE_MB=1500 PNR_CORES=2``, run of 04:22 UTC from the floorplan), is clean: die
+74.8 um square, core 4,981 um²; global route 8.8 % of the resources, no overflow. Detailed
+route left 839 violations after the first pass, then 79, 47, 2, 2 and none: the sixth
+pass cleared the last two and took 5.1 GB resident where the first five had taken 2.4 to
+2.7 GB. 0 DRC violations, no unrouted net, 749 s and 5,601 MB peak. Final WC / BC setup
++968.8 / +1,436.1 ps, hold +76.4 / +37.5 ps, no total negative slack at either corner;
+1,046 s in all. The first two runs' sixth pass had reached 4.1 GB and was still growing
+when their caps ran out; this one's took 5.1 GB: a detailed route on these blocks needs
+room for a sixth pass of about twice the first's memory.
+
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_ctr_eq1 cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan       5,226            +1,317.9 +1,466.0 +76.9    +34.5    110   335
+place           7,179            +1,035.9 +1,332.5 +77.4    +24.3    58    486
+cts             7,241            +1,030.3 +1,401.6 +76.7    +20.4    25    475
+grt             7,241  0         +951.5   +1,412.8 +77.1    +38.6    72    549
+drt             –      0         –        –        –        –        749   5,601
+final           7,241            +968.8   +1,436.1 +76.4    +37.5    32    566
+=============== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_pfc (netlist a8420c725cef, config f7ecd8e257b1), clean to global route (die
+58.6 um square at 50 %, core 2,960 um², two macros, 333 pins; 12.7 % of the M2–M7
+resources, no overflow); detailed route out of memory on this first attempt. As on
+stf_csr_ctr_eq1's first runs, the
+first pass left 1,403 violations, the next 140 and 87, and from the fourth on five stayed
+(four M1 and one M3 metal spacing) while each pass took more memory: resident 2.5 GB in
+the first pass, 2.8 GB in the second, 4.0 GB at 40 % of the sixth, where the 4,500 MB
+cap ran out (``PNR_MEM_MB=4500``, run of 03:43 UTC; 4,307 MB peak, 959 s). A start with
+a 4,000 MB cap was stopped by hand a minute into detailed route for the larger cap.
+
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_pfc cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan   8,212            +959.2   +1,321.0 +77.4    +22.4    108   348
+place       9,247            +736.3   +1,208.1 +87.0    +28.2    100   498
+cts         9,388            +941.6   +1,333.4 +81.4    +38.2    31    389
+grt         9,388  0         +890.5   +1,301.3 +84.3    +38.4    251   567
+drt         –                –        –        –        –        959   4,307
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+
+The second attempt, at 45 % (``syn/config.mk``; config ca80614730fb; to global route
+with ``PNR_STAGE=grt PNR_MEM_MB=1000``, run of 04:25 UTC from the floorplan, then
+detailed route resumed from it with ``PNR_MEM_MB=6000``, run of 04:39 UTC), is clean:
+die 61.6 um square, core 3,289 um²; global route 11.5 % of the resources, no overflow.
+Detailed route left 1,530 violations after the first pass, then 132, 68 and none: 0 DRC
+violations, no unrouted net, 788 s and 3,150 MB peak. Final WC / BC setup +946.5 /
++1,337.2 ps, hold +72.4 / +35.1 ps, no total negative slack at either corner; 1,198 s in
+all:
+
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_pfc cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan   8,212            +959.2   +1,321.0 +77.4    +22.4    173   348
+place       9,287            +761.3   +1,215.9 +79.8    +34.2    71    502
+cts         9,426            +960.3   +1,336.6 +72.4    +35.0    22    393
+grt         9,426  0         +898.3   +1,299.6 +74.7    +37.5    112   574
+drt         –      0         –        –        –        –        788   3,150
+final       9,426            +946.5   +1,337.2 +72.4    +35.1    32    576
+=========== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_qm_llsum (netlist 85ad65f07302, config 4bc43971a6e3; ``PNR_MEM_MB=1900``, run of
+03:10 UTC), clean to global route: die 73.0 um square at 50 %, core 4,725 um², 201 pins;
+24.1 % of the M2–M7 resources, no overflow; WC total negative slack −1,031.3 ps after
+placement, none after CTS. Detailed route not run (the fit: 5.4 GB):
+
+============ ====== ========= ======== ======== ======== ======== ===== =====
+stf_qm_llsum cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+============ ====== ========= ======== ======== ======== ======== ===== =====
+floorplan    18,822           +174.1   +648.8   +105.4   +52.3    41    402
+place        18,709           −16.5    +520.3   +110.1   +54.0    218   627
+cts          18,917           +59.9    +519.9   +109.7   +54.9    239   602
+grt          18,917 0         +27.2    +470.9   +111.7   +55.6    495   905
+============ ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_cq (netlist ab13dd4733c3, config a72590deaf9f), clean: die 84.1 um square at
+45 %, core 6,370 um², five macros, 444 pins; global route 16.3 % of the M2–M7 resources,
+no overflow. Detailed route (``PNR_MEM_MB=7000``, run of 03:42 UTC; a start with a
+6,400 MB cap was stopped by hand a minute in, for the larger cap) left 4,600 violations
+after the first pass, then 1,029, 830, 35 and none: 0 DRC violations, no unrouted net,
+2,293 s and 4,984 MB peak (the fit: 4.8 GB). Final WC / BC setup +299.7 / +1,051.5 ps,
+hold +76.5 / +20.0 ps, no total negative slack at either corner; 3,195 s in all:
+
+========== ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_cq cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+========== ====== ========= ======== ======== ======== ======== ===== =====
+floorplan  13,805           +379.2   +1,057.9 +76.9    +36.0    205   377
+place      15,422           +107.6   +900.4   +77.5    +22.1    270   661
+cts        15,588           +347.4   +1,054.3 +76.8    +20.3    61    482
+grt        15,619 0         +259.0   +988.1   +77.2    +20.1    286   743
+drt        –      0         –        –        –        –        2,293 4,984
+final      15,619           +299.7   +1,051.5 +76.5    +20.0    80    789
+========== ====== ========= ======== ======== ======== ======== ===== =====
+
+stf_csr_sweep (netlist 3431d1f71727, config 43b82b978df3), clean: die 72.7 um square at
+50 %, core 4,685 um², one macro, 501 pins; global route 17.6 % of the M2–M7 resources, no
+overflow. Detailed route (``PNR_MEM_MB=5900``, run of 04:00 UTC) left 3,800 violations
+after the first pass, then 647, 444, 18, 2, 2 and none: 0 DRC violations, no unrouted
+net, 2,247 s and 5,355 MB peak (the fit: 5.2 GB). Final WC / BC setup +309.6 / +1,026.6
+ps, hold +73.1 / +13.2 ps, no total negative slack at either corner; 3,132 s in all:
+
+============= ====== ========= ======== ======== ======== ======== ===== =====
+stf_csr_sweep cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
+============= ====== ========= ======== ======== ======== ======== ===== =====
+floorplan     17,376           +569.7   +1,125.6 +76.1    +15.6    215   391
+place         17,964           +139.8   +918.9   +76.6    +17.1    213   689
+cts           18,159           +361.1   +1,059.2 +72.4    +32.7    73    583
+grt           18,159 0         +277.3   +987.2   +71.5    +27.5    309   758
+drt           –      0         –        –        –        –        2,247 5,355
+final         18,159           +309.6   +1,026.6 +73.1    +13.2    75    767
+============= ====== ========= ======== ======== ======== ======== ===== =====
 
 stf_ing_p0, clean on its second attempt (``make pnr BUILD=reduced BLOCK=stf_ing_p0
 PNR_JOBS=1 PNR_CORES=2 PNR_MEM_MB=11000 PNR_MIN_FREE_MB=1500``, run of 2026-12-20 13:15
