@@ -1276,9 +1276,76 @@ clean final layout. Stage by stage and the commands' detail: Runs.
        run); on the tables' clean final layouts the power grid fails (``PDN-0006``: the
        tables route on M7, where the glue's straps would reach their M6 pins) (``make pnr
        BUILD=reduced BLOCK=stf_mcr_glue PNR_STAGE=grt`` / ``=cts``)
+   * - ``stf_mcr_out``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config 03e3bc5a0016, netlist 1eb7e64ad0c7
+       (2ffa42ec101d without source paths) of ``make synth BUILD=reduced``
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +629.7 / +1,125.2 ps, hold +103.6 / +51.5
+       ps; 7,405 cells, 179 pins, 52.2 % of 1,999 µm²; 1,246 s, 2,737 MB (``make pnr
+       BUILD=reduced BLOCK=stf_mcr_out PNR_MEM_MB=3000 PNR_MIN_FREE_MB=1500``, detailed
+       route resumed from global route)
+   * - ``stf_csr_ctr_fq0``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config 8dcd2939ee27, netlist 6b6bb2ee0b7b
+       (82f8025a0c10) of ``make synth BUILD=reduced``
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +853.7 / +1,381.4 ps, hold +76.0 / +26.6 ps;
+       8,852 cells, 490 pins, 32.1 % of 6,156 µm²; 1,607 s, 3,815 MB (``make pnr
+       BUILD=reduced BLOCK=stf_csr_ctr_fq0 PNR_MEM_MB=4500 PNR_MIN_FREE_MB=1500``, detailed
+       route resumed from global route)
+   * - ``stf_csr_ctr_fq1``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config 84b05efd9974, netlist 9fcc21f1f362
+       (abd4f2a9e8d2) of ``make synth BUILD=reduced``
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +978.0 / +1,400.8 ps, hold +77.0 / +27.5 ps;
+       8,867 cells, 490 pins, 32.3 % of 6,152 µm²; 1,705 s, 4,237 MB (``make pnr
+       BUILD=reduced BLOCK=stf_csr_ctr_fq1 PNR_MEM_MB=4500 PNR_MIN_FREE_MB=1500``, detailed
+       route resumed from global route)
+   * - ``stf_csr_ctr_eq1``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config 43bb7fe020db, netlist 7d646b6981fd
+       (08baea557736) of ``make synth BUILD=reduced``
+     - clean, core at 30 %: 0 unrouted, 0 DRC; WC / BC setup +968.8 / +1,436.1 ps, hold
+       +76.4 / +37.5 ps; 7,241 cells, 397 pins, 32.1 % of 4,981 µm²; 1,046 s, 5,601 MB
+       (``make pnr BUILD=reduced BLOCK=stf_csr_ctr_eq1 PNR_MEM_MB=6000
+       PNR_MIN_FREE_MB=1500``)
+   * - ``stf_csr_pfc``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config ca80614730fb, netlist a8420c725cef
+       (ea1febd96014) of ``make synth BUILD=reduced``
+     - clean, core at 45 %: 0 unrouted, 0 DRC; WC / BC setup +946.5 / +1,337.2 ps, hold
+       +72.4 / +35.1 ps; 9,426 cells, 333 pins, 47.8 % of 3,289 µm²; 1,198 s, 3,150 MB
+       (``make pnr BUILD=reduced BLOCK=stf_csr_pfc PNR_MEM_MB=6000 PNR_MIN_FREE_MB=1500``,
+       detailed route resumed from global route)
+   * - ``stf_csr_cq``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config a72590deaf9f, netlist ab13dd4733c3
+       (4e7e49f5ab63) of ``make synth BUILD=reduced``
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +299.7 / +1,051.5 ps, hold +76.5 / +20.0 ps;
+       15,619 cells, 444 pins, 47.0 % of 6,370 µm²; 3,195 s, 4,984 MB (``make pnr
+       BUILD=reduced BLOCK=stf_csr_cq PNR_MEM_MB=7000 PNR_MIN_FREE_MB=1500``, detailed
+       route resumed from global route)
+   * - ``stf_csr_sweep``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config 43b82b978df3, netlist 3431d1f71727
+       (03e338a2c906) of ``make synth BUILD=reduced``
+     - clean: 0 unrouted, 0 DRC; WC / BC setup +309.6 / +1,026.6 ps, hold +73.1 / +13.2 ps;
+       18,159 cells, 501 pins, 51.8 % of 4,685 µm²; 3,132 s, 5,355 MB (``make pnr
+       BUILD=reduced BLOCK=stf_csr_sweep PNR_MEM_MB=5900 PNR_MIN_FREE_MB=1500``, detailed
+       route resumed from global route)
+   * - ``stf_qm_llsum``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config 4bc43971a6e3, netlist 85ad65f07302
+       (1b58c4fd1f66) of ``make synth BUILD=reduced``
+     - global route clean, no overflow; WC / BC setup +27.2 / +470.9 ps, hold +111.7 /
+       +55.6 ps; 18,917 cells, 201 pins, 51.4 % of 4,725 µm²; 993 s, 905 MB to global route
+       (``make pnr BUILD=reduced BLOCK=stf_qm_llsum PNR_STAGE=grt PNR_MEM_MB=1900
+       PNR_MIN_FREE_MB=1500``); detailed route not run
 
 Each config hash is the block's own (Running; Runs maps the runs that recorded a hash of
-the config files).
+the config files). Netlist hashes are SHA-1 of the whole file as the run recorded it; ``make
+pnr`` now records the hash without Yosys's source-path attributes (in brackets), which
+differ between checkouts, so results from other checkouts than this tree's ``make synth``
+cannot be matched by hash (the README's Layout table).
 ``stf_ing_p1`` is not run: its netlist differs from ``stf_ing_p0``'s in one connection.
 ``stf_rd_p1`` is run to global route only (clean: WC setup +448.3 ps, hold +93.5 / +21.5
 ps, no overflow; config 98803cf322da, netlist 926d15472ffa; ``make pnr BUILD=reduced

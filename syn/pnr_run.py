@@ -89,6 +89,15 @@ def sha1(path):
     return hashlib.sha1(Path(path).read_bytes()).hexdigest()[:12]
 
 
+# Yosys writes each cell's source as a path from the flow's folder to the checkout, so a
+# netlist's own SHA-1 differs between clones; its hash leaves those attributes out.
+SRC_ATTR_RE = re.compile(rb'\(\* src = "[^"]*" \*\)\n?')
+
+
+def netlist_hash(path):
+    return hashlib.sha1(SRC_ATTR_RE.sub(b"", Path(path).read_bytes())).hexdigest()[:12]
+
+
 def glue_macros(netlist):
     """The sub-blocks of a glue netlist: the instance types that are block names."""
     return sorted({t for t in INST_RE.findall(netlist.read_text()) if t in BLOCKS})
@@ -153,7 +162,7 @@ def hashes(netlist, build, block, extra=()):
     rtl = git("rev-parse", "--short=12", "HEAD:rtl") + ("+" if git("status", "--porcelain",
                                                                "rtl") else "")
     cfg = config_hash(build, block, extra)
-    net = hashlib.sha1(netlist.read_bytes()).hexdigest()[:12]
+    net = netlist_hash(netlist)
     return {"commit": git("rev-parse", "--short=12", "HEAD"), "rtl": rtl, "config": cfg,
             "netlist": net}
 

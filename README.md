@@ -105,11 +105,64 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 160.3 core-minutes, 36 min 37 s wall, every check passing, on eed016c with layout runs and a soak build beside it (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
 | synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth` |
 | synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | 590,017 standard cells (over) and 195 macros; WC setup +319.9 ps, 0 failing; BC setup +1,205.8 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth BUILD=reduced` |
-| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC | TBD of TBD blocks clean (Layout, Latest results) | `make pnr BUILD=reduced`, `make pnr-report` |
+| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC | 11 of 38 blocks clean on this tree's netlists; 5 more clean on earlier netlists; none of the six glue blocks (Layout, below) | `make pnr BUILD=reduced`, `make pnr-report` |
 | gate level, netlist of `make synth BUILD=reduced` (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b) | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
 
 Synthesis method, cells per unit against the area budgets, and the CI time by step are in
 the layout notes (Synthesis) and the verification notes (CI time).
+
+## Layout
+
+`make pnr BUILD=reduced [BLOCK=…]` lays out the reduced build block by block (a unit, or a
+layout sub-block or the glue of a unit that is cut); `make pnr-report` prints the table and
+fails on an unrouted net, a DRC violation, negative slack at WC or BC, or a missing report.
+A result holds while the block's config hash (the flow settings it resolves, the SDC and
+hooks) and netlist hash (of `make synth BUILD=reduced`, source paths left out) are
+unchanged. Latest state of the 38 blocks against this tree's netlists; each run's figures
+and command are in the layout notes (Latest results, Runs):
+
+| block | state on this tree | run | config | netlist of this tree |
+|---|---|---|---|---|
+| `stf_ing_p0` | clean on an earlier netlist; run again | 2026-12-20 | 7e6ccc1e579e | 4c004517b71f |
+| `stf_ing_p1` | not run | – | 616a1afe2925 | 2c86d4be21f9 |
+| `stf_fcm` | global route clean; detailed route not run | 2026-12-20 | dc3ac9af4044 | f0cea6f6a019 |
+| `stf_sch_p0` | clean | 2026-12-20 | 4d67cfaabef4 | b77f82ad3a65 |
+| `stf_sch_p1` | clean | 2026-12-20 | 0b50f4e1a326 | 9837b0238574 |
+| `stf_rd_p0` | detailed route out of its 7 GB cap, twice, on an earlier netlist | 2026-12-20 | 65e4584e879e | e1f52b747a94 |
+| `stf_rd_p1` | global route clean; detailed route not run | 2026-12-20 | 98803cf322da | 7fff60773d02 |
+| `stf_cng` | clean on an earlier netlist; run again | 2026-12-20 | 5225df5ed12e | c73cb7a1a740 |
+| `stf_buf_xbar` | not run | – | bcdba1bc1de1 | 3bef70bf865f |
+| `stf_buf_bank` | global route clean; detailed route not run | 2026-12-20 | 4bd63cdfb72a | a6130cdd4efe |
+| `stf_lnk_mem_link` | clean | 2026-12-20 | 855a268304db | a91a9e1858ec |
+| `stf_lnk_mem_next` | clean | 2026-12-20 | e6e9e3bb8a53 | 1ddac17b7ac6 |
+| `stf_lnk_mem_info_lo` | detailed route out of its 10 GB cap, twice | 2026-12-20 | 704a83ee7f1d | 697da2b1221e |
+| `stf_lnk_mem_info_hi` | global route clean; detailed route not run | 2026-12-20 | 59a8efb1929d | cd35b1b9fe19 |
+| `stf_adm_q` | not run | – | ec8854bab4bc | 22e07c01ad67 |
+| `stf_adm_pg` | not run | – | 05b21881697c | 920c3da86ad4 |
+| `stf_qm_cnt` | not run | – | 84f955418326 | cfd5688dcaf5 |
+| `stf_qm_llsum` | global route clean; detailed route not run | 2026-12-21 | 4bc43971a6e3 | 1b58c4fd1f66 |
+| `stf_qm_node_next` | not run | – | f974c198e98d | 7827d810d643 |
+| `stf_qm_wq_info` | not run | – | fa0e0268ef1d | c865282774c6 |
+| `stf_qm_qstate0` | not run | – | 56c82dbc942f | 660dbb04f308 |
+| `stf_qm_qstate1` | not run | – | 7f2c2db75bd5 | 6b7a7e6b14c4 |
+| `stf_csr_ctr_eq0` | clean on an earlier netlist; run again | 2026-12-21 | adfd25dced4f | 8d81bb4fd58b |
+| `stf_csr_ctr_fq0` | clean | 2026-12-21 | 8dcd2939ee27 | 82f8025a0c10 |
+| `stf_csr_ctr_eq1` | clean | 2026-12-21 | 43bb7fe020db | 08baea557736 |
+| `stf_csr_ctr_fq1` | clean | 2026-12-21 | 84b05efd9974 | abd4f2a9e8d2 |
+| `stf_csr_cq` | clean | 2026-12-21 | a72590deaf9f | 4e7e49f5ab63 |
+| `stf_csr_pfc` | clean | 2026-12-21 | ca80614730fb | ea1febd96014 |
+| `stf_csr_sweep` | clean | 2026-12-21 | 43b82b978df3 | 03e338a2c906 |
+| `stf_mcr_rc_tbl0` | clean on an earlier netlist; run again | 2026-12-21 | 674b622b1185 | 2869fffc7b1f |
+| `stf_mcr_rc_tbl1` | clean on an earlier netlist; run again | 2026-12-21 | 84e49fb54859 | 6cafdfc758c4 |
+| `stf_mcr_out` | clean | 2026-12-21 | 03e3bc5a0016 | 2ffa42ec101d |
+| `stf_buf_glue` | not run (no cells: the sub-blocks joined) | – | c42af3b2da8a | a9020b967c42 |
+| `stf_lnk_glue` | not run | – | 817ec688a4b1 | 506af964f9a1 |
+| `stf_adm_glue` | not run | – | 411978bb1ad8 | 33f273ff3ec0 |
+| `stf_qm_glue` | not run | – | 67e6a08dc90b | fae244407984 |
+| `stf_csr_glue` | not run | – | acf9b9e504a3 | d6558248b1da |
+| `stf_mcr_glue` | trials on an earlier netlist and config: power grid fails on its sub-blocks' final layouts | 2026-12-21 | ea15e031e7b6 | 2b8043765b98 |
+
+Clean on this tree: 11 of 38.
 
 ## Release status
 
@@ -122,7 +175,7 @@ builds, the register header, and the reduced build laid out block by block.
 | `make synth`, default build | runs on this tree; 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000) |
 | `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement; area over (590,017 cells against 530,000) |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
-| `make pnr BUILD=reduced` | open: TBD of TBD blocks clean; no glue block clean |
+| `make pnr BUILD=reduced` | open: 11 of 38 blocks clean on this tree's netlists; no glue block clean |
 | `make gls` (outside CI) | passed on this tree's reduced netlist ecb8f4adc46b |
 
 Not run: `make pnr` of the default build; `make gls` of the default build; the glue blocks
