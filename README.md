@@ -101,7 +101,7 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
 | formal: free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 2, 8 cells in 2 banks of 4 rows, and again with the banks' spill and fill levels at 1 so freed cells go through the RAM stacks; a cell allocated, freed and allocated again is covered at step 15, through a stack at step 21) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42) | `make formal` |
 | coverage | 90 % of lines and branches, every cover point | 99.2 % of lines, 96.7 % of branches, 49 of 49 cover points (176 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
-| soak, fresh seeds | clean | mixed_a: 29 of 30 plain (200000 … 200029; 200014 fails, listed in known issues); default, reduced, mixed_b: 20 of 20 each on the plain and the coverage benches (seeds 190000 … 190019), run before the model's open-admission change and not since | `make soak N=30 BUILD=mixed_a SOAK_BASE=200000 B=build_plain TB_COV=0`, `make soak N=20 SOAK_BASE=190000` (and with `B=build_plain TB_COV=0`) |
+| soak, fresh seeds | clean | this tree: 10 of 10 on each of the four builds (seeds 210000 … 210009, plain bench); mixed_a: 29 of 30 plain (200000 … 200029; 200014 fails, listed in known issues) | `make soak N=10 SOAK_BASE=210000 B=build_plain TB_COV=0`, `make soak N=30 BUILD=mixed_a SOAK_BASE=200000 B=build_plain TB_COV=0` |
 | CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 160.3 core-minutes, 36 min 37 s wall, every check passing, on eed016c with layout runs and a soak build beside it (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
 | synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth` |
 | synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | 590,017 standard cells (over) and 195 macros; WC setup +319.9 ps, 0 failing; BC setup +1,205.8 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth BUILD=reduced` |
