@@ -171,7 +171,7 @@ builds, the register header, and the reduced build laid out block by block.
 
 | check | state on this tree |
 |---|---|
-| `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | passed in `.ci/run` on eed016c, whose RTL, tests and scripts this tree keeps (the commits since change documentation and layout files) |
+| `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | passed in `.ci/run` on eed016c, whose RTL, tests and CI scripts this tree keeps (the commits since change documentation and the layout scripts, config and reports) |
 | `make synth`, default build | runs on this tree; 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000) |
 | `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement; area over (590,017 cells against 530,000) |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
