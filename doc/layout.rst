@@ -1239,30 +1239,27 @@ clean final layout. Stage by stage and the commands' detail: Runs.
        (about 14 GB by the estimate of Detailed-route memory)
    * - ``stf_mcr_rc_tbl0``
      - 2026-12-21
-     - RTL 95a290513a71, config 674b622b1185, netlist c0d49ef31a5a of ``make synth
-       BUILD=reduced``
+     - RTL 434607273519 (this tree), config 674b622b1185, netlist 2869fffc7b1f (without source paths;
+       5a08e57a45e5 whole) of ``make synth BUILD=reduced``
      - clean (CTS groups of up to 8), core cut to two rows of four macros: 0 unrouted, 0
        DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49
-       pins, 32.0 % of 7,576 µm²; 2,155 s, 2,819 MB (``make pnr BUILD=reduced
-       BLOCK=stf_mcr_rc_tbl0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500``, detailed route
-       resumed from global route)
+       pins, 32.0 % of 7,576 µm²; 538 s, 2,846 MB (``make pnr BUILD=reduced
+       BLOCK=stf_mcr_rc_tbl0 PNR_MEM_MB=4000 PNR_MIN_FREE_MB=1500``)
    * - ``stf_mcr_rc_tbl1``
      - 2026-12-21
-     - RTL 95a290513a71, config 84e49fb54859, netlist 651cbaf3f68c of ``make synth
-       BUILD=reduced``
+     - RTL 434607273519 (this tree), config 84e49fb54859, netlist 6cafdfc758c4 (without source paths;
+       06725a6aa2c8 whole) of ``make synth BUILD=reduced``
      - clean (CTS groups of up to 8), core cut to two rows of four macros: 0 unrouted, 0
        DRC; WC / BC setup +947.5 / +1,218.4 ps, hold +136.3 / +66.1 ps; 4,349 cells, 49
-       pins, 32.0 % of 7,576 µm²; 1,942 s, 2,887 MB (``make pnr BUILD=reduced
-       BLOCK=stf_mcr_rc_tbl1 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500``, detailed route
-       resumed from global route)
+       pins, 32.0 % of 7,576 µm²; 536 s, 2,797 MB (``make pnr BUILD=reduced
+       BLOCK=stf_mcr_rc_tbl1 PNR_MEM_MB=4000 PNR_MIN_FREE_MB=1500``)
    * - ``stf_csr_ctr_eq0``
      - 2026-12-21
-     - RTL 95a290513a71, config adfd25dced4f, netlist 3cb6d9909111 of ``make synth
-       BUILD=reduced``
+     - RTL 434607273519 (this tree), config adfd25dced4f, netlist 8d81bb4fd58b (without source paths;
+       dc4b0a9d48c5 whole) of ``make synth BUILD=reduced``
      - clean: 0 unrouted, 0 DRC; WC / BC setup +907.4 / +1,417.8 ps, hold +68.3 / +18.6
-       ps; 7,216 cells, 397 pins, 35.3 % of 4,534 µm²; 2,007 s, 3,110 MB (``make pnr
-       BUILD=reduced BLOCK=stf_csr_ctr_eq0 PNR_MEM_MB=3500 PNR_MIN_FREE_MB=1500``,
-       detailed route resumed from global route)
+       ps; 7,216 cells, 397 pins, 35.3 % of 4,534 µm²; 814 s, 3,042 MB (``make pnr
+       BUILD=reduced BLOCK=stf_csr_ctr_eq0 PNR_MEM_MB=6500 PNR_MIN_FREE_MB=1500``)
    * - ``stf_mcr_glue``
      - 2026-12-21
      - RTL 95a290513a71, config 423fa2f60b88 (the abstracts' folder aside), glue netlist
@@ -1342,7 +1339,8 @@ clean final layout. Stage by stage and the commands' detail: Runs.
        PNR_MIN_FREE_MB=1500``); detailed route not run
 
 Each config hash is the block's own (Running; Runs maps the runs that recorded a hash of
-the config files). Netlist hashes are SHA-1 of the whole file as the run recorded it; ``make
+the config files). The runs of 2026-12-21 had ``MALLOC_ARENA_MAX=2``, ``SYN_DIR=`` the folder of this tree's
+``make synth BUILD=reduced`` and ``PNR_CORES=2`` beside the command shown. Netlist hashes are SHA-1 of the whole file as the run recorded it; ``make
 pnr`` now records the hash without Yosys's source-path attributes (in brackets), which
 differ between checkouts, so results from other checkouts than this tree's ``make synth``
 cannot be matched by hash (the README's Layout table).

@@ -145,15 +145,15 @@ and command are in the layout notes (Latest results, Runs):
 | `stf_qm_wq_info` | not run | – | fa0e0268ef1d | c865282774c6 |
 | `stf_qm_qstate0` | not run | – | 56c82dbc942f | 660dbb04f308 |
 | `stf_qm_qstate1` | not run | – | 7f2c2db75bd5 | 6b7a7e6b14c4 |
-| `stf_csr_ctr_eq0` | clean on an earlier netlist; run again | 2026-12-21 | adfd25dced4f | 8d81bb4fd58b |
+| `stf_csr_ctr_eq0` | clean | 2026-12-21 | adfd25dced4f | 8d81bb4fd58b |
 | `stf_csr_ctr_fq0` | clean | 2026-12-21 | 8dcd2939ee27 | 82f8025a0c10 |
 | `stf_csr_ctr_eq1` | clean | 2026-12-21 | 43bb7fe020db | 08baea557736 |
 | `stf_csr_ctr_fq1` | clean | 2026-12-21 | 84b05efd9974 | abd4f2a9e8d2 |
 | `stf_csr_cq` | clean | 2026-12-21 | a72590deaf9f | 4e7e49f5ab63 |
 | `stf_csr_pfc` | clean | 2026-12-21 | ca80614730fb | ea1febd96014 |
 | `stf_csr_sweep` | clean | 2026-12-21 | 43b82b978df3 | 03e338a2c906 |
-| `stf_mcr_rc_tbl0` | clean on an earlier netlist; run again | 2026-12-21 | 674b622b1185 | 2869fffc7b1f |
-| `stf_mcr_rc_tbl1` | clean on an earlier netlist; run again | 2026-12-21 | 84e49fb54859 | 6cafdfc758c4 |
+| `stf_mcr_rc_tbl0` | clean | 2026-12-21 | 674b622b1185 | 2869fffc7b1f |
+| `stf_mcr_rc_tbl1` | clean | 2026-12-21 | 84e49fb54859 | 6cafdfc758c4 |
 | `stf_mcr_out` | clean | 2026-12-21 | 03e3bc5a0016 | 2ffa42ec101d |
 | `stf_buf_glue` | not run (no cells: the sub-blocks joined) | – | c42af3b2da8a | a9020b967c42 |
 | `stf_lnk_glue` | not run | – | 817ec688a4b1 | 506af964f9a1 |
