@@ -25,7 +25,7 @@ Targets missed
   directly (``stf_buf`` into the ROBs, ``stf_mcr`` its refcounts); closed only in layout.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s — 1 … 4 wire-idle cycles at the start
   while all 16 ports start at once (first frame past the idle-block latency).
-* ``make pnr BUILD=reduced``: 11 of 38 blocks clean on this tree's netlists (README, Layout)
+* ``make pnr BUILD=reduced``: 15 of 38 blocks clean on this tree's netlists (README, Layout)
   — the blocks below.
 * ``stf_rd_p0`` layout — detailed route out of its 7 GB cap, twice (on an earlier netlist).
 * ``stf_lnk_mem_info_lo`` layout — detailed route out of its 10 GB cap, on a die cut to
@@ -40,8 +40,8 @@ Not run
 
 * Detailed route of ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_info_hi``, ``stf_buf_bank``,
   ``stf_qm_llsum`` (global route clean) — about 5 to 14 GB each, more than the machine had free.
-* Layout of ``stf_cng``, ``stf_ing_p0``, ``stf_mcr_rc_tbl0/1``, ``stf_csr_ctr_eq0`` on this
-  tree's netlists — clean on earlier ones whose hashes (with source paths) do not match.
+* Layout of ``stf_ing_p0`` on this tree's netlist — clean on an earlier one whose hash (with
+  source paths) does not match.
 * Layout of ``stf_ing_p1``, ``stf_buf_xbar``, ``stf_adm_q``, ``stf_adm_pg``, ``stf_qm_cnt``,
   ``stf_qm_node_next``, ``stf_qm_wq_info``, ``stf_qm_qstate0/1`` and five glue blocks — not run.
 * Layout of the default build — not required (layout is of the reduced build); eleven of

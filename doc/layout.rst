@@ -1155,11 +1155,12 @@ clean final layout. Stage by stage and the commands' detail: Runs.
      - sources
      - result
    * - ``stf_cng``
-     - 2026-12-20
-     - RTL ea0ae7a428da, config 885ae7f5c9c3, netlist of ``make synth BUILD=reduced``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config 5225df5ed12e, netlist c73cb7a1a740 (without source paths;
+       91650ea1e472 whole) of ``make synth BUILD=reduced``
      - clean: 0 unrouted, 0 DRC; WC / BC setup +172.6 / +574.4 ps, hold +94.9 / +46.5 ps;
-       14,457 cells, 469 pins, 51.4 % of 3,224 µm²; 1,541 s, 4,260 MB (``make pnr
-       BUILD=reduced BLOCK=stf_cng``)
+       14,457 cells, 469 pins, 51.4 % of 3,224 µm²; 1,721 s, 4,380 MB (``make pnr
+       BUILD=reduced BLOCK=stf_cng PNR_MEM_MB=6000 PNR_MIN_FREE_MB=1500``)
    * - ``stf_ing_p0``
      - 2026-12-20
      - RTL 2772ddea58ed (``stf_ing`` as on this tree), config 3ad03ed3efee, netlist

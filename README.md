@@ -105,7 +105,7 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 160.3 core-minutes, 36 min 37 s wall, every check passing, on eed016c with layout runs and a soak build beside it (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
 | synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth` |
 | synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | 590,017 standard cells (over) and 195 macros; WC setup +319.9 ps, 0 failing; BC setup +1,205.8 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth BUILD=reduced` |
-| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC | 11 of 38 blocks clean on this tree's netlists; 5 more clean on earlier netlists; none of the six glue blocks (Layout, below) | `make pnr BUILD=reduced`, `make pnr-report` |
+| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC | 15 of 38 blocks clean on this tree's netlists (`stf_ing_p0` clean on an earlier one); none of the six glue blocks (Layout, below) | `make pnr BUILD=reduced`, `make pnr-report` |
 | gate level, netlist of `make synth BUILD=reduced` (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b) | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
 
 Synthesis method, cells per unit against the area budgets, and the CI time by step are in
@@ -130,7 +130,7 @@ and command are in the layout notes (Latest results, Runs):
 | `stf_sch_p1` | clean | 2026-12-20 | 0b50f4e1a326 | 9837b0238574 |
 | `stf_rd_p0` | detailed route out of its 7 GB cap, twice, on an earlier netlist | 2026-12-20 | 65e4584e879e | e1f52b747a94 |
 | `stf_rd_p1` | global route clean; detailed route not run | 2026-12-20 | 98803cf322da | 7fff60773d02 |
-| `stf_cng` | clean on an earlier netlist; run again | 2026-12-20 | 5225df5ed12e | c73cb7a1a740 |
+| `stf_cng` | clean | 2026-12-21 | 5225df5ed12e | c73cb7a1a740 |
 | `stf_buf_xbar` | not run | – | bcdba1bc1de1 | 3bef70bf865f |
 | `stf_buf_bank` | global route clean; detailed route not run | 2026-12-20 | 4bd63cdfb72a | a6130cdd4efe |
 | `stf_lnk_mem_link` | clean | 2026-12-20 | 855a268304db | a91a9e1858ec |
@@ -162,7 +162,7 @@ and command are in the layout notes (Latest results, Runs):
 | `stf_csr_glue` | not run | – | acf9b9e504a3 | d6558248b1da |
 | `stf_mcr_glue` | trials on an earlier netlist and config: power grid fails on its sub-blocks' final layouts | 2026-12-21 | ea15e031e7b6 | 2b8043765b98 |
 
-Clean on this tree: 11 of 38.
+Clean on this tree: 15 of 38.
 
 ## Release status
 
@@ -175,7 +175,7 @@ builds, the register header, and the reduced build laid out block by block.
 | `make synth`, default build | runs on this tree; 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000) |
 | `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement; area over (590,017 cells against 530,000) |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
-| `make pnr BUILD=reduced` | open: 11 of 38 blocks clean on this tree's netlists; no glue block clean |
+| `make pnr BUILD=reduced` | open: 15 of 38 blocks clean on this tree's netlists; no glue block clean |
 | `make gls` (outside CI) | passed on this tree's reduced netlist ecb8f4adc46b |
 
 Not run: `make pnr` of the default build; `make gls` of the default build; the glue blocks
