@@ -38,11 +38,13 @@ Targets missed
 Not run
 -------
 
-* Detailed route of ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_info_hi``, ``stf_buf_bank``,
-  ``stf_qm_llsum`` (global route clean) — about 5 to 14 GB each, more than the machine had free.
+* Detailed route of ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_info_hi``, ``stf_buf_bank``
+  (global route clean) — about 9 to 14 GB each, more than the machine had free.
+* Detailed route of ``stf_qm_llsum`` and ``stf_qm_cnt`` — started, stopped unfinished for
+  time (5.6 GB each in the first pass; llsum 7,008 violations after it).
 * Layout of ``stf_ing_p0`` on this tree's netlist — clean on an earlier one whose hash (with
   source paths) does not match.
-* Layout of ``stf_ing_p1``, ``stf_buf_xbar``, ``stf_adm_q``, ``stf_adm_pg``, ``stf_qm_cnt``,
+* Layout of ``stf_ing_p1``, ``stf_buf_xbar``, ``stf_adm_q``, ``stf_adm_pg``,
   ``stf_qm_node_next``, ``stf_qm_wq_info``, ``stf_qm_qstate0/1`` and five glue blocks — not run.
 * Layout of the default build — not required (layout is of the reduced build); eleven of
   its blocks are over 40,000 cells (``make synth``: ``stf_qm_qstate0/1`` 112,509 and

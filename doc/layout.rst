@@ -1337,7 +1337,15 @@ clean final layout. Stage by stage and the commands' detail: Runs.
      - global route clean, no overflow; WC / BC setup +27.2 / +470.9 ps, hold +111.7 /
        +55.6 ps; 18,917 cells, 201 pins, 51.4 % of 4,725 µm²; 993 s, 905 MB to global route
        (``make pnr BUILD=reduced BLOCK=stf_qm_llsum PNR_STAGE=grt PNR_MEM_MB=1900
-       PNR_MIN_FREE_MB=1500``); detailed route not run
+       PNR_MIN_FREE_MB=1500``); a full run the same day (``make pnr BUILD=reduced
+       BLOCK=stf_qm_llsum PNR_MEM_MB=7000 PNR_MIN_FREE_MB=1500``) was stopped for time in
+       detailed route's second pass, 7,008 violations after the first, 5,629 MB
+   * - ``stf_qm_cnt``
+     - 2026-12-21
+     - RTL 434607273519 (this tree), config 84f955418326, netlist cfd5688dcaf5 (without
+       source paths) of ``make synth BUILD=reduced``
+     - global route reached; stopped for time in detailed route's first pass, 5,587 MB
+       (``make pnr BUILD=reduced BLOCK=stf_qm_cnt PNR_MEM_MB=8500 PNR_MIN_FREE_MB=1500``)
 
 Each config hash is the block's own (Running; Runs maps the runs that recorded a hash of
 the config files). The runs of 2026-12-21 had ``MALLOC_ARENA_MAX=2``, ``SYN_DIR=`` the folder of this tree's

@@ -139,8 +139,8 @@ and command are in the layout notes (Latest results, Runs):
 | `stf_lnk_mem_info_hi` | global route clean; detailed route not run | 2026-12-20 | 59a8efb1929d | cd35b1b9fe19 |
 | `stf_adm_q` | not run | – | ec8854bab4bc | 22e07c01ad67 |
 | `stf_adm_pg` | not run | – | 05b21881697c | 920c3da86ad4 |
-| `stf_qm_cnt` | not run | – | 84f955418326 | cfd5688dcaf5 |
-| `stf_qm_llsum` | global route clean; detailed route not run | 2026-12-21 | 4bc43971a6e3 | 1b58c4fd1f66 |
+| `stf_qm_cnt` | global route reached; detailed route stopped unfinished in its first pass (time) | 2026-12-21 | 84f955418326 | cfd5688dcaf5 |
+| `stf_qm_llsum` | global route clean; detailed route stopped unfinished in its second pass (time) | 2026-12-21 | 4bc43971a6e3 | 1b58c4fd1f66 |
 | `stf_qm_node_next` | not run | – | f974c198e98d | 7827d810d643 |
 | `stf_qm_wq_info` | not run | – | fa0e0268ef1d | c865282774c6 |
 | `stf_qm_qstate0` | not run | – | 56c82dbc942f | 660dbb04f308 |
