@@ -274,7 +274,8 @@ code  reason                  when   condition
 
 SOP reasons are checked in code order 1 … 6; EOP reasons in the order of the table. A
 frame dropped at SOP takes no cell. A frame dropped at EOP is rolled back: its cells are
-freed and its tallies released.
+freed and its tallies released. For alpha < 1 each product is the count shifted right
+(rounded down).
 
 Multicast copy outcomes are not frame drops: a copy to the source port or to a disabled
 port is suppressed (``SUP_SRC``, ``SUP_DIS``); a copy whose queue check fails is dropped
@@ -1056,6 +1057,8 @@ Configuration rules
   ``f + 1``. Frames whose first beat is accepted in ``f`` or later use the new value.
 * ``PORT_EN``: any write, at any time; SOP decisions and replication see it as Egress
   says (a copy already past its pair's selection keeps its fate).
+* ``TC_MCQMAP``: seen by replication from the pair selected at w + 1, w the write's access
+  phase, as ``PORT_EN`` is.
 * ``MIN_RSV``: ``QMIN[q]`` resets to 0 for a unicast queue that the reset ``TC_QMAP`` feeds
   only from TCs of the reset ``LOSSLESS_TC`` (their cells never use MIN), 8 for the others.
 
@@ -1110,10 +1113,10 @@ Register map
 APB4, 32-bit data, byte addresses (``PADDR[1:0]`` ignored), ``PSTRB`` honoured on RW
 registers. Pool, threshold and depth fields are ``log2(NC) + 1`` bits wide in each build;
 bits above read 0 and are not stored, as are ``TC_QMAP`` bits above ``log2(QPP)``. Alpha
-values below −6 act as −6. ``DROP[r]`` exists for r = 0 … 13. ``PREADY`` is high in the
-first cycle of the access phase, except for statistics reads and counter writes (4 or more
-wait states, Statistics, Reading) and ``LOSSLESS_TC`` and ``TC_QMAP`` writes (one,
-Configuration rules): a master waits on ``PREADY``, not a fixed count.
+values below −6 act as −6, above 3 as 3. ``DROP[r]`` exists for r = 0 … 13. ``PREADY``
+is high in the first cycle of the access phase, except for statistics reads and counter
+writes (4 or more wait states, Statistics, Reading) and ``LOSSLESS_TC`` and ``TC_QMAP``
+writes (one, Configuration rules): a master waits on ``PREADY``, not a fixed count.
 ``PSLVERR`` is set for an address outside the map and for a refused write (Statistics,
 configuration rules). The counters at 0x3000 … 0x33FF are the low words of 64-bit
 counters (Statistics). ``W1C``: write 1 to clear.
@@ -1134,23 +1137,27 @@ address                  type   fields                                  reset
                                 injection done, [8] storm entry, [9]
                                 storm exit (PFC watchdog)
 0x0014 IRQ_ENABLE        RW     same bits; ``o_irq`` = any enabled      0
-                                status bit
+                                status bit. ``o_irq`` is registered:
+                                it follows ``IRQ_STATUS`` one cycle
+                                later, and an ``IRQ_ENABLE`` or
+                                ``IRQ_STATUS`` write with access phase
+                                a from a + 2
 0x0018 PORT_EN           RW     [NPORT-1:0]                             all ones
 0x001C LOSSLESS_TC       RW     [7:0], at most two bits (Statistics)    0x18
 0x0020 TC_QMAP           RW     [3k+2:3k] queue of TC k (low QPP bits)  see defaults
 0x0024 TC_MCQMAP         RW     [7:0] multicast queue of TC k           0xF0
 0x0028 ALPHA_MC          RW     [3:0] signed log2 alpha, −6 … 3         0
 0x002C HR_LIMIT          RW     [8:0]                                   193
-0x0030 LL_POOL           RW     [15:0]                                  see defaults
-0x0034 HR_POOL           RW     [15:0]                                  see defaults
-0x0038 LL_FLOOR          RW     [15:0]                                  see defaults
-0x0040 + 4g XOFF_TH[g]   RW     [15:0], g = 0 … 7                       see defaults
-0x0060 + 4g XON_TH[g]    RW     [15:0]                                  see defaults
-0x0080 SHFREE            RO     [15:0]                                  —
-0x0084 SHARED_USED       RO     [15:0]                                  0
-0x0088 LL_USED           RO     [15:0]                                  0
-0x008C HR_USED           RO     [15:0]                                  0
-0x0090 MC_USED           RO     [15:0]                                  0
+0x0030 LL_POOL           RW     [log2(NC):0]                            see defaults
+0x0034 HR_POOL           RW     [log2(NC):0]                            see defaults
+0x0038 LL_FLOOR          RW     [log2(NC):0]                            see defaults
+0x0040 + 4g XOFF_TH[g]   RW     [log2(NC):0], g = 0 … 7                 see defaults
+0x0060 + 4g XON_TH[g]    RW     [log2(NC):0]                            see defaults
+0x0080 SHFREE            RO     [log2(NC):0]                            —
+0x0084 SHARED_USED       RO     [log2(NC):0]                            0
+0x0088 LL_USED           RO     [log2(NC):0]                            0
+0x008C HR_USED           RO     [log2(NC):0]                            0
+0x0090 MC_USED           RO     [log2(NC):0]                            0
 0x0094 FREE_CELLS        RO     [15:0] cells on the free lists          0 until init
 0x0098 LEAKED            RO     [15:0] LEAKED (accounting section)      0
 0x009C RECLAIM           RO     [15:0] RECLAIM, [31:16] its highest     0
@@ -1167,11 +1174,11 @@ CAL[p][s]
 CREDIT_INIT[i]
 0x0400 … 0x0424 WD_*     —      PFC watchdog (PFC watchdog, Registers)  —
 0x1000 + 0x10q QCFG[q]   RW     [3:0] signed log2 alpha, [4] SP         0
-0x1004 + 0x10q QMIN[q]   RW     [15:0] (unicast queues; multicast read  see defaults
-                                0, writes ignored)
+0x1004 + 0x10q QMIN[q]   RW     [log2(NC):0] (unicast queues;          see defaults
+                                multicast read 0, writes ignored)
 0x1008 + 0x10q           RW     [15:0] bytes                            9,216
 QUANTUM[q]
-0x2000 + 4q QDEPTH[q]    RO     [15:0] U[q]                             0
+0x2000 + 4q QDEPTH[q]    RO     [log2(NC):0] U[q]                       0
 0x3000 + 0x10i           RO     frames from port i (admitted or         0
 RX_FRAMES[i]                    dropped), at their last beat
 0x3004 + 0x10i           RO     frames whose last beat left port i      0
@@ -1194,9 +1201,9 @@ ECC_UNCORR[m]
 0x3360 Q_CUT             RO     queue cuts                              0
 0x3364 CPY_WRED          RO     copies refused by WRED (also in         0
                                 ``CPY_DROP``)
-0x5000 + 0x10p           RW     [15:0] cells, profile p = 0 … 7         all ones
+0x5000 + 0x10p           RW     [log2(NC):0] cells, profile p = 0 … 7   all ones
 WRED_MIN[p]                     (stf_cng window)
-0x5004 + 0x10p           RW     [15:0] cells, profile p                 all ones
+0x5004 + 0x10p           RW     [log2(NC):0] cells, profile p           all ones
 WRED_MAX[p]
 0x5008 + 0x10p           RW     [3:0] SLOPE, [4] WRED_EN, [5] ECN_EN    0
 WRED_CTL[p]                     of profile p (stf_cng window)
