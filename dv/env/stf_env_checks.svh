@@ -9,7 +9,7 @@ class stf_env_checks;
   // from the choice to the egress register, counted as the pause bound counts
   localparam int WORK_GAP = 50;
   localparam int SCHED_VISIBLE = 7;  // ingress 5 + queue 2: a frame reaches the scheduler
-  localparam int LATENCY_BOUND = 40;
+  localparam int LATENCY_BOUND = 40;  // interface specification, Latency: idle block
   localparam int MAX_FRAME_TIME = ((MAX_FRAME_BYTES + WIRE_OVERHEAD) * BYTE_COST + LINE_TOKENS - 1) /
       LINE_TOKENS;  // 1,257 cycles
   localparam int FREE_POLL = 97;  // cycles between FREE_CELLS reads

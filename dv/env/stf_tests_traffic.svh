@@ -78,20 +78,24 @@ class stf_tests_traffic extends stf_test_base;
           hi = (env.sb.latency[i] > hi) ? env.sb.latency[i] : hi;
           sum += env.sb.latency[i];
         end
-        if (env.sb.latency.size() != 5)
+        if (env.sb.latency.size() != 5) begin
           stf_status::soft_error($sformatf(
                                  "latency: %0d of 5 frames measured", env.sb.latency.size()));
-        else
-          $display(
-              "LATENCY port %0d -> %0d, %4d B: min %0d avg %0.1f max %0d cycles (target 40)%s",
-              pairs[k][0],
-              pairs[k][1],
-              sizes[s],
-              lo,
-              real'(sum) / 5.0,
-              hi,
-              (hi > 40) ? " -- target not met" : ""
-          );
+        end else begin
+          $display("LATENCY port %0d -> %0d, %4d B: min %0d avg %0.1f max %0d cycles (target %0d)",
+                   pairs[k][0], pairs[k][1], sizes[s], lo, real'(sum) / 5.0, hi,
+                   stf_env_checks::LATENCY_BOUND);
+          // every frame here is sent alone to an idle port: the idle target applies to each
+          if (hi > stf_env_checks::LATENCY_BOUND)
+            stf_status::soft_error($sformatf(
+                                   "latency port %0d -> %0d, %0d B: %0d cycles, target %0d",
+                                   pairs[k][0],
+                                   pairs[k][1],
+                                   sizes[s],
+                                   hi,
+                                   stf_env_checks::LATENCY_BOUND
+                                   ));
+        end
       end
     end
     env.final_checks();
