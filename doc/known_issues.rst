@@ -2,8 +2,9 @@ Known issues
 ============
 
 What is still open on this tree, each as what — why. Tests listed ``known`` in
-``dv/tests/tests.list`` run in ``make test`` and are reported without failing it. Detail is
-in the interface specification, the unit contracts, the layout notes, the verification
+``dv/tests/tests.list`` run in ``make test`` and are reported without failing it when
+their first error is the one listed; any other failure fails it. Detail is in the
+interface specification, the unit contracts, the layout notes, the verification
 notes (Limits, CI time) and the formal checks (Limits).
 
 Failing tests
