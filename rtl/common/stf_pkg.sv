@@ -774,6 +774,14 @@ package stf_pkg;
   localparam int UMC_W = CNT_W + ALPHA_MAX;  // U of a multicast queue (copies count packet cells)
   localparam int RSV_W = CNT_W + UCQ_W;      // MIN_RSV: MIN space of all queues
 
+  // An alpha code as every test uses it: codes below ALPHA_MIN act as ALPHA_MIN, above
+  // ALPHA_MAX as ALPHA_MAX (interface specification, "Register map")
+  function automatic alpha_t alpha_clamp(input alpha_t code);
+    if (code < alpha_t'(ALPHA_MIN)) return alpha_t'(ALPHA_MIN);
+    if (code > alpha_t'(ALPHA_MAX)) return alpha_t'(ALPHA_MAX);
+    return code;
+  endfunction
+
   typedef logic [PG_W-1:0] pg_t;  // {ingress port, TC}
   typedef logic [ADM_HR_W-1:0] adm_hr_t;  // HR of a lossless slot
 
@@ -840,7 +848,8 @@ package stf_pkg;
   localparam int MC_QCNT_W = MCN_W + 1;       // copies held by one multicast queue
   localparam int MC_FREEN_W = MCN_W + 1;      // free copy nodes
   localparam int MC_FREEP_W = PKT_W + 1;      // free packet entries
-  localparam int MC_LIM_W = MC_QCNT_W + 8;    // free count scaled by alpha
+  // A free count scaled by alpha (at most 2^ALPHA_MAX)
+  localparam int MC_LIM_W = ((MC_FREEN_W > MC_FREEP_W) ? MC_FREEN_W : MC_FREEP_W) + ALPHA_MAX;
   localparam int MC_TBL_BANKS = 2;            // packet table banks, by index low bit
   // Copy completion at stf_mcr (with its REL_COPY at stf_adm) to the packet's REL_MC
   localparam int MC_REL_LAG = 5;

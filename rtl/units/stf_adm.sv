@@ -59,12 +59,10 @@ module stf_adm
   typedef logic [ADM_MCQ_W-1:0] mc_idx_t;
   typedef logic [REL_SUM_W-1:0] rel_sum_t;
 
-  // alpha x SHFREE, alpha = 2^k with k in ALPHA_MIN .. ALPHA_MAX (clamped)
+  // alpha x SHFREE, alpha = 2^k with k clamped to ALPHA_MIN .. ALPHA_MAX
   function automatic logic [THR_W-1:0] alpha_scale(input cnt_t shfree, input alpha_t k);
     alpha_t kc;
-    kc = k;
-    if (kc > alpha_t'(ALPHA_MAX)) kc = alpha_t'(ALPHA_MAX);
-    if (kc < alpha_t'(ALPHA_MIN)) kc = alpha_t'(ALPHA_MIN);
+    kc = alpha_clamp(k);
     if (kc >= 0) return THR_W'(shfree) << kc;
     return THR_W'(shfree >> (-kc));
   endfunction

@@ -177,7 +177,7 @@ module stf_mcr
     return idx;
   endfunction
 
-  // alpha x free, alpha = 2^k
+  // alpha x free, alpha = 2^k, k a clamped code (mc_alpha)
   function automatic logic [MC_LIM_W-1:0] dt_limit(input logic [MC_LIM_W-1:0] free,
                                                    input alpha_t k);
     logic [ALPHA_W-1:0] mag;
@@ -252,9 +252,12 @@ module stf_mcr
     if (job_load) cur_info_r <= job_info;
   end
 
-  // S1: thresholds per multicast queue, then copy nodes in lane order
+  // S1: thresholds per multicast queue, then copy nodes in lane order. Codes are clamped
+  // per queue, off the copy-test path.
   always_comb begin
-    for (int q = 0; q < NUM_MC_QUEUES; q++) mc_alpha[q] = alpha_t'(i_cfg.alpha[NUM_UC_QUEUES+q]);
+    for (int q = 0; q < NUM_MC_QUEUES; q++) begin
+      mc_alpha[q] = alpha_clamp(alpha_t'(i_cfg.alpha[NUM_UC_QUEUES+q]));
+    end
   end
 
   always_comb begin
