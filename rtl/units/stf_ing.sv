@@ -73,7 +73,10 @@ module stf_ing
   localparam int PC_PART_W = $clog2(PC_GROUP + 1);
   localparam int PC_W = $clog2(KEEP_W + 1);
   localparam int CELL_SHIFT = $clog2(CELL_BYTES);
-  localparam int LEN_FULL_W = CCNT_W + CELL_SHIFT + 1;  // beat count saturates
+  // Beats before the last, saturating at 2^BEAT_W - 1 (above 2^LEN_W / CELL_BYTES), so
+  // a saturated count still measures the frame above len's saturation
+  localparam int BEAT_W = LEN_W - CELL_SHIFT + 1;
+  localparam int LEN_FULL_W = BEAT_W + CELL_SHIFT + 1;
 
   if (ADM_WAIT != 4) begin : g_adm_wait_check
     $error("stf_ing: the delay line has four stages (cycles 2 to 5): ADM_WAIT must be 4");
@@ -92,7 +95,7 @@ module stf_ing
     return quad[0] + quad[1];
   endfunction
 
-  function automatic ccnt_t sat_inc(input ccnt_t value);
+  function automatic logic [BEAT_W-1:0] sat_inc(input logic [BEAT_W-1:0] value);
     return (value == '1) ? value : value + 1'b1;
   endfunction
 
@@ -176,16 +179,16 @@ module stf_ing
   logic      [ PC_GROUPS-1:0][PC_PART_W-1:0] s3_pc_part_r;
   logic      [    DATA_W-1:0]                s3_data_r;
   logic      [      PC_W-1:0]                s3_pc;
-  ccnt_t                                     s3_beats_before;
+  logic      [    BEAT_W-1:0]                s3_beats_before;
   logic                                      s3_keep_bad;
-  ccnt_t                                     beat_cnt_r;
+  logic      [    BEAT_W-1:0]                beat_cnt_r;
   logic                                      keep_bad_r;
 
   logic                                      s4_valid_r;
   ing_side_t                                 s4_side_r;
   logic                                      s4_keep_bad_r;
   logic      [      PC_W-1:0]                s4_pc_r;
-  ccnt_t                                     s4_beats_before_r;
+  logic      [    BEAT_W-1:0]                s4_beats_before_r;
   logic      [    DATA_W-1:0]                s4_data_r;
   logic      [LEN_FULL_W-1:0]                s4_len_full;
   ing_eop_t                                  s4_chk;
