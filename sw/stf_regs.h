@@ -108,7 +108,8 @@
 #define STF_TC_MCQMAP_MASK      0x000000FFu
 #define STF_TC_MCQMAP_RESET     0x000000F0u  /* TC >= 4 to multicast queue 1 */
 
-/* ALPHA fields: signed log2(alpha), -6 .. 3, two's complement in 4 bits */
+/* ALPHA fields: signed log2(alpha), -6 .. 3, two's complement in 4 bits; codes below -6
+ * act as -6, above 3 as 3 */
 #define STF_ALPHA_MC            0x0028u
 #define STF_ALPHA_MASK          0x0000000Fu
 #define STF_ALPHA_MC_RESET      0x00000000u
@@ -117,7 +118,8 @@
 #define STF_HR_LIMIT_MASK       0x000001FFu
 #define STF_HR_LIMIT_RESET      193u
 
-#define STF_CELLS_MASK          0x0000FFFFu  /* 16-bit cell-count fields */
+/* Pool, threshold and depth fields: log2(NC) + 1 bits; bits above read 0, not stored */
+#define STF_CELLS_MASK          ((2u << STF_LOG2(STF_NUM_CELLS)) - 1u)
 
 #define STF_LL_POOL             0x0030u
 #define STF_LL_POOL_RESET       ((unsigned)(STF_NUM_CELLS / 8))
@@ -134,7 +136,7 @@
 #define STF_XON_TH(g)           (0x0060u + 4u * (g))
 #define STF_XON_TH_RESET        (STF_XOFF_TH_RESET / 2)
 
-/* Accounting status, [15:0] cells */
+/* Accounting status: SHFREE to MC_USED in STF_CELLS_MASK; FREE_CELLS, LEAKED [15:0] */
 #define STF_SHFREE              0x0080u
 #define STF_SHARED_USED         0x0084u
 #define STF_LL_USED             0x0088u
@@ -188,7 +190,7 @@
 #define STF_QUANTUM_MASK        0x0000FFFFu
 #define STF_QUANTUM_RESET       9216u
 
-#define STF_QDEPTH(q)           (0x2000u + 4u * (q))
+#define STF_QDEPTH(q)           (0x2000u + 4u * (q))  /* U[q], STF_CELLS_MASK */
 
 /* ---- Counters: low words of the 64-bit counters (Statistics), 3 wait states --- */
 #define STF_RX_FRAMES(port)     (0x3000u + 0x10u * (port))
@@ -273,7 +275,7 @@
  * Replaces ECN_TH (0x100C + 0x10q) and QCFG bit 5: ECN marking at th is a profile with
  * WRED_MIN = WRED_MAX = th, WRED_CTL = STF_WRED_CTL_ECN_EN. */
 #define STF_WRED_PROFILES       8u
-#define STF_WRED_TH_MASK        ((2u << STF_LOG2(STF_NUM_CELLS)) - 1u)  /* log2(NC) + 1 bits */
+#define STF_WRED_TH_MASK        STF_CELLS_MASK
 #define STF_WRED_MIN(p)         (0x5000u + 0x10u * (p))
 #define STF_WRED_MIN_RESET      STF_WRED_TH_MASK
 #define STF_WRED_MAX(p)         (0x5004u + 0x10u * (p))

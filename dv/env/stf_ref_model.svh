@@ -365,17 +365,17 @@ class stf_ref_model;
         return 1;
       end
       'h0030: begin
-        mask = 32'hFFFF;
+        mask = 2 * NUM_CELLS - 1;  // log2(NC) + 1-bit pool and threshold fields
         rst  = NUM_CELLS / 8;
         return 1;
       end
       'h0034: begin
-        mask = 32'hFFFF;
+        mask = 2 * NUM_CELLS - 1;
         rst  = def_hr_pool();
         return 1;
       end
       'h0038: begin
-        mask = 32'hFFFF;
+        mask = 2 * NUM_CELLS - 1;
         rst  = NUM_CELLS / 64;
         return 1;
       end
@@ -397,12 +397,12 @@ class stf_ref_model;
       default: ;
     endcase
     if (addr >= 'h0040 && addr < 'h0060) begin
-      mask = 32'hFFFF;
+      mask = 2 * NUM_CELLS - 1;
       rst  = NUM_CELLS / 128;
       return 1;
     end
     if (addr >= 'h0060 && addr < 'h0080) begin
-      mask = 32'hFFFF;
+      mask = 2 * NUM_CELLS - 1;
       rst  = NUM_CELLS / 256;
       return 1;
     end
@@ -428,7 +428,7 @@ class stf_ref_model;
       case (addr % 'h10)
         0: mask = 32'h1F;  // bit 5 (ECN enable) removed with ECN_TH
         4: begin
-          mask = (qq < NUM_UC_QUEUES) ? 32'hFFFF : 32'h0;
+          mask = (qq < NUM_UC_QUEUES) ? 2 * NUM_CELLS - 1 : 32'h0;
           rst  = reset_qmin(qq);
         end
         8: begin

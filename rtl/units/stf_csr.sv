@@ -122,7 +122,7 @@ module stf_csr
   localparam int IRQ_WD_ENTRY = 8;
   localparam int IRQ_WD_EXIT = 9;
 
-  localparam int REG_W = 16;  // width of threshold, pool and quantum fields
+  localparam int REG_W = 16;  // width of the QUANTUM, FREE_CELLS, LEAKED and RECLAIM fields
   localparam int HR_LIMIT_W = CCNT_W + 2;
   localparam int INJ_MEM_W = 3;
   localparam int CAL_W = $clog2(CAL_SLOTS);
@@ -161,11 +161,11 @@ module stf_csr
   logic      [          NUM_TC-1:0]                              tc_mcqmap_r;
   logic      [         ALPHA_W-1:0]                              alpha_mc_r;
   logic      [      HR_LIMIT_W-1:0]                              hr_limit_r;
-  logic      [           REG_W-1:0]                              ll_pool_r;
-  logic      [           REG_W-1:0]                              hr_pool_r;
-  logic      [           REG_W-1:0]                              ll_floor_r;
-  logic      [          NUM_TC-1:0][     REG_W-1:0]              xoff_th_r;
-  logic      [          NUM_TC-1:0][     REG_W-1:0]              xon_th_r;
+  logic      [           CNT_W-1:0]                              ll_pool_r;
+  logic      [           CNT_W-1:0]                              hr_pool_r;
+  logic      [           CNT_W-1:0]                              ll_floor_r;
+  logic      [          NUM_TC-1:0][     CNT_W-1:0]              xoff_th_r;
+  logic      [          NUM_TC-1:0][     CNT_W-1:0]              xon_th_r;
   logic      [       INJ_MEM_W-1:0]                              inj_mem_r;
   logic      [      SECDED_MAX-1:0]                              inj_mask_r;
   logic                                                          inj_arm_r;
@@ -173,7 +173,7 @@ module stf_csr
   logic      [       NUM_PORTS-1:0][  CREDIT_W-1:0]              credit_init_r;
   logic      [      NUM_QUEUES-1:0][   ALPHA_W-1:0]              q_alpha_r;
   logic      [      NUM_QUEUES-1:0]                              q_sp_r;
-  logic      [   NUM_UC_QUEUES-1:0][     REG_W-1:0]              qmin_r;
+  logic      [   NUM_UC_QUEUES-1:0][     CNT_W-1:0]              qmin_r;
   logic      [      NUM_QUEUES-1:0][     REG_W-1:0]              quantum_r;
   logic                                                          init_done_r;
   logic                                                          irq_r;
@@ -479,14 +479,14 @@ module stf_csr
       for (int k = 0; k < NUM_TC; k++) begin
         tc_qmap_r[k] <= QPP_W'(k * QUEUES_PER_PORT / NUM_TC);
         tc_mcqmap_r[k] <= (k >= NUM_TC / 2);
-        xoff_th_r[k] <= REG_W'(DEF_XOFF_TH);
-        xon_th_r[k] <= REG_W'(DEF_XON_TH);
+        xoff_th_r[k] <= CNT_W'(DEF_XOFF_TH);
+        xon_th_r[k] <= CNT_W'(DEF_XON_TH);
       end
       alpha_mc_r <= '0;
       hr_limit_r <= HR_LIMIT_W'(HR_LIMIT_CELLS);
-      ll_pool_r  <= REG_W'(DEF_LL_POOL);
-      hr_pool_r  <= REG_W'(DEF_HR_POOL);
-      ll_floor_r <= REG_W'(DEF_LL_FLOOR);
+      ll_pool_r  <= CNT_W'(DEF_LL_POOL);
+      hr_pool_r  <= CNT_W'(DEF_HR_POOL);
+      ll_floor_r <= CNT_W'(DEF_LL_FLOOR);
       inj_mem_r  <= '0;
       inj_mask_r <= '0;
       inj_arm_r  <= 1'b0;
@@ -504,14 +504,14 @@ module stf_csr
           W_TC_MCQMAP: tc_mcqmap_r <= NUM_TC'(merge(32'(tc_mcqmap_r), i_pwdata, i_pstrb));
           W_ALPHA_MC: alpha_mc_r <= ALPHA_W'(merge(32'(alpha_mc_r), i_pwdata, i_pstrb));
           W_HR_LIMIT: hr_limit_r <= HR_LIMIT_W'(merge(32'(hr_limit_r), i_pwdata, i_pstrb));
-          W_LL_POOL: ll_pool_r <= REG_W'(merge(32'(ll_pool_r), i_pwdata, i_pstrb));
-          W_HR_POOL: hr_pool_r <= REG_W'(merge(32'(hr_pool_r), i_pwdata, i_pstrb));
-          W_LL_FLOOR: ll_floor_r <= REG_W'(merge(32'(ll_floor_r), i_pwdata, i_pstrb));
+          W_LL_POOL: ll_pool_r <= CNT_W'(merge(32'(ll_pool_r), i_pwdata, i_pstrb));
+          W_HR_POOL: hr_pool_r <= CNT_W'(merge(32'(hr_pool_r), i_pwdata, i_pstrb));
+          W_LL_FLOOR: ll_floor_r <= CNT_W'(merge(32'(ll_floor_r), i_pwdata, i_pstrb));
           W_XOFF_TH: begin
-            xoff_th_r[addr_r[4:2]] <= REG_W'(merge(32'(xoff_th_r[addr_r[4:2]]), i_pwdata, i_pstrb));
+            xoff_th_r[addr_r[4:2]] <= CNT_W'(merge(32'(xoff_th_r[addr_r[4:2]]), i_pwdata, i_pstrb));
           end
           W_XON_TH: begin
-            xon_th_r[addr_r[4:2]] <= REG_W'(merge(32'(xon_th_r[addr_r[4:2]]), i_pwdata, i_pstrb));
+            xon_th_r[addr_r[4:2]] <= CNT_W'(merge(32'(xon_th_r[addr_r[4:2]]), i_pwdata, i_pstrb));
           end
           W_INJ_CTRL: begin
             if (i_pstrb[0]) inj_mem_r <= i_pwdata[INJ_MEM_W-1:0];
@@ -532,7 +532,7 @@ module stf_csr
       credit_init_r <= {NUM_PORTS{CREDIT_W'(DEF_CREDIT)}};
       q_alpha_r <= '0;
       q_sp_r <= '0;
-      for (int q = 0; q < NUM_UC_QUEUES; q++) qmin_r[q] <= REG_W'(def_qmin(q % QUEUES_PER_PORT));
+      for (int q = 0; q < NUM_UC_QUEUES; q++) qmin_r[q] <= CNT_W'(def_qmin(q % QUEUES_PER_PORT));
       quantum_r <= {NUM_QUEUES{REG_W'(DEF_QUANTUM)}};
     end else if (wr_en) begin
       if (wsel_r == W_CAL) begin
@@ -548,7 +548,7 @@ module stf_csr
         q_sp_r[addr_r[4+:QUEUE_W]] <= i_pwdata[4];
       end
       if (wsel_r == W_QMIN && int'(addr_r[11:4]) < NUM_UC_QUEUES) begin  // multicast: ignored
-        qmin_r[addr_r[4+:UCQ_W]] <= REG_W'(merge(32'(qmin_r[addr_r[4+:UCQ_W]]), i_pwdata, i_pstrb));
+        qmin_r[addr_r[4+:UCQ_W]] <= CNT_W'(merge(32'(qmin_r[addr_r[4+:UCQ_W]]), i_pwdata, i_pstrb));
       end
       if (wsel_r == W_QUANTUM) begin
         quantum_r[addr_r[4+:QUEUE_W]] <=
@@ -564,16 +564,14 @@ module stf_csr
     o_cfg.lossless_tc = lossless_tc_r;
     o_cfg.tc_qmap = tc_qmap_r;
     o_cfg.tc_mcqmap = tc_mcqmap_r;
-    o_cfg.ll_pool = cnt_t'(ll_pool_r);
-    o_cfg.hr_pool = cnt_t'(hr_pool_r);
-    o_cfg.ll_floor = cnt_t'(ll_floor_r);
-    for (int k = 0; k < NUM_TC; k++) begin
-      o_cfg.xoff_th[k] = CNT_W'(xoff_th_r[k]);
-      o_cfg.xon_th[k]  = CNT_W'(xon_th_r[k]);
-    end
+    o_cfg.ll_pool = ll_pool_r;
+    o_cfg.hr_pool = hr_pool_r;
+    o_cfg.ll_floor = ll_floor_r;
+    o_cfg.xoff_th = xoff_th_r;
+    o_cfg.xon_th = xon_th_r;
     o_cfg.hr_limit = hr_limit_r;
     o_cfg.alpha_mc = alpha_t'(alpha_mc_r);
-    for (int q = 0; q < NUM_UC_QUEUES; q++) o_cfg.qmin[q] = CNT_W'(qmin_r[q]);
+    o_cfg.qmin = qmin_r;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       o_cfg.alpha[q]   = q_alpha_r[q];
       o_cfg.quantum[q] = QUANT_W'(quantum_r[q]);
@@ -655,8 +653,7 @@ module stf_csr
     end
   end
 
-  assign unused_inputs = ^{i_pprot, addr_r[15:12], addr_r[3:0], ll_pool_r, hr_pool_r,
-                           ll_floor_r, xoff_th_r, xon_th_r, qmin_r};
+  assign unused_inputs = ^{i_pprot, addr_r[15:12], addr_r[3:0]};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -1,7 +1,7 @@
 // Header check of stf_csr: every register of sw/stf_regs.h read, written and swept over
-// APB against the header's offsets, masks and reset values (PORT_EN, LOSSLESS_TC and TC_QMAP
-// also in o_cfg); counters and their writes, logs, interrupts and refused writes. Event
-// inputs are packed by hand from the stf_pkg records (MSB first).
+// APB against the header's offsets, masks and reset values (PORT_EN, LOSSLESS_TC, TC_QMAP,
+// pools, thresholds and QMIN also in o_cfg); counters and their writes, logs, interrupts
+// and refused writes. Event inputs are packed by hand from the stf_pkg records (MSB first).
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -334,10 +334,31 @@ bool reserved(uint32_t a) {
          (a >= STF_WIN_WRED_BASE && a <= STF_WIN_WRED_END);
 }
 
-// The configuration the units see (o_cfg) follows PORT_EN, LOSSLESS_TC and TC_QMAP
+// The configuration the units see (o_cfg) follows PORT_EN, LOSSLESS_TC, TC_QMAP and the
+// pool, threshold and QMIN fields: the value read is the value in use
+bool has_cfg_image(uint32_t addr) {
+  if (addr == STF_PORT_EN || addr == STF_LOSSLESS_TC || addr == STF_TC_QMAP) return true;
+  if (addr == STF_LL_POOL || addr == STF_HR_POOL || addr == STF_LL_FLOOR) return true;
+  if (addr >= STF_XOFF_TH(0) && addr <= STF_XON_TH(STF_NUM_TC - 1)) return true;
+  return addr >= STF_QMIN(0) && addr <= STF_QMIN(STF_NUM_UC_QUEUES - 1) &&
+         (addr - STF_QMIN(0)) % 0x10u == 0;
+}
+
 uint32_t cfg_image(uint32_t addr) {
   if (addr == STF_PORT_EN) return get_bits(dut->o_cfg, CFG_PORT_EN, STF_NUM_PORTS);
   if (addr == STF_LOSSLESS_TC) return get_bits(dut->o_cfg, CFG_LOSSLESS_TC, STF_NUM_TC);
+  if (addr == STF_LL_POOL) return get_bits(dut->o_cfg, CFG_LL_FLOOR + 2 * CNT_W, CNT_W);
+  if (addr == STF_HR_POOL) return get_bits(dut->o_cfg, CFG_LL_FLOOR + CNT_W, CNT_W);
+  if (addr == STF_LL_FLOOR) return get_bits(dut->o_cfg, CFG_LL_FLOOR, CNT_W);
+  if (addr >= STF_XOFF_TH(0) && addr <= STF_XOFF_TH(STF_NUM_TC - 1)) {
+    return get_bits(dut->o_cfg, CFG_XOFF_TH + (addr - STF_XOFF_TH(0)) / 4 * CNT_W, CNT_W);
+  }
+  if (addr >= STF_XON_TH(0) && addr <= STF_XON_TH(STF_NUM_TC - 1)) {
+    return get_bits(dut->o_cfg, CFG_XON_TH + (addr - STF_XON_TH(0)) / 4 * CNT_W, CNT_W);
+  }
+  if (addr >= STF_QMIN(0) && addr <= STF_QMIN(STF_NUM_UC_QUEUES - 1)) {
+    return get_bits(dut->o_cfg, CFG_QMIN + (addr - STF_QMIN(0)) / 0x10u * CNT_W, CNT_W);
+  }
   uint32_t qmap = 0;
   for (int tc = 0; tc < STF_NUM_TC; tc++) {
     qmap |= get_bits(dut->o_cfg, CFG_TC_QMAP + tc * QPP_W, QPP_W) << STF_TC_QMAP_SHIFT(tc);
@@ -349,7 +370,7 @@ void check_reg(const Reg& r, const char* phase) {
   Apb a = apb(false, r.addr);
   if (a.err) fail(r.name + " PSLVERR (" + phase + ")", r.addr, 0, 1);
   if (a.data != r.cur) fail(r.name + " (" + phase + ")", r.addr, r.cur, a.data);
-  if (r.addr == STF_PORT_EN || r.addr == STF_LOSSLESS_TC || r.addr == STF_TC_QMAP) {
+  if (has_cfg_image(r.addr)) {
     uint32_t got = cfg_image(r.addr);
     if (got != r.cur) fail(r.name + " in o_cfg (" + phase + ")", r.addr, r.cur, got);
   }
@@ -396,7 +417,8 @@ void test_rw() {
       ll->cur = 0;
       check_reg(*ll, "cleared for TC_QMAP");
     }
-    uint32_t pats[4] = {0xFFFFFFFFu, 0u, (uint32_t)rng(), (uint32_t)rng()};
+    // 1 << CNT_W: the lowest bit above a pool or threshold field, read 0 and not in use
+    uint32_t pats[5] = {0xFFFFFFFFu, 0u, 1u << CNT_W, (uint32_t)rng(), (uint32_t)rng()};
     for (uint32_t p : pats) {
       wr(r.addr, p);
       r.cur = p & r.mask;
