@@ -523,8 +523,10 @@ module stf_adm
     a_rsp_after_req :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid[p] |-> ##ADM_WAIT o_rsp_valid[p]);
+    // Led by ##ADM_WAIT: an attempt that spans a reset is disabled, so $past never looks
+    // back across one
     a_rsp_only_after_req :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid[p] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ##ADM_WAIT o_rsp_valid[p] |-> $past(
         i_req_valid[p], ADM_WAIT
     ));
     a_chg_lossy_mc :

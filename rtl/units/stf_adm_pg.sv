@@ -420,7 +420,9 @@ module stf_adm_pg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hr_used_now >= 0 && hr_used_now <= TOT_W'(CNT_MAX));
   a_xoff_lossless :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (xoff_r & ~{NUM_PORTS{$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (xoff_r & ~{NUM_PORTS{$past(
       i_lossless_tc
   )}}) == '0);
   // Slots: at most two lossless TCs; the set changes only with every slot empty; HEADROOM
@@ -448,7 +450,9 @@ module stf_adm_pg
       i_lossless_tc
   ) <= ADM_LL_SLOTS);
   a_ll_change_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lossless_tc != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_lossless_tc != $past(
       i_lossless_tc
   ) |-> hr_r == '0);
   a_hr_chg_lossless :

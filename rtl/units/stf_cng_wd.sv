@@ -346,11 +346,17 @@ module stf_cng_wd
   end
 
   a_off_no_storm :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(en_r) |-> storm_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      en_r
+  ) |-> storm_r == '0);
   for (genvar q = 0; q < NUM_UC_QUEUES; q++) begin : g_q_chk
     // Entry only at a tick, after the queue was paused for DETECT ticks
     a_enter_at_tick :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && !$past(
         storm_r[q]
     ) && storm_r[q] |-> $past(
         tick_r && watch_r[q]
@@ -361,6 +367,8 @@ module stf_cng_wd
       // Exit at a tick after RESTORE ticks of R, or on a change of the lossless set
       a_leave_at_tick :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+          i_rst_n
+      ) && $past(
           sstorm_r[p][s]
       ) && !sstorm_r[p][s] && $past(
           en_r && !ll_change
@@ -371,6 +379,8 @@ module stf_cng_wd
       assert property (@(posedge i_clk) disable iff (!i_rst_n) timer_r[p][s] != '1);
       a_storm_tc_frozen :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+          i_rst_n
+      ) && $past(
           sstorm_r[p][s]
       ) && sstorm_r[p][s] |-> $stable(
           storm_tc_r[p][s]
@@ -397,12 +407,16 @@ module stf_cng_wd
   c_watched_untimed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) watched_untimed != '0);
   a_evt_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.entry == ((storm_r & ~$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_evt.entry == ((storm_r & ~$past(
       storm_r
   )) != '0));
   // A restart (ENABLE cleared, lossless queues changed) ends storms without an exit
   a_evt_exit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.exit == ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_evt.exit == ($past(
       en_r && !ll_change
   ) && ((~storm_r & $past(
       storm_r

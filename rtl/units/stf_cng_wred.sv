@@ -222,7 +222,9 @@ module stf_cng_wred
         seed_value
     ));
     a_verdict_after_eval :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark[k] || o_drop[k] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && (o_mark[k] || o_drop[k]) |-> $past(
         i_valid[k]
     ));
     a_one_verdict :

@@ -665,11 +665,15 @@ module stf_csr
 `ifndef SYNTHESIS
   // APB4: an access phase follows its setup phase, or its own cycle with PREADY low
   a_apb_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_psel && i_penable |-> $past(
       i_psel && (!i_penable || !o_pready)
   ));
   a_apb_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_psel && i_penable |-> $stable(
       i_paddr
   ) && $stable(
       i_pwrite
@@ -700,14 +704,23 @@ module stf_csr
     ll_pend_r && ll_refuse |=> $stable(lossless_tc_r) && $stable(tc_qmap_r));
   // LOSSLESS_TC and TC_QMAP change only by a write the rule took
   a_ll_moves_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ($changed(lossless_tc_r) || $changed(tc_qmap_r)) |-> $past(ll_pend_r && !ll_refuse));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && ($changed(
+      lossless_tc_r
+  ) || $changed(
+      tc_qmap_r
+  )) |-> $past(
+      ll_pend_r && !ll_refuse
+  ));
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
   a_inj_arm_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inj_arm_r |=> !inj_arm_r);
   a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_irq == $past(
       |(irq_status_r & irq_enable_r)
   ));
   // A register window belongs to one unit, and never overlaps the registers kept here

@@ -631,7 +631,9 @@ module stf_ing
   a_skid_moves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |=> s2_valid_r);
   a_tready_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_init_done) |-> !o_tready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_rst_n && i_init_done
+  ) |-> !o_tready);
 
   // stf_adm answers exactly ADM_WAIT cycles after each request
   a_adm_rsp_timing :

@@ -211,7 +211,11 @@ module stf_lnk
   a_inj_one_mem :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_hit));
   a_inj_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_done |-> $past(inj_pend_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_inj_done |-> $past(
+      inj_pend_r
+  ));
   a_info_inj_one_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(info_lo_hit && info_hi_hit));
   a_inj_arm_pulse :

@@ -159,7 +159,9 @@ module stf_lnk_mem
   a_inj_on_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (inj_sel & ~(i_en & i_we)) == '0);
   a_flags_with_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((corr_r | uncorr_r) & ~$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> ((corr_r | uncorr_r) & ~$past(
       rd_s1_r
   )) == '0);
   a_corr_xor_uncorr :

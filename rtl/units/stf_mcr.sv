@@ -827,17 +827,19 @@ module stf_mcr
     end
   end
   // A completion's release reaches stf_adm MC_REL_LAG cycles after its REL_COPY, which
-  // stf_rd sends with i_done; replication's lane follows the last pair's S3 by two
+  // stf_rd sends with i_done; replication's lane follows the last pair's S3 by two. Each is
+  // led by its lag, so an attempt that spans a reset is disabled and $past stays after it.
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_lag_chk
     a_cpl_rel_lag :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel_valid[1+p] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ##MC_REL_LAG o_rel_valid[1+p] |-> $past(
         i_done_valid[p], MC_REL_LAG
     ) && (zero_id[1+p] == $past(
         i_done[p].pkt, MC_REL_LAG
     )));
   end
   a_rep_rel_lag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel_valid[0] |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##2 o_rel_valid[0] |-> $past(
       s3_valid_r && s3_r.last, 2
   ) && (zero_id[0] == $past(
       s3_r.info.pkt, 2

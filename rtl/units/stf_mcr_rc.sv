@@ -465,8 +465,9 @@ module stf_mcr_rc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zero[0] |-> ##1 o_rel_valid[0]);
   for (genvar c = 0; c < NCPL; c++) begin : g_lag_chk
     a_cpl_lag :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      zero[1+c] |-> ##(MC_REL_LAG - 2) o_rel_valid[1+c] && (o_rel_pkt[1+c] == $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && zero[1+c] |-> ##(MC_REL_LAG-2) o_rel_valid[1+c] && (o_rel_pkt[1+c] == $past(
         i_pkt[1+c], MC_REL_LAG - 1
     )));
   end

@@ -664,7 +664,9 @@ module stf_qm
         queue_port(i_deq_queue[p])
     ) == PIPE_W'(p)));
     a_one_job :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid[p] == $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> o_job_valid[p] == $past(
         i_deq_valid[p]
     ));
     a_enq_unicast :

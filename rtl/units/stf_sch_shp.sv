@@ -587,15 +587,16 @@ module stf_sch_shp
     a_unl_flag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       unl_r[b] == (rate_v[b] == SHP_RATE_UNLIMITED));
-    // An unlimited bucket is never charged: T only moves to BURST (at a visit)
+    // An unlimited bucket is never charged: T only moves to BURST (at a visit). Led by ##2
+    // so that $past never looks back across a reset.
     a_unlimited_uncharged :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ##2 ($past(
         rate_v[b] == SHP_RATE_UNLIMITED
     ) && $past(
         rate_v[b] == SHP_RATE_UNLIMITED, 2
     ) && (tok_v[b] != $past(
         tok_v[b]
-    )) |-> tok_v[b] == to_fx(
+    ))) |-> tok_v[b] == to_fx(
         bytes_t'($past(burst_v[b], 2))
     ));
   end
