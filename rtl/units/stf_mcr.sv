@@ -252,8 +252,8 @@ module stf_mcr
     if (job_load) cur_info_r <= job_info;
   end
 
-  // S1: thresholds per multicast queue, then copy nodes in lane order. Codes are clamped
-  // per queue, off the copy-test path.
+  // S1: thresholds per multicast queue, then copy nodes in lane order. Alpha codes are
+  // clamped per queue, before the queue select.
   always_comb begin
     for (int q = 0; q < NUM_MC_QUEUES; q++) begin
       mc_alpha[q] = alpha_clamp(alpha_t'(i_cfg.alpha[NUM_UC_QUEUES+q]));
