@@ -289,6 +289,11 @@ Scheduler (stf_sch)
   active, which it is not in its dequeue cycle, so one write a cycle. The next cycle's
   read sees the write (no forwarding). SP choice, eligibility and the choice register
   are as before: choice at d − 1, dequeue at d.
+* An SP queue that has frames but no known head (``i_q_nonempty`` high, ``i_q_ready``
+  low while stf_qm loads the head after a dequeue), not stormed and with its shapers
+  conforming, holds its port's choice as an eligible one would: no lower SP queue and no
+  DWRR queue is chosen until its head is known or it empties, so the hold lasts the head
+  load. A DWRR queue in that state holds the pointer in the same way.
 
 Shapers (stf_sch, stf_sch_shp)
 ------------------------------

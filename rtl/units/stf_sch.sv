@@ -131,10 +131,12 @@ module stf_sch
 
   always_comb begin
     logic [QA-1:0] sp_mask;
+    logic [QA-1:0] sp_load;
     logic [QA-1:0] rr_mask;
     logic [QA-1:0] dw_upper;
     logic [QA-1:0] dw_pick;
     logic sp_any;
+    logic sp_hold;  // the highest SP candidate is loading its head
     logic dw_any;
     logic at_ptr;  // the pointer's queue is in the round
     logic here;  // ... and its head is known
@@ -148,17 +150,25 @@ module stf_sch
       ptr = dw_ptr_r[p];
       active[p] = !deq_port[p] && (hold_r[p] == '0);
       sp_mask = q_elig[p] & q_sp[p];
+      // An SP queue loading its next head (stf_qm drops ready for a few cycles after a
+      // dequeue) still has frames: it holds the port's choice until its head is known,
+      // or a lower SP queue or DWRR would send ahead of it
+      sp_load = q_sp[p] & ~q_storm[p] & i_q_nonempty[p] & ~i_q_ready[p] & shp_ok[p];
       // The round takes part of every DWRR queue that has frames: one that is loading
       // its next head (stf_qm drops ready for a few cycles after a dequeue) holds the
       // pointer instead of being skipped, or each visit would send one frame.
       // A queue its shapers hold back is not in the round: it earns no quantum.
       rr_mask = ~q_sp[p] & ~q_storm[p] &
           (q_elig[p] | (i_q_nonempty[p] & ~i_q_ready[p] & shp_ok[p]));
-      sp_any = |sp_mask;
+      sp_any = |(sp_mask | sp_load);
       dw_any = |rr_mask;
       sp_k = '0;
+      sp_hold = 1'b0;
       for (int k = 0; k < QA; k++) begin
-        if (sp_mask[k]) sp_k = qsel_t'(k);
+        if (sp_mask[k] || sp_load[k]) begin
+          sp_k = qsel_t'(k);
+          sp_hold = sp_load[k];
+        end
       end
       // Where the pointer goes when its queue leaves the round: the first queue in the
       // round above it, else the lowest
@@ -182,7 +192,7 @@ module stf_sch
       // A DWRR visit whose head does not fit adds the quantum and moves on
       visit = active[p] && !sp_any && here && !fits;
 
-      choice_valid_nxt[p] = active[p] && (sp_any || (here && fits));
+      choice_valid_nxt[p] = active[p] && (sp_any ? !sp_hold : (here && fits));
       choice_k_nxt[p] = sp_any ? sp_k : ptr;
       choice_dwrr_nxt[p] = !sp_any;
       choice_len_nxt[p] = i_q_len[p][choice_k_nxt[p]];
