@@ -293,7 +293,7 @@ Scheduler (stf_sch)
   low while stf_qm loads the head after a dequeue), not stormed and with its shapers
   conforming, holds its port's choice as an eligible one would: no lower SP queue and no
   DWRR queue is chosen until its head is known or it empties, so the hold lasts the head
-  load. A DWRR queue in that state holds the pointer in the same way.
+  load (``a_sp_order``). A DWRR queue in that state holds the pointer in the same way.
 
 Shapers (stf_sch, stf_sch_shp)
 ------------------------------

@@ -535,6 +535,30 @@ module stf_sch
       !(i_pause[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]] &&
         pause_d1[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]] &&
         pause_d2[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]]));
+  // Strict priority at the choice (the cycle before the dequeue): no SP queue of the port
+  // above the dequeued one, and none at all for a DWRR dequeue, was eligible or loading
+  // its next head, counting only queues not stormed and not held by their shapers
+  logic [PORTS_PER_PIPE-1:0][QA-1:0] sp_above_d1;  // an SP queue above k was servable
+  logic [PORTS_PER_PIPE-1:0]         sp_some_d1;
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      logic [QA-1:0] servable;
+      for (int j = 0; j < QA; j++) begin
+        servable[j] = i_sp[p][j] && !((j < QUEUES_PER_PORT) && i_storm[p][j%QUEUES_PER_PORT]) &&
+            (shp_conform[p][j] || !i_port_en[p]) &&
+            ((i_q_ready[p][j] && !(pause_r[p][i_q_tc[p][j]] && i_port_en[p])) ||
+             (i_q_nonempty[p][j] && !i_q_ready[p][j]));
+      end
+      sp_some_d1[p] <= |servable;
+      for (int k = 0; k < QA; k++) begin
+        sp_above_d1[p][k] <= |(servable >> (k + 1));
+      end
+    end
+  end
+  a_sp_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deq_any |-> (choice_dwrr_r[deq_idx] ? !sp_some_d1[deq_idx] :
+                                          !sp_above_d1[deq_idx][choice_k_r[deq_idx]]));
   // PFC watchdog: stormed queues leave only through the drain context, one job at a time,
   // in cycles without a normal dequeue; drain reads only in cycles without a normal grant
   a_storm_not_normal :
