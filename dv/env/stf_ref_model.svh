@@ -309,6 +309,9 @@ class stf_ref_model;
 
   // Kind of register at an address: 0 unmapped, 1 RW, 2 RO, 3 W1C, 4 reserved (reads 0).
   // mask: bits that read back what was written; rst: reset value.
+  // Pool, threshold and depth fields are log2(NC) + 1 bits; bits above read 0, not stored
+  localparam bit [31:0] CELL_FIELD_MASK = 2 * NUM_CELLS - 1;
+
   function int reg_info(int addr, output bit [31:0] mask, output bit [31:0] rst);
     addr = addr & 'hFFFC;
     mask = '0;
@@ -365,17 +368,17 @@ class stf_ref_model;
         return 1;
       end
       'h0030: begin
-        mask = 32'hFFFF;
+        mask = CELL_FIELD_MASK;
         rst  = NUM_CELLS / 8;
         return 1;
       end
       'h0034: begin
-        mask = 32'hFFFF;
+        mask = CELL_FIELD_MASK;
         rst  = def_hr_pool();
         return 1;
       end
       'h0038: begin
-        mask = 32'hFFFF;
+        mask = CELL_FIELD_MASK;
         rst  = NUM_CELLS / 64;
         return 1;
       end
@@ -397,12 +400,12 @@ class stf_ref_model;
       default: ;
     endcase
     if (addr >= 'h0040 && addr < 'h0060) begin
-      mask = 32'hFFFF;
+      mask = CELL_FIELD_MASK;
       rst  = NUM_CELLS / 128;
       return 1;
     end
     if (addr >= 'h0060 && addr < 'h0080) begin
-      mask = 32'hFFFF;
+      mask = CELL_FIELD_MASK;
       rst  = NUM_CELLS / 256;
       return 1;
     end
@@ -428,7 +431,7 @@ class stf_ref_model;
       case (addr % 'h10)
         0: mask = 32'h1F;  // bit 5 (ECN enable) removed with ECN_TH
         4: begin
-          mask = (qq < NUM_UC_QUEUES) ? 32'hFFFF : 32'h0;
+          mask = (qq < NUM_UC_QUEUES) ? CELL_FIELD_MASK : 32'h0;
           rst  = reset_qmin(qq);
         end
         8: begin
@@ -1248,8 +1251,12 @@ class stf_ref_model;
     end
   endfunction
 
+  // Signed log2 alpha: codes below -6 act as -6, above 3 as 3 (Register map)
   function int signed4(bit [3:0] v);
-    return v[3] ? int'(v) - 16 : int'(v);
+    int k = v[3] ? int'(v) - 16 : int'(v);
+    if (k < -6) return -6;
+    if (k > 3) return 3;
+    return k;
   endfunction
 
   function void apply_regs();

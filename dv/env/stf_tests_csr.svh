@@ -156,7 +156,7 @@ class stf_tests_csr extends stf_test_base;
     env.csr_write('h0030, 32'h0000_ABCD, 4'b0001);
     env.check_reg('h0030, 32'h0000_12CD, "LL_POOL after a byte-0 write", '1);
     env.csr_write('h0030, 32'h0000_ABCD, 4'b0010);
-    env.check_reg('h0030, 32'h0000_ABCD, "LL_POOL after a byte-1 write", '1);
+    env.check_reg('h0030, 32'h0000_ABCD & (2 * NUM_CELLS - 1), "LL_POOL after a byte-1 write", '1);
     // RO register keeps its value when written
     env.csr_write('h0000, 32'h0);
     env.check_reg('h0000, 32'h5354_4D01, "ID after a write", '1);
