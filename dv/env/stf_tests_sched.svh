@@ -15,6 +15,7 @@ class stf_tests_sched extends stf_test_base;
       "ecn_mark": ecn_mark();
       "xoff_toggle": xoff_toggle();
       "map_change_pause": map_change_pause();
+      "sp_head_load": sp_head_load();
       default: found = 0;
     endcase
   endtask
@@ -259,6 +260,45 @@ class stf_tests_sched extends stf_test_base;
                              sent_o
                              ));
     if (drops_other_than(DR_NONE) != 0) stf_status::soft_error("frames dropped");
+    env.final_checks();
+  endtask
+  // Two SP queues of one port loaded while every TC is paused: one-cell frames in the
+  // higher queue, jumbos in the lower; all pauses cleared in one cycle. Every frame of
+  // the higher queue leaves before any of the lower (Scheduling)
+  task sp_head_load();
+    int port_x = 1;
+    int tc_hi = 6;
+    int tc_lo = 1;
+    int src_hi = 2;
+    int src_lo = PORTS_PER_PIPE + 2;
+    int q_hi = env.model.uc_queue(port_x, tc_hi);
+    int q_lo = env.model.uc_queue(port_x, tc_lo);
+    longint first_lo;
+    int hi_after = 0;
+    if (q_lo >= q_hi) stf_status::fail("the two TCs do not map to a lower and a higher queue");
+    // SP, alpha 8: the jumbos fit the reduced build's shared pool
+    env.csr_write('h1000 + 'h10 * q_hi, 32'h13);
+    env.csr_write('h1000 + 'h10 * q_lo, 32'h13);
+    for (int g = 0; g < NUM_TC; g++) pause_tc_on(port_x, g);
+    for (int n = 0; n < 60; n++)
+      env.send(env.new_frame(src_hi, tc_hi, port_map_t'(1) << port_x, urange(64, 128)), src_hi);
+    for (int n = 0; n < 10; n++)
+      env.send(env.new_frame(src_lo, tc_lo, port_map_t'(1) << port_x, 9216), src_lo);
+    wait_sent(300);
+    if (env.model.q[q_hi].size() != 60 || env.model.q[q_lo].size() != 10)
+      stf_status::fail($sformatf("queues %0d and %0d hold %0d and %0d frames, not 60 and 10", q_hi, q_lo,
+                                 env.model.q[q_hi].size(), env.model.q[q_lo].size()));
+    for (int g = 0; g < NUM_TC; g++) env.pause.set(port_x, g, 0);
+    run_traffic();
+    first_lo = env.sb.meter.queue_first(q_lo, 0);
+    foreach (env.sb.meter.by_queue[q_hi][i]) if (env.sb.meter.by_queue[q_hi][i].first_taken > first_lo) hi_after++;
+    $display("SP_HEAD_LOAD port %0d: queue %0d first frame at %0d, queue %0d last frame at %0d; %0d of 60 after",
+             port_x, q_lo, first_lo, q_hi, env.sb.meter.queue_last(q_hi), hi_after);
+    if (env.sb.meter.by_queue[q_hi].size() != 60 || env.sb.meter.by_queue[q_lo].size() != 10)
+      stf_status::soft_error("not every frame of the two queues was sent");
+    if (hi_after > 0)
+      stf_status::soft_error($sformatf("port %0d: %0d frames of SP queue %0d left after the first frame of the lower SP queue %0d",
+                                       port_x, hi_after, q_hi, q_lo));
     env.final_checks();
   endtask
 endclass
