@@ -15,6 +15,7 @@ class stf_tests_mc extends stf_test_base;
       "mc_release_dt": mc_release_dt();
       "mc_jumbo_error": mc_jumbo_error();
       "mc_paused_queue": mc_paused_queue();
+      "mc_alpha_clamp": mc_alpha_clamp();
       default: found = 0;
     endcase
   endtask
@@ -206,6 +207,53 @@ class stf_tests_mc extends stf_test_base;
       if (r[31:16] == 0)
         stf_status::soft_error($sformatf("RECLAIM peak 0 after %0d multicast packets", n_mc));
     end
+    env.final_checks();
+  endtask
+  // Alpha codes out of range on a paused port's multicast queue: codes below -6 act as
+  // -6, above 3 as 3 (Register map). 40 one-cell packets to {X, Y}: at -6 the packet-entry
+  // test holds 15 copies (C < (1,024 - C - 1) / 64); codes 0x8 and 0x9 hold the same. Code
+  // 0x5 with SHFREE cut to 20 cells: the copies held are those of alpha 8 (the model's)
+  task mc_alpha_clamp();
+    bit [3:0] codes[4] = '{4'hA, 4'h8, 4'h9, 4'h5};
+    int port_x = 1;
+    int port_y = PORTS_PER_PIPE + 2;
+    int src = 0;
+    int qq = env.model.mc_queue(port_x, 0);
+    port_map_t bm = (port_map_t'(1) << port_x) | (port_map_t'(1) << port_y);
+    int v;
+    // the other copy's queue far from its limits
+    env.csr_write('h1000 + 'h10 * env.model.mc_queue(port_y, 0), 32'h3);
+    foreach (codes[k]) begin
+      int gap = 40;
+      int cpy_before = env.model.cpy_drop;
+      if (codes[k] == 4'h5) begin
+        // SHFREE cut by a larger HR_POOL (no lossless traffic here), ALPHA_MC 8: the copy
+        // test, which sees the packet's own cell, is the one that binds
+        env.csr_write('h0034, env.model.hr_pool + (env.model.shfree() - 20));
+        env.csr_write('h0028, 32'h3);
+        gap = 200;
+      end
+      env.csr_write('h1000 + 'h10 * qq, 32'(codes[k]));
+      for (int g = 0; g < NUM_TC; g++) pause_tc_on(port_x, g);
+      for (int n = 0; n < 40; n++) begin
+        env.send(env.new_frame(src, 0, bm, 64), src);
+        wait_sent(gap);
+      end
+      wait_sent(300);
+      read_reg('h2000 + 4 * qq, v);
+      $display("MC_ALPHA_CLAMP code 0x%h: QDEPTH[%0d] %0d, model %0d; %0d copies refused, SHFREE model %0d", codes[k],
+               qq, v, env.model.u[qq], env.model.cpy_drop - cpy_before, env.model.shfree());
+      if (v != env.model.u[qq] || (codes[k] != 4'h5 && v != 15))
+        stf_status::soft_error($sformatf("QCFG alpha code 0x%h: QDEPTH of the multicast queue %0d, expected %0d (model %0d)",
+                                         codes[k], v, (codes[k] == 4'h5) ? env.model.u[qq] : 15, env.model.u[qq]));
+      if (env.model.u[qq] == 40 || env.model.u[qq] == 0)
+        stf_status::soft_error($sformatf("code 0x%h: the copy tests never bound (%0d copies held)", codes[k],
+                                         env.model.u[qq]));
+      stf_status::checkpoint();
+      for (int g = 0; g < NUM_TC; g++) env.pause.set(port_x, g, 0);
+      run_traffic();
+    end
+    env.print_drops();
     env.final_checks();
   endtask
 endclass
