@@ -23,6 +23,7 @@ class stf_tests_stats extends stf_test_base;
       "lossless_tc_window": lossless_tc_window();
       "lossless_share_queue": lossless_share_queue();
       "reg_write_lag": reg_write_lag();
+      "giant_len_sat": giant_len_sat();
       default: found = 0;
     endcase
   endtask
@@ -757,5 +758,39 @@ class stf_tests_stats extends stf_test_base;
     if (v != env.model.shfree())
       stf_status::soft_error($sformatf("%s: SHFREE read right after it %0d, model %0d", what, v,
                                        env.model.shfree()));
+  endtask
+  // Giants around and past the 16,383-byte saturation of len (Statistics): each frame
+  // alone, RX_BYTES and DROP_BYTES of its port and DROP_BYTES of its queue grow by
+  // min(len, 16,383), as the model counts them
+  task giant_len_sat();
+    // beats and bytes of the last beat
+    int shapes[6][2] = '{'{127, 128}, '{128, 127}, '{128, 128}, '{129, 1}, '{133, 44}, '{300, 128}};
+    int src = 0;
+    int port_x = 1;
+    int qq = env.model.uc_queue(port_x, 0);
+    string names[3] = '{"RX_BYTES", "DROP_BYTES", "Q_DROP_BYTES"};
+    int addrs[3];
+    longint was[3], now[3];
+    addrs = '{'h9000 + 'h40 * src + 8 * 1, 'h9000 + 'h40 * src + 8 * 5, 'h6000 + 'h40 * qq + 8 * 5};
+    foreach (shapes[k]) begin
+      int len = 128 * (shapes[k][0] - 1) + shapes[k][1];
+      int want = (len < 16383) ? len : 16383;
+      foreach (addrs[j]) read64(addrs[j], was[j]);
+      env.send(env.new_frame(src, 0, port_map_t'(1) << port_x, len, FK_GIANT), src);
+      run_traffic();
+      env.wait_cycles(100);  // counter lag 16
+      foreach (addrs[j]) begin
+        read64(addrs[j], now[j]);
+        if (now[j] - was[j] != want)
+          stf_status::soft_error($sformatf("giant of %0d beats, %0d bytes: %s grew by %0d, expected %0d", shapes[k][0],
+                                           len, names[j], now[j] - was[j], want));
+      end
+      $display("GIANT_LEN_SAT %0d beats, %0d bytes: RX_BYTES +%0d DROP_BYTES +%0d Q_DROP_BYTES +%0d", shapes[k][0],
+               len, now[0] - was[0], now[1] - was[1], now[2] - was[2]);
+    end
+    if (env.model.drop_cnt[DR_GIANT] != $size(shapes))
+      stf_status::soft_error($sformatf("model: %0d GIANT drops of %0d frames", env.model.drop_cnt[DR_GIANT],
+                                       $size(shapes)));
+    env.final_checks();
   endtask
 endclass
