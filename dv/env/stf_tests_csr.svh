@@ -11,6 +11,7 @@ class stf_tests_csr extends stf_test_base;
     found = 1;
     case (test)
       "csr_access": csr_access();
+      "csr_field_width": csr_field_width();
       default: found = 0;
     endcase
   endtask
@@ -215,5 +216,61 @@ class stf_tests_csr extends stf_test_base;
     // every unicast SOP decision advanced its pipe's LFSR from its reset value
     for (int k = 0; k < 4; k++)
       env.check_reg('h00B0 + 4 * k, env.model.lfsr[k], $sformatf("LFSR_SEED[%0d] after traffic (%0d evaluations)", k, env.model.wred_evals[k]), '1);
+  endtask
+  // Pool, threshold and depth fields are log2(NC) + 1 bits wide; bits above read 0 and
+  // are not stored (Register map). Then XOFF_TH and XON_TH written with a bit above the
+  // field set act as the stored value: a lossless PG passes the stored XOFF_TH
+  task csr_field_width();
+    int addrs[6] = '{'h0030, 'h0034, 'h0038, 'h0040 + 4 * 3, 'h0060 + 4 * 3, 'h1004 + 'h10 * 1};
+    string names[6] = '{"LL_POOL", "HR_POOL", "LL_FLOOR", "XOFF_TH[3]", "XON_TH[3]", "QMIN[1]"};
+    bit [31:0] field = 2 * NUM_CELLS - 1;
+    int port_x = 1;
+    int src = 2;
+    int tc = 3;
+    int xoff_th = 24, xon_th = 12;
+    bit [31:0] v;
+    bit err;
+    // pools and thresholds far out of range move XOFF; the pin is not what this part checks
+    env.check_xoff = 0;
+    foreach (addrs[k]) begin
+      env.csr_write(addrs[k], 32'hFFFF);
+      env.csr_read(addrs[k], v, err);
+      if (err) stf_status::soft_error($sformatf("%s: PSLVERR on a mapped register", names[k]));
+      else if (v != field || v != env.model.reg_value(addrs[k]))
+        stf_status::soft_error($sformatf("%s after writing 0xFFFF reads 0x%04h, expected 0x%04h (field [%0d:0])",
+                                         names[k], v, field, $clog2(NUM_CELLS)));
+    end
+    stf_status::checkpoint();
+    // reset values back (LL_FLOOR before LL_POOL, so the pool never sits below the floor)
+    foreach (addrs[k]) begin
+      bit [31:0] mask, rst;
+      void'(env.model.reg_info(addrs[k], mask, rst));
+      if (addrs[k] != 'h0030) env.csr_write(addrs[k], rst);
+    end
+    begin
+      bit [31:0] mask, rst;
+      void'(env.model.reg_info('h0030, mask, rst));
+      env.csr_write('h0030, rst);
+    end
+    env.wait_cycles(50);
+    env.check_xoff = 1;
+    // thresholds with the bit above the field set: the stored 24 and 12 apply
+    env.csr_write('h0040 + 4 * tc, (2 * NUM_CELLS) | xoff_th);
+    env.csr_write('h0060 + 4 * tc, (2 * NUM_CELLS) | xon_th);
+    env.check_reg('h0040 + 4 * tc, xoff_th, "XOFF_TH[3] with a bit above the field", '1);
+    env.check_reg('h0060 + 4 * tc, xon_th, "XON_TH[3] with a bit above the field", '1);
+    stf_status::checkpoint();
+    pause_tc_on(port_x, tc);
+    for (int n = 0; n < 4; n++) env.send(env.new_frame(src, tc, port_map_t'(1) << port_x, 1500), src);
+    wait_sent(100);
+    $display("CSR_FIELD_WIDTH PG %0d/%0d: model P %0d XOFF %0d, o_pfc_xoff %0d", src, tc, env.model.pcnt[src][tc],
+             env.model.xoff[src][tc], env.port_vif.pfc_xoff[src][tc]);
+    if (!env.model.xoff[src][tc]) stf_status::soft_error("model: the PG never passed the stored XOFF_TH");
+    if (env.port_vif.pfc_xoff[src][tc] !== 1'b1)
+      stf_status::soft_error($sformatf("o_pfc_xoff[%0d][%0d] low with P %0d past the stored XOFF_TH %0d", src, tc,
+                                       env.model.pcnt[src][tc], xoff_th));
+    env.pause.set(port_x, tc, 0);
+    run_traffic();
+    env.final_checks();
   endtask
 endclass
