@@ -14,6 +14,7 @@ class stf_tests_acct extends stf_test_base;
       "min_only_jumbo": min_only_jumbo();
       "min_rsv_fill": min_rsv_fill();
       "cut_leak": cut_leak();
+      "uc_cut_lossy_p": uc_cut_lossy_p();
       "disable_zero_credit": disable_zero_credit();
       default: found = 0;
     endcase
@@ -263,6 +264,80 @@ class stf_tests_acct extends stf_test_base;
     release_pauses();
     run_traffic();
     env.print_drops();
+    env.final_checks();
+  endtask
+
+  // Uncorrectable INFO word behind the first frame of a paused lossy queue: the queue is
+  // cut when read, its accounting released exactly, P of the lost frames included
+  // (PG_CELLS, as a lossless cut gives), their cells LEAKED
+  task uc_cut_lossy_p();
+    int port_x = 1;
+    int src = 2;
+    int tc = 0;
+    int qq = env.model.uc_queue(port_x, tc);
+    stf_frame sent_q[$];
+    int lost = 0, model_lost, v, out_seen;
+    longint quiet_since;
+    for (int g = 0; g < NUM_TC; g++) pause_tc_on(port_x, g);
+    sent_q.push_back(env.new_frame(src, tc, port_map_t'(1) << port_x, 300));
+    env.send(sent_q[0], src);
+    wait_sent(300);
+    if (env.model.q[qq].size() != 1) stf_status::fail("the first frame is not queued");
+    // the next INFO write is the second frame's node
+    env.csr_write('h0014, 32'h40);  // IRQ_ENABLE: queue cut
+    env.csr_write('h00A0, 32'h8000_0300 | 2);
+    env.wait_cycles(20);
+    for (int n = 0; n < 3; n++) begin
+      stf_frame f = env.new_frame(src, tc, port_map_t'(1) << port_x, 300);
+      env.send(f, src);
+      sent_q.push_back(f);
+    end
+    wait_sent(300);
+    if (drops_other_than(DR_NONE) != 0) stf_status::fail("frames to the queue dropped before the cut");
+    for (int g = 0; g < NUM_TC; g++) env.pause.set(port_x, g, 0);
+    for (int c = 0; c < 20000; c += 20) begin
+      read_reg('h3360, v);
+      if (v != 0) break;
+      env.wait_cycles(20);
+    end
+    if (v != 1) stf_status::fail($sformatf("Q_CUT %0d after the queue was read", v));
+    out_seen = env.sb.frames_out[port_x];
+    quiet_since = env.sys.cycle;
+    while (env.sys.cycle - quiet_since < 3000) begin
+      if (env.sb.frames_out[port_x] != out_seen || env.monitors_busy()) begin
+        out_seen = env.sb.frames_out[port_x];
+        quiet_since = env.sys.cycle;
+      end
+      env.wait_cycles(10);
+    end
+    foreach (sent_q[i]) if (!env.sb.delivered.exists(sent_q[i].id)) lost += sent_q[i].cells_stored();
+    model_lost = env.model.cut_queue(qq);
+    env.model.leaked = lost;
+    env.expect_leak = lost;
+    env.expect_uncorr[2] = 1;
+    env.audit_unchecked = 1;
+    $display("UC_CUT_LOSSY_P %0d of %0d frames delivered, %0d cells lost (model queue held %0d)",
+             env.sb.frames_out[port_x], sent_q.size(), lost, model_lost);
+    if (lost == 0) stf_status::fail("no frame lost to the cut");
+    if (model_lost != lost)
+      stf_status::soft_error($sformatf("model's queue held %0d cells, %0d never arrived", model_lost, lost));
+    // P of the source's PG, read twice: released once, and it stays so
+    for (int k = 0; k < 2; k++) begin
+      env.wait_cycles(2000);
+      read_reg('h9800 + 'h40 * src + 4 * tc, v);
+      if (v != env.model.pcnt[src][tc])
+        stf_status::soft_error($sformatf("PG_CELLS[%0d][%0d] P after the cut of a lossy queue: %0d, model %0d",
+                                         src, tc, v, env.model.pcnt[src][tc]));
+    end
+    read_reg('h0098, v);
+    if (v != lost) stf_status::soft_error($sformatf("LEAKED %0d, cells lost %0d", v, lost));
+    read_reg('h0010, v);
+    if (!v[6]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h: queue cut bit clear", v));
+    check_quiet_pool("UC_CUT_LOSSY_P after the cut");
+    read_reg('h334C, v);
+    // a leak that LEAKED counts is not an audit mismatch (Error containment): at most one
+    if (v > 1) stf_status::soft_error($sformatf("AUDIT_ERR %0d for one known leak (at most 1)", v));
+    run_traffic();
     env.final_checks();
   endtask
 
