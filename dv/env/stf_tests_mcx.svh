@@ -19,6 +19,7 @@ class stf_tests_mcx extends stf_test_base;
       "reset_mid_replication": reset_mid_replication();
       "mc_walk_leak": mc_walk_leak();
       "cut_lossless_incast": cut_lossless_incast();
+      "mc_cut_complete": mc_cut_complete();
       default: found = 0;
     endcase
   endtask
@@ -661,6 +662,112 @@ class stf_tests_mcx extends stf_test_base;
     if (env.sb.frames_out_tc[target][other_tc] != ll_other)
       stf_status::soft_error($sformatf("other lossless queue delivered %0d of %0d frames",
                                        env.sb.frames_out_tc[target][other_tc], ll_other));
+    env.final_checks();
+  endtask
+  // Double-bit flip in a NEXT (or, +CUT_MEM=2, INFO) word of a paused port's multicast
+  // queue behind two copies: the queue is cut when read and its later copies are lost,
+  // while the same packets' copies to another port are sent. Each packet with a lost copy
+  // completes: SHARED, MC_USED and P released, its cells reclaimed or counted in LEAKED
+  // (FREE_CELLS + LEAKED = cells once the walker is done)
+  task mc_cut_complete();
+    int port_x = 1;
+    int port_y = PORTS_PER_PIPE + 2;
+    int src = 3;
+    int tc = 0;
+    int qq = env.model.mc_queue(port_x, tc);
+    port_map_t bm = (port_map_t'(1) << port_x) | (port_map_t'(1) << port_y);
+    int mem = 1;
+    stf_frame sent_q[$];
+    int lost_cells = 0, lost_copies, model_lost, v, out_seen;
+    int mc_used, shared_used, free_cells, leaked, p_cells;
+    longint quiet_since;
+    void'($value$plusargs("CUT_MEM=%d", mem));
+    for (int g = 0; g < NUM_TC; g++) pause_tc_on(port_x, g);
+    for (int n = 0; n < 6; n++) begin
+      // the injector is armed after the first two are queued: the next word written is
+      // the second copy's NEXT (or the third copy's INFO)
+      if (n == 2) begin
+        wait_sent(300);
+        if (env.model.q[qq].size() != 2) stf_status::fail("the first two copies are not queued");
+        env.csr_write('h0014, 32'h40);  // IRQ_ENABLE: queue cut
+        env.csr_write('h00A0, 32'h8000_8100 | mem);  // code word bits 0 and 7
+        env.wait_cycles(20);
+      end
+      sent_q.push_back(env.new_frame(src, tc, bm, urange(64, 256)));
+      env.send(sent_q[n], src);
+    end
+    wait_sent(300);
+    if (drops_other_than(DR_NONE) != 0 || env.model.cpy_drop != 0)
+      stf_status::fail("frames or copies refused before the cut");
+    if (env.model.q[qq].size() != 6) stf_status::fail("not every copy to the paused port is queued");
+    for (int g = 0; g < NUM_TC; g++) env.pause.set(port_x, g, 0);
+    for (int c = 0; c < 20000; c += 20) begin
+      read_reg('h3360, v);
+      if (v != 0) break;
+      env.wait_cycles(20);
+    end
+    if (v != 1) stf_status::fail($sformatf("Q_CUT %0d after the queue was read", v));
+    out_seen = env.sb.frames_out[port_x];
+    quiet_since = env.sys.cycle;
+    while (env.sys.cycle - quiet_since < 1500) begin
+      if (env.sb.frames_out[port_x] != out_seen || env.monitors_busy()) begin
+        out_seen = env.sb.frames_out[port_x];
+        quiet_since = env.sys.cycle;
+      end
+      env.wait_cycles(10);
+    end
+    // copies leave in queue order: the ones after the last sent are lost
+    lost_copies = sent_q.size() - env.sb.frames_out[port_x];
+    for (int i = env.sb.frames_out[port_x]; i < sent_q.size(); i++) lost_cells += sent_q[i].cells_stored();
+    if (env.sb.frames_out[port_y] != sent_q.size())
+      stf_status::soft_error($sformatf("port %0d sent %0d of %0d copies", port_y, env.sb.frames_out[port_y],
+                                       sent_q.size()));
+    model_lost = env.model.cut_queue(qq);
+    env.model.leaked -= model_lost;  // LEAKED is taken from the block below
+    env.expect_uncorr[mem] = 1;
+    env.audit_unchecked = 1;
+    $display("MC_CUT_COMPLETE %0d of %0d copies to port %0d lost, their packets %0d cells (model queue held %0d)",
+             lost_copies, sent_q.size(), port_x, lost_cells, model_lost);
+    if (lost_copies == 0) stf_status::fail("no copy lost to the cut");
+    if (model_lost != lost_cells)
+      stf_status::soft_error($sformatf("model's queue held %0d cells, the lost copies' packets %0d",
+                                       model_lost, lost_cells));
+    run_traffic();
+    // the walker's last frees long done; read twice: released once, and it stays so
+    for (int k = 0; k < 2; k++) begin
+      env.wait_cycles((k == 0) ? 5000 : 1000);
+      read_reg('h0090, mc_used);
+      read_reg('h0084, shared_used);
+      read_reg('h9800 + 'h40 * src + 4 * tc, p_cells);
+      read_reg('h0094, free_cells);
+      read_reg('h0098, leaked);
+      $display("MC_CUT_COMPLETE MC_USED %0d SHARED_USED %0d P %0d FREE_CELLS %0d LEAKED %0d", mc_used, shared_used,
+               p_cells, free_cells, leaked);
+      if (mc_used != env.model.mc_used || shared_used != env.model.shared_used)
+        stf_status::soft_error($sformatf("SHARED_USED and MC_USED after the cut and the drain: %0d and %0d, model %0d and %0d",
+                                         shared_used, mc_used, env.model.shared_used, env.model.mc_used));
+      if (p_cells != env.model.pcnt[src][tc])
+        stf_status::soft_error($sformatf("PG_CELLS[%0d][%0d] P after the cut and the drain: %0d, model %0d", src, tc,
+                                         p_cells, env.model.pcnt[src][tc]));
+      if (free_cells + leaked != NUM_CELLS)
+        stf_status::soft_error($sformatf("FREE_CELLS %0d + LEAKED %0d after the walker, not %0d", free_cells, leaked,
+                                         NUM_CELLS));
+      if (leaked > lost_cells)
+        stf_status::soft_error($sformatf("LEAKED %0d, more than the %0d cells of the lost copies' packets", leaked,
+                                         lost_cells));
+    end
+    // their cells were reclaimed or leaked: the model takes LEAKED as the block reports it
+    env.model.leaked = leaked;
+    env.expect_leak = leaked;
+    read_reg('h0010, v);
+    if (!v[6]) stf_status::soft_error($sformatf("IRQ_STATUS 0x%02h: queue cut bit clear", v));
+    read_reg('h334C, v);
+    // a leak that LEAKED counts is not an audit mismatch (Error containment): at most one
+    if (v > 1) stf_status::soft_error($sformatf("AUDIT_ERR %0d for one known leak (at most 1)", v));
+    // traffic after the cut through the same queues, all of it delivered
+    for (int n = 0; n < 20; n++) env.send(env.new_frame(src, tc, bm, urange(64, 1500)), src);
+    run_traffic();
+    env.print_drops();
     env.final_checks();
   endtask
 endclass
