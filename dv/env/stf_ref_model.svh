@@ -2336,6 +2336,7 @@ class stf_ref_model;
         u[qq] -= e.frame.cells_stored();
         mc_nodes_held--;
         mc_view_add(adm_cycle, qq, -1);  // cut: return lag not stated
+        e.frame.rc_late = 1;  // its packet's release at the cut: its cycle is not seen
         if (--e.frame.copies_left == 0) release_frame(e.frame);
       end else begin
         release_frame(e.frame);
