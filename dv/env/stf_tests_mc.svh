@@ -214,13 +214,16 @@ class stf_tests_mc extends stf_test_base;
   // test holds 15 copies (C < (1,024 - C - 1) / 64); codes 0x8 and 0x9 hold the same. Code
   // 0x5 with SHFREE cut to 20 cells: the copies held are those of alpha 8 (the model's)
   task mc_alpha_clamp();
-    bit [3:0] codes[4] = '{4'hA, 4'h8, 4'h9, 4'h5};
+    bit [3:0] codes[$] = '{4'hA, 4'h8, 4'h9, 4'h5};
     int port_x = 1;
     int port_y = PORTS_PER_PIPE + 2;
     int src = 0;
     int qq = env.model.mc_queue(port_x, 0);
     port_map_t bm = (port_map_t'(1) << port_x) | (port_map_t'(1) << port_y);
     int v;
+    int one_code;
+    // +ALPHA_CODE=<n>: that code alone
+    if ($value$plusargs("ALPHA_CODE=%d", one_code)) codes = '{4'(one_code)};
     // the other copy's queue far from its limits
     env.csr_write('h1000 + 'h10 * env.model.mc_queue(port_y, 0), 32'h3);
     foreach (codes[k]) begin
