@@ -19,6 +19,7 @@ class stf_tests_traffic extends stf_test_base;
       "bad_input": bad_input();
       "backpressure": backpressure();
       "reset_mid_traffic": reset_mid_traffic();
+      "reset_one_cycle": reset_one_cycle();
       "bad_jumbo_b2b": bad_jumbo_b2b();
       default: found = 0;
     endcase
@@ -173,6 +174,46 @@ class stf_tests_traffic extends stf_test_base;
       stf_status::soft_error(
           $sformatf("model counts %0d giants, sent %0d", env.model.drop_cnt[DR_GIANT], 2 * NUM_PORTS
           ));
+    env.final_checks();
+  endtask
+  // i_rst_n low at exactly one clock edge, 30 times at varied cycles, under unicast and
+  // multicast on both pipes (dequeues in most cycles); after each the drivers restart at
+  // a frame boundary (Reset and initialization). A design assertion ends the run (the
+  // runner fails it). After the last reset a fully checked run.
+  task reset_one_cycle();
+    int pulses = 30;
+    void'($value$plusargs("RESET_PULSES=%d", pulses));
+    for (int r = 0; r <= pulses; r++) begin
+      // the frames not started are dropped; the one in progress ends whole
+      foreach (env.igdrv[p]) foreach (env.igdrv[p].pending[i]) env.igdrv[p].pending[i].delete();
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        set_load(src, (r < pulses) ? 60 : 25);
+        for (int n = 0; n < ((r < pulses) ? 40 : 60); n++) begin
+          int dst;
+          port_map_t bm = '0;
+          do dst = urange(0, NUM_PORTS - 1); while (dst == src);
+          if (urange(0, 1)) begin
+            env.send(env.new_frame(src, lossy_tc(), port_map_t'(1) << dst, urange(64, 256)), src);
+            continue;
+          end
+          while ($countones(bm) < 2) begin
+            do dst = urange(0, NUM_PORTS - 1); while (dst == src);
+            bm[dst] = 1'b1;
+          end
+          env.send(env.new_frame(src, lossy_tc(), bm, urange(64, 256)), src);
+        end
+      end
+      if (r == pulses) break;
+      // short frames: a dequeue in most cycles once the queues have filled
+      env.wait_cycles(urange(100, 600) + (r % 7));
+      $display("RESET_ONE_CYCLE pulse %0d at cycle %0d: %0d frames queued, %0d delivered", r, env.sys.cycle + 1,
+               env.model.queued_frames, env.sb.frames_checked);
+      env.reset_dut(1);
+      env.sb.reset();
+    end
+    run_traffic();
+    env.print_drops();
+    if (env.sb.frames_checked == 0) stf_status::soft_error("no frame delivered after the last reset");
     env.final_checks();
   endtask
 endclass
