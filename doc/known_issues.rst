@@ -12,8 +12,8 @@ Failing tests
 * ``soak`` mixed_a 200014 (``known``) — model: a re-enabled port's held lossless frame
   leaves its PG's buckets open, and the model clears an ``o_pfc_xoff`` bit the block keeps.
 * ``mc_cut_complete`` default, reduced (``known``) — a cut multicast queue's lost copies never
-  complete: their packets keep SHARED, MC_USED and P, and their cells are neither freed nor in
-  ``LEAKED``.
+  complete: their packets keep SHARED, MC_USED, P and their table entries (the copy tests hold
+  fewer copies after), and their cells are neither freed nor in ``LEAKED``.
 * ``uc_cut_lossy_p`` default, reduced (``known``) — a cut lossy unicast queue's lost frames keep
   their P in ``PG_CELLS``.
 

@@ -764,8 +764,23 @@ class stf_tests_mcx extends stf_test_base;
     read_reg('h334C, v);
     // a leak that LEAKED counts is not an audit mismatch (Error containment): at most one
     if (v > 1) stf_status::soft_error($sformatf("AUDIT_ERR %0d for one known leak (at most 1)", v));
-    // traffic after the cut through the same queues, all of it delivered
-    for (int n = 0; n < 20; n++) env.send(env.new_frame(src, tc, bm, urange(64, 1500)), src);
+    // Their packet entries (and the lost copies' nodes) are back: at alpha 2^-5 the entry
+    // test holds 31 copies with every entry free (C < (1,024 - C - 1) / 32), 30 with two
+    // or more missing; the reduced build's 1,024 copy nodes give the same test
+    env.csr_write('h1000 + 'h10 * qq, 32'hB);
+    env.csr_write('h1000 + 'h10 * env.model.mc_queue(port_y, tc), 32'h3);
+    for (int g = 0; g < NUM_TC; g++) pause_tc_on(port_x, g);
+    for (int n = 0; n < 40; n++) begin
+      env.send(env.new_frame(src, tc, bm, 64), src);
+      wait_sent(40);
+    end
+    wait_sent(300);
+    read_reg('h2000 + 4 * qq, v);
+    $display("MC_CUT_COMPLETE after the cut, alpha 2^-5: QDEPTH[%0d] %0d, model %0d", qq, v, env.model.u[qq]);
+    if (v != env.model.u[qq] || env.model.u[qq] != 31)
+      stf_status::soft_error($sformatf("packet entries and copy nodes after the cut: QDEPTH[%0d] %0d copies held at alpha 2^-5, model %0d, 31 with all free",
+                                       qq, v, env.model.u[qq]));
+    for (int g = 0; g < NUM_TC; g++) env.pause.set(port_x, g, 0);
     run_traffic();
     env.print_drops();
     env.final_checks();
