@@ -14,9 +14,13 @@ Failing tests
   leaves its PG's buckets open, and the model clears an ``o_pfc_xoff`` bit the block keeps.
 * ``mc_cut_complete`` default, reduced (``known``) — a cut multicast queue's lost copies never
   complete: their packets keep SHARED, MC_USED, P and their table entries (the copy tests hold
-  fewer copies after), and their cells are neither freed nor in ``LEAKED``.
+  fewer copies after), and their cells are neither freed nor in ``LEAKED``. Once the chain
+  is cut nothing names the packets of the lost copies; the mend keeps each node's
+  predecessor and its packet (or source and TC) in the node words and walks the cut queue
+  back from its tail, and is not built.
 * ``uc_cut_lossy_p`` default, reduced (``known``) — a cut lossy unicast queue's lost frames keep
-  their P in ``PG_CELLS``.
+  their P in ``PG_CELLS``: the cut releases the lossy cells as one sum with no source or TC
+  (lossless cells are summed per source); the same walk mends it.
 
 Targets missed
 --------------
@@ -63,6 +67,9 @@ Not run
   into the bank generate loop.
 * ``incast_line_rate`` at the default thresholds — it runs at XOFF_TH 32 / XON_TH 16.
 * Unit testbenches on builds other than default — ``make test`` builds them on default.
+* ``dwrr_shares`` and ``xoff_toggle`` on the builds with four ports a pipe — the tests take
+  TC k to queue k and a destination port 8 (``PORTS_PER_PIPE + 4``), so they fit only eight
+  ports a pipe with the default ``TC_QMAP``; run on reduced they fail for that reason.
 * Shapers: multicast shaping and rate changes under traffic — no test.
 * Top-level checks of writes to the error counters, ``ECC_CORR64`` and multicast-queue
   watermarks — not compared (verification notes, Limits).
