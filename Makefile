@@ -29,7 +29,7 @@ CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_cti
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 
 .PHONY: all lint test elab mutants clean sim soak coverage formal synth synth-timing synth-unit \
-        pnr pnr-report gls gls-netlist gls-smoke gls-reset gls-unit
+        pnr pnr-sta pnr-report gls gls-netlist gls-smoke gls-reset gls-unit
 all: lint test elab
 
 # ---- lint: Verilator -Wall and slang on each build --------------------------
@@ -209,6 +209,13 @@ pnr:
 	  run=$$?; \
 	  $(MAKE) --no-print-directory pnr-report BUILD=$(BUILD) BLOCK="$(BLOCK)"; report=$$?; \
 	  test $$run -eq 0 && test $$report -eq 0
+
+# Each block's netlist under the block constraints before layout (syn/pnr_sta.py): WC and BC
+# slack with an ideal clock, the worst paths; fails on negative setup slack
+pnr-sta:
+	@mkdir -p $(PNR_DIR)
+	python3 syn/pnr_sta.py $(BUILD) $(SYN_DIR) $(PNR_DIR)/sta --blocks "$(BLOCK)" \
+	  --jobs $(SYN_JOBS) > $(PNR_DIR)/sta.txt; status=$$?; cat $(PNR_DIR)/sta.txt; exit $$status
 
 # The table of the runs that make pnr left
 pnr-report:

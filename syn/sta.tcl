@@ -1,8 +1,8 @@
 # Slow-corner timing of the synthesized netlist (OpenSTA in OpenROAD), before placement.
 # The raw netlist has unbuffered high-fanout nets (a RAM address to 32 macro pins, enables
-# to hundreds of flops) that the flow buffers at placement; so the netlist is timed twice:
-# as synthesized, and after repair_design (buffering and sizing for slew, capacitance and
-# fanout, no placement, no wire load). Environment: STF_NETLIST, STF_RPT, STF_LIBS,
+# to hundreds of flops, the reset to every flop) that the flow buffers at placement; so the
+# netlist is timed twice: as synthesized, and after repair_design (buffering and sizing for
+# slew, capacitance and fanout, no placement, no wire load). Environment: STF_NETLIST, STF_RPT, STF_LIBS,
 # STF_LEFS, STF_DONT_USE, STF_SDC, and STF_TOP (stf_top unless set: one unit alone).
 set rpt $::env(STF_RPT)
 foreach lef $::env(STF_LEFS) {
@@ -23,11 +23,6 @@ if {[info exists ::env(STF_TOP)] && $::env(STF_TOP) ne ""} {
 }
 link_design $top
 read_sdc $::env(STF_SDC)
-
-# Data pins only: the reset net is one unbuffered net to every flop until placement
-# buffers it, so its paths mean nothing here; they are timed after placement.
-set_false_path -from [get_ports i_rst_n]
-
 report_worst_slack -max -digits 1 > $rpt/raw_wns.rpt
 report_tns -digits 1 > $rpt/raw_tns.rpt
 
