@@ -160,10 +160,9 @@ report then fails for the stages not run)
   their own), and over the SDCs and hook scripts. A setting for one block changes that
   block's hash only. Runs before this hash recorded one SHA-1 over the config files
   (below, Runs: the two for each such run).
-* ``syn/pnr.sdc`` sources ``syn/constraints.sdc`` (one clock of 2,353 ps, 30 % of it for
-  each port) and adds an input drive and an output load; a block's I/O budgets are the
-  shared SDC's, so each side of a block-to-block wire has 30 % and the top-level route
-  40 %. There are no timing exceptions.
+* ``syn/pnr.sdc`` takes the clock of ``syn/constraints.sdc`` (2,353 ps), sets the block
+  budgets on every port (below, Block budgets) and adds an input drive and an output
+  load. There are no timing exceptions.
 * ``syn/pnr_corners.tcl`` writes the worst and total slack at WC and BC after the
   floorplan, detailed placement, CTS, global route and final report, and the nets without
   wires after detailed route.
@@ -173,6 +172,98 @@ report then fails for the stages not run)
   run time and peak memory. It fails on a stage not reached, a missing or unparsed
   report, an unrouted net, a DRC violation, or negative setup or hold slack at either
   corner after the final report.
+
+Block budgets
+-------------
+
+Each block's run (``syn/pnr.sdc``) and the whole design (``syn/constraints.sdc``, ``make
+synth``) are timed at the one clock of 2,353 ps, with delays on every port, reset
+included:
+
+=================== ================ ======== ===========================================
+ports               max delay        min      what it leaves
+=================== ================ ======== ===========================================
+block input         0.7 T, 1,647 ps  0        the driving block's 30 % and the top-level
+                                              route's 40 % are spent: 30 % to a flop
+block output        0.7 T, 1,647 ps  0        30 % from a flop; the route and the
+                                              receiving block take the rest
+stf_top input       0.3 T, 706 ps    0        the host's flop and route: 70 % inside
+stf_top output      0.3 T, 706 ps    0        the same on the host's receiving side
+=================== ================ ======== ===========================================
+
+The minimum of 0 makes the receiving side own hold: an input may change at the clock edge
+(a flop launch with no clk-to-q and no clock insertion credited), so a block's hold repair
+covers its own clock insertion and flop hold on every input path, and a driver only has to
+launch after the edge. A path from a block input straight to a block output cannot meet
+these budgets (0.7 T + 0.7 T); it needs a register at one end. ``make synth`` times the
+reset as a data input too: after ``repair_design`` no reset path limits a unit or the
+whole design.
+
+``make pnr-sta [BUILD=reduced] [BLOCK=…] [SYN_DIR=…]`` times each block's netlist under
+``syn/pnr.sdc`` before layout (``syn/pnr_sta.py``: ``syn/sta.tcl`` after
+``repair_design``, ideal clock, no wires; ``build/pnr/<build>/sta``) and fails on negative
+setup slack; hold before the clock tree is printed, not checked. On this tree's netlists
+(``make synth BUILD=reduced``), slack in ps:
+
+==================== ======== ======== ======== =================================================
+block                WC setup BC setup BC hold  worst setup path
+==================== ======== ======== ======== =================================================
+stf_ing_p0, _p1      −1,364.2 −1,146.8 −40.9    ``i_chg_bucket`` → ``o_mc_job``
+stf_fcm              −1,345.7 −1,135.1 +5.7     ``i_ing_free_valid`` → ``o_mcr_free_ready``
+stf_sch_p0           −1,619.7 −1,264.8 −13.5    ``i_csr_req`` → ``o_csr_rsp``
+stf_sch_p1           −1,576.1 −1,248.4 −13.3    ``i_csr_req`` → ``o_csr_rsp``
+stf_rd_p0, _p1       −1,035.7 −985.7   −42.8    ``i_cfg`` → ``o_stop``
+stf_cng              −1,524.2 −1,226.3 +8.6     ``i_csr_req`` → ``o_csr_rsp``
+stf_buf_xbar         −1,303.8 −1,116.5 −6.3     ``i_lr`` → ``o_lk_row``
+stf_buf_bank         +227.9   +460.5   −24.9
+stf_lnk_mem_link     −1,096.1 −1,013.9 −42.0    ``i_inj_first`` → ``o_inj_hit``
+stf_lnk_mem_next     −1,156.9 −1,042.3 −42.0    ``i_inj_first`` → ``o_inj_hit``
+stf_lnk_mem_info_lo  −1,095.7 −1,013.5 −41.7    ``i_inj_first`` → ``o_inj_hit``
+stf_lnk_mem_info_hi  −1,095.0 −1,013.5 −41.7    ``i_inj_first`` → ``o_inj_hit``
+stf_adm_q            −1,695.0 −1,311.7 +29.3    ``i_chg`` → ``o_chg_min``
+stf_adm_pg           −1,801.4 −1,357.1 +6.2     ``i_lossless_tc`` → ``o_sop_hr``
+stf_qm_cnt           −2,430.8 −1,662.3 +5.7     ``i_enq`` → ``o_cut_cells``
+stf_qm_llsum         −1,556.7 −1,233.6 +28.8    ``i_cut_queue`` → ``o_cut_cells``
+stf_qm_node_next     −1,923.9 −1,422.9 −6.3     ``i_rd_node`` → ``o_addr``
+stf_qm_wq_info       −1,449.7 −1,189.4 +19.5    ``i_lookup_node`` → ``o_lookup_data``
+stf_qm_qstate0       −1,451.5 −1,191.5 +19.8    ``i_deq_queue`` → ``o_deq_next_node``
+stf_qm_qstate1       −1,391.8 −1,162.7 +8.4     ``i_deq_queue`` → ``o_deq_head_info``
+stf_csr_ctr_eq0, eq1 +376.7   +524.8   −18.8
+stf_csr_ctr_fq0, fq1 +376.2   +525.4   −17.0
+stf_csr_cq           −562.0   +116.7   −18.6    ``i_op_valid`` → ``acc_r`` (input to flop)
+stf_csr_pfc          +18.0    +379.8   −23.6
+stf_csr_sweep        −371.5   +184.4   −28.2    ``i_op_valid`` → ``fate_r`` (input to flop)
+stf_mcr_rc_tbl0, 1   +398.5   +444.5   −23.7
+stf_mcr_out          +280.5   +504.6   +10.6
+==================== ======== ======== ======== =================================================
+
+The glue blocks hold their sub-blocks as black boxes and are not timed alone; of the
+units as a whole stf_lnk passes (+149.3 ps), stf_adm, stf_qm, stf_mcr and stf_csr fail
+(−1,593.2, −594.9, −1,102.8 and −1,195.1 ps: ``i_cpy`` → ``o_cng_depth``, a flop into
+``o_nf_addr``, ``i_chk`` → ``o_evt``, ``i_pwrite`` → ``o_ureq``). The negative hold is
+where an input meets a macro pin or a flop with no gate between: the hold repair after
+CTS covers it.
+
+Most failing blocks have a combinational path from an input port to an output port (a
+same-cycle answer passed on: stf_adm's charge answer through stf_ing, a free's ready on
+its valid in stf_fcm, the CSR response of stf_cng and stf_sch, the error injector's hit
+in stf_lnk_mem). Some have an input that feeds more than 0.3 T of logic before a flop
+(stf_fcm −912.0 ps into its bank steering, stf_adm_q −668.6, stf_csr_cq −562.0, stf_rd's
+read response into its FIFOs −387.5, stf_cng's lossless-TC input into the watchdog
+−374.8, stf_csr_sweep −371.5, stf_mcr −281.4, stf_sch −96.3, stf_ing −16.9), or a flop
+that feeds more than 0.3 T before an output (stf_qm's ``o_nf_addr`` −594.9, stf_adm_q's
+``o_chg_min`` −97.9). Layout cannot recover these; each needs a register in the RTL at
+one end of the path (known issues). Budgets per port from the flat timing
+of ``make synth`` (each boundary pin's arrival plus a route share) would not add up here:
+that timing has no wires, its worst path (``u_adm`` through ``u_ing`` into ``u_fcm``,
++319.9 ps) crosses two top-level wires with less slack than one route's share, and each
+block's budget would then move with its neighbours' netlists.
+
+The paths between blocks are not timed after placement: there is no top-level run on the
+blocks' abstracts. Before placement the flat timing of ``make synth`` covers them (worst
+boundary setup +319.9 ps, ``u_adm`` → ``u_fcm``; hold at BC −2.3 ps, ``u_buf``'s read
+response into ``u_rd``'s ROB macros, which stf_rd's own hold repair now sees with its
+inputs' minimum of 0).
 
 Settings
 --------
@@ -1092,16 +1183,18 @@ Synthesis
 ``make synth [BUILD=reduced]`` synthesizes bottom-up with the OpenROAD flow's synthesis
 step (Yosys with slang, ``syn/config.mk``): each unit alone, then ``stf_top`` with the
 units as black boxes, then one netlist. OpenSTA times it (``syn/sta.tcl``,
-``syn/constraints.sdc``: 2,353 ps, 30 % of the period for input and output delays) at WC
-and BC, as synthesized and after ``repair_design``, before placement: ideal clock, no wire
-load, reset left out. ``syn/synth_report.py`` prints cells per unit, macros, failing
+``syn/constraints.sdc``: 2,353 ps, the host's 0.3 T on every port, minimum 0; Block
+budgets) at WC and BC, as synthesized and after ``repair_design``, before placement: ideal
+clock, no wire load, reset timed. ``syn/synth_report.py`` prints cells per unit, macros, failing
 endpoints per unit, both corners, the 20 worst paths by unit, and run time and peak memory
 per step, and fails on a missing section. ``make synth-unit UNIT=… [PIPE=n]`` runs one
 unit alone the same way. Both write each unit's glue netlist (Glue blocks).
 
 Figures of the reports in ``syn/reports/``: every unit from scratch on this tree, after
-``repair_design``, two jobs on a machine shared with layout runs and simulations (peak
-memory of the reduced run not measured whole; its largest unit took 0.82 GB):
+``repair_design``, on a machine shared with layout runs and simulations (peak memory of the
+reduced run not measured whole; its largest unit took 0.82 GB). The default build was
+timed on the earlier top-level constraints (no minimum delay, reset left out); the
+reduced one by ``make synth-timing BUILD=reduced`` on this tree's:
 
 =================== ========= ====== ==================== ========== ============ ============
 ``make synth``      std cells macros WC setup WNS         BC setup   hold WC / BC run time,
@@ -1109,15 +1202,17 @@ memory of the reduced run not measured whole; its largest unit took 0.82 GB):
 =================== ========= ====== ==================== ========== ============ ============
 ``BUILD=default``   1,245,974 392    +71.2 ps, 0 failing  +1,182.4   +47.3 / −2.3 58 min,
                                                           ps         ps           6.6 GB
-``BUILD=reduced``   590,017   195    +319.9 ps, 0 failing +1,205.8   +47.3 / −2.3 31 min
+``BUILD=reduced``   590,017   195    +319.9 ps, 0 failing +1,205.8   −17.4 / −7.9 39 min
                                                           ps         ps
 =================== ========= ====== ==================== ========== ============ ============
 
 Worst paths: default, stf_qm's lossless-sum enqueue lane (``stf_qm_llsum``), short of the
-+150 ps aim; reduced, stf_adm's charge answer into stf_fcm's bank steering. Hold at BC with
-an ideal clock fails by 2.3 ps where a flop drives a RAM macro's pins with no gate between
-(reduced: 2,048 of the 2,084 failing endpoints are stf_buf's read response into the two
-stf_rd ROB macros); hold repair after the clock tree closes these in layout.
++150 ps aim; reduced, stf_adm's charge answer into stf_fcm's bank steering. Hold with an
+ideal clock fails where an stf_top input reaches a flop with no gate between (reduced:
+−7.9 ps at BC, 2,349 endpoints in stf_ing; the input's minimum delay is 0) and where a
+flop drives a RAM macro's pins directly (−2.3 ps, 2,048 endpoints: stf_buf's read
+response into the two stf_rd ROB macros); each receiving block's hold repair after its
+clock tree is to close them (Block budgets).
 
 Cells per unit against the area budgets:
 

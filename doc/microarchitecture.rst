@@ -521,9 +521,9 @@ by 740, 3,193 and 2,548 cells, and the RAM tile wrappers (``stf_ram_rf``) in the
 and release-table sub-blocks; the macros and the rest of the joined netlist of ``make
 synth`` are as before. stf_csr's worst path now runs from an event lane's skid
 (``u_fq``) into the CQ accumulators (``u_cq``), across two sub-blocks; such a path has no
-port budget here, and in layout each block's ports take the shared SDC's 30 %. stf_mcr
-gains 258 cells, the release tables' read muxes kept apart. stf_mcr's −0.6 ps hold at BC
-is its refcount table's (known issues).
+port budget here, and in layout each block's ports take the block budgets of the layout
+notes (Block budgets). stf_mcr gains 258 cells, the release tables' read muxes kept apart.
+stf_mcr's −0.6 ps hold at BC is its refcount table's (known issues).
 
 Standard cells and macros a block (``make synth-unit UNIT=stf_buf`` and ``UNIT=stf_lnk``,
 ``BUILD=reduced`` and ``BUILD=default``; worst slack after ``repair_design`` at WC with
