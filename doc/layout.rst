@@ -144,7 +144,9 @@ report then fails for the stages not run)
   from pin access). A run starts with twice that floor free, a second one beside it
   (``PNR_JOBS``, 1) only while another cap's worth is free too; a block that does not
   find that within an hour is not run and fails. A rerun of ``make pnr`` also resumes a
-  block whose netlist is unchanged; remove ``build/pnr/<build>/<block>`` to start afresh.
+  block whose netlist is unchanged, and refuses to when the block's config hash is not
+  the one its last run recorded (finished steps keep the SDC they ran with); remove
+  ``build/pnr/<build>/<block>`` to start afresh.
 * The cap counts address space, not resident memory, and glibc reserves address space
   for a malloc arena per thread (up to eight per core). Under a 1,500 MB cap the macro
   placer's partitioner could not start its threads (``std::system_error``, resource
@@ -191,11 +193,19 @@ stf_top input       0.3 T, 706 ps    0        the host's flop and route: 70 % in
 stf_top output      0.3 T, 706 ps    0        the same on the host's receiving side
 =================== ================ ======== ===========================================
 
-The minimum of 0 makes the receiving side own hold: an input may change at the clock edge
-(a flop launch with no clk-to-q and no clock insertion credited), so a block's hold repair
-covers its own clock insertion and flop hold on every input path, and a driver only has to
-launch after the edge. A path from a block input straight to a block output cannot meet
-these budgets (0.7 T + 0.7 T); it needs a register at one end. ``make synth`` times the
+A block's delays count from the clock at its flops (``-reference_pin``, one standard-cell
+flop's clock pin), not at its clock port: the top-level clock tree is to clock every
+block's flops at the same time, so a driving flop in another block fires when the
+receiving block's flops do, and each side's 30 % is its own whatever its clock insertion.
+The minimum of 0 makes the receiving side own hold: an input may change at that edge (a
+flop launch, no clk-to-q credited), so a block's hold repair covers its flops' hold on
+every input path, and a driver only has to launch after the edge. Counted from the port
+instead, a block buys its whole clock insertion in hold buffers on each input:
+stf_csr_ctr_eq0, eq1 and fq1 so laid out needed up to 154.7 ps on 600 endpoints at BC
+after CTS, and hold repair stopped at the flow's buffer cap (``RSZ-0060``, 20 % of the
+cells) with −65.9, −74.8 and −101.5 ps left (commit d7fbb8b). A path from a block input
+straight to a block output cannot meet these budgets (0.7 T + 0.7 T); it needs a register
+at one end. ``make synth`` times the
 reset as a data input too: after ``repair_design`` no reset path limits a unit or the
 whole design.
 
@@ -203,7 +213,9 @@ whole design.
 ``syn/pnr.sdc`` before layout (``syn/pnr_sta.py``: ``syn/sta.tcl`` after
 ``repair_design``, ideal clock, no wires; ``build/pnr/<build>/sta``) and fails on negative
 setup slack; hold before the clock tree is printed, not checked. On this tree's netlists
-(``make synth BUILD=reduced``), slack in ps:
+(``make synth BUILD=reduced``), slack in ps, measured with the delays counted from the
+port (commit aadcd77); with an ideal clock the reference flop's clock arrives at 0 too,
+and stf_csr_ctr_eq0 and stf_mcr_out time the same on this tree's SDC:
 
 ==================== ======== ======== ======== =================================================
 block                WC setup BC setup BC hold  worst setup path

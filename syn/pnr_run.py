@@ -201,17 +201,25 @@ def start(block, args):
            f"STF_BLOCK={block}", f"STF_NETLIST={netlist}", f"WORK_HOME={home}",
            f"NUM_CORES={args.cores}", *extra, str(target)]
     # A stopped run resumes at its first unfinished step if its netlist is unchanged: the
-    # flow's netlist copy has no canonicalize output, so make would redo every step.
+    # flow's netlist copy has no canonicalize output, so make would redo every step. Its
+    # finished steps keep the SDC and settings they ran with, so only on the same config.
+    record = hashes(netlist, args.build, block, extra)
     copy = results / "1_2_yosys.v"
     if (results / "1_synth.odb").exists() and copy.exists() and \
             copy.read_bytes() == netlist.read_bytes():
+        run = home / "run.json"
+        last = json.loads(run.read_text()).get("config") if run.exists() else None
+        if last != record["config"]:
+            print(f"pnr_run: {block}: config {record['config']} is not the one of the run "
+                  f"to resume ({last}); remove {home} to start afresh", flush=True)
+            run.write_text(json.dumps({"status": "not resumed: config changed"}))
+            return None
         cmd[3:3] = ["-o", str(results / "1_synth.odb"), "-o", str(results / "1_synth.sdc")]
         print(f"pnr_run: {block}: resuming after the last finished step", flush=True)
     log = open(home / "flow.log", "w")
     proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
                             env=dict(flow_env(), TMPDIR="/tmp"))
     print(f"pnr_run: {block} started ({home / 'flow.log'})", flush=True)
-    record = hashes(netlist, args.build, block, extra)
     if abstracts is not None:
         record["abstracts"] = abstracts
     return {"block": block, "home": home, "proc": proc, "log": log, "start": time.time(),
