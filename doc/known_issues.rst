@@ -21,15 +21,43 @@ Targets missed
   ``stf_adm`` 221,162 (200 k), ``stf_csr`` 189,658 (100 k), ``stf_sch`` 57,638 (40 k).
 * 425 MHz, default: +71.2 ps at WC, short of the +150 ps aim — ``stf_qm_llsum``'s enqueue
   lane does lookup, read, add and write-back in one cycle.
-* BC hold before the clock tree: −2.3 ps in both builds — a flop drives a RAM macro's pins
-  directly (``stf_buf`` into the ROBs, ``stf_mcr`` its refcounts); closed only in layout.
+* Hold before the clock tree, reduced: −7.9 ps at BC (−17.4 at WC) — ``stf_top`` inputs
+  reach ``stf_ing`` flops with no gate between (minimum input delay 0); and −2.3 ps where
+  a flop drives a RAM macro's pins (``stf_buf`` into the ROBs, ``stf_mcr`` its refcounts;
+  −2.3 ps in the default build too, on the earlier constraints). The receiving block's
+  hold repair is to close them; ``stf_ing`` and ``stf_rd`` are not laid out.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s — 1 … 4 wire-idle cycles at the start
   while all 16 ports start at once (first frame past the idle-block latency).
-* ``make pnr BUILD=reduced``: 15 of 38 blocks clean on this tree's netlists (README, Layout)
-  — the blocks below.
-* ``stf_rd_p0`` layout — detailed route out of its 7 GB cap, twice (on an earlier netlist).
+* ``make pnr BUILD=reduced``: 5 of 38 blocks clean on this tree's netlists and config
+  (README, Layout) — the blocks below.
+* Block budgets: 23 of the 32 blocks other than glue fail setup before layout under
+  ``syn/pnr.sdc`` (−371.5 … −2,430.8 ps at WC; layout notes, Block budgets) — a
+  combinational path from an input port to an output port, or more than 0.3 T of logic
+  between a port and a flop; each needs a register in the RTL at one end of the path.
+* RTL paths to register, worst per block (WC, before layout): ``stf_ing`` ``i_chg_bucket``
+  → ``o_mc_job`` −1,364.2 ps (stf_adm's charge answer through to ``o_mc_job``, ``o_enq``,
+  ``o_rel``, ``o_free_valid``; ``i_adm_rsp`` → ``o_chg``; ``i_pa_*`` → ``o_wr``);
+  ``stf_fcm`` ``i_ing_free_valid`` → ``o_*_free_ready`` −1,345.7 (ready on valid; and
+  −912.0 into the bank steering); ``stf_sch`` and ``stf_cng`` ``i_csr_req`` →
+  ``o_csr_rsp`` −1,619.7 and −1,524.2 (combinational CSR response); ``stf_rd`` ``i_cfg``
+  → ``o_stop`` −1,035.7 (and its read response into the FIFOs, −387.5); ``stf_buf_xbar``
+  ``i_lr`` → ``o_lk_row`` −1,303.8; ``stf_lnk_mem`` ``i_inj_first`` → ``o_inj_hit``
+  −1,156.9; ``stf_adm_q`` ``i_chg`` → ``o_chg_min`` −1,695.0; ``stf_adm_pg``
+  ``i_lossless_tc`` → ``o_sop_hr`` −1,801.4; ``stf_qm_cnt`` ``i_enq`` → ``o_cut_cells``
+  −2,430.8; ``stf_qm_llsum`` ``i_cut_queue`` → ``o_cut_cells`` −1,556.7;
+  ``stf_qm_node_next`` ``i_rd_node`` → ``o_addr`` −1,923.9; ``stf_qm_wq_info``
+  ``i_lookup_node`` → ``o_lookup_data`` −1,449.7; ``stf_qm_qstate<h>`` ``i_deq_queue`` →
+  ``o_deq_*`` −1,451.5; ``stf_csr_cq`` and ``stf_csr_sweep`` ``i_op_valid`` into
+  ``acc_r`` / ``fate_r`` −562.0 / −371.5 — timed by ``make pnr-sta BUILD=reduced``.
+* Block budgets count from the clock at each block's flops — they assume a top-level
+  clock tree that clocks every block's flops together, which is not built; its skew
+  between blocks has no budget beyond the 20 ps hold margin. Counted from the port, the
+  stf_csr counter lanes' hold repair stopped at the flow's buffer cap (layout notes,
+  Block budgets).
+* ``stf_rd_p0`` layout — detailed route out of its 7 GB cap, twice (on an earlier netlist
+  and the earlier budgets).
 * ``stf_lnk_mem_info_lo`` layout — detailed route out of its 10 GB cap, on a die cut to
-  its macros.
+  its macros (the earlier budgets).
 * Glue blocks: none clean; ``stf_mcr_glue`` in trials — on the tables' final layouts the
   power grid fails (``PDN-0006``): the tables route on M7, where the glue's straps run.
 * ``stf_mcr_glue`` on placement abstracts: WC setup −896.9 ps — the abstract's clock pin
@@ -38,21 +66,23 @@ Targets missed
 Not run
 -------
 
-* Detailed route of ``stf_fcm``, ``stf_rd_p1``, ``stf_lnk_mem_info_hi``, ``stf_buf_bank``
-  (global route clean) — about 9 to 14 GB each, more than the machine had free.
-* Detailed route of ``stf_qm_llsum`` and ``stf_qm_cnt`` — started, stopped unfinished for
-  time (5.6 GB each in the first pass; llsum 7,008 violations after it).
-* Layout of ``stf_ing_p0`` on this tree's netlist — clean on an earlier one whose hash (with
-  source paths) does not match.
-* Layout of ``stf_ing_p1``, ``stf_buf_xbar``, ``stf_adm_q``, ``stf_adm_pg``,
-  ``stf_qm_node_next``, ``stf_qm_wq_info``, ``stf_qm_qstate0/1`` and five glue blocks — not run.
+* Layout of the 23 blocks that fail setup before layout (Targets missed) — not run under
+  these budgets: a layout cannot recover a path that is over by 0.37 … 2.4 ns.
+* Layout of ``stf_csr_ctr_fq0`` and ``_fq1`` on this config, and detailed route of
+  ``stf_csr_pfc`` (global route clean, stopped in its first optimization pass) — time
+  before the machine's stop (all three clean on the earlier budgets).
+* Layout of ``stf_buf_bank`` (+227.9 ps before layout) — its detailed route needs about
+  14 GB, more than a run may take on this machine (9 GB).
+* Boundary paths between blocks after placement — no top-level run on the blocks'
+  abstracts; before placement (``make synth BUILD=reduced``) the worst is +319.9 ps setup
+  (``u_adm`` → ``u_fcm``) and −2.3 ps hold at BC (``u_buf`` → ``u_rd``'s ROB macros).
+* Layout of the six glue blocks under these budgets — ``stf_mcr_glue``'s power grid fails
+  on its sub-blocks' final layouts (above); the other glues' sub-blocks are not clean.
 * Layout of the default build — not required (layout is of the reduced build); eleven of
   its blocks are over 40,000 cells (``make synth``: ``stf_qm_qstate0/1`` 112,509 and
   113,955, ``stf_adm_q`` 113,322, ``stf_csr_glue`` 100,227, …), so it would need more cuts.
 * ``make gls`` of the default build (1,245,974 cells) — ``make gls`` runs the reduced
   netlist.
-* Whole-design timing after placement — ``make synth`` times before placement (ideal
-  clock, no wire load); placed timing is per layout block only.
 * ``make formal``: ``fl_stack`` under Verilator — Verilator rejects the harness's defparam
   into the bank generate loop.
 * ``incast_line_rate`` at the default thresholds — it runs at XOFF_TH 32 / XON_TH 16.

@@ -194,18 +194,19 @@ stf_top output      0.3 T, 706 ps    0        the same on the host's receiving s
 =================== ================ ======== ===========================================
 
 A block's delays count from the clock at its flops (``-reference_pin``, one standard-cell
-flop's clock pin), not at its clock port: the top-level clock tree is to clock every
+flop's clock pin; a block without one counts from its port), not at its clock port: the top-level clock tree is to clock every
 block's flops at the same time, so a driving flop in another block fires when the
 receiving block's flops do, and each side's 30 % is its own whatever its clock insertion.
 The minimum of 0 makes the receiving side own hold: an input may change at that edge (a
 flop launch, no clk-to-q credited), so a block's hold repair covers its flops' hold on
 every input path, and a driver only has to launch after the edge. Counted from the port
-instead, a block buys its whole clock insertion in hold buffers on each input:
-stf_csr_ctr_eq0, eq1 and fq1 so laid out needed up to 154.7 ps on 600 endpoints at BC
-after CTS, and hold repair stopped at the flow's buffer cap (``RSZ-0060``, 20 % of the
-cells) with −65.9, −74.8 and −101.5 ps left (commit d7fbb8b). A path from a block input
-straight to a block output cannot meet these budgets (0.7 T + 0.7 T); it needs a register
-at one end. ``make synth`` times the
+instead, a block buys its whole clock insertion in hold buffers on each input: so laid
+out (commit d7fbb8b), stf_csr_ctr_eq0, eq1 and fq1 started hold repair after CTS at
+−154.7, −154.9 and −182.2 ps at BC (the 20 ps margin included) on 623 to 792 endpoints,
+and it stopped at the flow's buffer cap (``RSZ-0060``, 20 % of the cells) with −65.9,
+−74.8 and −101.5 ps left; counted from a flop, eq0 and eq1 took 268 and 409 hold buffers and are
+clean (Latest results). A path from a block input straight to a block output cannot meet
+these budgets (0.7 T + 0.7 T); it needs a register at one end. ``make synth`` times the
 reset as a data input too: after ``repair_design`` no reset path limits a unit or the
 whole design.
 
@@ -452,8 +453,10 @@ So ``make gls`` passes on this tree's netlist, each process under the 8,000 MB c
 Runs
 ----
 
-State of each block of the reduced build (``make pnr BUILD=reduced``, netlists of ``make
-synth BUILD=reduced`` or ``make synth-unit``; details below):
+The runs of this tree's config are in Latest results. The runs below are on the earlier
+budgets (every port at the host's 0.3 T, no minimum delay). State of each block of the
+reduced build on them (``make pnr BUILD=reduced``, netlists of ``make synth
+BUILD=reduced`` or ``make synth-unit``; details below):
 
 =================== ================================================================
 block               state
@@ -1248,10 +1251,45 @@ stf_lnk            11,625          –       15,708          –
 Latest results
 --------------
 
-Each block's latest ``make pnr BUILD=reduced`` run, on the sources named (RTL: the tree
-hash the run recorded; this tree's RTL differs from 95a290513a71 in stf_qm only).
-``make pnr-report`` prints the table; a glue is not clean while an abstract is not from a
-clean final layout. Stage by stage and the commands' detail: Runs.
+On this tree's config (the block budgets above), ``make pnr BUILD=reduced BLOCK=…
+PNR_MEM_MB=7000 PNR_CORES=3 PNR_MIN_FREE_MB=1500`` with ``MALLOC_ARENA_MAX=2``, on the
+netlists of this tree's ``make synth BUILD=reduced`` (RTL 434607273519), 2026-12-21;
+``make pnr-report`` prints the table (``syn/reports/pnr_<block>.rpt``), slack in ps:
+
+================ ============ ==================================================== ====== =====
+block            config       result                                               s      MB
+================ ============ ==================================================== ====== =====
+stf_mcr_rc_tbl0  0cf19a310f7b clean: 0 unrouted, 0 DRC; WC / BC setup +190.6 /     891    3,024
+                              +370.4, hold +119.3 / +25.6; 4,513 cells, 49 pins,
+                              32.1 % of 7,576 µm²
+stf_mcr_rc_tbl1  7d0d89a8aa95 clean: 0 unrouted, 0 DRC; WC / BC setup +190.6 /     1,021  3,052
+                              +370.4, hold +119.3 / +25.6; 4,513 cells, 49 pins,
+                              32.1 % of 7,576 µm²
+stf_csr_ctr_eq0  3c10277427b3 clean: 0 unrouted, 0 DRC; WC / BC setup +300.7 /     1,226  3,164
+                              +493.9, hold +55.9 / +15.2; 7,463 cells, 397 pins,
+                              35.7 % of 4,534 µm²
+stf_csr_ctr_eq1  80176f2cebe9 clean: 0 unrouted, 0 DRC; WC / BC setup +264.2 /     1,418  3,328
+                              +491.1, hold +52.8 / +16.0; 7,642 cells, 397 pins,
+                              32.7 % of 4,981 µm²
+stf_mcr_out      fc81d5322e93 clean: 0 unrouted, 0 DRC; WC / BC setup +99.6 /      1,713  3,637
+                              +421.3, hold +37.8 / +17.9; 7,478 cells, 179 pins,
+                              52.5 % of 1,999 µm²
+================ ============ ==================================================== ====== =====
+
+stf_csr_pfc (config b7ca455ec637, +18.0 ps before layout) was clean to global route (WC /
+BC setup +18.2 / +344.7 ps, hold +45.6 / +22.3 ps, no overflow) and was stopped in
+detailed route's first optimization pass (1,554 violations after the first) for the
+machine's 17:00 UTC stop.
+
+The blocks that fail setup before layout (Block budgets) are not run on this config, nor
+are stf_buf_bank (about 14 GB in detailed route), the glue blocks and stf_csr_ctr_fq0
+and fq1 (time).
+
+The runs below are each block's latest on the earlier budgets (every port at the host's
+0.3 T, no minimum delay): none is on this tree's config. On the sources named (RTL: the
+tree hash the run recorded; this tree's RTL differs from 95a290513a71 in stf_qm only); a
+glue is not clean while an abstract is not from a clean final layout. Stage by stage and
+the commands' detail: Runs.
 
 .. list-table::
    :header-rows: 1

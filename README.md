@@ -50,6 +50,7 @@ make soak N=20 [BUILD=reduced]       # fresh random seeds of the soak, printed
 make synth [BUILD=reduced]           # synthesis and slow-corner timing of the whole design
 make synth-unit UNIT=stf_qm BUILD=reduced [PIPE=0]   # one unit alone
 make pnr [BUILD=reduced] [BLOCK=stf_cng]             # layout, block by block
+make pnr-sta [BUILD=reduced]         # each block's netlist under the block budgets, before layout
 make gls [GLS_BUILD=reduced]         # gate-level smoke and reset runs on the make synth netlist
 ```
 
@@ -103,9 +104,9 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | coverage | 90 % of lines and branches, every cover point | 99.2 % of lines, 96.7 % of branches, 49 of 49 cover points (176 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
 | soak, fresh seeds | clean | this tree: 10 of 10 on each of the four builds (seeds 210000 … 210009, plain bench); mixed_a: 29 of 30 plain (200000 … 200029; 200014 fails, listed in known issues) | `make soak N=10 SOAK_BASE=210000 B=build_plain TB_COV=0`, `make soak N=30 BUILD=mixed_a SOAK_BASE=200000 B=build_plain TB_COV=0` |
 | CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 160.3 core-minutes, 36 min 37 s wall, every check passing, on eed016c with layout runs and a soak build beside it (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
-| synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth` |
-| synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | 590,017 standard cells (over) and 195 macros; WC setup +319.9 ps, 0 failing; BC setup +1,205.8 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock | `make synth BUILD=reduced` |
-| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC | 15 of 38 blocks clean on this tree's netlists (`stf_ing_p0` clean on an earlier one); none of the six glue blocks (Layout, below) | `make pnr BUILD=reduced`, `make pnr-report` |
+| synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock, on the earlier top-level constraints (no minimum delay, reset not timed) | `make synth` |
+| synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | 590,017 standard cells (over) and 195 macros; WC setup +319.9 ps, 0 failing; BC setup +1,205.8 ps; hold −17.4 / −7.9 ps at WC / BC with an ideal clock (inputs into flops with no gate between, minimum input delay 0) | `make synth BUILD=reduced`, timing by `make synth-timing BUILD=reduced` |
+| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC, with the block budgets on all ports | 5 of 38 blocks clean on this tree's netlists and config; 23 of the 32 blocks other than glue fail setup before layout under the block budgets (combinational paths between ports, Layout below); no glue block run | `make pnr BUILD=reduced`, `make pnr-report`, `make pnr-sta BUILD=reduced` |
 | gate level, netlist of `make synth BUILD=reduced` (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b) | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
 
 Synthesis method, cells per unit against the area budgets, and the CI time by step are in
@@ -118,51 +119,54 @@ layout sub-block or the glue of a unit that is cut); `make pnr-report` prints th
 fails on an unrouted net, a DRC violation, negative slack at WC or BC, or a missing report.
 A result holds while the block's config hash (the flow settings it resolves, the SDC and
 hooks) and netlist hash (of `make synth BUILD=reduced`, source paths left out) are
-unchanged. Latest state of the 38 blocks against this tree's netlists; each run's figures
-and command are in the layout notes (Latest results, Runs):
+unchanged. Each block's ports are budgeted 30 % for the driving block, 40 % for the
+top-level route and 30 % for the receiving one (layout notes, Block budgets); `make
+pnr-sta` times each block's netlist under them before layout. Latest state of the 38
+blocks against this tree's netlists; each run's figures and command are in the layout
+notes (Latest results, Runs):
 
 | block | state on this tree | run | config | netlist of this tree |
 |---|---|---|---|---|
-| `stf_ing_p0` | clean on an earlier netlist; run again | 2026-12-20 | 7e6ccc1e579e | 4c004517b71f |
-| `stf_ing_p1` | not run | – | 616a1afe2925 | 2c86d4be21f9 |
-| `stf_fcm` | global route clean; detailed route not run | 2026-12-20 | dc3ac9af4044 | f0cea6f6a019 |
-| `stf_sch_p0` | clean | 2026-12-20 | 4d67cfaabef4 | b77f82ad3a65 |
-| `stf_sch_p1` | clean | 2026-12-20 | 0b50f4e1a326 | 9837b0238574 |
-| `stf_rd_p0` | detailed route out of its 7 GB cap, twice, on an earlier netlist | 2026-12-20 | 65e4584e879e | e1f52b747a94 |
-| `stf_rd_p1` | global route clean; detailed route not run | 2026-12-20 | 98803cf322da | 7fff60773d02 |
-| `stf_cng` | clean | 2026-12-21 | 5225df5ed12e | c73cb7a1a740 |
-| `stf_buf_xbar` | not run | – | bcdba1bc1de1 | 3bef70bf865f |
-| `stf_buf_bank` | global route clean; detailed route not run | 2026-12-20 | 4bd63cdfb72a | a6130cdd4efe |
-| `stf_lnk_mem_link` | clean | 2026-12-20 | 855a268304db | a91a9e1858ec |
-| `stf_lnk_mem_next` | clean | 2026-12-20 | e6e9e3bb8a53 | 1ddac17b7ac6 |
-| `stf_lnk_mem_info_lo` | detailed route out of its 10 GB cap, twice | 2026-12-20 | 704a83ee7f1d | 697da2b1221e |
-| `stf_lnk_mem_info_hi` | global route clean; detailed route not run | 2026-12-20 | 59a8efb1929d | cd35b1b9fe19 |
-| `stf_adm_q` | not run | – | ec8854bab4bc | 22e07c01ad67 |
-| `stf_adm_pg` | not run | – | 05b21881697c | 920c3da86ad4 |
-| `stf_qm_cnt` | global route reached; detailed route stopped unfinished in its first pass (time) | 2026-12-21 | 84f955418326 | cfd5688dcaf5 |
-| `stf_qm_llsum` | global route clean; detailed route stopped unfinished in its second pass (time) | 2026-12-21 | 4bc43971a6e3 | 1b58c4fd1f66 |
-| `stf_qm_node_next` | not run | – | f974c198e98d | 7827d810d643 |
-| `stf_qm_wq_info` | not run | – | fa0e0268ef1d | c865282774c6 |
-| `stf_qm_qstate0` | not run | – | 56c82dbc942f | 660dbb04f308 |
-| `stf_qm_qstate1` | not run | – | 7f2c2db75bd5 | 6b7a7e6b14c4 |
-| `stf_csr_ctr_eq0` | clean | 2026-12-21 | adfd25dced4f | 8d81bb4fd58b |
-| `stf_csr_ctr_fq0` | clean | 2026-12-21 | 8dcd2939ee27 | 82f8025a0c10 |
-| `stf_csr_ctr_eq1` | clean | 2026-12-21 | 43bb7fe020db | 08baea557736 |
-| `stf_csr_ctr_fq1` | clean | 2026-12-21 | 84b05efd9974 | abd4f2a9e8d2 |
-| `stf_csr_cq` | clean | 2026-12-21 | a72590deaf9f | 4e7e49f5ab63 |
-| `stf_csr_pfc` | clean | 2026-12-21 | ca80614730fb | ea1febd96014 |
-| `stf_csr_sweep` | clean | 2026-12-21 | 43b82b978df3 | 03e338a2c906 |
-| `stf_mcr_rc_tbl0` | clean | 2026-12-21 | 674b622b1185 | 2869fffc7b1f |
-| `stf_mcr_rc_tbl1` | clean | 2026-12-21 | 84e49fb54859 | 6cafdfc758c4 |
-| `stf_mcr_out` | clean | 2026-12-21 | 03e3bc5a0016 | 2ffa42ec101d |
-| `stf_buf_glue` | not run (no cells: the sub-blocks joined) | – | c42af3b2da8a | a9020b967c42 |
-| `stf_lnk_glue` | not run | – | 817ec688a4b1 | 506af964f9a1 |
-| `stf_adm_glue` | not run | – | 411978bb1ad8 | 33f273ff3ec0 |
-| `stf_qm_glue` | not run | – | 67e6a08dc90b | fae244407984 |
-| `stf_csr_glue` | not run | – | acf9b9e504a3 | d6558248b1da |
-| `stf_mcr_glue` | trials on an earlier netlist and config: power grid fails on its sub-blocks' final layouts | 2026-12-21 | ea15e031e7b6 | 2b8043765b98 |
+| `stf_ing_p0` | fails setup before layout: −1,364.2 ps | – | 276355ecbb01 | 4c004517b71f |
+| `stf_ing_p1` | fails setup before layout: −1,364.2 ps | – | c2698425ef36 | 2c86d4be21f9 |
+| `stf_fcm` | fails setup before layout: −1,345.7 ps | – | 01ad5bd0bfa1 | f0cea6f6a019 |
+| `stf_sch_p0` | fails setup before layout: −1,619.7 ps (clean on the earlier budgets) | – | 40273c6f3002 | b77f82ad3a65 |
+| `stf_sch_p1` | fails setup before layout: −1,576.1 ps (clean on the earlier budgets) | – | 5b5fab472c98 | 9837b0238574 |
+| `stf_rd_p0` | fails setup before layout: −1,035.7 ps | – | 9eb551a0c81a | e1f52b747a94 |
+| `stf_rd_p1` | fails setup before layout: −1,035.3 ps | – | b27eed11f94b | 7fff60773d02 |
+| `stf_cng` | fails setup before layout: −1,524.2 ps (clean on the earlier budgets) | – | 9546275ea173 | c73cb7a1a740 |
+| `stf_buf_xbar` | fails setup before layout: −1,303.8 ps | – | 1644072f6f2f | 3bef70bf865f |
+| `stf_buf_bank` | passes before layout (+227.9 ps); not run: detailed route about 14 GB | – | b0fcc22d091a | a6130cdd4efe |
+| `stf_lnk_mem_link` | fails setup before layout: −1,096.1 ps (clean on the earlier budgets) | – | e571bf8697f9 | a91a9e1858ec |
+| `stf_lnk_mem_next` | fails setup before layout: −1,156.9 ps (clean on the earlier budgets) | – | 96bfb2d4c667 | 1ddac17b7ac6 |
+| `stf_lnk_mem_info_lo` | fails setup before layout: −1,095.7 ps | – | 2561d9828f90 | 697da2b1221e |
+| `stf_lnk_mem_info_hi` | fails setup before layout: −1,095.0 ps | – | f70dc2ade955 | cd35b1b9fe19 |
+| `stf_adm_q` | fails setup before layout: −1,695.0 ps | – | cfc083eaa3d8 | 22e07c01ad67 |
+| `stf_adm_pg` | fails setup before layout: −1,801.4 ps | – | d5ce4c5af489 | 920c3da86ad4 |
+| `stf_qm_cnt` | fails setup before layout: −2,430.8 ps | – | 8da29b582656 | cfd5688dcaf5 |
+| `stf_qm_llsum` | fails setup before layout: −1,556.7 ps | – | a50003c69a25 | 1b58c4fd1f66 |
+| `stf_qm_node_next` | fails setup before layout: −1,923.9 ps | – | 95e22754eaf0 | 7827d810d643 |
+| `stf_qm_wq_info` | fails setup before layout: −1,449.7 ps | – | 7179c3d71ea2 | c865282774c6 |
+| `stf_qm_qstate0` | fails setup before layout: −1,451.5 ps | – | 0c97f9e6b08c | 660dbb04f308 |
+| `stf_qm_qstate1` | fails setup before layout: −1,391.8 ps | – | 4e39b5de3ade | 6b7a7e6b14c4 |
+| `stf_csr_ctr_eq0` | clean | 2026-12-21 | 3c10277427b3 | 8d81bb4fd58b |
+| `stf_csr_ctr_fq0` | not run on this config (clean on the earlier budgets) | – | a431e4a2c76e | 82f8025a0c10 |
+| `stf_csr_ctr_eq1` | clean | 2026-12-21 | 80176f2cebe9 | 08baea557736 |
+| `stf_csr_ctr_fq1` | not run on this config (clean on the earlier budgets) | – | f02d2575dd3b | abd4f2a9e8d2 |
+| `stf_csr_cq` | fails setup before layout: −562.0 ps (clean on the earlier budgets) | – | 9585625c891b | 4e7e49f5ab63 |
+| `stf_csr_pfc` | passes before layout (+18.0 ps); global route clean, detailed route stopped for the machine's stop (clean on the earlier budgets) | 2026-12-21 | b7ca455ec637 | ea1febd96014 |
+| `stf_csr_sweep` | fails setup before layout: −371.5 ps (clean on the earlier budgets) | – | 851e54c07751 | 03e338a2c906 |
+| `stf_mcr_rc_tbl0` | clean | 2026-12-21 | 0cf19a310f7b | 2869fffc7b1f |
+| `stf_mcr_rc_tbl1` | clean | 2026-12-21 | 7d0d89a8aa95 | 6cafdfc758c4 |
+| `stf_mcr_out` | clean | 2026-12-21 | fc81d5322e93 | 2ffa42ec101d |
+| `stf_buf_glue` | not run (no cells: the sub-blocks joined) | – | 5168a9f11c8c | a9020b967c42 |
+| `stf_lnk_glue` | not run | – | ae20b16e9b8f | 506af964f9a1 |
+| `stf_adm_glue` | not run | – | acdad189bcd3 | 33f273ff3ec0 |
+| `stf_qm_glue` | not run | – | 550f03090597 | fae244407984 |
+| `stf_csr_glue` | not run | – | d501d2d73d59 | d6558248b1da |
+| `stf_mcr_glue` | not run on these budgets (trials on the earlier ones) | – | 69e3d677ea6e | 2b8043765b98 |
 
-Clean on this tree: 15 of 38.
+Clean on this tree: 5 of 38.
 
 ## Release status
 
@@ -175,12 +179,12 @@ builds, the register header, and the reduced build laid out block by block.
 | `make synth`, default build | runs on this tree; 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000) |
 | `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement; area over (590,017 cells against 530,000) |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
-| `make pnr BUILD=reduced` | open: 15 of 38 blocks clean on this tree's netlists; no glue block clean |
+| `make pnr BUILD=reduced` | open: 5 of 38 blocks clean on this tree's netlists and config; 23 fail setup before layout under the block budgets (RTL paths to register: known issues); no glue block clean |
 | `make gls` (outside CI) | passed on this tree's reduced netlist ecb8f4adc46b |
 
-Not run: `make pnr` of the default build; `make gls` of the default build; the glue blocks
-other than the `stf_mcr_glue` trials. The failing tests, missed targets and limits are
-listed in the known issues.
+Not run: `make pnr` of the default build; `make gls` of the default build; on this tree's
+layout config, the blocks that fail setup before layout and the glue blocks. The failing
+tests, missed targets and limits are listed in the known issues.
 
 ## Known issues
 
