@@ -25,10 +25,14 @@ Failing tests
 Targets missed
 --------------
 
-* Area, reduced: 590,017 cells against 530,000 — over: ``stf_qm`` 187,179 (60 k),
-  ``stf_csr`` 99,559 (75 k), ``stf_adm`` 80,441 (80 k), ``stf_sch`` 22,009 a pipe (20 k).
-* Area, default: 1,245,974 cells against 1,000,000 — over: ``stf_qm`` 482,392 (150 k),
-  ``stf_adm`` 221,162 (200 k), ``stf_csr`` 189,658 (100 k), ``stf_sch`` 57,638 (40 k).
+* CI core time: 255.4 core-minutes against 200 (``.ci/run`` on 5646197, 34 min 5 s wall,
+  with a whole-design timing run beside it) — the seven tests added on this tree take about
+  15 core-minutes on the plain bench; the figure on an idle machine was not measured.
+* Area, reduced: 587,783 cells against 530,000 — over: ``stf_qm`` 187,179 (60 k),
+  ``stf_csr`` 97,811 (75 k), ``stf_adm`` 80,327 (80 k), ``stf_sch`` 22,060 a pipe (20 k).
+* Area, default: 1,245,974 cells against 1,000,000 (measured before this tree's unit
+  changes) — over: ``stf_qm`` 482,392 (150 k), ``stf_adm`` 221,162 (200 k), ``stf_csr``
+  189,658 (100 k), ``stf_sch`` 57,638 (40 k).
 * 425 MHz, default: +71.2 ps at WC, short of the +150 ps aim — ``stf_qm_llsum``'s enqueue
   lane does lookup, read, add and write-back in one cycle.
 * Hold before the clock tree, reduced: −7.9 ps at BC (−17.4 at WC) — ``stf_top`` inputs
@@ -44,6 +48,8 @@ Targets missed
   ``syn/pnr.sdc`` (−371.5 … −2,430.8 ps at WC; layout notes, Block budgets) — a
   combinational path from an input port to an output port, or more than 0.3 T of logic
   between a port and a flop; each needs a register in the RTL at one end of the path.
+  ``stf_ing``, ``stf_sch``, ``stf_adm_q`` and ``stf_adm_pg`` were timed on the netlists
+  before this tree's unit changes, not on this tree's.
 * RTL paths to register, worst per block (WC, before layout): ``stf_ing`` ``i_chg_bucket``
   → ``o_mc_job`` −1,364.2 ps (stf_adm's charge answer through to ``o_mc_job``, ``o_enq``,
   ``o_rel``, ``o_free_valid``; ``i_adm_rsp`` → ``o_chg``; ``i_pa_*`` → ``o_wr``);

@@ -423,7 +423,8 @@ files a kind. Verilator reports one UNOPTFLAT (``stf_mcr``'s ``o_cpy`` port vect
 bits feed one another through other units at the vector level Verilator orders by, as the
 RTL builds' vectors do); it costs speed only.
 
-Run on this tree's netlist (``make synth BUILD=reduced``: 590,017 cells, of which 65,844
+Run on the netlist of the RTL before this tree's changes to stf_sch, stf_ing, stf_csr, stf_mcr
+and stf_adm, not rerun on this tree's (``make synth BUILD=reduced``: 590,017 cells, of which 65,844
 ``DFFHQx4`` flops, 70 cell kinds, 195 macros; SHA-1 ecb8f4adc46b), ``make gls
 GLS_SYN_DIR=… VJOBS=2``, the machine shared with a synthesis run and layout runs
 (2026-12-21):
@@ -1205,11 +1206,16 @@ endpoints per unit, both corners, the 20 worst paths by unit, and run time and p
 per step, and fails on a missing section. ``make synth-unit UNIT=… [PIPE=n]`` runs one
 unit alone the same way. Both write each unit's glue netlist (Glue blocks).
 
-Figures of the reports in ``syn/reports/``: every unit from scratch on this tree, after
-``repair_design``, on a machine shared with layout runs and simulations (peak memory of the
-reduced run not measured whole; its largest unit took 0.82 GB). The default build was
-timed on the earlier top-level constraints (no minimum delay, reset left out); the
-reduced one by ``make synth-timing BUILD=reduced`` on this tree's:
+Figures after ``repair_design``, on a machine shared with layout runs and simulations
+(peak memory of the reduced run not measured whole; its largest unit took 0.82 GB). The
+default build was synthesized on the RTL before this tree's changes to stf_sch, stf_ing,
+stf_csr, stf_mcr and stf_adm and timed on the earlier top-level constraints (no minimum
+delay, reset left out); not rerun. The reduced row is the netlist before those changes,
+timed by ``make synth-timing BUILD=reduced`` on this tree's constraints (its report in
+``syn/reports/``). This tree's reduced netlist (those five units again, ``make synth
+BUILD=reduced SYN_ONLY=…``) has 587,783 cells and 195 macros; on the earlier constraints
+it times at WC setup +334.8 ps, BC setup +1,201.5 ps, hold +47.3 / −2.3 ps; on this tree's
+it was not timed.
 
 =================== ========= ====== ==================== ========== ============ ============
 ``make synth``      std cells macros WC setup WNS         BC setup   hold WC / BC run time,
@@ -1235,17 +1241,17 @@ Cells per unit against the area budgets:
 unit               reduced         budget  default         budget
 ================== =============== ======= =============== =========
 stf_qm             187,179         60,000  482,392         150,000
-stf_adm            80,441          80,000  221,162         200,000
-stf_csr            99,559          75,000  189,658         100,000
-stf_sch (a pipe)   22,009 / 21,886 20,000  56,956 / 57,638 40,000
+stf_adm            80,327          80,000  221,162         200,000
+stf_csr            97,811          75,000  189,658         100,000
+stf_sch (a pipe)   22,060 / 21,956 20,000  56,956 / 57,638 40,000
 stf_fcm            21,869          30,000  46,022          70,000
-stf_mcr            36,047          50,000  41,940          70,000
+stf_mcr            35,446          50,000  41,940          70,000
 stf_buf            33,734          55,000  34,662          140,000
 stf_cng            14,059          15,000  26,153          30,000
 stf_rd (a pipe)    13,075 / 13,170 20,000  18,954 / 18,941 25,000
-stf_ing (a pipe)   17,682          25,000  17,894          25,000
+stf_ing (a pipe)   17,736          25,000  17,894          25,000
 stf_lnk            11,625          –       15,708          –
-**total**          **590,017**     530,000 **1,245,974**   1,000,000
+**total**          **587,783**     530,000 **1,245,974**   1,000,000
 ================== =============== ======= =============== =========
 
 Latest results

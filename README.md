@@ -103,11 +103,11 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | formal: free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 2, 8 cells in 2 banks of 4 rows, and again with the banks' spill and fill levels at 1 so freed cells go through the RAM stacks; a cell allocated, freed and allocated again is covered at step 15, through a stack at step 21) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42) | `make formal` |
 | coverage | 90 % of lines and branches, every cover point | 99.2 % of lines, 96.7 % of branches, 49 of 49 cover points (176 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
 | soak, fresh seeds | clean | this tree: 10 of 10 on each of the four builds (seeds 210000 … 210009, plain bench); mixed_a: 29 of 30 plain (200000 … 200029; 200014 fails, listed in known issues) | `make soak N=10 SOAK_BASE=210000 B=build_plain TB_COV=0`, `make soak N=30 BUILD=mixed_a SOAK_BASE=200000 B=build_plain TB_COV=0` |
-| CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 160.3 core-minutes, 36 min 37 s wall, every check passing, on eed016c with layout runs and a soak build beside it (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
-| synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock, on the earlier top-level constraints (no minimum delay, reset not timed) | `make synth` |
-| synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | 590,017 standard cells (over) and 195 macros; WC setup +319.9 ps, 0 failing; BC setup +1,205.8 ps; hold −17.4 / −7.9 ps at WC / BC with an ideal clock (inputs into flops with no gate between, minimum input delay 0) | `make synth BUILD=reduced`, timing by `make synth-timing BUILD=reduced` |
-| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC, with the block budgets on all ports | 5 of 38 blocks clean on this tree's netlists and config; 23 of the 32 blocks other than glue fail setup before layout under the block budgets (combinational paths between ports, Layout below); no glue block run | `make pnr BUILD=reduced`, `make pnr-report`, `make pnr-sta BUILD=reduced` |
-| gate level, netlist of `make synth BUILD=reduced` (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b) | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
+| CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 255.4 core-minutes (over), 34 min 5 s wall, every check passing (207 passed, 6 known failing as listed; coverage 99.2 % lines, 96.7 % branches, 49 of 49 points), on 5646197 with a whole-design timing run beside it; not measured on an idle machine (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
+| synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock, on the earlier top-level constraints (no minimum delay, reset not timed) and the RTL before this tree's changes to `stf_sch`, `stf_ing`, `stf_csr`, `stf_mcr` and `stf_adm` | `make synth` |
+| synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | this tree: 587,783 standard cells (over) and 195 macros; its timing on the earlier top-level constraints: WC setup +334.8 ps, 0 failing, BC setup +1,201.5 ps, hold +47.3 / −2.3 ps at WC / BC with an ideal clock. On this tree's constraints (minimum input delay 0, reset timed), timed on the netlist before this tree's unit changes (590,017 cells): WC +319.9 ps, hold −17.4 / −7.9 ps (inputs into flops with no gate between); this tree's netlist on them not timed | `make synth BUILD=reduced` (`SYN_ONLY` of the five changed units), `make synth-timing BUILD=reduced` |
+| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC, with the block budgets on all ports | 5 of 38 blocks clean on this tree's netlists and config; 23 of the 32 blocks other than glue fail setup before layout under the block budgets (combinational paths between ports, Layout below; 6 of them timed on the netlists before this tree's unit changes); no glue block run | `make pnr BUILD=reduced`, `make pnr-report`, `make pnr-sta BUILD=reduced` |
+| gate level, netlist of `make synth BUILD=reduced` of the RTL before this tree's changes to `stf_sch`, `stf_ing`, `stf_csr`, `stf_mcr` and `stf_adm` (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b); not rerun on this tree's netlist | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
 
 Synthesis method, cells per unit against the area budgets, and the CI time by step are in
 the layout notes (Synthesis) and the verification notes (CI time).
@@ -127,11 +127,11 @@ notes (Latest results, Runs):
 
 | block | state on this tree | run | config | netlist of this tree |
 |---|---|---|---|---|
-| `stf_ing_p0` | fails setup before layout: −1,364.2 ps | – | 276355ecbb01 | 4c004517b71f |
-| `stf_ing_p1` | fails setup before layout: −1,364.2 ps | – | c2698425ef36 | 2c86d4be21f9 |
+| `stf_ing_p0` | failed setup before layout on the earlier netlist: −1,364.2 ps; this tree's netlist not timed | – | 276355ecbb01 | e4a43f88d7ba |
+| `stf_ing_p1` | failed setup before layout on the earlier netlist: −1,364.2 ps; this tree's netlist not timed | – | c2698425ef36 | 66eafa39f8d9 |
 | `stf_fcm` | fails setup before layout: −1,345.7 ps | – | 01ad5bd0bfa1 | f0cea6f6a019 |
-| `stf_sch_p0` | fails setup before layout: −1,619.7 ps (clean on the earlier budgets) | – | 40273c6f3002 | b77f82ad3a65 |
-| `stf_sch_p1` | fails setup before layout: −1,576.1 ps (clean on the earlier budgets) | – | 5b5fab472c98 | 9837b0238574 |
+| `stf_sch_p0` | failed setup before layout on the earlier netlist: −1,619.7 ps (clean on the earlier budgets); this tree's netlist not timed | – | 40273c6f3002 | feda37ec1a2b |
+| `stf_sch_p1` | failed setup before layout on the earlier netlist: −1,576.1 ps (clean on the earlier budgets); this tree's netlist not timed | – | 5b5fab472c98 | 5c887c2042dc |
 | `stf_rd_p0` | fails setup before layout: −1,035.7 ps | – | 9eb551a0c81a | e1f52b747a94 |
 | `stf_rd_p1` | fails setup before layout: −1,035.3 ps | – | b27eed11f94b | 7fff60773d02 |
 | `stf_cng` | fails setup before layout: −1,524.2 ps (clean on the earlier budgets) | – | 9546275ea173 | c73cb7a1a740 |
@@ -141,8 +141,8 @@ notes (Latest results, Runs):
 | `stf_lnk_mem_next` | fails setup before layout: −1,156.9 ps (clean on the earlier budgets) | – | 96bfb2d4c667 | 1ddac17b7ac6 |
 | `stf_lnk_mem_info_lo` | fails setup before layout: −1,095.7 ps | – | 2561d9828f90 | 697da2b1221e |
 | `stf_lnk_mem_info_hi` | fails setup before layout: −1,095.0 ps | – | f70dc2ade955 | cd35b1b9fe19 |
-| `stf_adm_q` | fails setup before layout: −1,695.0 ps | – | cfc083eaa3d8 | 22e07c01ad67 |
-| `stf_adm_pg` | fails setup before layout: −1,801.4 ps | – | d5ce4c5af489 | 920c3da86ad4 |
+| `stf_adm_q` | failed setup before layout on the earlier netlist: −1,695.0 ps; this tree's netlist not timed | – | cfc083eaa3d8 | 1afa96f338d1 |
+| `stf_adm_pg` | failed setup before layout on the earlier netlist: −1,801.4 ps; this tree's netlist not timed | – | d5ce4c5af489 | 0634ad62430b |
 | `stf_qm_cnt` | fails setup before layout: −2,430.8 ps | – | 8da29b582656 | cfd5688dcaf5 |
 | `stf_qm_llsum` | fails setup before layout: −1,556.7 ps | – | a50003c69a25 | 1b58c4fd1f66 |
 | `stf_qm_node_next` | fails setup before layout: −1,923.9 ps | – | 95e22754eaf0 | 7827d810d643 |
@@ -161,10 +161,10 @@ notes (Latest results, Runs):
 | `stf_mcr_out` | clean | 2026-12-21 | fc81d5322e93 | 2ffa42ec101d |
 | `stf_buf_glue` | not run (no cells: the sub-blocks joined) | – | 5168a9f11c8c | a9020b967c42 |
 | `stf_lnk_glue` | not run | – | ae20b16e9b8f | 506af964f9a1 |
-| `stf_adm_glue` | not run | – | acdad189bcd3 | 33f273ff3ec0 |
+| `stf_adm_glue` | not run | – | acdad189bcd3 | 24829f800598 |
 | `stf_qm_glue` | not run | – | 550f03090597 | fae244407984 |
-| `stf_csr_glue` | not run | – | d501d2d73d59 | d6558248b1da |
-| `stf_mcr_glue` | not run on these budgets (trials on the earlier ones) | – | 69e3d677ea6e | 2b8043765b98 |
+| `stf_csr_glue` | not run | – | d501d2d73d59 | 86c36dd0b1a9 |
+| `stf_mcr_glue` | not run on these budgets (trials on the earlier ones and an earlier netlist) | – | 69e3d677ea6e | 226a69ecb6f6 |
 
 Clean on this tree: 5 of 38.
 
@@ -175,12 +175,12 @@ builds, the register header, and the reduced build laid out block by block.
 
 | check | state on this tree |
 |---|---|
-| `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | passed in `.ci/run` on eed016c, whose RTL, tests and CI scripts this tree keeps (the commits since change documentation and the layout scripts, config and reports) |
-| `make synth`, default build | runs on this tree; 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000) |
-| `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement; area over (590,017 cells against 530,000) |
+| `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | passed in `.ci/run` on 5646197, whose RTL, tests and CI scripts this tree keeps (the commits since change documentation only) |
+| `make synth`, default build | measured on the RTL before this tree's changes to `stf_sch`, `stf_ing`, `stf_csr`, `stf_mcr` and `stf_adm`, on the earlier constraints: 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000); not rerun on this tree |
+| `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement on the earlier constraints (on this tree's, timed on the earlier netlist only); area over (587,783 cells against 530,000) |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
-| `make pnr BUILD=reduced` | open: 5 of 38 blocks clean on this tree's netlists and config; 23 fail setup before layout under the block budgets (RTL paths to register: known issues); no glue block clean |
-| `make gls` (outside CI) | passed on this tree's reduced netlist ecb8f4adc46b |
+| `make pnr BUILD=reduced` | open: 5 of 38 blocks clean on this tree's netlists and config; 23 fail setup before layout under the block budgets (6 timed on earlier netlists; RTL paths to register: known issues); no glue block clean |
+| `make gls` (outside CI) | passed on the reduced netlist ecb8f4adc46b of the RTL before this tree's unit changes; not rerun on this tree |
 
 Not run: `make pnr` of the default build; `make gls` of the default build; on this tree's
 layout config, the blocks that fail setup before layout and the glue blocks. The failing
