@@ -26,7 +26,6 @@ rtl/units/stf_cng_wd.sv
 rtl/units/stf_cng.sv
 rtl/units/stf_qm_cnt.sv
 rtl/units/stf_qm_cut.sv
-rtl/units/stf_qm_llsum.sv
 rtl/units/stf_qm_node.sv
 rtl/units/stf_qm_wq.sv
 rtl/units/stf_qm_qstate.sv

@@ -10,6 +10,5 @@ rtl/units/stf_qm_wq.sv
 rtl/units/stf_qm_qstate.sv
 rtl/units/stf_qm_node.sv
 rtl/units/stf_qm_cnt.sv
-rtl/units/stf_qm_llsum.sv
 rtl/units/stf_qm_cut.sv
 rtl/units/stf_qm.sv

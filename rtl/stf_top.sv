@@ -97,15 +97,20 @@ module stf_top
   logic        [NODE_BANKS-1:0] nx_en;
   logic        [NODE_BANKS-1:0] nx_we;
   logic        [NODE_BANKS-1:0][NODE_ROW_W-1:0] nx_addr;
-  node_t       [NODE_BANKS-1:0] nx_wdata;
-  node_t       [NODE_BANKS-1:0] nx_rdata;
+  qm_next_t    [NODE_BANKS-1:0] nx_wdata;
+  qm_next_t    [NODE_BANKS-1:0] nx_rdata;
   logic        [NODE_BANKS-1:0] nx_uncorr;
   logic        [NODE_BANKS-1:0] nf_en;
   logic        [NODE_BANKS-1:0] nf_we;
   logic        [NODE_BANKS-1:0][NODE_ROW_W-1:0] nf_addr;
-  info_t       [NODE_BANKS-1:0] nf_wdata;
-  info_t       [NODE_BANKS-1:0] nf_rdata;
+  qm_info_t    [NODE_BANKS-1:0] nf_wdata;
+  qm_info_t    [NODE_BANKS-1:0] nf_rdata;
   logic        [NODE_BANKS-1:0] nf_uncorr;
+  // Copies of a cut multicast queue, ended in stf_mcr
+  logic                        cut_cpl_valid;
+  cpy_done_t                   cut_cpl;
+  queue_t                      cut_cpl_queue;
+  logic                        cut_cpl_ready;
 
   // stf_qm -> stf_sch, stf_cng: each consumer's queues and the head fields it reads
   logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_ready;
@@ -555,7 +560,11 @@ module stf_top
     .o_held_cells(held_qm),
     .o_leak_valid(leak_valid[0]),
     .o_leak_cells(leak_cells[0]),
-    .o_q_cut     (q_cut)
+    .o_q_cut     (q_cut),
+    .o_cpl_valid (cut_cpl_valid),
+    .o_cpl       (cut_cpl),
+    .o_cpl_queue (cut_cpl_queue),
+    .i_cpl_ready (cut_cpl_ready)
   );
 
   stf_mcr u_mcr (
@@ -574,6 +583,10 @@ module stf_top
     .i_done_valid  (cpy_done_valid),
     .i_done        (cpy_done),
     .i_done_rel    (rel_rd),
+    .i_cut_valid   (cut_cpl_valid),
+    .i_cut         (cut_cpl),
+    .i_cut_queue   (cut_cpl_queue),
+    .o_cut_ready   (cut_cpl_ready),
     .o_lr_valid    (lr_valid),
     .o_lr          (lr),
     .i_lr_ready    (lr_ready),

@@ -11,7 +11,7 @@ STF_FLIST := $(STF_ROOT)/rtl/stf_$(STF_BUILD).f
 # (stf_lnk_mem_next is u_lnk.u_next, stf_mcr_rc_tbl0 is u_mcr.u_rc.g_tbl[0].u_tbl)
 STF_SUB_BLOCKS = stf_buf_xbar stf_buf_bank stf_lnk_mem_link stf_lnk_mem_next \
                  stf_lnk_mem_info_lo stf_lnk_mem_info_hi stf_adm_q stf_adm_pg stf_qm_cnt \
-                 stf_qm_llsum stf_qm_node_next stf_qm_wq_info stf_qm_qstate0 stf_qm_qstate1 \
+                 stf_qm_node_next stf_qm_wq_info stf_qm_qstate0 stf_qm_qstate1 \
                  stf_csr_ctr_eq0 stf_csr_ctr_fq0 stf_csr_ctr_eq1 stf_csr_ctr_fq1 stf_csr_cq \
                  stf_csr_pfc stf_csr_sweep stf_mcr_rc_tbl0 stf_mcr_rc_tbl1 stf_mcr_out
 STF_SUB_TOP = $(or $(if $(filter stf_lnk_mem_%,$(1)),stf_lnk_mem), \
@@ -122,7 +122,7 @@ STF_PIN_LAYERS_stf_rd  = 2
 # and stf_adm_pg (2,224 bits, 4,133 um2) get a die of about 90 um, whose M4/M5 slots
 # their pins would fill past half (61 %, 57 %): two layers. stf_buf_xbar: 12,762 bits on
 # 4,023 um2 of cells, a die of about 245 um for 70 % of two layers' slots: 7 %.
-$(foreach b,stf_csr_sweep stf_mcr_out stf_qm_cnt stf_qm_llsum stf_qm_node_next \
+$(foreach b,stf_csr_sweep stf_mcr_out stf_qm_cnt stf_qm_node_next \
   stf_qm_wq_info stf_qm_qstate0 stf_qm_qstate1 stf_adm_q stf_adm_pg,$(eval STF_UTIL_$(b) = 50))
 STF_PIN_LAYERS_stf_qm_qstate = 2
 STF_PIN_LAYERS_stf_adm_pg    = 2

@@ -4,7 +4,7 @@
 # took over 10 GB in ABC. The layout sub-blocks (microarchitecture, Layout blocks) stay
 # modules too.
 foreach unit {stf_ing stf_fcm stf_buf stf_buf_xbar stf_buf_bank stf_lnk stf_lnk_mem stf_adm
-              stf_adm_q stf_adm_pg stf_cng stf_qm stf_qm_cnt stf_qm_llsum stf_qm_node
+              stf_adm_q stf_adm_pg stf_cng stf_qm stf_qm_cnt stf_qm_node
               stf_qm_qstate stf_sch stf_rd stf_mcr stf_csr stf_csr_cq stf_csr_pfc
               stf_csr_sweep} {
   setattr -mod -set keep_hierarchy 1 "${unit}\$*"

@@ -20,7 +20,7 @@ BLOCKS = ["stf_ing_p0", "stf_ing_p1", "stf_fcm", "stf_buf", "stf_lnk", "stf_adm"
           "stf_mcr", "stf_sch_p0", "stf_sch_p1", "stf_rd_p0", "stf_rd_p1", "stf_cng", "stf_csr",
           "stf_buf_xbar", "stf_buf_bank", "stf_lnk_mem_link", "stf_lnk_mem_next",
           "stf_lnk_mem_info_lo", "stf_lnk_mem_info_hi", "stf_adm_q", "stf_adm_pg",
-          "stf_qm_cnt", "stf_qm_llsum", "stf_qm_node_next", "stf_qm_wq_info", "stf_qm_qstate0",
+          "stf_qm_cnt", "stf_qm_node_next", "stf_qm_wq_info", "stf_qm_qstate0",
           "stf_qm_qstate1", "stf_csr_ctr_eq0", "stf_csr_ctr_fq0", "stf_csr_ctr_eq1",
           "stf_csr_ctr_fq1", "stf_csr_cq", "stf_csr_pfc", "stf_csr_sweep", "stf_mcr_rc_tbl0",
           "stf_mcr_rc_tbl1", "stf_mcr_out",

@@ -35,7 +35,6 @@ SUB_BLOCKS = [
     ("stf_adm_q", "stf_adm", "stf_adm_q$stf_adm.u_q"),
     ("stf_adm_pg", "stf_adm", "stf_adm_pg$stf_adm.u_pg"),
     ("stf_qm_cnt", "stf_qm", "stf_qm_cnt$stf_qm.u_cnt"),
-    ("stf_qm_llsum", "stf_qm", "stf_qm_llsum$stf_qm.u_llsum"),
     ("stf_qm_node_next", "stf_qm", "stf_qm_node$stf_qm.u_next"),
     ("stf_qm_wq_info", "stf_qm", "stf_qm_wq$stf_qm.u_info.u_wq"),
     ("stf_qm_qstate0", "stf_qm", "stf_qm_qstate$stf_qm.g_qstate[0].u_qstate"),

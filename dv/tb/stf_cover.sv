@@ -48,7 +48,7 @@ module stf_cover
     input logic        [NUM_PIPES-1:0]                ing_min_only_cut,  // MIN-only frame meets SHARED
     input logic        [NUM_PIPES-1:0]                fcm_alloc,
     input logic        [2*NUM_PIPES-1:0]              fcm_free,
-    input logic                                       qm_cut_ports,     // lossless part of a cut
+    input logic                                       qm_cut_ports,     // lossless frame released by a cut
     input logic        [NUM_PIPES-1:0]                rd_cut_sent,      // disable cuts a frame being sent
     input logic        [NUM_PIPES-1:0]                sch_kept_credit,  // grant on the kept credit
     input logic                                       mcr_pkt_release,  // a packet's whole charge released
@@ -340,7 +340,7 @@ bind stf_top stf_cover u_cover (
     .ing_min_only_cut({g_pipe[1].u_ing.dt_hit, g_pipe[0].u_ing.dt_hit}),
     .fcm_alloc       (u_fcm.alloc),
     .fcm_free        (u_fcm.s1_valid_r),
-    .qm_cut_ports    (u_qm.u_cut.cut_state_r == CUT_PORTS),
+    .qm_cut_ports    (u_qm.u_cut.rel_valid_r && u_qm.u_cut.rel_r.lossless),
     .rd_cut_sent     ({|(g_pipe[1].u_rd.sw_mark | g_pipe[1].u_rd.sw_pend),
                        |(g_pipe[0].u_rd.sw_mark | g_pipe[0].u_rd.sw_pend)}),
     .sch_kept_credit ({|(g_pipe[1].u_sch.grant_onehot & rd_stop[1] & ~g_pipe[1].u_sch.credit_two_r),

@@ -29,7 +29,6 @@ rtl/units/stf_qm_wq.sv ../../rtl/units/stf_qm_wq.sv
 rtl/units/stf_qm_qstate.sv ../../rtl/units/stf_qm_qstate.sv
 rtl/units/stf_qm_node.sv ../../rtl/units/stf_qm_node.sv
 rtl/units/stf_qm_cnt.sv ../../rtl/units/stf_qm_cnt.sv
-rtl/units/stf_qm_llsum.sv ../../rtl/units/stf_qm_llsum.sv
 rtl/units/stf_qm_cut.sv ../../rtl/units/stf_qm_cut.sv
 rtl/units/stf_qm.sv ../../rtl/units/stf_qm.sv
 stf_qm_fv.sv

@@ -54,19 +54,22 @@ module stf_qm_fv
   logic [NODE_BANKS-1:0] nx_en;
   logic [NODE_BANKS-1:0] nx_we;
   logic [NODE_BANKS-1:0][NODE_ROW_W-1:0] nx_addr;
-  node_t [NODE_BANKS-1:0] nx_wdata;
-  node_t [NODE_BANKS-1:0] nx_rdata;
+  qm_next_t [NODE_BANKS-1:0] nx_wdata;
+  qm_next_t [NODE_BANKS-1:0] nx_rdata;
   logic [NODE_BANKS-1:0] nf_en;
   logic [NODE_BANKS-1:0] nf_we;
   logic [NODE_BANKS-1:0][NODE_ROW_W-1:0] nf_addr;
-  info_t [NODE_BANKS-1:0] nf_wdata;
-  info_t [NODE_BANKS-1:0] nf_rdata;
+  qm_info_t [NODE_BANKS-1:0] nf_wdata;
+  qm_info_t [NODE_BANKS-1:0] nf_rdata;
   logic rel_valid;
   release_t rel;
   cnt_t held_cells;
   logic leak_valid;
   cnt_t leak_cells;
   logic [NUM_QUEUES-1:0] q_cut;
+  logic cpl_valid;
+  cpy_done_t cpl;
+  queue_t cpl_queue;
 
   assign cfg = '0;
 
@@ -104,7 +107,11 @@ module stf_qm_fv
       .o_held_cells(held_cells),
       .o_leak_valid(leak_valid),
       .o_leak_cells(leak_cells),
-      .o_q_cut     (q_cut)
+      .o_q_cut     (q_cut),
+      .o_cpl_valid (cpl_valid),
+      .o_cpl       (cpl),
+      .o_cpl_queue (cpl_queue),
+      .i_cpl_ready (1'b1)
   );
 
   // ---------------------------------------------------------------------------
@@ -124,10 +131,10 @@ module stf_qm_fv
     return (int'(row) < UC_ROWS) || (int'(row) == MC_ROW);
   endfunction
 
-  node_t [NODE_BANKS-1:0][MODEL_ROWS-1:0] nx_mem_r;
-  info_t [NODE_BANKS-1:0][MODEL_ROWS-1:0] nf_mem_r;
-  node_t [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nx_rd_r;
-  info_t [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nf_rd_r;
+  qm_next_t [NODE_BANKS-1:0][MODEL_ROWS-1:0] nx_mem_r;
+  qm_info_t [NODE_BANKS-1:0][MODEL_ROWS-1:0] nf_mem_r;
+  qm_next_t [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nx_rd_r;
+  qm_info_t [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nf_rd_r;
   logic rows_kept;
 
   always_comb begin
@@ -383,6 +390,7 @@ module stf_qm_fv
 `endif
 
   logic unused;
-  assign unused = ^{rel_valid, rel, held_cells, leak_valid, leak_cells, q_cut};
+  assign unused = ^{rel_valid, rel, held_cells, leak_valid, leak_cells, q_cut, cpl_valid, cpl,
+                    cpl_queue};
 
 endmodule

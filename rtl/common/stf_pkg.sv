@@ -236,7 +236,7 @@ package stf_pkg;
     REL_UC    = 2'd0,  // unicast frame: U, Umin/SHARED or LOSSLESS/HEADROOM, P
     REL_COPY  = 2'd1,  // multicast copy: U[queue]
     REL_MC    = 2'd2,  // multicast packet cells: SHARED, P, multicast cells
-    REL_CUT   = 2'd3   // queue cut: U, Umin, SHARED of a queue (lossless adds per-port)
+    REL_CUT   = 2'd3   // queue cut: U, Umin, SHARED of a queue's lossy part, or one frame
   } rel_kind_e;
 
   // Release of accounted cells, to stf_adm
@@ -246,6 +246,7 @@ package stf_pkg;
     port_t src;
     tc_t tc;
     logic lossless;
+    logic p_only;     // REL_CUT of one lossy frame of a cut queue: P[src][tc] only
     cnt_t ncells;     // cells released (a queue cut may release many)
     cnt_t cnt_a;      // of those, MIN (lossy) or HEADROOM (lossless) cells
   } release_t;
@@ -664,7 +665,7 @@ package stf_pkg;
   localparam int QM_WQ_DEPTH = 16;
   localparam int QM_WQ_NEAR_FREE = 10;        // o_near_full below this many free entries
   localparam int QM_WQ_URGENT = 2;            // a ring head beats reads above this level
-  localparam int QM_LL_SLOTS = 2;             // lossless queues tracked per egress port
+  localparam int QM_LL_SLOTS = 2;             // lossless TCs at most (LOSSLESS_TC bits)
 
   typedef logic [NODE_ROW_W-1:0] node_row_t;
 
@@ -690,21 +691,54 @@ package stf_pkg;
   } qm_fetch_t;
 
   // Queue cut sequence
-  typedef enum logic [1:0] {
-    CUT_IDLE  = 2'd0,
-    CUT_SUMS  = 2'd1,  // per-port sums captured, lossy release out
-    CUT_PORTS = 2'd2   // one lossless release per ingress port with cells
+  typedef enum logic [2:0] {
+    CUT_IDLE = 3'd0,
+    CUT_SUMS = 3'd1,  // counts captured: lossy release and leak report out
+    CUT_READ = 3'd2,  // INFO read of the walked node waits for its bank
+    CUT_WAIT = 3'd3,  // INFO read in flight
+    CUT_SEND = 3'd4,  // release or completion of the walked node
+    CUT_HEAD = 3'd5   // release or completion of the head, from its tag
   } qm_cut_e;
 
-  // Lossless cells of one frame entering or leaving a queue, to the per-port sums
+  // Tag of a node's successor, kept beside it in NEXT: what a cut needs when the
+  // successor's INFO is the bad word. A copy: its packet; a unicast frame: src, tc,
+  // lossless and headroom (its cnt_a is all its cells or none).
+  localparam int QM_UC_TAG_W = PORT_W + TC_W + 2;
+  localparam int QM_TAG_W = (PKT_W > QM_UC_TAG_W) ? PKT_W : QM_UC_TAG_W;
+
+  typedef logic [QM_TAG_W-1:0] qm_tag_t;
+
   typedef struct packed {
-    logic valid;
-    queue_t queue;
     port_t src;
     tc_t tc;
-    ccnt_t cells;
-    logic ll_empty;  // enqueue: the queue held no lossless cells before it
-  } qm_ll_rec_t;
+    logic lossless;
+    logic headroom;
+  } qm_uc_tag_t;
+
+  // The tag of a frame or copy, from its INFO fields
+  function automatic qm_tag_t qm_tag(input logic mc, input pkt_t pkt, input port_t src,
+                                     input tc_t tc, input logic lossless, input ccnt_t cnt_a);
+    qm_uc_tag_t uc;
+    if (mc) return qm_tag_t'(pkt);
+    uc.src = src;
+    uc.tc = tc;
+    uc.lossless = lossless;
+    uc.headroom = lossless && (cnt_a != '0);
+    return qm_tag_t'(uc);
+  endfunction
+
+  // NEXT word: successor and its tag
+  typedef struct packed {
+    qm_tag_t tag;
+    node_t node;
+  } qm_next_t;
+
+  // INFO word: the frame descriptor (head cell in the top bits) and the predecessor
+  // at enqueue, which a cut walks back from the tail
+  typedef struct packed {
+    info_t info;
+    node_t prev;
+  } qm_info_t;
 
   // One frame or copy entering (enqueue) or leaving (job) a queue's counts
   typedef struct packed {

@@ -105,12 +105,13 @@ module stf_adm
     logic lossy_uc;
     logic mc_pkt;
     for (int r = 0; r < ADM_NUM_REL; r++) begin
-      frame = (rel[r].kind == REL_UC) || (rel[r].kind == REL_CUT);
+      frame = ((rel[r].kind == REL_UC) || (rel[r].kind == REL_CUT)) && !rel[r].p_only;
       uc_queue_rel = int'(rel[r].queue) < NUM_UC_QUEUES;
       lossy_uc = rel_valid[r] && frame && !rel[r].lossless && uc_queue_rel;
       mc_pkt = rel_valid[r] && (rel[r].kind == REL_MC);
       pg_rel[r].p_valid = rel_valid[r] && ((rel[r].kind == REL_UC) || (rel[r].kind == REL_MC)
-                                           || (rel[r].kind == REL_CUT && rel[r].lossless));
+                                           || (rel[r].kind == REL_CUT && (rel[r].lossless
+                                                                         || rel[r].p_only)));
       pg_rel[r].hr_valid = (r < ADM_NUM_QREL) && rel_valid[r] && frame && rel[r].lossless
                            && uc_queue_rel;
       pg_rel[r].pg = {rel[r].src, rel[r].tc};
@@ -558,7 +559,7 @@ module stf_adm
         shared_rel_ref = shared_rel_ref + rel_sum_t'(rel[r].ncells);
         mc_rel_ref = mc_rel_ref + rel_sum_t'(rel[r].ncells);
       end else if (rel_valid[r] && rel[r].kind inside {REL_UC, REL_CUT} && !rel[r].lossless
-                   && int'(rel[r].queue) < NUM_UC_QUEUES) begin
+                   && !rel[r].p_only && int'(rel[r].queue) < NUM_UC_QUEUES) begin
         shared_rel_ref = shared_rel_ref + rel_sum_t'(cnt_t'(rel[r].ncells - rel[r].cnt_a));
       end
     end
@@ -591,6 +592,10 @@ module stf_adm
     a_cnt_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rel_valid[r] |-> rel[r].cnt_a <= rel[r].ncells);
+    a_p_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rel_valid[r] && rel[r].p_only |-> (rel[r].kind == REL_CUT) && !rel[r].lossless
+        && (int'(rel[r].queue) < NUM_UC_QUEUES));
   end
 `endif
 

@@ -476,6 +476,7 @@ module stf_ing
   assign o_rel.src = frame_r.src;
   assign o_rel.tc = frame_r.tc;
   assign o_rel.lossless = frame_r.lossless;
+  assign o_rel.p_only = 1'b0;
   assign o_rel.ncells = cnt_t'(s6_ncells_r);
   assign o_rel.cnt_a = cnt_t'(cnt_a_frame);
 

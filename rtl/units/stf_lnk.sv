@@ -20,15 +20,15 @@ module stf_lnk
     input  logic      [NODE_BANKS-1:0]                 i_nx_en,
     input  logic      [NODE_BANKS-1:0]                 i_nx_we,
     input  logic      [NODE_BANKS-1:0][NODE_ROW_W-1:0] i_nx_addr,
-    input  node_t     [NODE_BANKS-1:0]                 i_nx_wdata,
-    output node_t     [NODE_BANKS-1:0]                 o_nx_rdata,
+    input  qm_next_t  [NODE_BANKS-1:0]                 i_nx_wdata,
+    output qm_next_t  [NODE_BANKS-1:0]                 o_nx_rdata,
     output logic      [NODE_BANKS-1:0]                 o_nx_uncorr,
     // Node INFO banks
     input  logic      [NODE_BANKS-1:0]                 i_nf_en,
     input  logic      [NODE_BANKS-1:0]                 i_nf_we,
     input  logic      [NODE_BANKS-1:0][NODE_ROW_W-1:0] i_nf_addr,
-    input  info_t     [NODE_BANKS-1:0]                 i_nf_wdata,
-    output info_t     [NODE_BANKS-1:0]                 o_nf_rdata,
+    input  qm_info_t  [NODE_BANKS-1:0]                 i_nf_wdata,
+    output qm_info_t  [NODE_BANKS-1:0]                 o_nf_rdata,
     output logic      [NODE_BANKS-1:0]                 o_nf_uncorr,
     // Error events: MEM_LINK, MEM_NEXT, MEM_INFO
     output ecc_evt_t  [           2:0]                 o_ecc_evt,
@@ -36,7 +36,8 @@ module stf_lnk
 );
 
   localparam int NUM_MEMS = 3;  // MEM_LINK, MEM_NEXT, MEM_INFO
-  localparam int INFO_W = $bits(info_t);
+  localparam int NEXT_W = $bits(qm_next_t);
+  localparam int INFO_W = $bits(qm_info_t);
   localparam int LINK = int'(MEM_LINK);  // event and injector index of each memory
   localparam int NEXT = int'(MEM_NEXT);
   localparam int INFO = int'(MEM_INFO);
@@ -131,7 +132,7 @@ module stf_lnk
   stf_lnk_mem #(
       .NBANKS(NODE_BANKS),
       .DEPTH (NODE_ROWS),
-      .WORD_W(NODE_W)
+      .WORD_W(NEXT_W)
   ) u_next (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

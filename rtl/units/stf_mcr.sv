@@ -24,6 +24,12 @@ module stf_mcr
     input  cpy_done_t [   NUM_PIPES-1:0] i_done,
     // stf_rd's release of that cycle: the copy's REL_COPY, whose queue C[q] gives back
     input  release_t  [   NUM_PIPES-1:0] i_done_rel,
+    // Copies of a cut queue (stf_qm), ended as at their egress: held one at a time,
+    // each taking a completion lane stf_rd leaves idle
+    input  logic                         i_cut_valid,
+    input  cpy_done_t                    i_cut,
+    input  queue_t                       i_cut_queue,
+    output logic                         o_cut_ready,
     // Reclaim walker: link-only reads (stf_buf), frees (stf_fcm)
     output logic      [             1:0] o_lr_valid,
     output link_rd_t  [             1:0] o_lr,
@@ -414,11 +420,41 @@ module stf_mcr
   mcq_t      [NUM_PIPES-1:0] done2_mcq;
   mc_node_t  [NUM_PIPES-1:0] done_node;
   mcq_t      [NUM_PIPES-1:0] done_mcq;
+  logic      [NUM_PIPES-1:0] done_in_valid;
+  cpy_done_t [NUM_PIPES-1:0] done_in;
+  logic                      cut_held_r;
+  cpy_done_t                 cut_done_r;
+  mcq_t                      cut_mcq_r;
+  logic      [NUM_PIPES-1:0] cut_lane;  // the idle lane that takes the held completion
 
   always_comb begin
+    cut_lane = '0;
+    for (int p = NUM_PIPES - 1; p >= 0; p--) begin
+      if (cut_held_r && !i_done_valid[p]) cut_lane = NUM_PIPES'(1) << p;
+    end
     for (int p = 0; p < NUM_PIPES; p++) begin
+      done_in_valid[p] = i_done_valid[p] || cut_lane[p];
+      done_in[p] = cut_lane[p] ? cut_done_r : i_done[p];
       done_node[p] = done_r[p].node[MCN_W-1:0];
-      done_mcq[p]  = mcq_t'(i_done_rel[p].queue - queue_t'(NUM_UC_QUEUES));
+      done_mcq[p] = cut_lane[p] ? cut_mcq_r : mcq_t'(i_done_rel[p].queue - queue_t'(NUM_UC_QUEUES));
+    end
+  end
+
+  assign o_cut_ready = !cut_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_held_r <= 1'b0;
+      cut_done_r <= '0;
+      cut_mcq_r  <= '0;
+    end else if (!cut_held_r) begin
+      cut_held_r <= i_cut_valid;
+      if (i_cut_valid) begin
+        cut_done_r <= i_cut;
+        cut_mcq_r  <= mcq_t'(i_cut_queue - queue_t'(NUM_UC_QUEUES));
+      end
+    end else if (cut_lane != '0) begin
+      cut_held_r <= 1'b0;
     end
   end
 
@@ -427,13 +463,13 @@ module stf_mcr
       done_valid_r  <= '0;
       done2_valid_r <= '0;
     end else begin
-      done_valid_r  <= i_done_valid;
+      done_valid_r  <= done_in_valid;
       done2_valid_r <= done_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    done_r       <= i_done;
+    done_r       <= done_in;
     done_mcq_r   <= done_mcq;
     done2_node_r <= done_node;
     done2_mcq    <= done_mcq_r;
@@ -833,9 +869,9 @@ module stf_mcr
     a_cpl_rel_lag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ##MC_REL_LAG o_rel_valid[1+p] |-> $past(
-        i_done_valid[p], MC_REL_LAG
+        done_in_valid[p], MC_REL_LAG
     ) && (zero_id[1+p] == $past(
-        i_done[p].pkt, MC_REL_LAG
+        done_in[p].pkt, MC_REL_LAG
     )));
   end
   a_rep_rel_lag :
@@ -874,6 +910,18 @@ module stf_mcr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done_valid[p] |-> (done_mcq[p] == chk_node_mcq_r[i_done[p].node[MCN_W-1:0]]));
   end
+  a_cut_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cut_valid && o_cut_ready |-> (i_cut.node >= node_t'(NUM_CELLS)) &&
+      (i_cut.node < node_t'(NUM_NODES)) && (int'(i_cut_queue) >= NUM_UC_QUEUES) &&
+      (mcq_t'(i_cut_queue - queue_t'(NUM_UC_QUEUES)) == chk_node_mcq_r[i_cut.node[MCN_W-1:0]]));
+  a_cut_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cut_held_r && (cut_lane == '0) |=> cut_held_r && $stable(
+      cut_done_r
+  ));
+  a_cut_lane_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cut_lane & i_done_valid) == '0);
   for (genvar q = 0; q < NUM_MC_QUEUES; q++) begin : g_qcnt_chk
     a_qcnt_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) qcnt_r[q] <= MC_QCNT_W'(MC_NODES));

@@ -1,7 +1,7 @@
 // Queue manager: unicast and multicast queues as linked lists of nodes, NEXT and
 // INFO in stf_lnk behind posted per-bank write queues with forwarding; head INFO
 // cached per queue (stf_qm_qstate, two halves); 2 unicast + 2 copy enqueues and 2
-// dequeues a cycle.
+// dequeues a cycle; the cut of a queue with a bad NEXT or INFO word.
 
 module stf_qm
   import stf_pkg::*;
@@ -30,14 +30,14 @@ module stf_qm
     output logic     [NODE_BANKS-1:0]                 o_nx_en,
     output logic     [NODE_BANKS-1:0]                 o_nx_we,
     output logic     [NODE_BANKS-1:0][NODE_ROW_W-1:0] o_nx_addr,
-    output node_t    [NODE_BANKS-1:0]                 o_nx_wdata,
-    input  node_t    [NODE_BANKS-1:0]                 i_nx_rdata,
+    output qm_next_t [NODE_BANKS-1:0]                 o_nx_wdata,
+    input  qm_next_t [NODE_BANKS-1:0]                 i_nx_rdata,
     input  logic     [NODE_BANKS-1:0]                 i_nx_uncorr,
     output logic     [NODE_BANKS-1:0]                 o_nf_en,
     output logic     [NODE_BANKS-1:0]                 o_nf_we,
     output logic     [NODE_BANKS-1:0][NODE_ROW_W-1:0] o_nf_addr,
-    output info_t    [NODE_BANKS-1:0]                 o_nf_wdata,
-    input  info_t    [NODE_BANKS-1:0]                 i_nf_rdata,
+    output qm_info_t [NODE_BANKS-1:0]                 o_nf_wdata,
+    input  qm_info_t [NODE_BANKS-1:0]                 i_nf_rdata,
     input  logic     [NODE_BANKS-1:0]                 i_nf_uncorr,
     // Queue cut release to stf_adm, audit and status
     output logic                                      o_rel_valid,
@@ -46,10 +46,17 @@ module stf_qm
     // Cells of a cut unicast queue (to LEAKED, with the cut's release)
     output logic                                      o_leak_valid,
     output cnt_t                                      o_leak_cells,
-    output logic     [NUM_QUEUES-1:0]                 o_q_cut
+    output logic     [NUM_QUEUES-1:0]                 o_q_cut,
+    // Copies of a cut multicast queue, ended as at their egress (to stf_mcr)
+    output logic                                      o_cpl_valid,
+    output cpy_done_t                                 o_cpl,
+    output queue_t                                    o_cpl_queue,
+    input  logic                                      i_cpl_ready
 );
 
-  localparam int INFO_W = $bits(info_t);
+  localparam int NEXT_W = $bits(qm_next_t);
+  localparam int INFO_W = $bits(qm_info_t);
+  localparam int RD_N = NUM_PIPES + 1;  // INFO readers: the channels, then the cut walk
   localparam int QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
   localparam int HELD_W = CNT_W + 3;
 
@@ -90,6 +97,9 @@ module stf_qm
   node_t [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_deq_next_node;
   node_t [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_nx_pick_node;
   node_t [QS_BLOCKS-1:0][NUM_PIPES-1:0]               qs_nf_pick_node;
+  node_t   [QS_BLOCKS-1:0]                            qs_cut_head_node;
+  qm_tag_t [QS_BLOCKS-1:0]                            qs_cut_head_tag;
+  node_t   [QS_BLOCKS-1:0]                            qs_cut_tail;
 
   logic  [QM_ENQ_SRC-1:0]                             src_empty;  // queue empty after this cycle
   node_t [QM_ENQ_SRC-1:0]                             src_tail;
@@ -100,6 +110,9 @@ module stf_qm
   node_t [ NUM_PIPES-1:0]                             deq_next_node;
   node_t [ NUM_PIPES-1:0]                             nx_pick_node;
   node_t [ NUM_PIPES-1:0]                             nf_pick_node;
+  node_t                                              cut_head_node;
+  qm_tag_t                                            cut_head_tag;
+  node_t                                              cut_tail;
 
   always_comb begin
     src_empty = '0;
@@ -111,8 +124,14 @@ module stf_qm
     deq_next_node = '0;
     nx_pick_node = '0;
     nf_pick_node = '0;
+    cut_head_node = '0;
+    cut_head_tag = '0;
+    cut_tail = '0;
     for (int h = 0; h < QS_BLOCKS; h++) begin
       src_empty = src_empty | qs_src_empty[h];
+      cut_head_node = cut_head_node | qs_cut_head_node[h];
+      cut_head_tag = cut_head_tag | qs_cut_head_tag[h];
+      cut_tail = cut_tail | qs_cut_tail[h];
       for (int s = 0; s < QM_ENQ_SRC; s++) src_tail[s] = src_tail[s] | qs_src_tail[h][s];
       deq_one = deq_one | qs_deq_one[h];
       deq_two = deq_two | qs_deq_two[h];
@@ -132,6 +151,7 @@ module stf_qm
   logic       [QM_ENQ_SRC-1:0] src_valid;
   qentry_t    [QM_ENQ_SRC-1:0] src;
   ccnt_t      [QM_ENQ_SRC-1:0] src_cells;
+  qm_tag_t    [QM_ENQ_SRC-1:0] src_tag;  // the tag NEXT of its predecessor keeps
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -144,6 +164,8 @@ module stf_qm
     end
     for (int s = 0; s < QM_ENQ_SRC; s++) begin
       src_cells[s] = frame_cells(src[s].info.len);
+      src_tag[s] = qm_tag(src[s].info.mc, src[s].info.pkt, src[s].info.src, src[s].info.tc,
+                          src[s].info.lossless, src[s].info.cnt_a);
     end
   end
 
@@ -164,20 +186,24 @@ module stf_qm
 
   // ---------------------------------------------------------------------------
   // Link stage: each enqueue links behind the queue's tail or an earlier enqueue
-  // of this cycle, or becomes the head of a queue that is (or becomes) empty
+  // of this cycle, or becomes the head of a queue that is (or becomes) empty. Linked
+  // behind: NEXT of the predecessor gets the node and its tag, INFO of the node gets
+  // the descriptor and the predecessor (the head writes neither).
   // ---------------------------------------------------------------------------
   logic  [QM_ENQ_SRC-1:0]             nx_wr_valid;
   node_t [QM_ENQ_SRC-1:0]             nx_wr_node;
-  node_t [QM_ENQ_SRC-1:0]             nx_wr_data;
+  logic  [QM_ENQ_SRC-1:0][NEXT_W-1:0] nx_wr_data;
   logic  [QM_ENQ_SRC-1:0]             nf_wr_valid;
   node_t [QM_ENQ_SRC-1:0]             nf_wr_node;
   logic  [QM_ENQ_SRC-1:0][INFO_W-1:0] nf_wr_data;
 
   always_comb begin
     for (int s = 0; s < QM_ENQ_SRC; s++) begin
-      queue_t queue;
-      logic   first;
-      node_t  prev_node;
+      queue_t   queue;
+      logic     first;
+      node_t    prev_node;
+      qm_next_t next_word;
+      qm_info_t info_word;
       queue = src[s].queue;
       first = 1'b1;
       prev_node = src_tail[s];
@@ -187,12 +213,16 @@ module stf_qm
           prev_node = src[j].node;
         end
       end
+      next_word.node = src[s].node;
+      next_word.tag = src_tag[s];
+      info_word.info = src[s].info;
+      info_word.prev = prev_node;
       nx_wr_valid[s] = src_valid[s] && !(first && src_empty[s]);
       nx_wr_node[s] = prev_node;
-      nx_wr_data[s] = src[s].node;
+      nx_wr_data[s] = next_word;
       nf_wr_valid[s] = nx_wr_valid[s];
       nf_wr_node[s] = src[s].node;
-      nf_wr_data[s] = src[s].info;
+      nf_wr_data[s] = info_word;
     end
   end
 
@@ -207,20 +237,26 @@ module stf_qm
   logic      [ NUM_PIPES-1:0]             nf_grant;
   logic      [ NUM_PIPES-1:0]             nx_ret_valid;
   queue_t    [ NUM_PIPES-1:0]             nx_ret_tag;
-  node_t     [ NUM_PIPES-1:0]             nx_ret_data;
+  logic      [ NUM_PIPES-1:0][NEXT_W-1:0] nx_ret_data;
+  qm_next_t  [ NUM_PIPES-1:0]             nx_ret_next;
   logic      [ NUM_PIPES-1:0]             nx_ret_err;
-  logic      [ NUM_PIPES-1:0]             nf_ret_valid;
-  queue_t    [ NUM_PIPES-1:0]             nf_ret_tag;
-  logic      [ NUM_PIPES-1:0][INFO_W-1:0] nf_ret_data;
-  logic      [ NUM_PIPES-1:0]             nf_ret_err;
+  logic      [      RD_N-1:0]             nf_ret_valid;
+  queue_t    [      RD_N-1:0]             nf_ret_tag;
+  logic      [      RD_N-1:0][INFO_W-1:0] nf_ret_data;
+  logic      [      RD_N-1:0]             nf_ret_err;
   logic                                   nx_near_full;
   logic                                   nf_near_full;
   node_t     [ NUM_PIPES-1:0]             nx_rd_node;
   queue_t    [ NUM_PIPES-1:0]             nx_rd_tag;
   logic      [ NUM_PIPES-1:0]             nx_rd_valid;
-  node_t     [ NUM_PIPES-1:0]             nf_rd_node;
-  queue_t    [ NUM_PIPES-1:0]             nf_rd_tag;
-  logic      [ NUM_PIPES-1:0]             nf_rd_valid;
+  node_t     [      RD_N-1:0]             nf_rd_node;
+  queue_t    [      RD_N-1:0]             nf_rd_tag;
+  logic      [      RD_N-1:0]             nf_rd_valid;
+  logic      [      RD_N-1:0]             nf_grant_all;
+  logic                                   walk_rd_valid;
+  node_t                                  walk_rd_node;
+  logic      [NODE_BANKS-1:0][NEXT_W-1:0] nx_wdata_bits;
+  logic      [NODE_BANKS-1:0][NEXT_W-1:0] nx_rdata_bits;
   logic      [NODE_BANKS-1:0][INFO_W-1:0] nf_wdata_bits;
   logic      [NODE_BANKS-1:0][INFO_W-1:0] nf_rdata_bits;
 
@@ -232,15 +268,22 @@ module stf_qm
       nf_rd_valid[p] = nf_req_r[p].valid;
       nf_rd_node[p]  = nf_req_r[p].node;
       nf_rd_tag[p]   = nf_req_r[p].queue;
+      nf_grant[p]    = nf_grant_all[p];
+      nx_ret_next[p] = qm_next_t'(nx_ret_data[p]);
     end
+    nf_rd_valid[RD_N-1] = walk_rd_valid;
+    nf_rd_node[RD_N-1]  = walk_rd_node;
+    nf_rd_tag[RD_N-1]   = '0;
     for (int b = 0; b < NODE_BANKS; b++) begin
-      o_nf_wdata[b] = info_t'(nf_wdata_bits[b]);
+      o_nx_wdata[b] = qm_next_t'(nx_wdata_bits[b]);
+      nx_rdata_bits[b] = i_nx_rdata[b];
+      o_nf_wdata[b] = qm_info_t'(nf_wdata_bits[b]);
       nf_rdata_bits[b] = i_nf_rdata[b];
     end
   end
 
   stf_qm_node #(
-      .WIDTH(NODE_W)
+      .WIDTH(NEXT_W)
   ) u_next (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -259,13 +302,16 @@ module stf_qm
       .o_en       (o_nx_en),
       .o_we       (o_nx_we),
       .o_addr     (o_nx_addr),
-      .o_wdata    (o_nx_wdata),
-      .i_rdata    (i_nx_rdata),
+      .o_wdata    (nx_wdata_bits),
+      .i_rdata    (nx_rdata_bits),
       .i_uncorr   (i_nx_uncorr)
   );
 
+  // INFO: a unicast frame's head cell is its node id; those rings do not store it
   stf_qm_node #(
-      .WIDTH(INFO_W)
+      .WIDTH      (INFO_W),
+      .RD_N       (RD_N),
+      .NODE_DATA_W(CELL_W)
   ) u_info (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -275,7 +321,7 @@ module stf_qm
       .i_rd_valid (nf_rd_valid),
       .i_rd_node  (nf_rd_node),
       .i_rd_tag   (nf_rd_tag),
-      .o_rd_grant (nf_grant),
+      .o_rd_grant (nf_grant_all),
       .o_ret_valid(nf_ret_valid),
       .o_ret_tag  (nf_ret_tag),
       .o_ret_data (nf_ret_data),
@@ -402,10 +448,15 @@ module stf_qm
   // ---------------------------------------------------------------------------
   // Per-queue state blocks
   // ---------------------------------------------------------------------------
-  logic [NUM_PIPES-1:0][INFO_W-1:0] nf_ret_info;
+  info_t [NUM_PIPES-1:0] nf_ret_info;
+
+  qm_info_t [NUM_PIPES-1:0] nf_ret_word;
 
   always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) nf_ret_info[p] = nf_ret_data[p];
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      nf_ret_word[p] = qm_info_t'(nf_ret_data[p]);
+      nf_ret_info[p] = nf_ret_word[p].info;
+    end
   end
 
   for (genvar h = 0; h < QS_BLOCKS; h++) begin : g_qstate
@@ -427,6 +478,7 @@ module stf_qm
         .i_rst_n        (i_rst_n),
         .i_src_valid    (src_valid),
         .i_src          (src),
+        .i_src_tag      (src_tag),
         .i_deq_valid    (i_deq_valid),
         .i_deq_queue    (i_deq_queue),
         .i_cut_now      (cut_now),
@@ -439,12 +491,12 @@ module stf_qm
         .i_nf_load_deq  (nf_load_deq),
         .i_nx_ret_valid (nx_ret_valid),
         .i_nx_ret_tag   (nx_ret_tag),
-        .i_nx_ret_data  (nx_ret_data),
+        .i_nx_ret_data  (nx_ret_next),
         .i_nx_ret_err   (nx_ret_err),
-        .i_nf_ret_valid (nf_ret_valid),
-        .i_nf_ret_tag   (nf_ret_tag),
+        .i_nf_ret_valid (nf_ret_valid[NUM_PIPES-1:0]),
+        .i_nf_ret_tag   (nf_ret_tag[NUM_PIPES-1:0]),
         .i_nf_ret_data  (nf_ret_info),
-        .i_nf_ret_err   (nf_ret_err),
+        .i_nf_ret_err   (nf_ret_err[NUM_PIPES-1:0]),
         .o_ready        (qs_ready[h]),
         .o_nonempty     (qs_nonempty[h]),
         .o_head         (qs_head[h]),
@@ -459,7 +511,10 @@ module stf_qm
         .o_deq_head_info(qs_deq_head_info[h]),
         .o_deq_next_node(qs_deq_next_node[h]),
         .o_nx_pick_node (qs_nx_pick_node[h]),
-        .o_nf_pick_node (qs_nf_pick_node[h])
+        .o_nf_pick_node (qs_nf_pick_node[h]),
+        .o_cut_head_node(qs_cut_head_node[h]),
+        .o_cut_head_tag (qs_cut_head_tag[h]),
+        .o_cut_tail     (qs_cut_tail[h])
     );
   end
 
@@ -500,11 +555,10 @@ module stf_qm
   assign o_job = job_r;
 
   // ---------------------------------------------------------------------------
-  // Queued-cell counts and lossless per-port sums, one cycle behind the queue state
+  // Queued-cell counts, one cycle behind the queue state
   // ---------------------------------------------------------------------------
   qm_cnt_ev_t [QM_ENQ_SRC-1:0] cnt_enq_r;
   qm_cnt_ev_t [ NUM_PIPES-1:0] cnt_job;
-  logic       [ NUM_PIPES-1:0] ll_empty;
   cnt_t                        cut_lossy;
   cnt_t                        cut_min;
   cnt_t                        cut_cells;
@@ -542,61 +596,12 @@ module stf_qm
       .i_cut_queue(cut_queue),
       .o_cut_lossy(cut_lossy),
       .o_cut_min  (cut_min),
-      .o_cut_cells(cut_cells),
-      .o_ll_empty (ll_empty)
-  );
-
-  qm_ll_rec_t [NUM_PIPES-1:0] ll_enq_r;
-  qm_ll_rec_t [NUM_PIPES-1:0] ll_enq;
-  qm_ll_rec_t [NUM_PIPES-1:0] ll_deq;
-  logic                       sums_cut_valid;
-  logic                       unused_sums_cut_hit;  // a queue without a slot leaks P and HR
-  tc_t                        sums_cut_tc;
-  cnt_t       [NUM_PORTS-1:0] sums_cut_cells;
-  queue_t                     sums_cut_queue;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ll_enq_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PIPES; p++) begin
-        ll_enq_r[p].valid <= i_enq_valid[p] && i_enq[p].info.lossless;
-        ll_enq_r[p].queue <= i_enq[p].queue;
-        ll_enq_r[p].src <= i_enq[p].info.src;
-        ll_enq_r[p].tc <= i_enq[p].info.tc;
-        ll_enq_r[p].cells <= src_cells[p];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      ll_enq[p] = ll_enq_r[p];
-      ll_enq[p].ll_empty = ll_empty[p];
-      ll_deq[p].valid = job_valid_r[p] && job_r[p].info.lossless
-          && (int'(job_r[p].queue) < NUM_UC_QUEUES);
-      ll_deq[p].queue = job_r[p].queue;
-      ll_deq[p].src = job_r[p].info.src;
-      ll_deq[p].tc = job_r[p].info.tc;
-      ll_deq[p].cells = job_cells[p];
-      ll_deq[p].ll_empty = 1'b0;
-    end
-  end
-
-  stf_qm_llsum u_llsum (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_enq      (ll_enq),
-      .i_deq      (ll_deq),
-      .i_cut_valid(sums_cut_valid),
-      .i_cut_queue(sums_cut_queue),
-      .o_cut_hit  (unused_sums_cut_hit),
-      .o_cut_tc   (sums_cut_tc),
-      .o_cut_cells(sums_cut_cells)
+      .o_cut_cells(cut_cells)
   );
 
   // ---------------------------------------------------------------------------
-  // Queue cut: one broken queue at a time
+  // Queue cut: one broken queue at a time, walked back from its tail through the
+  // INFO memory's low-priority reader
   // ---------------------------------------------------------------------------
   logic [NUM_QUEUES-1:0] broken;
   logic                  cut_leak_valid;
@@ -605,24 +610,36 @@ module stf_qm
   assign broken = qs_broken;
 
   stf_qm_cut u_cut (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_broken    (broken),
-      .o_cut_now   (cut_now),
-      .o_cut_queue (cut_queue),
-      .i_cut_lossy (cut_lossy),
-      .i_cut_min   (cut_min),
-      .i_cut_cells (cut_cells),
-      .o_sums_valid(sums_cut_valid),
-      .o_sums_queue(sums_cut_queue),
-      .i_sums_tc   (sums_cut_tc),
-      .i_sums_cells(sums_cut_cells),
-      .o_leak_valid(cut_leak_valid),
-      .o_leak_cells(cut_leak_cells),
-      .o_q_cut     (o_q_cut),
-      .o_rel_valid (o_rel_valid),
-      .o_rel       (o_rel)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_broken       (broken),
+      .o_cut_now      (cut_now),
+      .o_cut_queue    (cut_queue),
+      .i_cut_lossy    (cut_lossy),
+      .i_cut_min      (cut_min),
+      .i_cut_cells    (cut_cells),
+      .i_cut_head_node(cut_head_node),
+      .i_cut_head_tag (cut_head_tag),
+      .i_cut_tail     (cut_tail),
+      .o_rd_valid     (walk_rd_valid),
+      .o_rd_node      (walk_rd_node),
+      .i_rd_grant     (nf_grant_all[RD_N-1]),
+      .i_ret_valid    (nf_ret_valid[RD_N-1]),
+      .i_ret_data     (qm_info_t'(nf_ret_data[RD_N-1])),
+      .i_ret_err      (nf_ret_err[RD_N-1]),
+      .o_cpl_valid    (o_cpl_valid),
+      .o_cpl          (o_cpl),
+      .o_cpl_queue    (o_cpl_queue),
+      .i_cpl_ready    (i_cpl_ready),
+      .o_leak_valid   (cut_leak_valid),
+      .o_leak_cells   (cut_leak_cells),
+      .o_q_cut        (o_q_cut),
+      .o_rel_valid    (o_rel_valid),
+      .o_rel          (o_rel)
   );
+
+  logic unused_walk_tag;
+  assign unused_walk_tag = ^nf_ret_tag[RD_N-1];
 
   // ---------------------------------------------------------------------------
   // Held cells: unicast frames in, jobs out, cut frames leaked

@@ -15,9 +15,7 @@ module stf_qm_cnt
     input  queue_t                      i_cut_queue,
     output cnt_t                        o_cut_lossy,
     output cnt_t                        o_cut_min,
-    output cnt_t                        o_cut_cells,
-    // The queue of each unicast enqueue lane held no lossless cells before it
-    output logic       [ NUM_PIPES-1:0] o_ll_empty
+    output cnt_t                        o_cut_cells
 );
 
   localparam int LANES = QM_ENQ_SRC + NUM_PIPES;  // E0, E1, C0, C1, J0, J1
@@ -235,15 +233,6 @@ module stf_qm_cnt
     o_cut_min   = base_min + cnt_t'(delta_ext(m_min));
     // both parts: the sum of the bases runs beside the lane compares
     o_cut_cells = (base_lossy + base_ll) + cnt_t'(delta_ext(m_lossy + m_ll));
-  end
-
-  // Lossless cells of a unicast enqueue's queue before this cycle's events, or none
-  // when the cut of the cycle before cleared it
-  always_comb begin
-    for (int r = 0; r < NUM_PIPES; r++) begin
-      o_ll_empty[r] = (ll_r[ucq_t'(ev[r].queue)] == '0)
-          || (zero_valid_r && (zero_queue_r == ev[r].queue));
-    end
   end
 
 `ifndef SYNTHESIS

@@ -1,10 +1,14 @@
 // One node memory (NEXT or INFO) seen from stf_qm: staged writes into one posted write
-// ring per enqueue source, two read channels with bank arbitration and forwarding.
+// ring per enqueue source, read channels with bank arbitration and forwarding.
 
 module stf_qm_node
   import stf_pkg::*;
 #(
-    parameter int WIDTH = NODE_W
+    parameter int WIDTH = NODE_W,
+    // Read channels: one per egress pipe, then any low-priority reader (the cut walk)
+    parameter int RD_N = NUM_PIPES,
+    // Top data bits equal to the node id in the unicast rings (INFO's head cell)
+    parameter int NODE_DATA_W = 0
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -13,14 +17,14 @@ module stf_qm_node
     input  node_t     [QM_ENQ_SRC-1:0]            i_wr_node,
     input  logic      [QM_ENQ_SRC-1:0][WIDTH-1:0] i_wr_data,
     // Read channels: a request is held until granted
-    input  logic      [ NUM_PIPES-1:0]            i_rd_valid,
-    input  node_t     [ NUM_PIPES-1:0]            i_rd_node,
-    input  queue_t    [ NUM_PIPES-1:0]            i_rd_tag,
-    output logic      [ NUM_PIPES-1:0]            o_rd_grant,
-    output logic      [ NUM_PIPES-1:0]            o_ret_valid,
-    output queue_t    [ NUM_PIPES-1:0]            o_ret_tag,
-    output logic      [ NUM_PIPES-1:0][WIDTH-1:0] o_ret_data,
-    output logic      [ NUM_PIPES-1:0]            o_ret_err,
+    input  logic      [      RD_N-1:0]            i_rd_valid,
+    input  node_t     [      RD_N-1:0]            i_rd_node,
+    input  queue_t    [      RD_N-1:0]            i_rd_tag,
+    output logic      [      RD_N-1:0]            o_rd_grant,
+    output logic      [      RD_N-1:0]            o_ret_valid,
+    output queue_t    [      RD_N-1:0]            o_ret_tag,
+    output logic      [      RD_N-1:0][WIDTH-1:0] o_ret_data,
+    output logic      [      RD_N-1:0]            o_ret_err,
     output logic                                  o_near_full,
     // RAM banks in stf_lnk
     output logic      [NODE_BANKS-1:0]            o_en,
@@ -34,8 +38,6 @@ module stf_qm_node
   localparam int WQ_CNT_W = $clog2(QM_WQ_DEPTH + 1);
   localparam int NEAR_LEVEL = QM_WQ_DEPTH - QM_WQ_NEAR_FREE;
   localparam int RING_W = (QM_ENQ_SRC > 1) ? $clog2(QM_ENQ_SRC) : 1;
-  // INFO: a unicast frame's head cell is its node id; those rings do not store it
-  localparam int NODE_DATA_W = (WIDTH == $bits(info_t)) ? CELL_W : 0;
 
   typedef logic [NODE_BANK_W-1:0] bank_t;
 
@@ -81,8 +83,8 @@ module stf_qm_node
   logic  [QM_ENQ_SRC-1:0][         1:0][WIDTH-1:0] wq_front_data;
   logic  [QM_ENQ_SRC-1:0][WQ_CNT_W-1:0]            wq_count;
   logic  [QM_ENQ_SRC-1:0][WQ_CNT_W-1:0]            wq_count_nxt;
-  logic  [ NUM_PIPES-1:0]                          lookup_hit;
-  logic  [ NUM_PIPES-1:0][   WIDTH-1:0]            lookup_data;
+  logic  [      RD_N-1:0]                          lookup_hit;
+  logic  [      RD_N-1:0][   WIDTH-1:0]            lookup_data;
   logic  [QM_ENQ_SRC-1:0]                          ring_urgent;
   logic  [NODE_BANKS-1:0]                          wq_urgent;
   logic  [NODE_BANKS-1:0]                          wq_near;
@@ -91,7 +93,7 @@ module stf_qm_node
       .RINGS          (QM_ENQ_SRC),
       .DEPTH          (QM_WQ_DEPTH),
       .WIDTH          (WIDTH),
-      .LOOKUP_N       (NUM_PIPES),
+      .LOOKUP_N       (RD_N),
       .NODE_DATA_RINGS((NODE_DATA_W > 0) ? NUM_PIPES : 0),
       .NODE_DATA_W    (NODE_DATA_W)
   ) u_wq (
@@ -133,16 +135,16 @@ module stf_qm_node
   // ---------------------------------------------------------------------------
   logic  [    PIPE_W-1:0]                      chan_pri_r;  // channel that wins a bank conflict
   logic  [    RING_W-1:0]                      ring_pri_r;  // ring that wins a drain conflict
-  bank_t [ NUM_PIPES-1:0]                      rd_bank;
+  bank_t [      RD_N-1:0]                      rd_bank;
   logic  [NODE_BANKS-1:0]                      bank_read;
-  logic  [ NUM_PIPES-1:0]                      rd_uses_bank;
-  logic  [ NUM_PIPES-1:0]                      rd_wait_r;  // request refused last cycle
+  logic  [      RD_N-1:0]                      rd_uses_bank;
+  logic  [      RD_N-1:0]                      rd_wait_r;  // request refused last cycle
   logic  [NODE_BANKS-1:0]                      bank_drain;
   logic  [NODE_BANKS-1:0]                      bank_cand;
   logic  [NODE_BANKS-1:0][QM_ENQ_SRC-1:0][1:0] drain_sel;  // one-hot (ring, slot)
 
   always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
+    for (int p = 0; p < RD_N; p++) begin
       rd_bank[p] = i_rd_node[p][NODE_BANK_W-1:0];
     end
     o_rd_grant = '0;
@@ -155,6 +157,17 @@ module stf_qm_node
       int p;
       p = int'(chan_pri_r) + n;
       if (p >= NUM_PIPES) p -= NUM_PIPES;
+      if (i_rd_valid[p] && lookup_hit[p]) begin
+        o_rd_grant[p] = 1'b1;
+      end else if (i_rd_valid[p] && !wq_near[rd_bank[p]]
+          && (rd_wait_r[p] || !wq_urgent[rd_bank[p]]) && !bank_read[rd_bank[p]]) begin
+        o_rd_grant[p] = 1'b1;
+        rd_uses_bank[p] = 1'b1;
+        bank_read[rd_bank[p]] = 1'b1;
+      end
+    end
+    // Low-priority readers take a bank the channels left
+    for (int p = NUM_PIPES; p < RD_N; p++) begin
       if (i_rd_valid[p] && lookup_hit[p]) begin
         o_rd_grant[p] = 1'b1;
       end else if (i_rd_valid[p] && !wq_near[rd_bank[p]]
@@ -233,7 +246,7 @@ module stf_qm_node
       o_en[b]   = bank_read[b] || bank_cand[b];
       o_we[b]   = bank_drain[b];
       o_addr[b] = node_row(drain_node);
-      for (int p = 0; p < NUM_PIPES; p++) begin
+      for (int p = 0; p < RD_N; p++) begin
         if (rd_uses_bank[p] && (rd_bank[p] == bank_t'(b))) begin
           o_addr[b] = node_row(i_rd_node[p]);
         end
@@ -256,11 +269,11 @@ module stf_qm_node
   // ---------------------------------------------------------------------------
   // Reads in flight and returns
   // ---------------------------------------------------------------------------
-  rd_flight_t [NODE_RD_LAT-1:0][NUM_PIPES-1:0] flight_r;
-  rd_flight_t [  NUM_PIPES-1:0]                flight_in;
+  rd_flight_t [NODE_RD_LAT-1:0][RD_N-1:0] flight_r;
+  rd_flight_t [       RD_N-1:0]           flight_in;
 
   always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
+    for (int p = 0; p < RD_N; p++) begin
       flight_in[p].valid    = o_rd_grant[p];
       flight_in[p].tag      = i_rd_tag[p];
       flight_in[p].bank     = rd_bank[p];
@@ -281,7 +294,7 @@ module stf_qm_node
   end
 
   always_comb begin
-    for (int p = 0; p < NUM_PIPES; p++) begin
+    for (int p = 0; p < RD_N; p++) begin
       rd_flight_t ret;
       ret = flight_r[NODE_RD_LAT-1][p];
       o_ret_valid[p] = ret.valid;
@@ -306,7 +319,7 @@ module stf_qm_node
   end
 
 `ifndef SYNTHESIS
-  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_assert
+  for (genvar p = 0; p < RD_N; p++) begin : g_assert
     a_hold_request :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid[p] && !o_rd_grant[p] |=> i_rd_valid[p] && $stable(

@@ -1,5 +1,5 @@
 // Per-queue state of stf_qm for queues FIRST .. FIRST + COUNT - 1: head, successor and
-// tail nodes, cached head INFO, fetch states and the next-state logic. Each instance
+// tail nodes, their tags, cached head INFO, fetch states and the next-state logic. Each instance
 // takes every event and keeps those of its queues; its reads are zero for other queues.
 
 module stf_qm_qstate
@@ -8,49 +8,54 @@ module stf_qm_qstate
     parameter int FIRST = 0,
     parameter int COUNT = NUM_QUEUES
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // Enqueues of this cycle, in source order (unicast pipe 0, pipe 1, copy 0, copy 1)
-    input  logic    [QM_ENQ_SRC-1:0]                 i_src_valid,
-    input  qentry_t [QM_ENQ_SRC-1:0]                 i_src,
+    input  logic     [QM_ENQ_SRC-1:0]            i_src_valid,
+    input  qentry_t  [QM_ENQ_SRC-1:0]            i_src,
+    input  qm_tag_t  [QM_ENQ_SRC-1:0]            i_src_tag,
     // Dequeues and the cut taking effect this cycle
-    input  logic    [ NUM_PIPES-1:0]                 i_deq_valid,
-    input  queue_t  [ NUM_PIPES-1:0]                 i_deq_queue,
-    input  logic                                     i_cut_now,
-    input  queue_t                                   i_cut_queue,
+    input  logic     [ NUM_PIPES-1:0]            i_deq_valid,
+    input  queue_t   [ NUM_PIPES-1:0]            i_deq_queue,
+    input  logic                                 i_cut_now,
+    input  queue_t                               i_cut_queue,
     // Fetch channels: loads from the pick (this half's grant bits) or the dequeue
-    input  logic    [ NUM_PIPES-1:0]                 i_nx_load_pick,
-    input  logic    [ NUM_PIPES-1:0][     COUNT-1:0] i_nx_pick_gnt,
-    input  logic    [ NUM_PIPES-1:0]                 i_nx_load_deq,
-    input  logic    [ NUM_PIPES-1:0]                 i_nf_load_pick,
-    input  logic    [ NUM_PIPES-1:0][     COUNT-1:0] i_nf_pick_gnt,
-    input  logic    [ NUM_PIPES-1:0]                 i_nf_load_deq,
+    input  logic     [ NUM_PIPES-1:0]            i_nx_load_pick,
+    input  logic     [ NUM_PIPES-1:0][COUNT-1:0] i_nx_pick_gnt,
+    input  logic     [ NUM_PIPES-1:0]            i_nx_load_deq,
+    input  logic     [ NUM_PIPES-1:0]            i_nf_load_pick,
+    input  logic     [ NUM_PIPES-1:0][COUNT-1:0] i_nf_pick_gnt,
+    input  logic     [ NUM_PIPES-1:0]            i_nf_load_deq,
     // Fetch returns, tagged with the queue
-    input  logic    [ NUM_PIPES-1:0]                 i_nx_ret_valid,
-    input  queue_t  [ NUM_PIPES-1:0]                 i_nx_ret_tag,
-    input  node_t   [ NUM_PIPES-1:0]                 i_nx_ret_data,
-    input  logic    [ NUM_PIPES-1:0]                 i_nx_ret_err,
-    input  logic    [ NUM_PIPES-1:0]                 i_nf_ret_valid,
-    input  queue_t  [ NUM_PIPES-1:0]                 i_nf_ret_tag,
-    input  info_t   [ NUM_PIPES-1:0]                 i_nf_ret_data,
-    input  logic    [ NUM_PIPES-1:0]                 i_nf_ret_err,
+    input  logic     [ NUM_PIPES-1:0]            i_nx_ret_valid,
+    input  queue_t   [ NUM_PIPES-1:0]            i_nx_ret_tag,
+    input  qm_next_t [ NUM_PIPES-1:0]            i_nx_ret_data,
+    input  logic     [ NUM_PIPES-1:0]            i_nx_ret_err,
+    input  logic     [ NUM_PIPES-1:0]            i_nf_ret_valid,
+    input  queue_t   [ NUM_PIPES-1:0]            i_nf_ret_tag,
+    input  info_t    [ NUM_PIPES-1:0]            i_nf_ret_data,
+    input  logic     [ NUM_PIPES-1:0]            i_nf_ret_err,
     // Queue state
-    output logic    [     COUNT-1:0]                 o_ready,
-    output logic    [     COUNT-1:0]                 o_nonempty,
-    output info_t   [     COUNT-1:0]                 o_head,
-    output logic    [ NUM_PIPES-1:0][     COUNT-1:0] o_nx_pend,      // NEXT read waits
-    output logic    [ NUM_PIPES-1:0][     COUNT-1:0] o_nf_pend,      // INFO read waits
-    output logic    [     COUNT-1:0]                 o_broken,       // ready for the cut
+    output logic     [     COUNT-1:0]            o_ready,
+    output logic     [     COUNT-1:0]            o_nonempty,
+    output info_t    [     COUNT-1:0]            o_head,
+    output logic     [ NUM_PIPES-1:0][COUNT-1:0] o_nx_pend,        // NEXT read waits
+    output logic     [ NUM_PIPES-1:0][COUNT-1:0] o_nf_pend,        // INFO read waits
+    output logic     [     COUNT-1:0]            o_broken,         // ready for the cut
     // Reads, zero unless the queue is one of this half's
-    output logic    [QM_ENQ_SRC-1:0]                 o_src_empty,    // empty after this cycle
-    output node_t   [QM_ENQ_SRC-1:0]                 o_src_tail,
-    output logic    [ NUM_PIPES-1:0]                 o_deq_one,
-    output logic    [ NUM_PIPES-1:0]                 o_deq_two,
-    output node_t   [ NUM_PIPES-1:0]                 o_deq_head_node,
-    output info_t   [ NUM_PIPES-1:0]                 o_deq_head_info,
-    output node_t   [ NUM_PIPES-1:0]                 o_deq_next_node,
-    output node_t   [ NUM_PIPES-1:0]                 o_nx_pick_node,
-    output node_t   [ NUM_PIPES-1:0]                 o_nf_pick_node
+    output logic     [QM_ENQ_SRC-1:0]            o_src_empty,      // empty after this cycle
+    output node_t    [QM_ENQ_SRC-1:0]            o_src_tail,
+    output logic     [ NUM_PIPES-1:0]            o_deq_one,
+    output logic     [ NUM_PIPES-1:0]            o_deq_two,
+    output node_t    [ NUM_PIPES-1:0]            o_deq_head_node,
+    output info_t    [ NUM_PIPES-1:0]            o_deq_head_info,
+    output node_t    [ NUM_PIPES-1:0]            o_deq_next_node,
+    output node_t    [ NUM_PIPES-1:0]            o_nx_pick_node,
+    output node_t    [ NUM_PIPES-1:0]            o_nf_pick_node,
+    // The queue cut this cycle: head node and tag, tail
+    output node_t                                o_cut_head_node,
+    output qm_tag_t                              o_cut_head_tag,
+    output node_t                                o_cut_tail
 );
 
   function automatic logic src_is_mc(input int s);
@@ -78,6 +83,8 @@ module stf_qm_qstate
   logic       [COUNT-1:0] nonempty_r;
   logic       [COUNT-1:0] ready_r;
   node_t      [COUNT-1:0] next_node_r;  // successor of the head (nstate_r)
+  qm_tag_t    [COUNT-1:0] head_tag_r;
+  qm_tag_t    [COUNT-1:0] next_tag_r;
   qm_hstate_e [COUNT-1:0] hstate_r;
   qm_nstate_e [COUNT-1:0] nstate_r;
   logic       [COUNT-1:0] broken_r;  // uncorrectable NEXT or INFO: waits for the cut
@@ -88,6 +95,8 @@ module stf_qm_qstate
   logic       [COUNT-1:0] nonempty_nxt;
   logic       [COUNT-1:0] ready_nxt;
   node_t      [COUNT-1:0] next_node_nxt;
+  qm_tag_t    [COUNT-1:0] head_tag_nxt;
+  qm_tag_t    [COUNT-1:0] next_tag_nxt;
   qm_hstate_e [COUNT-1:0] hstate_nxt;
   qm_nstate_e [COUNT-1:0] nstate_nxt;
   logic       [COUNT-1:0] broken_nxt;
@@ -128,7 +137,15 @@ module stf_qm_qstate
     o_deq_next_node = '0;
     o_nx_pick_node = '0;
     o_nf_pick_node = '0;
+    o_cut_head_node = '0;
+    o_cut_head_tag = '0;
+    o_cut_tail = '0;
     for (int q = 0; q < COUNT; q++) begin
+      if (cut_hit[q]) begin
+        o_cut_head_node = o_cut_head_node | head_node_r[q];
+        o_cut_head_tag  = o_cut_head_tag | head_tag_r[q];
+        o_cut_tail      = o_cut_tail | tail_r[q];
+      end
       for (int s = 0; s < QM_ENQ_SRC; s++) begin
         if (i_src[s].queue == queue_id(q)) begin
           o_src_empty[s] = o_src_empty[s] | empty_after[q];
@@ -177,6 +194,8 @@ module stf_qm_qstate
 
       head_node_nxt[q] = head_node_r[q];
       next_node_nxt[q] = next_node_r[q];
+      head_tag_nxt[q] = head_tag_r[q];
+      next_tag_nxt[q] = next_tag_r[q];
       tail_nxt[q] = tail_r[q];
       head_info_nxt[q] = head_info_r[q];
       hstate_nxt[q] = hstate_r[q];
@@ -191,7 +210,8 @@ module stf_qm_qstate
         if (i_nf_load_pick[p] && i_nf_pick_gnt[p][q]) hstate_nxt[q] = HS_BUSY;
         if (i_nx_ret_valid[p] && (i_nx_ret_tag[p] == queue_id(q))) begin
           nstate_nxt[q] = NS_VALID;
-          next_node_nxt[q] = i_nx_ret_data[p];
+          next_node_nxt[q] = i_nx_ret_data[p].node;
+          next_tag_nxt[q] = i_nx_ret_data[p].tag;
           if (i_nx_ret_err[p]) broken_nxt[q] = 1'b1;
         end
         if (i_nf_ret_valid[p] && (i_nf_ret_tag[p] == queue_id(q))) begin
@@ -204,6 +224,7 @@ module stf_qm_qstate
       // Dequeue with frames left: the successor is the new head
       if (deq_hit[q] && !empty_after[q]) begin
         head_node_nxt[q] = next_node_r[q];
+        head_tag_nxt[q] = next_tag_r[q];
         hstate_nxt[q] = HS_PEND;
         nstate_nxt[q] = remain_one ? NS_NONE : NS_PEND;
         for (int p = 0; p < NUM_PIPES; p++) begin
@@ -226,11 +247,13 @@ module stf_qm_qstate
             (i_src[s].queue == queue_id(q))) begin
           if (!enq_any && empty_after[q]) begin
             head_node_nxt[q] = i_src[s].node;
+            head_tag_nxt[q] = i_src_tag[s];
             head_info_nxt[q] = i_src[s].info;
             enq_head = 1'b1;
           end else if ((!enq_any && remain_one)
               || (enq_any && enq_head && (nstate_nxt[q] == NS_NONE))) begin
             next_node_nxt[q] = i_src[s].node;
+            next_tag_nxt[q] = i_src_tag[s];
             nstate_nxt[q] = NS_VALID;
           end
           enq_any = 1'b1;
@@ -249,6 +272,8 @@ module stf_qm_qstate
     if (!i_rst_n) begin
       head_node_r <= '0;
       next_node_r <= '0;
+      head_tag_r <= '0;
+      next_tag_r <= '0;
       tail_r <= '0;
       for (int q = 0; q < COUNT; q++) head_info_r[q] <= '0;
       nonempty_r <= '0;
@@ -261,6 +286,8 @@ module stf_qm_qstate
     end else begin
       head_node_r <= head_node_nxt;
       next_node_r <= next_node_nxt;
+      head_tag_r <= head_tag_nxt;
+      next_tag_r <= next_tag_nxt;
       tail_r <= tail_nxt;
       head_info_r <= head_info_nxt;
       nonempty_r <= nonempty_nxt;

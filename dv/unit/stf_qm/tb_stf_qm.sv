@@ -2,7 +2,7 @@
 // of the NEXT/INFO banks (single-port, data NODE_RD_LAT after the read, random contents).
 // +TEST=qm_one_bank: every node in one bank at the contract's enqueue rate.
 // +TEST=qm_rate: copies at two a cycle with unicast, random banks: the write rings keep up.
-// +TEST=qm_cut_pair: cut phase on the two lossless queues of one egress port (both slots).
+// +TEST=qm_cut_pair: cut phase mostly on the two lossless queues of one egress port.
 
 module tb_stf_qm;
   import stf_pkg::*;
@@ -45,19 +45,23 @@ module tb_stf_qm;
   logic     [NODE_BANKS-1:0]                 nx_en;
   logic     [NODE_BANKS-1:0]                 nx_we;
   logic     [NODE_BANKS-1:0][NODE_ROW_W-1:0] nx_addr;
-  node_t    [NODE_BANKS-1:0]                 nx_wdata;
-  node_t    [NODE_BANKS-1:0]                 nx_rdata;
+  qm_next_t [NODE_BANKS-1:0]                 nx_wdata;
+  qm_next_t [NODE_BANKS-1:0]                 nx_rdata;
   logic     [NODE_BANKS-1:0]                 nx_uncorr;
   logic     [NODE_BANKS-1:0]                 nf_en;
   logic     [NODE_BANKS-1:0]                 nf_we;
   logic     [NODE_BANKS-1:0][NODE_ROW_W-1:0] nf_addr;
-  info_t    [NODE_BANKS-1:0]                 nf_wdata;
-  info_t    [NODE_BANKS-1:0]                 nf_rdata;
+  qm_info_t [NODE_BANKS-1:0]                 nf_wdata;
+  qm_info_t [NODE_BANKS-1:0]                 nf_rdata;
   logic     [NODE_BANKS-1:0]                 nf_uncorr;
   logic                                      rel_valid;
   release_t                                  rel;
   cnt_t                                      held_cells;
   logic     [NUM_QUEUES-1:0]                 q_cut;
+  logic                                      cpl_valid;
+  cpy_done_t                                 cpl;
+  queue_t                                    cpl_queue;
+  logic                                      cpl_ready;
 
   stf_qm u_dut (
       .i_clk       (clk),
@@ -90,17 +94,21 @@ module tb_stf_qm;
       .o_rel_valid (rel_valid),
       .o_rel       (rel),
       .o_held_cells(held_cells),
-      .o_q_cut     (q_cut)
+      .o_q_cut     (q_cut),
+      .o_cpl_valid (cpl_valid),
+      .o_cpl       (cpl),
+      .o_cpl_queue (cpl_queue),
+      .i_cpl_ready (cpl_ready)
   );
 
   // ---------------------------------------------------------------------------
   // NEXT and INFO banks: single-port, corrected data NODE_RD_LAT cycles after the
   // read; in the cut phase some reads return garbage with the uncorrectable flag
   // ---------------------------------------------------------------------------
-  node_t nx_mem[NODE_BANKS][NODE_ROWS];
-  info_t nf_mem[NODE_BANKS][NODE_ROWS];
-  node_t [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nx_pipe;
-  info_t [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nf_pipe;
+  qm_next_t nx_mem[NODE_BANKS][NODE_ROWS];
+  qm_info_t nf_mem[NODE_BANKS][NODE_ROWS];
+  qm_next_t [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nx_pipe;
+  qm_info_t [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nf_pipe;
   logic [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nx_err_pipe;
   logic [NODE_RD_LAT-1:0][NODE_BANKS-1:0] nf_err_pipe;
   int err_per_mille = 0;
@@ -112,12 +120,23 @@ module tb_stf_qm;
   int debug_node = -1;
   int debug_node2 = -1;
 
-  localparam int INFO_WORDS = ($bits(info_t) + 31) / 32;
+  localparam int INFO_WORDS = ($bits(qm_info_t) + 31) / 32;
 
-  function automatic info_t random_bits_info();
+  function automatic qm_info_t random_bits_word();
     logic [INFO_WORDS*32-1:0] v;
     for (int i = 0; i < INFO_WORDS; i++) v[i*32+:32] = $urandom();
-    return v[$bits(info_t)-1:0];
+    return v[$bits(qm_info_t)-1:0];
+  endfunction
+
+  function automatic info_t random_bits_info();
+    qm_info_t w;
+    w = random_bits_word();
+    return w.info;
+  endfunction
+
+  // The cut walk's INFO reads take no injected error: its releases are checked exactly
+  function automatic logic walk_reads_bank(int b);
+    return u_dut.u_info.rd_uses_bank[NUM_PIPES] && (int'(u_dut.u_info.rd_bank[NUM_PIPES]) == b);
   endfunction
 
   always @(posedge clk) begin
@@ -135,8 +154,8 @@ module tb_stf_qm;
       end
       nx_err_pipe[0][b] <= 1'b0;
       nf_err_pipe[0][b] <= 1'b0;
-      nx_pipe[0][b] <= node_t'($urandom());
-      nf_pipe[0][b] <= random_bits_info();
+      nx_pipe[0][b] <= qm_next_t'({$urandom(), $urandom()});
+      nf_pipe[0][b] <= random_bits_word();
       if (nx_en[b] && nx_we[b]) nx_mem[b][nx_addr[b]] <= nx_wdata[b];
       if (debug_node >= 0 && nx_en[b] && b == debug_node % NODE_BANKS
           && int'(nx_addr[b]) == debug_node / NODE_BANKS)
@@ -155,7 +174,8 @@ module tb_stf_qm;
       end
       if (nf_en[b] && nf_we[b]) nf_mem[b][nf_addr[b]] <= nf_wdata[b];
       if (nf_en[b] && !nf_we[b]) begin
-        err = (int'($urandom_range(999)) < ((cycle < err_burst_until) ? 300 : err_per_mille));
+        err = (int'($urandom_range(999)) < ((cycle < err_burst_until) ? 300 : err_per_mille))
+            && !walk_reads_bank(b);
         if (err) last_inject <= cycle;
         nf_err_pipe[0][b] <= err;
         if (!err) nf_pipe[0][b] <= nf_mem[b][nf_addr[b]];
@@ -175,7 +195,7 @@ module tb_stf_qm;
   // level that o_near_full follows (unit contracts, "Node memories")
   // ---------------------------------------------------------------------------
   localparam int WQ_NEAR_LEVEL = QM_WQ_DEPTH - QM_WQ_NEAR_FREE;  // near full above this
-  localparam int WORD_W = $bits(info_t);
+  localparam int WORD_W = $bits(qm_info_t);
   localparam int MEM_NEXT = 0;
   localparam int MEM_INFO = 1;
   localparam int ONE_BANK = 0;  // the bank of every node in qm_one_bank
@@ -386,12 +406,16 @@ module tb_stf_qm;
   int enq_deq_same = 0;
   phase_e phase;
   int hot[4];  // hot queues: two unicast, two multicast
-  // Expected releases of the cut in progress
+  // Expected releases of the cut in progress: the lossy sums, then the frames or copies
+  // from the tail back to the head
   longint rel_exp_lossy;
   longint rel_exp_min;
-  longint rel_exp_port[NUM_PORTS];
-  tc_t rel_exp_tc;
+  qentry_t walk_exp[$];
   queue_t rel_exp_queue;
+  int walk_rels = 0;
+  int walk_cpls = 0;
+  int cpl_stalls = 0;
+  longint last_walk = -1000000;  // last cycle a cut walk was in progress
   int nf_latency = 0;  // cycles unicast enqueues go on after o_near_full
 
   function automatic logic is_lossless_queue(int q);
@@ -420,7 +444,22 @@ module tb_stf_qm;
     info.lossless = is_lossless_queue(q);
     if (info.lossless) info.tc = tc_t'(3 + (q % QUEUES_PER_PORT) - 1);
     info.cnt_a = ccnt_t'($urandom_range(int'(frame_cells(info.len))));
+    // A lossless frame's bucket is fixed at SOP: all its cells in HEADROOM or none
+    if (info.lossless) info.cnt_a = $urandom_range(1) ? ccnt_t'(frame_cells(info.len)) : '0;
+    if (is_copy) info.cnt_a = '0;
     return info;
+  endfunction
+
+  // The successor's tag kept in NEXT (interface of stf_qm: a copy's packet; a unicast
+  // frame's src, tc, lossless and headroom)
+  function automatic qm_tag_t exp_tag(info_t info);
+    qm_uc_tag_t uc;
+    if (info.mc) return qm_tag_t'(info.pkt);
+    uc.src = info.src;
+    uc.tc = info.tc;
+    uc.lossless = info.lossless;
+    uc.headroom = info.lossless && (info.cnt_a != '0);
+    return qm_tag_t'(uc);
   endfunction
 
   // stf_ing enqueues only frames of its own pipe's ingress ports
@@ -489,16 +528,15 @@ module tb_stf_qm;
           rel_exp_lossy,
           rel_exp_min
       );
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      if (rel_exp_port[i] != 0)
-        $fatal(
-            1,
-            "cut of queue %0d: port %0d release short by %0d cells",
-            rel_exp_queue,
-            i,
-            rel_exp_port[i]
-        );
-    end
+    if (walk_exp.size() != 0)
+      $fatal(1, "cut of queue %0d: %0d frames or copies not released (next node %0d)",
+             rel_exp_queue, walk_exp.size(), walk_exp[0].node);
+  endfunction
+
+  // One frame or copy of the walk: the next expected, from the tail back
+  function automatic qentry_t walk_next(string what);
+    if (walk_exp.size() == 0) $fatal(1, "cycle %0d: %s with no cut frame left", cycle, what);
+    return walk_exp.pop_front();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -555,39 +593,74 @@ module tb_stf_qm;
             rel.queue,
             rel_exp_queue
         );
-      if (rel.lossless) begin
-        if (rel.tc != rel_exp_tc) $fatal(1, "cut release tc %0d, expected %0d", rel.tc, rel_exp_tc);
-        rel_exp_port[rel.src] -= longint'(rel.ncells);
-        lossless_rels++;
+      if (rel.lossless || rel.p_only) begin
+        qentry_t e;
+        e = walk_next("frame release");
+        if (int'(e.queue) >= NUM_UC_QUEUES || rel.src != e.info.src || rel.tc != e.info.tc
+            || rel.lossless != e.info.lossless || rel.p_only != !e.info.lossless
+            || rel.ncells != cnt_t'(frame_cells(e.info.len))
+            || rel.cnt_a != (e.info.lossless ? cnt_t'(e.info.cnt_a) : '0))
+          $fatal(
+              1,
+              "cycle %0d: cut release src %0d tc %0d lossless %0d p_only %0d ncells %0d cnt_a %0d, expected node %0d: src %0d tc %0d lossless %0d ncells %0d cnt_a %0d",
+              cycle, rel.src, rel.tc, rel.lossless, rel.p_only, rel.ncells, rel.cnt_a, e.node,
+              e.info.src, e.info.tc, e.info.lossless, frame_cells(e.info.len), e.info.cnt_a);
+        if (rel.lossless) lossless_rels++;
+        walk_rels++;
+        give_node(e.node);
       end else begin
         rel_exp_lossy -= longint'(rel.ncells);
         rel_exp_min -= longint'(rel.cnt_a);
       end
     end
+    // Copies of a cut queue end one at a time, held while o_cpl is not taken
+    if (debug && u_dut.u_cut.cut_state_r == CUT_WAIT && u_dut.u_cut.i_ret_valid)
+      $display("cycle %0d: walk INFO[%0d] prev %0d pkt %0d len %0d err %0d", cycle,
+               u_dut.u_cut.walk_node_r, u_dut.u_cut.i_ret_data.prev, u_dut.u_cut.i_ret_data.info.pkt,
+               u_dut.u_cut.i_ret_data.info.len, u_dut.u_cut.i_ret_err);
+    if (debug && u_dut.u_cut.cut_state_r != CUT_IDLE)
+      $display("cycle %0d: walk state %0d node %0d rd %0d grant %0d ret %0d cpl %0d/%0d node %0d",
+               cycle, u_dut.u_cut.cut_state_r, u_dut.u_cut.walk_node_r, u_dut.u_cut.o_rd_valid,
+               u_dut.u_cut.i_rd_grant, u_dut.u_cut.i_ret_valid, cpl_valid, cpl_ready, cpl.node);
+    if (debug && q_cut != '0)
+      $display("cycle %0d: cut head %0d tail %0d cells %0d", cycle, u_dut.u_cut.cap_head_r,
+               u_dut.u_cut.cap_tail_r, u_dut.u_cut.cap_cells_r);
+    if (u_dut.u_cut.cut_state_r != CUT_IDLE) last_walk = cycle;
+    // o_cpl is taken at the next edge with this cycle's i_cpl_ready
+    cpl_ready = ($urandom_range(3) != 0);
+    if (cpl_valid && !cpl_ready) cpl_stalls++;
+    if (cpl_valid && cpl_ready) begin
+      qentry_t e;
+      e = walk_next("copy completion");
+      if (cpl_queue != e.queue || cpl.node != e.node || cpl.pkt != e.info.pkt)
+        $fatal(1, "cycle %0d: cut completion queue %0d node %0d pkt %0d, expected %0d %0d %0d",
+               cycle, cpl_queue, cpl.node, cpl.pkt, e.queue, e.node, e.info.pkt);
+      walk_cpls++;
+      give_node(e.node);
+    end
     // Cuts: the model drops what was queued before the cycle the cut took effect
     if (q_cut != '0) begin
       int q;
       if (!$onehot(q_cut)) $fatal(1, "two cuts in one cycle");
-      if (cycle - last_inject > 200) $fatal(1, "cut without an uncorrectable read");
+      if (cycle - last_inject > 200 && cycle - last_walk > 200)
+        $fatal(1, "cut without an uncorrectable read");
       check_rel_done();
       q = 0;
       for (int k = 0; k < NUM_QUEUES; k++) if (q_cut[k]) q = k;
       rel_exp_queue = queue_t'(q);
       rel_exp_lossy = 0;
       rel_exp_min = 0;
-      rel_exp_tc = tc_t'(3 + (q % QUEUES_PER_PORT) - 1);
-      for (int i = 0; i < NUM_PORTS; i++) rel_exp_port[i] = 0;
       while (model[q].size() != 0 && model[q][0].stamp < cycle - 1) begin
         qentry_t e;
         e = model_pop(q);
-        if (e.info.lossless) begin
-          rel_exp_port[e.info.src] += longint'(frame_cells(e.info.len));
-        end else begin
+        // The walk goes from the tail back; a node comes back with its release
+        walk_exp.push_front(e);
+        if (debug) $display("cycle %0d: cut q%0d node %0d pkt %0d len %0d", cycle, q, e.node, e.info.pkt, e.info.len);
+        if (!e.info.lossless) begin
           rel_exp_lossy += longint'(frame_cells(e.info.len));
           if (!e.info.mc) rel_exp_min += longint'(e.info.cnt_a);
         end
         if (q < NUM_UC_QUEUES) held_exp -= longint'(frame_cells(e.info.len));
-        give_node(e.node);
       end
       not_ready_for[q] = 0;
       cut_count++;
@@ -616,7 +689,8 @@ module tb_stf_qm;
           );
         not_ready_for[q] = 0;
       end else if (model[q].size() != 0) begin
-        not_ready_for[q]++;
+        // A broken queue waits for its cut while another queue is walked
+        if (u_dut.u_cut.cut_state_r == CUT_IDLE) not_ready_for[q]++;
         if (not_ready_for[q] > CUT_WAIT)
           $fatal(1, "queue %0d not ready for %0d cycles", q, not_ready_for[q]);
       end else begin
@@ -819,8 +893,14 @@ module tb_stf_qm;
     int q;
     q = int'(e.queue);
     if (model[q].size() != 0) begin
-      expect_write(MEM_NEXT, ring, model[q][$].entry.node, WORD_W'(e.node));
-      expect_write(MEM_INFO, ring, e.node, WORD_W'(e.info));
+      qm_next_t next_word;
+      qm_info_t info_word;
+      next_word.node = e.node;
+      next_word.tag = exp_tag(e.info);
+      info_word.info = e.info;
+      info_word.prev = model[q][$].entry.node;
+      expect_write(MEM_NEXT, ring, model[q][$].entry.node, WORD_W'(next_word));
+      expect_write(MEM_INFO, ring, e.node, WORD_W'(info_word));
     end
     model_push(q, e);
   endfunction
@@ -1099,8 +1179,7 @@ module tb_stf_qm;
     rel_exp_queue = '0;
     rel_exp_lossy = 0;
     rel_exp_min = 0;
-    rel_exp_tc = '0;
-    for (int i = 0; i < NUM_PORTS; i++) rel_exp_port[i] = 0;
+    cpl_ready = 1'b0;
 
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -1147,6 +1226,8 @@ module tb_stf_qm;
         left = 0;
         for (int q = 0; q < NUM_QUEUES; q++) left += model[q].size();
       end
+      // the last cut's walk, about 4 cycles a node
+      for (int i = 0; i < 8 * NUM_NODES && walk_exp.size() != 0; i++) step(0, 100);
       for (int i = 0; i < 30; i++) step(0, 100);
       if (left != 0) $fatal(1, "drain: %0d frames left in the model", left);
     end
@@ -1154,6 +1235,10 @@ module tb_stf_qm;
     if (held_cells != '0) $fatal(1, "held cells %0d after the drain", held_cells);
     if (q_ready != '0) $fatal(1, "a queue is ready after the drain");
     if (cut_count == 0 || lossless_rels == 0) $fatal(1, "no queue cut of a lossless queue");
+    $display("tb_stf_qm: cut walks: %0d frame releases, %0d copy completions, %0d held",
+             walk_rels, walk_cpls, cpl_stalls);
+    if (walk_rels == 0 || walk_cpls == 0 || cpl_stalls == 0)
+      $fatal(1, "cut walk not exercised on unicast and multicast queues with a held completion");
     if (same_queue_pairs == 0 || enq_deq_same == 0)
       $fatal(
           1,
