@@ -57,7 +57,7 @@ from 46 on were found by tests of the built design.
        frames' P and HR are never released, XOFF sticks on 15 ports.
      - serious
      - Per-queue cell sums and, per lossless queue, per-ingress-port sums; a cut
-       releases exactly.
+       releases exactly. The per-port sums gave way to the cut walk of row 80.
      - ``cut_lossless_incast`` (NEXT and INFO double-bit error in a paused lossless queue
        under a six-source incast with headroom in use: no PG left in XOFF, HR_USED 0,
        the port's other lossless queue intact); ``ecc_inject`` covers single-bit errors
@@ -623,7 +623,7 @@ is the directed test of the design.
        would take the count below zero.
      - serious
      - The clear is a base of 0 for that cycle's lanes; the enqueue lane writes 0 + its
-       cells (``stf_qm_llsum``); assertion ``a_no_underflow``.
+       cells (``stf_qm_llsum``, removed with row 80); assertion ``a_no_underflow``.
      - ``unit stf_qm`` (cut phase), ``cut_lossless_incast`` (both memories).
    * - 65
      - Slot allocation tests ``ll == 0`` one cycle later than before: back-to-back
@@ -800,3 +800,22 @@ is the directed test of the design.
        stretch as far as it can see it (the port's next beat, the model's held frames,
        their no-wait release).
      - ``soak`` mixed_a 190012 (listed), 190000 … 190019.
+   * - 80
+     - ``mc_cut_complete``, ``uc_cut_lossy_p``: a cut released the lossy part as one sum
+       with no source or TC and lossless cells per ingress port, and told stf_mcr
+       nothing. A cut multicast queue's lost copies never completed: their packets kept
+       SHARED, MC_USED, P and their table entries, and their cells were neither freed
+       nor in LEAKED, so repeated errors ended with multicast refused. A lossy queue's
+       lost frames kept P[src][tc] for ever, phantom cells toward XOFF_TH if the TC was
+       later made lossless.
+     - serious
+     - NEXT keeps the successor's tag (a copy's packet; a frame's src, tc, lossless,
+       headroom), INFO the predecessor (PREV), within the macros the words had. The cut
+       keeps the sum release of U, Umin and SHARED, then walks the queue back from the
+       tail by PREV through a low-priority INFO reader and releases each frame (lossless
+       U, P, HR; lossy P only) or ends each copy in stf_mcr, the head last from its tag.
+       The per-port lossless sums are removed.
+     - ``mc_cut_complete`` default (NEXT and INFO) and reduced; ``uc_cut_lossy_p``
+       default and reduced; ``unit stf_qm`` and ``qm_cut_pair`` (each walk's releases
+       and completions checked frame by frame, completions held by ``i_cpl_ready``);
+       ``cut_lossless_incast``, ``watchdog_cut``, ``cut_leak``.

@@ -377,6 +377,10 @@ dropped at EOP          last ingress beat    its tallies, as for its kind
 drained (port disabled  last cell freed      as for its kind; a frame cut by the disable
 or cut by it, or queue  (copy: last read)    is not released by its last sent beat
 in storm)
+lost to a queue cut     the cut, then its    the queue's lossy frames and copies: U,
+                        frame or copy in     Umin, SHARED at once; then each frame: P (a
+                        turn, no fixed lag   lossless one also U and HR); each copy
+                                             completes as if sent (Error containment)
 ======================  ===================  ============================================
 
 Lags
@@ -392,7 +396,8 @@ decision sees:
 * A multicast packet completes when its last copy does and its replication has ended. A
   sent copy completes at its last egress beat; a packet's release applies 5 cycles after
   the release of that copy's U[q] (so the SOP decision at ``t`` sees packets whose last
-  copy's last beat was accepted at or before ``t − 5``; SHFREE ``t − 7``). A packet with no
+  copy's last beat was accepted at or before ``t − 5``; SHFREE ``t − 7``). A copy lost to a
+  queue cut completes when the cut reaches it, with no fixed lag. A packet with no
   copy enqueued (all suppressed or refused) completes when replication of its job ends;
   with no other multicast job waiting, the SOP decision at ``t`` sees its release when
   its last ingress beat was accepted at or before ``t − MC_NOCOPY_LAG``, with
@@ -428,7 +433,8 @@ decision sees:
   and C[q]             c − 2 or before (not the pair tested at c − 1, not the pair's other copy);
                        a copy refused by its U[q] or WRED check (pair tested at c') holds its
                        node and its C[q] until c' + 2, free from c' + 3; a sent copy's node and
-                       C[q] back when its last egress beat was at c − 4 or before
+                       C[q] back when its last egress beat was at c − 4 or before; a copy lost
+                       to a queue cut, some cycles after the cut reaches it (no fixed lag)
   free packet          taken at job start s, seen from s + 1 (a job's pairs see their own entry
   entries              taken); back 4 cycles after the packet's release: last copy's last
                        egress beat at c − 10 or before, or, for a packet with no copy
@@ -1042,8 +1048,8 @@ The 0x3xxx counters read the low word of: ``RX_FRAMES[i]`` = ``P_CNT[i][0]``,
 Configuration rules
 ~~~~~~~~~~~~~~~~~~~
 
-* ``LOSSLESS_TC``: the queue manager accounts at most ``QM_LL_SLOTS`` = 2 lossless queues
-  per port. A write that would leave more than two bits set (after the ``PSTRB`` merge)
+* ``LOSSLESS_TC``: at most ``QM_LL_SLOTS`` = 2 lossless TCs (the headroom, XOFF and
+  watchdog slots of each port). A write that would leave more than two bits set (after the ``PSTRB`` merge)
   is refused (``PSLVERR``, old value kept), as is one that would map two lossless TCs to
   one queue (a lossless queue carries one TC).
   A write to ``LOSSLESS_TC`` or ``TC_QMAP`` that changes the queue of a lossless TC, or
@@ -1075,20 +1081,31 @@ SECDED single-bit error, any memory        corrected, ``ECC_CORR[m]`` counted, f
 uncorrectable cell link word               the frame ends at that cell with ``tuser.err``
                                            on its last beat; its accounting is released;
                                            the rest of its chain leaks (audit); IRQ bit 1
-uncorrectable NEXT or INFO word            the queue is cut: its frames are lost, its
-                                           accounting released exactly (P and HR of a
-                                           lossless queue per ingress port, so XOFF
-                                           clears); its cells leak (audit, LEAKED);
-                                           ``Q_CUT`` counted; IRQ bit 6
+uncorrectable NEXT or INFO word            the queue is cut: its frames and copies are
+                                           lost, its accounting released exactly (U,
+                                           SHARED, and each frame's P and HR, so XOFF
+                                           clears); a unicast frame's cells leak (audit,
+                                           LEAKED); a copy completes as if sent, so its
+                                           packet completes with its last copy and its
+                                           cells are reclaimed; ``Q_CUT`` counted; IRQ
+                                           bit 6. The cut releases its frames one at a
+                                           time (Releases); a queue that breaks
+                                           meanwhile is cut after it, and frames it
+                                           takes until then are lost with it. A second
+                                           uncorrectable word met by the cut counts in
+                                           ``ECC_UNCORR`` and ends it: the frames and
+                                           copies from there to the head stay
+                                           unreleased (their P and HR may hold XOFF
+                                           until reset)
 uncorrectable free-list word               that cell is lost (leak), counted, IRQ bit 1
 ``ECC_UNCORR[m]``, ``ECC_CORR[m]``         one count per read that detects the error, not
                                            per word: a bad link word read by two copies and
                                            by the reclaim walk counts 3
 any leak above                             its cells are added to ``LEAKED`` when found:
-                                           a cut queue's cells, a frame's unread cells
-                                           after a bad link word, a multicast packet's
-                                           cells not yet reclaimed, a discarded free
-                                           cell
+                                           a cut unicast queue's cells, a frame's unread
+                                           cells after a bad link word, a multicast
+                                           packet's cells not yet reclaimed, a discarded
+                                           free cell
 double free or double allocation           refused, counted, cell logged, IRQ bits 2/3
 credit overflow                            saturated, counted, IRQ bit 5
 audit mismatch: free + held + LEAKED ≠     counted once per new mismatch, IRQ bit 4; a

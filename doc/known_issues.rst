@@ -12,15 +12,6 @@ Failing tests
 
 * ``soak`` mixed_a 200014 (``known``) — model: a re-enabled port's held lossless frame
   leaves its PG's buckets open, and the model clears an ``o_pfc_xoff`` bit the block keeps.
-* ``mc_cut_complete`` default, reduced (``known``) — a cut multicast queue's lost copies never
-  complete: their packets keep SHARED, MC_USED, P and their table entries (the copy tests hold
-  fewer copies after), and their cells are neither freed nor in ``LEAKED``. Once the chain
-  is cut nothing names the packets of the lost copies; the mend keeps each node's
-  predecessor and its packet (or source and TC) in the node words and walks the cut queue
-  back from its tail, and is not built.
-* ``uc_cut_lossy_p`` default, reduced (``known``) — a cut lossy unicast queue's lost frames keep
-  their P in ``PG_CELLS``: the cut releases the lossy cells as one sum with no source or TC
-  (lossless cells are summed per source); the same walk mends it.
 
 Targets missed
 --------------
@@ -33,8 +24,8 @@ Targets missed
 * Area, default: 1,245,974 cells against 1,000,000 (measured before this tree's unit
   changes) — over: ``stf_qm`` 482,392 (150 k), ``stf_adm`` 221,162 (200 k), ``stf_csr``
   189,658 (100 k), ``stf_sch`` 57,638 (40 k).
-* 425 MHz, default: +71.2 ps at WC, short of the +150 ps aim — ``stf_qm_llsum``'s enqueue
-  lane does lookup, read, add and write-back in one cycle.
+* 425 MHz, default: +71.2 ps at WC, short of the +150 ps aim — measured with stf_qm's
+  lossless per-port sums, whose enqueue lane was the worst path; not timed since.
 * Hold before the clock tree, reduced: −7.9 ps at BC (−17.4 at WC) — ``stf_top`` inputs
   reach ``stf_ing`` flops with no gate between (minimum input delay 0); and −2.3 ps where
   a flop drives a RAM macro's pins (``stf_buf`` into the ROBs, ``stf_mcr`` its refcounts;
@@ -42,9 +33,9 @@ Targets missed
   hold repair is to close them; ``stf_ing`` and ``stf_rd`` are not laid out.
 * ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s — 1 … 4 wire-idle cycles at the start
   while all 16 ports start at once (first frame past the idle-block latency).
-* ``make pnr BUILD=reduced``: 5 of 38 blocks clean on this tree's netlists and config
+* ``make pnr BUILD=reduced``: 5 of 37 blocks clean on this tree's netlists and config
   (README, Layout) — the blocks below.
-* Block budgets: 23 of the 32 blocks other than glue fail setup before layout under
+* Block budgets: 22 of the 31 blocks other than glue fail setup before layout under
   ``syn/pnr.sdc`` (−371.5 … −2,430.8 ps at WC; layout notes, Block budgets) — a
   combinational path from an input port to an output port, or more than 0.3 T of logic
   between a port and a flop; each needs a register in the RTL at one end of the path.
@@ -60,7 +51,7 @@ Targets missed
   ``i_lr`` → ``o_lk_row`` −1,303.8; ``stf_lnk_mem`` ``i_inj_first`` → ``o_inj_hit``
   −1,156.9; ``stf_adm_q`` ``i_chg`` → ``o_chg_min`` −1,695.0; ``stf_adm_pg``
   ``i_lossless_tc`` → ``o_sop_hr`` −1,801.4; ``stf_qm_cnt`` ``i_enq`` → ``o_cut_cells``
-  −2,430.8; ``stf_qm_llsum`` ``i_cut_queue`` → ``o_cut_cells`` −1,556.7;
+  −2,430.8;
   ``stf_qm_node_next`` ``i_rd_node`` → ``o_addr`` −1,923.9; ``stf_qm_wq_info``
   ``i_lookup_node`` → ``o_lookup_data`` −1,449.7; ``stf_qm_qstate<h>`` ``i_deq_queue`` →
   ``o_deq_*`` −1,451.5; ``stf_csr_cq`` and ``stf_csr_sweep`` ``i_op_valid`` into
@@ -168,6 +159,17 @@ Weaknesses
   — one bitmap read-modify-write a bank a cycle.
 * ``stf_qm`` write rings — take 99.7 % of offered copies at two a cycle (``qm_rate``).
 * ``stf_mcr`` stalls replication when copy nodes run out — it does not drop copies.
+* Queue cut — exact for one bad word. A second uncorrectable INFO word met by the cut's
+  walk ends it (counted in ``ECC_UNCORR``): the frames from there to the head keep P and
+  HR, and the copies there never end (their packets keep SHARED, MC_USED and their
+  entries).
+* Queue cut time — the walk takes about 4 cycles a node as the INFO memory's
+  lowest-priority reader, with no stated bound: a cut lossless queue's P and HR (so its
+  XOFF) are released frame by frame over that time. A queue that breaks during a walk
+  is cut after it: ``Q_CUT`` and its LEAKED come late, and frames it takes meanwhile are
+  lost with it.
+* Cut walk and lossless cut releases — not in the ``stf_qm`` formal harness, whose node
+  words never carry an uncorrectable flag; checked by ``unit stf_qm`` and the cut tests.
 * ``stf_cng``'s register response — combinational from request to response.
 * PFC watchdog — drains one frame at a time a pipe, times only the first two lossless TCs'
   queues.

@@ -60,7 +60,6 @@ stf_lnk_mem_info_hi   3,621   8      504       macro block, 56 %, core 2.8 high 
 stf_adm_q             29,863  0      1,772     50 %
 stf_adm_pg            36,943  0      2,224     50 %, two pin layers
 stf_qm_cnt            25,068  0      182       50 %
-stf_qm_llsum          18,822  0      201       50 %
 stf_qm_node_next      25,721  0      507       50 %
 stf_qm_wq_info        37,866  0      974       50 %
 stf_qm_qstate0        32,171  0      2,261     50 %, two pin layers
@@ -236,7 +235,6 @@ stf_lnk_mem_info_hi  −1,095.0 −1,013.5 −41.7    ``i_inj_first`` → ``o_in
 stf_adm_q            −1,695.0 −1,311.7 +29.3    ``i_chg`` → ``o_chg_min``
 stf_adm_pg           −1,801.4 −1,357.1 +6.2     ``i_lossless_tc`` → ``o_sop_hr``
 stf_qm_cnt           −2,430.8 −1,662.3 +5.7     ``i_enq`` → ``o_cut_cells``
-stf_qm_llsum         −1,556.7 −1,233.6 +28.8    ``i_cut_queue`` → ``o_cut_cells``
 stf_qm_node_next     −1,923.9 −1,422.9 −6.3     ``i_rd_node`` → ``o_addr``
 stf_qm_wq_info       −1,449.7 −1,189.4 +19.5    ``i_lookup_node`` → ``o_lookup_data``
 stf_qm_qstate0       −1,451.5 −1,191.5 +19.8    ``i_deq_queue`` → ``o_deq_next_node``
@@ -498,7 +496,6 @@ stf_csr_cq          clean
 stf_csr_sweep       clean
 stf_csr_ctr_eq1     clean on its third run (30 %, a 6,000 MB cap); detailed route out of
                     memory on the first two (33 %, 3,500 and 4,500 MB caps)
-stf_qm_llsum        global route clean (run to global route only)
 stf_csr_pfc         clean on its second attempt (45 %); detailed route out of memory on
                     the first (50 %, a 4,500 MB cap), five violations left from its
                     fourth pass on
@@ -1061,20 +1058,6 @@ drt         –      0         –        –        –        –        788  
 final       9,426            +946.5   +1,337.2 +72.4    +35.1    32    576
 =========== ====== ========= ======== ======== ======== ======== ===== =====
 
-stf_qm_llsum (netlist 85ad65f07302, config 4bc43971a6e3; ``PNR_MEM_MB=1900``, run of
-03:10 UTC), clean to global route: die 73.0 um square at 50 %, core 4,725 um², 201 pins;
-24.1 % of the M2–M7 resources, no overflow; WC total negative slack −1,031.3 ps after
-placement, none after CTS. Detailed route not run (the fit: 5.4 GB):
-
-============ ====== ========= ======== ======== ======== ======== ===== =====
-stf_qm_llsum cells  overflow  WC setup BC setup WC hold  BC hold  s     MB
-============ ====== ========= ======== ======== ======== ======== ===== =====
-floorplan    18,822           +174.1   +648.8   +105.4   +52.3    41    402
-place        18,709           −16.5    +520.3   +110.1   +54.0    218   627
-cts          18,917           +59.9    +519.9   +109.7   +54.9    239   602
-grt          18,917 0         +27.2    +470.9   +111.7   +55.6    495   905
-============ ====== ========= ======== ======== ======== ======== ===== =====
-
 stf_csr_cq (netlist ab13dd4733c3, config a72590deaf9f), clean: die 84.1 um square at
 45 %, core 6,370 um², five macros, 444 pins; global route 16.3 % of the M2–M7 resources,
 no overflow. Detailed route (``PNR_MEM_MB=7000``, run of 03:42 UTC; a start with a
@@ -1227,8 +1210,8 @@ it was not timed.
                                                           ps         ps
 =================== ========= ====== ==================== ========== ============ ============
 
-Worst paths: default, stf_qm's lossless-sum enqueue lane (``stf_qm_llsum``), short of the
-+150 ps aim; reduced, stf_adm's charge answer into stf_fcm's bank steering. Hold with an
+Worst paths: default, stf_qm's lossless-sum enqueue lane (per-port sums since removed
+from stf_qm), short of the +150 ps aim; reduced, stf_adm's charge answer into stf_fcm's bank steering. Hold with an
 ideal clock fails where an stf_top input reaches a flop with no gate between (reduced:
 −7.9 ps at BC, 2,349 endpoints in stf_ing; the input's minimum delay is 0) and where a
 flop drives a RAM macro's pins directly (−2.3 ps, 2,048 endpoints: stf_buf's read
@@ -1481,16 +1464,6 @@ the commands' detail: Runs.
        18,159 cells, 501 pins, 51.8 % of 4,685 µm²; 3,132 s, 5,355 MB (``make pnr
        BUILD=reduced BLOCK=stf_csr_sweep PNR_MEM_MB=5900 PNR_MIN_FREE_MB=1500``, detailed
        route resumed from global route)
-   * - ``stf_qm_llsum``
-     - 2026-12-21
-     - RTL 434607273519 (this tree), config 4bc43971a6e3, netlist 85ad65f07302
-       (1b58c4fd1f66) of ``make synth BUILD=reduced``
-     - global route clean, no overflow; WC / BC setup +27.2 / +470.9 ps, hold +111.7 /
-       +55.6 ps; 18,917 cells, 201 pins, 51.4 % of 4,725 µm²; 993 s, 905 MB to global route
-       (``make pnr BUILD=reduced BLOCK=stf_qm_llsum PNR_STAGE=grt PNR_MEM_MB=1900
-       PNR_MIN_FREE_MB=1500``); a full run the same day (``make pnr BUILD=reduced
-       BLOCK=stf_qm_llsum PNR_MEM_MB=7000 PNR_MIN_FREE_MB=1500``) was stopped for time in
-       detailed route's second pass, 7,008 violations after the first, 5,629 MB
    * - ``stf_qm_cnt``
      - 2026-12-21
      - RTL 434607273519 (this tree), config 84f955418326, netlist cfd5688dcaf5 (without

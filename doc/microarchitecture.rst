@@ -421,15 +421,14 @@ are identical (``stf_buf_bank``).
 * ``stf_adm_q`` (``u_adm.u_q``), ``stf_adm_pg`` (``u_adm.u_pg``): the queue and PG
   counter blocks; the rest of stf_adm (release sums, charges, copy checks, SHFREE, the
   SOP decision) is its glue.
-* ``stf_qm_cnt`` (``u_qm.u_cnt``), ``stf_qm_llsum`` (``u_qm.u_llsum``): queued-cell
-  counts, lossless per-port sums.
+* ``stf_qm_cnt`` (``u_qm.u_cnt``): queued-cell counts.
 * ``stf_qm_node_next`` (``u_qm.u_next``): the NEXT memory seen from stf_qm: write
   staging, its write rings (``stf_qm_wq``), read channels, bank arbitration, forwarding.
 * ``stf_qm_wq_info`` (``u_qm.u_info.u_wq``): the INFO memory's write rings; the rest of
   that ``stf_qm_node`` is in the glue, as the whole instance is 46,245 cells.
 * ``stf_qm_qstate0``, ``stf_qm_qstate1`` (``u_qm.g_qstate[h].u_qstate``, ``stf_qm_qstate``):
   the per-queue state of the first and second half of the queues (head, successor and
-  tail node, head INFO, fetch states) and its next-state logic. Each block takes every
+  tail node, head and successor tags, head INFO, fetch states) and its next-state logic. Each block takes every
   enqueue, dequeue, fetch and cut event and keeps its own queues'; its reads (the tail
   for the link stage, one or two frames and the successor for the dequeue, the head node
   for a picked fetch, the job's head) are AND-OR over its queues, zero for the other
@@ -457,7 +456,6 @@ block                     cells, macros    glue of the unit (cells, macros)
 ``stf_adm_q``             29,863, 0        stf_adm: 13,635, 0
 ``stf_adm_pg``            36,943, 0
 ``stf_qm_cnt``            25,068, 0        stf_qm: 14,698, 0
-``stf_qm_llsum``          18,822, 0
 ``stf_qm_node_next``      25,721, 0
 ``stf_qm_wq_info``        37,866, 0
 ``stf_qm_qstate0``        32,171, 0
@@ -562,6 +560,20 @@ node. An enqueue behind a queued frame writes NEXT of the tail and INFO of its n
 that heads an empty queue writes neither. A unicast frame's ``info_t.head`` is its node
 id: the unicast rings do not store it.
 
+======  ======================  ==========================================  ==========
+word    written at              fields                                      bits (default / reduced, with SECDED)
+======  ======================  ==========================================  ==========
+NEXT    enqueue behind the      successor node; its tag: a copy's ``pkt``,  31 / 29
+        tail, for the tail      a unicast frame's src, tc, lossless and
+                                headroom (``qm_tag``)
+INFO    enqueue behind the      ``info_t``; PREV, the tail it was linked    78 / 73
+        tail, for the node      behind
+======  ======================  ==========================================  ==========
+
+Both fit the fakeram7_2048x39 tiles the memories had (NEXT one 39-bit tile wide, INFO
+two): no macro is added. The INFO memory has a third, low-priority reader, the cut walk:
+it takes a bank the two channels leave, with the same write-ring forwarding.
+
 * A push supersedes every queued write of the same node (a node freed and reused while
   its old write still waits): at most one live entry per node, so forwarding takes it
   and an old word never lands after a new one. Drained and superseded entries leave the
@@ -584,8 +596,8 @@ id: the unicast rings do not store it.
   both pipes dequeueing, the rings take at least 98 % of the copies and ``o_near_full``
   is high in at most 2 % of the cycles (``unit stf_qm:qm_rate``).
 
-Queue counts and cut (stf_qm_cnt, stf_qm_llsum, stf_qm_cut)
------------------------------------------------------------
+Queue counts and cut (stf_qm_cnt, stf_qm_cut)
+---------------------------------------------
 
 stf_qm keeps the frame count of no queue: one frame is ``nonempty`` with no successor
 (``NS_NONE``), two is a successor equal to the tail (exact while the queue is ready). For
@@ -597,8 +609,8 @@ count     queues     cells of                                       cut uses it 
 ========  =========  =============================================  ====================
 lossy     all        queued frames and copies, not lossless         lossy release ncells
 min       unicast    ``cnt_a`` of queued lossy frames               release ``cnt_a``
-ll        unicast    queued lossless frames                         leak (lossy + ll),
-                                                                    slot allocation
+ll        unicast    queued lossless frames                         leak and the walk's
+                                                                    end (lossy + ll)
 ========  =========  =============================================  ====================
 
 * Lanes, each one record a cycle, registered: unicast enqueues E0, E1, copies C0, C1, and
@@ -606,26 +618,43 @@ ll        unicast    queued lossless frames                         leak (lossy 
   or C0, C1, and its pipe's job). Each lane reads its queue's counts, adds the deltas of
   every lane on the same queue (same-index merge) and the first lane on a queue writes
   it back; a job lane reads only its pipe's queues.
-* Cut of q at T: the counts of q with T − 1's lanes are captured at T; at T + 1 q is
-  written with 0 plus the lanes of T (its enqueues of the cut cycle stay). Lossy release
-  at T + 2 and leak report at T + 1, as before.
-* Lossless sums (``stf_qm_llsum``): ``QM_LL_SLOTS`` bound queues per egress port, a count
-  per ingress port each. An enqueue lane carries only its ingress pipe's ports and a job
-  lane only its egress pipe's queues, so a count meets at most one of each; the lane
-  reads it, merges the other, and writes it back. A slot is bound while a count is
-  nonzero. A queue with no slot free when its first lossless frame arrives is not
-  tracked: its cut releases U and Umin but not P and HR (known issue).
-* ``make synth-unit UNIT=stf_qm BUILD=reduced``: 187,179 standard cells (per-queue state
-  32,171 and 32,833, INFO memory 45,946, NEXT memory 25,721, ``stf_qm_cnt`` 25,068,
-  ``stf_qm_llsum`` 18,822, top 2,417, ``stf_qm_cut`` 1,861, arbiters 4 × 585), worst
-  slack +353.9 ps after ``repair_design``; 177,695 and +358.5 ps before the per-queue
-  state was split out (top 58,718), 178,494 before the layout sub-blocks were kept,
-  231,997 and +3.0 ps before this rework. Budget 60,000: not met.
-* ``make synth`` (default build): stf_qm 482,392 standard cells (per-queue state 112,509
-  and 113,955 for 80 queues each, ``stf_qm_cnt`` 83,726, ``stf_qm_llsum`` 78,995, INFO
-  rings 41,532, NEXT memory 28,971, glue 22,704), worst slack +71.2 ps after
-  ``repair_design`` (lossless-sum enqueue lane: slot lookup, read of its count, add,
-  write-back). Budget 150,000 and the +150 ps margin: not met.
+* Cut of q at T: the counts of q with T − 1's lanes are captured at T, with q's head node
+  H, its tag and its tail; at T + 1 q is written with 0 plus the lanes of T (its enqueues
+  of the cut cycle stay).
+* A NEXT or INFO word is read only for the head H (INFO of H, NEXT of H), so every node
+  behind H was enqueued behind another: its INFO (with PREV) is good, and H's tag, taken
+  from NEXT of its predecessor or from its enqueue, is kept per queue with the head.
+
+=========  =====================================================================
+cycle      (cut of q at T)
+=========  =====================================================================
+T + 1      lossy release: U, Umin, SHARED of the lossy sum (``REL_CUT``); a unicast
+           queue's cells (lossy + ll) to LEAKED
+walk       from the tail back by PREV, one INFO read at a time (about 4 cycles a
+           node) until PREV is H; each node: lossless frame ``REL_CUT`` (U, P, HR),
+           lossy frame ``REL_CUT`` with ``p_only`` (P), copy a completion
+           {pkt, node} to stf_mcr (held until ``i_cpl_ready``)
+head       H from its tag, its cells the captured total less the walked cells
+=========  =====================================================================
+
+* A copy's completion takes a completion lane of stf_mcr that stf_rd leaves idle (one
+  held at a time): its node returns to the copy pool, its C[q] falls and its packet
+  completes with its last copy, so the reclaim walker frees its cells. U[q] of the copies
+  went with the lossy release.
+* One queue is walked at a time; another broken queue waits in the registered pick.
+* Walk bound (``stf_qm_cut`` assertions): the walked cells stay below the captured cells
+  before H, and H keeps 1 … 72 cells; H's release makes them equal. The cut is exact for
+  one bad word; a second bad INFO word met by the walk ends it (counted in
+  ``ECC_UNCORR``), and the frames from there to H keep P and HR (copies: their packets).
+* Synthesis, measured before the cut walk, with the lossless per-port sums it replaced
+  (18,822 cells reduced, 78,995 default, and the default build's worst path, +71.2 ps):
+  ``make synth-unit UNIT=stf_qm BUILD=reduced`` 187,179 standard cells (per-queue state
+  32,171 and 32,833, INFO memory 45,946, NEXT memory 25,721, ``stf_qm_cnt`` 25,068, top
+  2,417, ``stf_qm_cut`` 1,861, arbiters 4 × 585), worst slack +353.9 ps after
+  ``repair_design``; ``make synth`` (default) 482,392 (per-queue state 112,509 and
+  113,955, ``stf_qm_cnt`` 83,726, INFO rings 41,532, NEXT memory 28,971, glue 22,704).
+  Budgets 60,000 and 150,000: not met. The walk adds two tags a queue (3,200 flops
+  default) and wider node words; not yet synthesized.
 
 Free-cell manager (stf_fcm)
 ---------------------------

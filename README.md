@@ -68,7 +68,7 @@ reset run), Python 3, GNU make.
 | SECDED on link, NEXT, INFO and free-list words; counts, first-error logs, error injector | built, tested |
 | Buffer accounting (counters updated by one lane per event source, banked by pipe): queue MIN, shared pool with dynamic thresholds (alpha 1/64 … 8), LOSSLESS and HEADROOM pools, SHFREE from accounted cells with fixed lags, one drop reason per frame; reset pools that carry line-rate traffic in every build | built, tested |
 | PFC: XOFF/XON per port and lossless class, pause mask by the head frame's TC | built, tested |
-| Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes in one ring per enqueue source | built, tested; formal: bounded |
+| Queue manager: 128 unicast + 32 multicast queues as linked lists, cached heads, posted node writes in one ring per enqueue source; a queue cut walks the cut queue back by PREV and releases each frame or ends each copy | built, tested; formal: bounded |
 | Scheduler: strict priority over DWRR per port (the queue at each port's pointer evaluated), port calendar, credits; token-bucket shapers per queue and port | built, tested; formal: proved (pause), bounded (progress) |
 | Cell reader: chain walk, ROB per pipe in a two-port RAM, egress stream, drain reads for disabled ports; whole frames and re-enable at a port disable as specified | built, tested |
 | Multicast: replication two copies a cycle, suppression, refcounts of ended packets in 1R1W tables (the packet in replication in registers), whole-packet release, 16-context reclaim walker | built, tested; formal: proved |
@@ -106,7 +106,7 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 255.4 core-minutes (over), 34 min 5 s wall, every check passing (207 passed, 6 known failing as listed; coverage 99.2 % lines, 96.7 % branches, 49 of 49 points), on 5646197 with a whole-design timing run beside it; not measured on an idle machine (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
 | synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock, on the earlier top-level constraints (no minimum delay, reset not timed) and the RTL before this tree's changes to `stf_sch`, `stf_ing`, `stf_csr`, `stf_mcr` and `stf_adm` | `make synth` |
 | synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | this tree: 587,783 standard cells (over) and 195 macros; its timing on the earlier top-level constraints: WC setup +334.8 ps, 0 failing, BC setup +1,201.5 ps, hold +47.3 / −2.3 ps at WC / BC with an ideal clock. On this tree's constraints (minimum input delay 0, reset timed), timed on the netlist before this tree's unit changes (590,017 cells): WC +319.9 ps, hold −17.4 / −7.9 ps (inputs into flops with no gate between); this tree's netlist on them not timed | `make synth BUILD=reduced` (`SYN_ONLY` of the five changed units), `make synth-timing BUILD=reduced` |
-| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC, with the block budgets on all ports | 5 of 38 blocks clean on this tree's netlists and config; 23 of the 32 blocks other than glue fail setup before layout under the block budgets (combinational paths between ports, Layout below; 6 of them timed on the netlists before this tree's unit changes); no glue block run | `make pnr BUILD=reduced`, `make pnr-report`, `make pnr-sta BUILD=reduced` |
+| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC, with the block budgets on all ports | 5 of 37 blocks clean on this tree's netlists and config; 22 of the 31 blocks other than glue fail setup before layout under the block budgets (combinational paths between ports, Layout below; 6 of them timed on the netlists before this tree's unit changes); no glue block run | `make pnr BUILD=reduced`, `make pnr-report`, `make pnr-sta BUILD=reduced` |
 | gate level, netlist of `make synth BUILD=reduced` of the RTL before this tree's changes to `stf_sch`, `stf_ing`, `stf_csr`, `stf_mcr` and `stf_adm` (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b); not rerun on this tree's netlist | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
 
 Synthesis method, cells per unit against the area budgets, and the CI time by step are in
@@ -121,7 +121,7 @@ A result holds while the block's config hash (the flow settings it resolves, the
 hooks) and netlist hash (of `make synth BUILD=reduced`, source paths left out) are
 unchanged. Each block's ports are budgeted 30 % for the driving block, 40 % for the
 top-level route and 30 % for the receiving one (layout notes, Block budgets); `make
-pnr-sta` times each block's netlist under them before layout. Latest state of the 38
+pnr-sta` times each block's netlist under them before layout. Latest state of the 37
 blocks against this tree's netlists; each run's figures and command are in the layout
 notes (Latest results, Runs):
 
@@ -144,7 +144,6 @@ notes (Latest results, Runs):
 | `stf_adm_q` | failed setup before layout on the earlier netlist: −1,695.0 ps; this tree's netlist not timed | – | cfc083eaa3d8 | 1afa96f338d1 |
 | `stf_adm_pg` | failed setup before layout on the earlier netlist: −1,801.4 ps; this tree's netlist not timed | – | d5ce4c5af489 | 0634ad62430b |
 | `stf_qm_cnt` | fails setup before layout: −2,430.8 ps | – | 8da29b582656 | cfd5688dcaf5 |
-| `stf_qm_llsum` | fails setup before layout: −1,556.7 ps | – | a50003c69a25 | 1b58c4fd1f66 |
 | `stf_qm_node_next` | fails setup before layout: −1,923.9 ps | – | 95e22754eaf0 | 7827d810d643 |
 | `stf_qm_wq_info` | fails setup before layout: −1,449.7 ps | – | 7179c3d71ea2 | c865282774c6 |
 | `stf_qm_qstate0` | fails setup before layout: −1,451.5 ps | – | 0c97f9e6b08c | 660dbb04f308 |
@@ -166,7 +165,7 @@ notes (Latest results, Runs):
 | `stf_csr_glue` | not run | – | d501d2d73d59 | 86c36dd0b1a9 |
 | `stf_mcr_glue` | not run on these budgets (trials on the earlier ones and an earlier netlist) | – | 69e3d677ea6e | 226a69ecb6f6 |
 
-Clean on this tree: 5 of 38.
+Clean on this tree: 5 of 37.
 
 ## Release status
 
@@ -179,7 +178,7 @@ builds, the register header, and the reduced build laid out block by block.
 | `make synth`, default build | measured on the RTL before this tree's changes to `stf_sch`, `stf_ing`, `stf_csr`, `stf_mcr` and `stf_adm`, on the earlier constraints: 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000); not rerun on this tree |
 | `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement on the earlier constraints (on this tree's, timed on the earlier netlist only); area over (587,783 cells against 530,000) |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
-| `make pnr BUILD=reduced` | open: 5 of 38 blocks clean on this tree's netlists and config; 23 fail setup before layout under the block budgets (6 timed on earlier netlists; RTL paths to register: known issues); no glue block clean |
+| `make pnr BUILD=reduced` | open: 5 of 37 blocks clean on this tree's netlists and config; 22 fail setup before layout under the block budgets (6 timed on earlier netlists; RTL paths to register: known issues); no glue block clean |
 | `make gls` (outside CI) | passed on the reduced netlist ecb8f4adc46b of the RTL before this tree's unit changes; not rerun on this tree |
 
 Not run: `make pnr` of the default build; `make gls` of the default build; on this tree's
