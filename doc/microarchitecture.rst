@@ -736,7 +736,8 @@ Multicast (stf_mcr)
 * Refcount = copies that pass + 1; the extra reference is dropped at the job's last pair
   in S3. A packet whose count reaches zero releases its whole charge at once: ``REL_MC``
   with its cells, ``src`` and ``tc``, on a fixed lane of ``o_rel`` per source, so no
-  arbitration moves it: lane 0 replication, lane 1 + p completions from stf_rd p. When a
+  arbitration moves it: lane 0 replication, lane 1 + p completions from stf_rd p, or a
+  cut copy's completion (stf_qm) in a cycle stf_rd p leaves the lane idle. When a
   completion and the end of replication meet on one packet, the completion's lane takes
   it. Completions read the packet's release from a release table (one 1R1W
   ``stf_ram_tp`` copy per completion lane, both written at job start) in the cycle of
@@ -770,7 +771,8 @@ Multicast (stf_mcr)
   =====================  ==========================================================
 
 * No copy-node map: C[q] of a completion comes from the ``REL_COPY`` stf_rd sends in the
-  same cycle (its queue), registered twice so it applies when the node returns.
+  same cycle (its queue), or from the queue a cut copy's completion names, registered
+  twice so it applies when the node returns.
 
   ======  ===============================================  ==============================
   cycle   completion, lane 1 + p (c: ``i_done_valid[p]``,   replication end, lane 0 (c: S3

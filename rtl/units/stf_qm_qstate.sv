@@ -307,6 +307,9 @@ module stf_qm_qstate
     if ((FIRST < 0) || (COUNT < 1) || (FIRST + COUNT > NUM_QUEUES))
       $fatal(1, "stf_qm_qstate: queues %0d + %0d outside 0 .. %0d", FIRST, COUNT, NUM_QUEUES);
   end
+  // The cut's reads (head, tag, tail) come from one queue at most
+  a_cut_one_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cut_hit));
   for (genvar q = 0; q < COUNT; q++) begin : g_assert_queue
     a_empty_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
