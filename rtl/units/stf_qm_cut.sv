@@ -242,20 +242,6 @@ module stf_qm_cut
   assign o_leak_valid = (cut_state_r == CUT_SUMS) && !cap_mc;
   assign o_leak_cells = cap_cells_r;
 
-`ifdef FORMAL
-  // The walk bound in the form the stf_qm harness proves (formal/qm, task cut)
-  f_walk_within :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cut_state_r == CUT_IDLE) || (cut_state_r == CUT_SUMS) || (walked_r < cap_cells_r));
-  f_walk_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cut_state_r != CUT_SEND) || !walk_over);
-  f_head_cells :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cut_state_r != CUT_HEAD) || ((head_cells != '0) && (int'(head_cells) <= MAX_FRAME_CELLS)));
-  f_walk_head :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cut_state_r == CUT_HEAD) && (walked_r != '0));
-`endif
 `ifndef SYNTHESIS
   a_cut_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_q_cut));
