@@ -73,7 +73,11 @@ Targets missed
 Not run
 -------
 
-* Layout of the 23 blocks that fail setup before layout (Targets missed) — not run under
+* Synthesis of stf_qm with the cut walk — not run: the INFO write rings
+  (``stf_qm_wq_info``, 37,866 of a block's 40,000 cells, reduced) take PREV in each of
+  their 64 entries (832 flops reduced) and may pass the block limit; the per-queue state
+  takes two tags a queue (960 flops reduced, 3,200 default).
+* Layout of the 22 blocks that fail setup before layout (Targets missed) — not run under
   these budgets: a layout cannot recover a path that is over by 0.37 … 2.4 ns.
 * Layout of ``stf_csr_ctr_fq0`` and ``_fq1`` on this config, and detailed route of
   ``stf_csr_pfc`` (global route clean, stopped in its first optimization pass) — time
