@@ -613,11 +613,12 @@ module tb_stf_qm;
         rel_exp_min -= longint'(rel.cnt_a);
       end
     end
-    // Copies of a cut queue end one at a time, held while o_cpl is not taken
+    // +debug: the cut walk, node by node
     if (debug && u_dut.u_cut.cut_state_r == CUT_WAIT && u_dut.u_cut.i_ret_valid)
       $display("cycle %0d: walk INFO[%0d] prev %0d pkt %0d len %0d err %0d", cycle,
-               u_dut.u_cut.walk_node_r, u_dut.u_cut.i_ret_data.prev, u_dut.u_cut.i_ret_data.info.pkt,
-               u_dut.u_cut.i_ret_data.info.len, u_dut.u_cut.i_ret_err);
+               u_dut.u_cut.walk_node_r, u_dut.u_cut.i_ret_data.prev,
+               u_dut.u_cut.i_ret_data.info.pkt, u_dut.u_cut.i_ret_data.info.len,
+               u_dut.u_cut.i_ret_err);
     if (debug && u_dut.u_cut.cut_state_r != CUT_IDLE)
       $display("cycle %0d: walk state %0d node %0d rd %0d grant %0d ret %0d cpl %0d/%0d node %0d",
                cycle, u_dut.u_cut.cut_state_r, u_dut.u_cut.walk_node_r, u_dut.u_cut.o_rd_valid,
@@ -626,7 +627,8 @@ module tb_stf_qm;
       $display("cycle %0d: cut head %0d tail %0d cells %0d", cycle, u_dut.u_cut.cap_head_r,
                u_dut.u_cut.cap_tail_r, u_dut.u_cut.cap_cells_r);
     if (u_dut.u_cut.cut_state_r != CUT_IDLE) last_walk = cycle;
-    // o_cpl is taken at the next edge with this cycle's i_cpl_ready
+    // Copies of a cut queue end one at a time: o_cpl is taken at the next edge with this
+    // cycle's i_cpl_ready
     cpl_ready = ($urandom_range(3) != 0);
     if (cpl_valid && !cpl_ready) cpl_stalls++;
     if (cpl_valid && cpl_ready) begin
@@ -655,7 +657,9 @@ module tb_stf_qm;
         e = model_pop(q);
         // The walk goes from the tail back; a node comes back with its release
         walk_exp.push_front(e);
-        if (debug) $display("cycle %0d: cut q%0d node %0d pkt %0d len %0d", cycle, q, e.node, e.info.pkt, e.info.len);
+        if (debug)
+          $display("cycle %0d: cut q%0d node %0d pkt %0d len %0d", cycle, q, e.node, e.info.pkt,
+                   e.info.len);
         if (!e.info.lossless) begin
           rel_exp_lossy += longint'(frame_cells(e.info.len));
           if (!e.info.mc) rel_exp_min += longint'(e.info.cnt_a);
