@@ -46,8 +46,8 @@ module stf_lnk
   mem_e                      inj_mem_r;
   logic     [SECDED_MAX-1:0] inj_mask_r;
   logic     [  NUM_MEMS-1:0] inj_armed;
-  logic     [  NUM_MEMS-1:0] inj_hit;
-  logic                      inj_done_r;
+  logic     [  NUM_MEMS-1:0] inj_hit;  // armed and the memory written: disarm now
+  logic     [  NUM_MEMS-1:0] mem_hit;  // each memory's hit, a cycle later, from its flop
   logic                      unused_cfg;  // only the injector fields are used
   logic     [ NUM_BANKS-1:0] lk_inj_first;  // armed, no lower bank of the memory written
   logic     [NODE_BANKS-1:0] nx_inj_first;
@@ -65,7 +65,6 @@ module stf_lnk
       inj_pend_r <= 1'b0;
       inj_mem_r  <= MEM_NONE;
       inj_mask_r <= '0;
-      inj_done_r <= 1'b0;
     end else begin
       if (i_cfg.inj_arm) begin
         inj_pend_r <= (i_cfg.inj_mem == MEM_LINK) || (i_cfg.inj_mem == MEM_NEXT) ||
@@ -75,17 +74,18 @@ module stf_lnk
       end else if (|inj_hit) begin
         inj_pend_r <= 1'b0;
       end
-      inj_done_r <= |inj_hit;
     end
   end
 
   assign inj_armed[LINK] = inj_pend_r && (inj_mem_r == MEM_LINK);
   assign inj_armed[NEXT] = inj_pend_r && (inj_mem_r == MEM_NEXT);
   assign inj_armed[INFO] = inj_pend_r && (inj_mem_r == MEM_INFO);
-  assign o_inj_done = inj_done_r;
+  // Done when the memory reports its hit, the cycle after the injected write
+  assign o_inj_done = |mem_hit;
 
   // The lowest bank written takes the injection; one prefix over a memory's banks, here
-  // rather than in each INFO half, so that no half waits on the other's hit
+  // rather than in each INFO half, so that no half waits on the other's hit. The prefix's
+  // end is the hit that disarms, as the memories register theirs.
   always_comb begin
     logic lk_lower;
     logic nx_lower;
@@ -103,6 +103,9 @@ module stf_lnk
       nx_lower = nx_lower || (i_nx_en[b] && i_nx_we[b]);
       nf_lower = nf_lower || (i_nf_en[b] && i_nf_we[b]);
     end
+    inj_hit[LINK] = inj_armed[LINK] && lk_lower;
+    inj_hit[NEXT] = inj_armed[NEXT] && nx_lower;
+    inj_hit[INFO] = inj_armed[INFO] && nf_lower;
   end
   assign unused_cfg = ^i_cfg;
 
@@ -124,7 +127,7 @@ module stf_lnk
       .o_uncorr   (o_lk_uncorr),
       .i_inj_first(lk_inj_first),
       .i_inj_mask (inj_mask_r),
-      .o_inj_hit  (inj_hit[LINK]),
+      .o_inj_hit  (mem_hit[LINK]),
       .o_evt      (o_ecc_evt[LINK])
   );
 
@@ -143,7 +146,7 @@ module stf_lnk
       .o_uncorr   (o_nx_uncorr),
       .i_inj_first(nx_inj_first),
       .i_inj_mask (inj_mask_r),
-      .o_inj_hit  (inj_hit[NEXT]),
+      .o_inj_hit  (mem_hit[NEXT]),
       .o_evt      (o_ecc_evt[NEXT])
   );
 
@@ -190,7 +193,7 @@ module stf_lnk
       .o_evt      (info_hi_evt)
   );
 
-  assign inj_hit[INFO] = info_lo_hit || info_hi_hit;
+  assign mem_hit[INFO] = info_lo_hit || info_hi_hit;
 
   always_comb begin
     o_ecc_evt[INFO].corr = info_lo_evt.corr + info_hi_evt.corr;
@@ -218,6 +221,13 @@ module stf_lnk
   ));
   a_info_inj_one_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(info_lo_hit && info_hi_hit));
+  // Each memory flips the word of the write that disarmed the injector, and only that one
+  a_inj_mem_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> mem_hit == $past(
+      inj_hit
+  ));
   a_inj_arm_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.inj_arm |=> !i_cfg.inj_arm);
 `endif

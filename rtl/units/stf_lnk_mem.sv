@@ -25,7 +25,7 @@ module stf_lnk_mem
     // i_inj_first (armed, no lower bank of the whole memory written: from stf_lnk)
     input logic [NBANKS-1:0] i_inj_first,
     input logic [SECDED_MAX-1:0] i_inj_mask,
-    output logic o_inj_hit,
+    output logic o_inj_hit,  // registered: the cycle after the injected write
     // Errors found by the reads of 2 cycles ago, registered (3 cycles after the op)
     output ecc_evt_t o_evt
 );
@@ -36,6 +36,7 @@ module stf_lnk_mem
   localparam int ADDR_W = RAM_ROW_W + RAM_BANK_W;
 
   logic     [NBANKS-1:0]                inj_sel;
+  logic                                 inj_hit_r;
   logic     [NBANKS-1:0][   CODE_W-1:0] ram_wdata;
   logic     [NBANKS-1:0][   CODE_W-1:0] ram_rdata;
   logic     [NBANKS-1:0][   WORD_W-1:0] dec_data;
@@ -52,7 +53,7 @@ module stf_lnk_mem
   // The mask waits only on i_inj_first, not on the bank's own write (an unwritten bank's
   // write data is unused), so the XOR stays the last gate after the encoder
   assign inj_sel   = i_inj_first & i_en & i_we;
-  assign o_inj_hit = |inj_sel;
+  assign o_inj_hit = inj_hit_r;  // from a flop: no input-to-output path
 
   for (genvar b = 0; b < NBANKS; b++) begin : g_bank
     logic [CODE_W-1:0] code;
@@ -98,6 +99,14 @@ module stf_lnk_mem
       rd_s1_r  <= i_en & ~i_we;
       corr_r   <= rd_s1_r & dec_corr;
       uncorr_r <= rd_s1_r & dec_uncorr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_hit_r <= 1'b0;
+    end else begin
+      inj_hit_r <= |inj_sel;
     end
   end
 
