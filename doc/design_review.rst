@@ -790,7 +790,7 @@ is the directed test of the design.
        ``tests.list``.
    * - 79
      - ``soak`` mixed_a 190012: ``PORT_EN`` of port 4 set again while its drain reads a
-       25-cell frame; the drain finishes that frame (6 cycles a cell) before the port's
+       25-cell frame; the drain finishes that frame (7 cycles a cell) before the port's
        read context takes the next one, so a frame of another queue waits 70 counted
        cycles against the proposed work gap of 50, which had no case for a drain still
        running after a re-enable.

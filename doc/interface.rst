@@ -120,14 +120,14 @@ Egress AXI4-Stream
 * Port disable (``PORT_EN`` bit cleared, access phase in cycle w): the port's frames are
   dequeued as drains from w + 1 on, those enqueued after w too (admitted by SOP decisions
   of first beats before w, or copies of pairs selected before w + 1). The disable reaches
-  the port's read context in w + 1, or in the first later cycle with no read grant or read
+  the port's read context in w + 2, or in the first later cycle with no read grant or read
   return for the port. A frame
   whose cells have all been read for sending by then is sent whole, without ``err``, and
   counted as sent (``TX_FRAMES``, ``TX_BYTES``, not ``DRAIN_DISABLED``); so is one with
   only its last cell unread and none of its beats still in the read reorder buffer. Such
   frames were dequeued for sending before the write, hold at most the port's credits in
   cells, and leave in queue order ahead of the port's other frames, their first beats
-  possibly after w (read loop and reorder buffer: about 25 cycles with ``tready`` high,
+  possibly after w (read loop and reorder buffer: about 26 cycles with ``tready`` high,
   later under back-pressure). The next frame being sent, if any, is cut (``err`` on its
   last sent beat, ``DRAIN_DISABLED``); the others drain whole.
 * A ``PORT_EN`` write (access phase in cycle w, set or clear) is seen by the SOP decision
@@ -157,8 +157,8 @@ first drain dequeue d      w + 2 (none of the port in w + 1), and after the cycl
                            the port's frame in progress had its last read granted
 next dequeue of the port   the cycle after the last read grant of the frame before, and d + 4
 first read grant           d + 2
-next read grant            return of the frame's previous read + 1; return = grant + 5, so
-                           6 cycles a cell
+next read grant            return of the frame's previous read + 1; return = grant + 6, so
+                           7 cycles a cell
 last read grant            also after the return of the previous frame's last read
 release x                  r + 2 (unicast), r + 1 (copy), r the return of the last read
 =========================  ==================================================================
@@ -171,7 +171,7 @@ release x                  r + 2 (unicast), r + 1 (copy), r the return of the la
   pipe's earlier drained frames have released: a pipe releases its drained frames in the
   order of their last returns, a port in its drain order, a queue in queue order.
 * So in a pipe with no other read and no cell write to the frame's banks, the first
-  drained frame of n cells, its port idle at w, releases at x = w + 6n + 5.
+  drained frame of n cells, its port idle at w, releases at x = w + 7n + 5.
 * Waits, none seen at the ports: a dequeue waits for the pipe's other ports (one a cycle)
   and for DWRR visits (a cycle each) and the next head of a queue; a grant waits for the
   pipe's other ports and for room in the bank's read queue; a read waits in its bank for
@@ -210,13 +210,12 @@ Latency
 ~~~~~~~
 
 On an idle block the first egress beat of a frame is valid within 40 cycles of its last
-ingress beat being accepted (target). Budget: ingress 5, queue 2, scheduler 4, read loop 6,
-ROB and egress register 2: 19 uncontended; calendar wait ≤ 8 and ROB order ≤ 6 when the
-pipe's other ports are loaded: 33.
+ingress beat being accepted (target). Budget: ingress 5, queue 2, scheduler 4, read loop 7,
+ROB and egress register 2: 20 uncontended; calendar wait ≤ 8 and ROB order ≤ 6 when the
+pipe's other ports are loaded: 34.
 
 Pause bound derivation: pause into the choice 3, dequeue to job 1, calendar 2 × PPP = 16,
-bank queue wait 6, read loop 6, ROB behind older reads 15, egress register 2: 49, stated as
-50.
+bank queue wait 6, read loop 7, ROB behind older reads 15, egress register 2: 50.
 
 Work gap (proposed figure, not yet agreed): a port that has a unicast frame in a queue whose
 head frame's TC is not paused, that frame's last ingress beat accepted 7 or more cycles
@@ -225,7 +224,7 @@ before (ingress 5, queue 2), and two or more credits (one is kept), offers a bea
 ``tready`` high). 50: the pause bound's path from the choice to the egress register.
 After a port is enabled again while its drain runs (Egress AXI4-Stream), the gap does not
 count until the release of the frame the drain took before the write reached the read
-context (Port drain: 6 cycles a cell); the port's other frames wait for that context.
+context (Port drain: 7 cycles a cell); the port's other frames wait for that context.
 
 Ordering
 --------

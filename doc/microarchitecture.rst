@@ -200,7 +200,11 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
   pipe's entries queued in each bank at the start of the cycle.
 * ``stf_buf`` accepts every read; per pipe it issues at most one cell read a cycle (oldest
   first among banks not being written) so ``o_rsp_valid[p]`` is at most one a cycle.
-  Read data and corrected link return ``LINK_RD_LAT + 1`` cycles after the bank op.
+  Read data and corrected link return ``LINK_RD_LAT + 1`` cycles after the schedule.
+* ``stf_rd`` registers a return's tag, flags, cell and link off its input and acts on
+  them the cycle after (the return below); the data goes into its ROB slot on arrival.
+  Read loop of a port: grant g, ``o_rd_valid`` g + 1, schedule g + 2 at the earliest,
+  ``i_rsp_valid`` g + 5, return g + 6, next grant g + 7.
 * ``stf_rd`` frees a unicast cell when its read returns (valid/ready to stf_fcm port p) and
   raises ``o_rel_valid`` the cycle after the last egress beat's handshake.
   ``o_cpy_done_valid`` (with the copy's ``pkt`` and node, kept in the ROB slot) is high in
@@ -208,8 +212,9 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
   beat's handshake (a copy cut by a bad link word ends at its cut beat), or, for a
   drained copy, when its release leaves the drain FIFO. Every read of the copy is back by
   then, so stf_mcr may free its cells.
-* Port disabled while a frame is being sent (``PORT_EN`` seen by stf_rd, one port a cycle,
-  with drain FIFO room): the frame's newest ROB slot, if not yet in the egress register,
+* Port disabled while a frame is being sent (``PORT_EN`` registered in stf_rd, so seen a
+  cycle after the register changes; one port a cycle, the lowest, with drain FIFO room,
+  waiting while a grant takes its port or drain room): the frame's newest ROB slot, if not yet in the egress register,
   becomes its last sent beat (``tlast``, ``tuser.err``, full ``tkeep``, no release);
   otherwise its next cell is read on the send path (credit, ROB slot) as that beat, or,
   when that cell is its last, the frame finishes whole. The rest are drain reads; the
@@ -219,7 +224,7 @@ Egress (stf_qm, stf_sch, stf_rd, stf_buf)
   register. The RAM's read register is the egress data register (held while ``tvalid``
   and not ``tready``, as the head is not read then), so the egress timing is that of a
   flop ROB: a beat the cycle after its load, one a cycle under ``tready``. A slot is read
-  only once filled, the cycle after its write, so no read meets a write of its slot.
+  only once filled, two cycles after its write, so no read meets a write of its slot.
   ``make synth-unit UNIT=stf_rd BUILD=reduced PIPE=0``: 13,059 standard cells (83,799 in
   ``make synth BUILD=reduced`` with the ROB in flops), 16 fakeregfile_64x64, worst slack
   +873.4 ps.

@@ -155,8 +155,8 @@ class stf_env_checks;
   endfunction
 
   // Port enabled again (write's access phase w): the held frames the drain may have taken
-  // by the time the write reaches the read context (w + 1), each releasing by w + 1 + 6n + 3
-  // with no wait (Port drain: first grant d + 2, 6 cycles a cell, release r + 2; a copy a
+  // by the time the write reaches the read context (w + 2), each releasing by w + 2 + 7n + 3
+  // with no wait (Port drain: first grant d + 2, 7 cycles a cell, release r + 2; a copy a
   // cycle sooner). One whose earliest release is later was not yet taken.
   function void reenable_drain(int port);
     longint w = env.model.port_en_w;
@@ -168,7 +168,7 @@ class stf_env_checks;
         stf_exp e = env.model.q[qq][i];
         longint kk = env.model.key(port, e.frame.id);
         int n = env.model.drain_cells(e);
-        longint release_by = w + 1 + 6 * ((n > 0) ? n : 1) + 3;
+        longint release_by = w + 2 + 7 * ((n > 0) ? n : 1) + 3;
         if (!env.model.drain_reenabled.exists(kk)) continue;
         if (e.dr_known && e.dr_min > release_by) continue;
         reen_keys[port].push_back(kk);

@@ -594,21 +594,21 @@ class stf_ref_model;
   // Earliest drain cycles of held frame e behind prev in its queue (interface specification,
   // Port drain, no wait). A queue drains in order, whatever the port's order across its
   // queues, so the chain of its own queue is a lower bound. A queue's first held frame may
-  // be the port's frame in progress at the write: one cell left, read from w + 1. Behind it:
+  // be the port's frame in progress at the write: one cell left, read from w + 2. Behind it:
   // dequeue after the last read grant of the frame before, a first grant a cycle later (at
-  // the least), 6 cycles a cell, the last grant after the frame before's last return,
-  // return 5 after the grant, release r + 2 (copy r + 1), releases in order.
+  // the least), 7 cycles a cell, the last grant after the frame before's last return,
+  // return 6 after the grant, release r + 2 (copy r + 1), releases in order.
   function void drain_earliest(stf_exp e, stf_exp prev);
     int n = (drain_cells(e) > 0) ? drain_cells(e) : 1;
     longint grant;
     if (prev == null || !prev.dr_known) begin
-      e.dr_grant_last = e.dr_avail - 1;
-      e.dr_ret = e.dr_grant_last + 5;
+      e.dr_grant_last = e.dr_avail;
+      e.dr_ret = e.dr_grant_last + 6;
       e.dr_min = e.dr_ret + (e.copy ? 1 : 2);
     end else begin
       grant = max2l(e.dr_avail, prev.dr_grant_last + 1) + 1;
-      e.dr_grant_last = max2l(grant + 6 * (n - 1), prev.dr_ret + 1);
-      e.dr_ret = e.dr_grant_last + 5;
+      e.dr_grant_last = max2l(grant + 7 * (n - 1), prev.dr_ret + 1);
+      e.dr_ret = e.dr_grant_last + 6;
       e.dr_min = max2l(e.dr_ret + (e.copy ? 1 : 2), prev.dr_min);
     end
     if (!e.dr_known) e.dr_min = 0;  // its drain may have run since an earlier disable

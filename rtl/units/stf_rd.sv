@@ -183,6 +183,34 @@ module stf_rd
     alloc_meta.node = grant_frame.node;
   end
 
+  // Read return, registered off the input: the control fields only. The data goes
+  // straight into its ROB slot (a macro pin); the slot is filled a cycle later.
+  logic      rsp_valid_r;
+  rob_tag_t  rsp_tag_r;
+  logic      rsp_drain_r;
+  logic      rsp_wd_r;
+  cell_ptr_t rsp_ptr_r;
+  cell_ptr_t rsp_link_r;
+  logic      rsp_link_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= i_rsp_valid;
+    end
+  end
+
+  // Payload without an enable: used only under rsp_valid_r
+  always_ff @(posedge i_clk) begin
+    rsp_tag_r      <= i_rsp.tag;
+    rsp_drain_r    <= i_rsp.drain;
+    rsp_wd_r       <= i_rsp.wd;
+    rsp_ptr_r      <= i_rsp.ptr;
+    rsp_link_r     <= i_rsp.link;
+    rsp_link_err_r <= i_rsp.link_err;
+  end
+
   // Response: of a port context (rsp_pc) or of the drain context (rsp_wd)
   logic      rsp_pc;
   logic      rsp_wd;
@@ -193,21 +221,23 @@ module stf_rd
   logic      rsp_dframe;  // the frame releases through the drain path
   logic      mark_in_flight;  // the switched frame's newest read has not returned
   rd_frame_t rsp_frame;
-  assign rsp_pc = i_rsp_valid && !i_rsp.wd;
-  assign rsp_wd = i_rsp_valid && i_rsp.wd;
-  assign rsp_port = i_rsp.drain ? i_rsp.tag[PPORT_W-1:0] : rob_meta_r[i_rsp.tag].port;
-  assign rsp_last = i_rsp.drain ? i_rsp.tag[ROB_W-1] : rob_meta_r[i_rsp.tag].last;
+  assign rsp_pc = rsp_valid_r && !rsp_wd_r;
+  assign rsp_wd = rsp_valid_r && rsp_wd_r;
+  assign rsp_port = rsp_drain_r ? rsp_tag_r[PPORT_W-1:0] : rob_meta_r[rsp_tag_r].port;
+  assign rsp_last = rsp_drain_r ? rsp_tag_r[ROB_W-1] : rob_meta_r[rsp_tag_r].last;
   // A bad link on a last cell is never followed, so it cuts nothing
-  assign rsp_cut = i_rsp.link_err && !rsp_last;
+  assign rsp_cut = rsp_link_err_r && !rsp_last;
   assign rsp_ends = rsp_last || rsp_cut;
   assign rsp_frame = rsp_last ? prev_r[rsp_port] : cur_r[rsp_port];
   // A drained frame's reads and a cut frame's last sent beat (its newest read at the switch)
-  assign rsp_dframe = rsp_frame.drain && (i_rsp.drain || rob_stop_r[i_rsp.tag]);
+  assign rsp_dframe = rsp_frame.drain && (rsp_drain_r || rob_stop_r[rsp_tag_r]);
 
   // Port disabled mid-frame: the frame ends on a sent beat and the rest is drained
-  logic [PORTS_PER_PIPE-1:0] port_dis;
+  logic [PORTS_PER_PIPE-1:0] port_dis_r;  // PORT_EN decode, registered off the input
   logic [PORTS_PER_PIPE-1:0] sw_req;  // send frame of a disabled port, switchable now
   logic [PORTS_PER_PIPE-1:0] sw_cand;  // the lowest one: one switch a cycle
+  logic sw_block;  // this cycle's grant takes drain room
+  logic [PORTS_PER_PIPE-1:0] sw_go;  // the candidate switches: no grant in its way
   logic [PORTS_PER_PIPE-1:0] sw_drain;  // switches to drain this cycle
   logic [PORTS_PER_PIPE-1:0] sw_mark;  // its newest ROB slot becomes the last sent beat
   logic [PORTS_PER_PIPE-1:0] sw_pend;  // that slot has left the ROB: one more sent read
@@ -216,30 +246,43 @@ module stf_rd
   logic [PORTS_PER_PIPE-1:0][ROB_W:0] port_rob_r;  // the port's slots not yet in egress
   logic drel_room;  // drained-frame release FIFO has room
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_dis_r <= '0;
+    end else begin
+      for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+        port_dis_r[p] <= !i_cfg.port_en[global_port(pport_t'(p))];
+      end
+    end
+  end
+
   // A send frame on a disabled port switches to drain in a cycle with no grant or
   // return for the port. Its newest slot, while still in the ROB, becomes its last
   // sent beat; once that slot has left, one more cell is read on the send path for it.
   // With nothing issued the frame drains whole; with only its last cell left it ends.
-  // A switch takes drain FIFO room like a drain grant, so it waits for one.
+  // A switch takes drain FIFO room like a drain grant, so it waits for one. The lowest
+  // request is chosen from flops; this cycle's grants only gate it, so it waits while a
+  // grant takes its port or drain room.
   always_comb begin
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
-      port_dis[p] = !i_cfg.port_en[global_port(pport_t'(p))];
       port_loading[p] = eg_load && (head_meta.port == pport_t'(p));
-      sw_req[p] = cur_valid_r[p] && !cur_r[p].drain && !stop_pend_r[p] && port_dis[p] &&
-          drel_room && !(i_grant_valid && (grant_drain || grant_stop)) &&
-          !(i_grant_valid && (i_grant_port == pport_t'(p))) && !i_wd_grant &&
-          !(rsp_pc && (rsp_port == pport_t'(p)));
+      sw_req[p] = cur_valid_r[p] && !cur_r[p].drain && !stop_pend_r[p] && port_dis_r[p] &&
+          drel_room && !(rsp_pc && (rsp_port == pport_t'(p)));
     end
-    sw_cand = sw_req & (~sw_req + 1'b1);
+    sw_cand  = sw_req & (~sw_req + 1'b1);
+    sw_block = (i_grant_valid && (grant_drain || grant_stop)) || i_wd_grant;
+    for (int p = 0; p < PORTS_PER_PIPE; p++) begin
+      sw_go[p] = sw_cand[p] && !sw_block && !(i_grant_valid && (i_grant_port == pport_t'(p)));
+    end
     mark_in_flight = 1'b0;
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
       if (left_r[p] == cur_r[p].ncells) begin
         sw_mark[p]  = 1'b0;
         sw_pend[p]  = 1'b0;
-        sw_drain[p] = sw_cand[p];
+        sw_drain[p] = sw_go[p];
       end else begin
-        sw_mark[p]  = sw_cand[p] && (port_rob_r[p] > (ROB_W + 1)'(port_loading[p]));
-        sw_pend[p]  = sw_cand[p] && !sw_mark[p] && !left_one_r[p];
+        sw_mark[p]  = sw_go[p] && (port_rob_r[p] > (ROB_W + 1)'(port_loading[p]));
+        sw_pend[p]  = sw_go[p] && !sw_mark[p] && !left_one_r[p];
         sw_drain[p] = sw_mark[p];
       end
       mark_in_flight = mark_in_flight || (sw_mark[p] && !ptr_valid_r[p]);
@@ -292,7 +335,7 @@ module stf_rd
         cur_valid_nxt[rsp_port] = 1'b0;
         stop_pend_nxt[rsp_port] = 1'b0;
       end else begin
-        ptr_nxt[rsp_port] = i_rsp.link;
+        ptr_nxt[rsp_port] = rsp_link_r;
         ptr_valid_nxt[rsp_port] = 1'b1;
       end
     end
@@ -325,8 +368,8 @@ module stf_rd
       .o_rd_ptr      (wd_rd_ptr),
       .o_rd_last     (wd_rd_last),
       .i_rsp_valid   (rsp_wd),
-      .i_rsp_link    (i_rsp.link),
-      .i_rsp_link_err(i_rsp.link_err),
+      .i_rsp_link    (rsp_link_r),
+      .i_rsp_link_err(rsp_link_err_r),
       .o_rsp_ends    (wd_rsp_ends),
       .o_rsp_cut     (wd_rsp_cut),
       .o_left        (wd_left),
@@ -353,11 +396,12 @@ module stf_rd
   logic     [DREL_CNT_W-1:0] unlock_r;  // flagged frees sent, releases not yet out
   logic     [     OUT_W-1:0] out_r;  // reads in flight
   logic     [     OUT_W-1:0] drain_out_r;  // drain reads in flight
+  logic     [     OUT_W-1:0] drain_out_base;
   logic                      free_room;
 
   assign free_push = rsp_wd || (rsp_pc && !rsp_frame.info.mc);
   assign free_in.rel = rsp_wd ? wd_rsp_ends : (rsp_dframe && rsp_ends);
-  assign free_in.ptr = i_rsp.ptr;
+  assign free_in.ptr = rsp_ptr_r;
   assign free_hs = free_out_valid && i_free_ready;
 
   stf_fifo #(
@@ -429,6 +473,9 @@ module stf_rd
       .o_count(drel_count)
   );
 
+  assign drain_out_base = drain_out_r + OUT_W'(i_grant_valid && (grant_drain || grant_stop)) +
+      OUT_W'(i_wd_grant) - OUT_W'(rsp_pc && rsp_dframe) - OUT_W'(rsp_wd);
+
   // Issue only while every read in flight has room for its free or release
   // Registered a cycle late, so one slot is kept for the grant of that cycle
   always_ff @(posedge i_clk) begin
@@ -456,20 +503,31 @@ module stf_rd
   // ---------------------------------------------------------------------------
   // Held cells: dequeued unicast cells not yet handed back to stf_fcm
   // ---------------------------------------------------------------------------
-  cnt_t held_r;
+  cnt_t held_r;  // lags a job by a cycle: o_held_cells adds the job back
+  cnt_t held_add_r;
   cnt_t held_add;
   cnt_t held_sub;
   cnt_t leak_r;
   cnt_t held_base;
   cnt_t held_base_m1;
-  assign held_add = (i_job_valid && !i_job.info.mc) ? cnt_t'(job_frame.ncells) : '0;
+
+  // A job's cells are registered off the job input, then added
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_add_r <= '0;
+    end else begin
+      held_add_r <= (i_job_valid && !i_job.info.mc) ? cnt_t'(job_frame.ncells) : '0;
+    end
+  end
+
+  assign held_add = held_add_r;
   // A cut frame's unread cells leak: dropped from the count a cycle later, off the
   // response path (no other holder takes them, so the lag only delays the audit)
   assign held_sub = leak_r;
   // Both sums are formed before the free handshake, which only selects
   assign held_base = held_r + held_add - held_sub;
   assign held_base_m1 = held_base - 1'b1;
-  assign o_held_cells = held_r;
+  assign o_held_cells = held_r + held_add_r;
   assign o_leak_valid = (leak_r != '0);
   assign o_leak_cells = leak_r;
   // Reads that end a send frame on a disabled port may take the kept credit: the cut
@@ -477,7 +535,7 @@ module stf_rd
   always_comb begin
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
       o_stop[p] = stop_pend_r[p] ||
-          (port_dis[p] && cur_valid_r[p] && !cur_r[p].drain && left_one_r[p]);
+          (port_dis_r[p] && cur_valid_r[p] && !cur_r[p].drain && left_one_r[p]);
     end
   end
 
@@ -529,9 +587,9 @@ module stf_rd
       for (int p = 0; p < PORTS_PER_PIPE; p++) begin
         if (sw_mark[p]) rob_stop_r[newest_tag_r[p]] <= 1'b1;
       end
-      if (i_rsp_valid && !i_rsp.drain) begin
-        rob_filled_r[i_rsp.tag] <= 1'b1;
-        rob_cut_r[i_rsp.tag] <= rsp_cut;
+      if (rsp_valid_r && !rsp_drain_r) begin
+        rob_filled_r[rsp_tag_r] <= 1'b1;
+        rob_cut_r[rsp_tag_r] <= rsp_cut;
       end
       if (eg_load) begin
         rob_busy_r[rob_head_r] <= 1'b0;
@@ -549,7 +607,7 @@ module stf_rd
 
   // ROB data: the head is read in the cycle it loads into the egress register, and the
   // RAM's read register is that register's data (held while not read, so under tready
-  // back-pressure). A slot is read only once filled, a cycle after its write: no
+  // back-pressure). A slot is read only once filled, two cycles after its write: no
   // read-during-write of one slot.
   assign rob_data_we = i_rsp_valid && !i_rsp.drain;
 
@@ -703,11 +761,10 @@ module stf_rd
       held_r <= free_hs ? held_base_m1 : held_base;
       unlock_r <= unlock_r + DREL_CNT_W'(free_hs && free_out.rel) -
           DREL_CNT_W'(drel_pop && drel_out.wait_free);
-      out_r <= out_r + OUT_W'(i_grant_valid || i_wd_grant) - OUT_W'(i_rsp_valid);
-      // Reads in flight whose frame releases through the drain FIFO (a cut stop read too)
-      drain_out_r <= drain_out_r + OUT_W'(i_grant_valid && (grant_drain || grant_stop)) +
-          OUT_W'(i_wd_grant) + OUT_W'(mark_in_flight) - OUT_W'(rsp_pc && rsp_dframe) -
-          OUT_W'(rsp_wd);
+      out_r <= out_r + OUT_W'(i_grant_valid || i_wd_grant) - OUT_W'(rsp_valid_r);
+      // Reads in flight whose frame releases through the drain FIFO (a cut stop read too);
+      // the switch's mark, late in the cycle, only selects
+      drain_out_r <= mark_in_flight ? drain_out_base + 1'b1 : drain_out_base;
     end
   end
 
@@ -766,10 +823,14 @@ module stf_rd
   a_grant_rob :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rob_alloc |-> (o_rob_free != '0) && !rob_busy_r[rob_tail_r]);
-  // Responses: a non-drain tag names a busy slot not yet filled, of a read in flight
+  // Responses: a non-drain tag names a busy slot not yet filled, of a read in flight,
+  // at the data write and at the registered return
   a_rsp_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rsp_valid && !i_rsp.drain |-> rob_busy_r[i_rsp.tag] && !rob_filled_r[i_rsp.tag]);
+  a_rsp_r_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_valid_r && !rsp_drain_r |-> rob_busy_r[rsp_tag_r] && !rob_filled_r[rsp_tag_r]);
   a_rob_data_no_rdw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     eg_load && rob_data_we |-> (i_rsp.tag != rob_head_r));
@@ -834,7 +895,7 @@ module stf_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wd_grant |-> o_wd_can_issue && !i_grant_valid && !rob_alloc);
   a_wd_rsp_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_wd |-> i_rsp.drain);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_wd |-> rsp_drain_r);
   a_one_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(eg_rel && drel_pop));
   // stf_mcr times a packet's release from the completion: it comes with the REL_COPY
