@@ -44,7 +44,7 @@ Targets missed
   while all 16 ports start at once (first frame past the idle-block latency).
 * ``make pnr BUILD=reduced``: 5 of 38 blocks clean on this tree's netlists and config
   (README, Layout) — the blocks below.
-* Block budgets: 23 of the 32 blocks other than glue fail setup before layout under
+* Block budgets: 16 of the 32 blocks other than glue fail setup before layout under
   ``syn/pnr.sdc`` (−371.5 … −2,430.8 ps at WC; layout notes, Block budgets) — a
   combinational path from an input port to an output port, or more than 0.3 T of logic
   between a port and a flop; each needs a register in the RTL at one end of the path.
@@ -55,10 +55,8 @@ Targets missed
   ``o_rel``, ``o_free_valid``; ``i_adm_rsp`` → ``o_chg``; ``i_pa_*`` → ``o_wr``);
   ``stf_fcm`` ``i_ing_free_valid`` → ``o_*_free_ready`` −1,345.7 (ready on valid; and
   −912.0 into the bank steering); ``stf_sch`` and ``stf_cng`` ``i_csr_req`` →
-  ``o_csr_rsp`` −1,619.7 and −1,524.2 (combinational CSR response); ``stf_rd`` ``i_cfg``
-  → ``o_stop`` −1,035.7 (and its read response into the FIFOs, −387.5); ``stf_buf_xbar``
-  ``i_lr`` → ``o_lk_row`` −1,303.8; ``stf_lnk_mem`` ``i_inj_first`` → ``o_inj_hit``
-  −1,156.9; ``stf_adm_q`` ``i_chg`` → ``o_chg_min`` −1,695.0; ``stf_adm_pg``
+  ``o_csr_rsp`` −1,619.7 and −1,524.2 (combinational CSR response); ``stf_adm_q``
+  ``i_chg`` → ``o_chg_min`` −1,695.0; ``stf_adm_pg``
   ``i_lossless_tc`` → ``o_sop_hr`` −1,801.4; ``stf_qm_cnt`` ``i_enq`` → ``o_cut_cells``
   −2,430.8; ``stf_qm_llsum`` ``i_cut_queue`` → ``o_cut_cells`` −1,556.7;
   ``stf_qm_node_next`` ``i_rd_node`` → ``o_addr`` −1,923.9; ``stf_qm_wq_info``
@@ -82,8 +80,10 @@ Targets missed
 Not run
 -------
 
-* Layout of the 23 blocks that fail setup before layout (Targets missed) — not run under
+* Layout of the 16 blocks that fail setup before layout (Targets missed) — not run under
   these budgets: a layout cannot recover a path that is over by 0.37 … 2.4 ns.
+* Layout of ``stf_rd_p0``, ``_p1``, ``stf_buf_xbar`` and the four ``stf_lnk_mem`` blocks on
+  this tree's RTL (+70.4 … +415.8 ps before layout) — not run.
 * Layout of ``stf_csr_ctr_fq0`` and ``_fq1`` on this config, and detailed route of
   ``stf_csr_pfc`` (global route clean, stopped in its first optimization pass) — time
   before the machine's stop (all three clean on the earlier budgets).
@@ -168,6 +168,12 @@ Weaknesses
   — one bitmap read-modify-write a bank a cycle.
 * ``stf_qm`` write rings — take 99.7 % of offered copies at two a cycle (``qm_rate``).
 * ``stf_mcr`` stalls replication when copy nodes run out — it does not drop copies.
+* Link-only reads — ``stf_buf`` reads the link two or more cycles after the acceptance
+  (registered ``o_lr_ready``, a two-entry skid a lane, last in the bank priority), while
+  ``stf_mcr``'s reclaim walker may free the cell from the acceptance on: a cell freed,
+  allocated again and written before its waiting read would send the walk down the new
+  frame's chain. ``a_lr_waiting_not_written`` fails if such a write lands; no test has hit
+  it. The walker is to free a cell at its link's return instead.
 * ``stf_cng``'s register response — combinational from request to response.
 * PFC watchdog — drains one frame at a time a pipe, times only the first two lossless TCs'
   queues.

@@ -378,29 +378,38 @@ Bank schedule (stf_buf, stf_lnk)
 
 Each bank does one operation a cycle, in this priority: a cell write (never waits), else
 the oldest queued read of the pipe chosen for that bank, else a link-only read of the
-reclaim walker (``o_lr_ready`` high in the cycle it is taken). The link RAM of the bank
-(``o_lk_*`` to stf_lnk) is accessed in the schedule's cycle; stf_lnk returns the
-corrected link ``LINK_RD_LAT`` cycles later with ``o_lk_uncorr``.
+reclaim walker. Both RAMs of the bank, the link RAM (``o_lk_*`` to stf_lnk) and the data
+RAM, are driven from registers the cycle after the schedule; stf_lnk decodes the link
+RAM's output without a register, so the corrected link (``o_lk_uncorr`` with it) meets
+the data ``LINK_RD_LAT`` = 2 cycles after the schedule.
 
 ========  ===========================================================================
-cycle     what happens (t: the bank op of the schedule)
+cycle     what happens (t: the schedule)
 ========  ===========================================================================
 t − 1     a cell write enters the write stage (``i_wr_valid``, registered); a read is
-          queued at t − 1 or before
+          queued at t − 1 or before; a link-only read enters its lane's skid at t − 1
+          or before
 t         schedule: the staged write owns its bank; each pipe issues its oldest read
-          among the other banks; link-only reads take what is left. Link RAM op
-t + 1     data RAM op of the same bank and row, from registers (``stf_buf_bank``)
+          among the other banks; link-only reads take what is left, lane 0 first
+t + 1     link RAM and data RAM op of the same bank and row, from registers
 t + 2     data RAM output and corrected link meet; registered
-t + 3     ``o_rsp_valid`` / ``o_lr_rsp_valid`` (``LINK_RD_LAT + 1`` after the op)
+t + 3     ``o_rsp_valid`` / ``o_lr_rsp_valid`` (``LINK_RD_LAT + 1`` after the schedule)
 ========  ===========================================================================
 
-* The write stage puts every input of the schedule but the link-only reads in flops. A
+* Link-only reads: each lane has a two-entry skid; ``o_lr_ready`` is registered (high
+  while the skid's second entry is free), so a request is accepted at a cycle a and
+  scheduled from a + 1, and a lane takes one a cycle while its banks are free. The link
+  is read after the acceptance (a + 2 at the earliest), so the walker may free a cell
+  only once its link has returned; ``a_lr_waiting_not_written`` checks that no write of
+  the cell lands meanwhile.
+* The write stage and the skids put every input of the schedule in flops. A
   cell is read only after its write was handed over, so no read of it issues while the
   write is staged (``a_rd_not_staged``, ``a_lr_not_staged``); a read and a write of one
   bank in one cycle give the bank to the write, the read stays queued with its age, and
   the pipe may issue another bank's read in that cycle.
-* Every data RAM op of a bank moves by the same cycle, so a bank's reads and writes keep
-  their order; the data bank's row, enable and write select come from flops.
+* Every op of a bank moves by the same cycle, so a bank's reads and writes keep their
+  order; the link and data banks' row, enables, write select and link word come from
+  flops.
 * Crossbars are AND-OR selects on one-hot registered sources: pipe to bank (write data)
   and bank to pipe (read data). Data flops have no enable; data is used only with its
   valid.
@@ -422,7 +431,10 @@ are identical (``stf_buf_bank``).
 * ``stf_lnk_mem`` (``u_lnk.u_link``, ``u_next``, ``u_info_lo``, ``u_info_hi``): one SECDED
   memory or half of one. Link ``NUM_BANKS`` macros; NEXT 8 (reduced) or 16 (default);
   INFO in two halves of 4 banks, 8 or 16 macros each. The halves' error event is merged
-  as for one memory, and the injector takes the lowest bank written over both.
+  as for one memory, and the injector takes the lowest bank written over both. A memory
+  reports the injector's hit from a flop, a cycle after the write; stf_lnk disarms at the
+  write. NEXT and INFO register the decoded word (``NODE_RD_LAT`` = 2); the link memory
+  does not (its op comes from stf_buf's registers).
 * ``stf_adm_q`` (``u_adm.u_q``), ``stf_adm_pg`` (``u_adm.u_pg``): the queue and PG
   counter blocks; the rest of stf_adm (release sums, charges, copy checks, SHFREE, the
   SOP decision) is its glue.

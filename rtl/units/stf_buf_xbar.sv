@@ -1,7 +1,7 @@
 // Cell buffer crossbar: write stage, per-pipe read queues, the bank schedule, the
 // pipe-to-bank write and bank-to-pipe read data paths and the returns. Drives the link
-// RAM of a bank in stf_lnk in the schedule's cycle, and its data bank (stf_buf_bank) from
-// registers in the next.
+// RAM of a bank in stf_lnk and its data bank (stf_buf_bank) from registers, the cycle
+// after the schedule.
 
 module stf_buf_xbar
   import stf_pkg::*;
@@ -81,12 +81,24 @@ module stf_buf_xbar
   bank_vec_t bank_busy;
   logic [NUM_LR-1:0] lr_take;
   bank_vec_t [NUM_LR-1:0] lr_bank;
+
+  // Link-only read lanes: a two-entry skid each, so that o_lr_ready and every link RAM
+  // op come from flops. The head is the older request.
+  logic [NUM_LR-1:0] lr_accept;
+  logic [NUM_LR-1:0] lr_head_valid_r;
+  link_rd_t [NUM_LR-1:0] lr_head_r;
+  logic [NUM_LR-1:0] lr_skid_valid_r;
+  link_rd_t [NUM_LR-1:0] lr_skid_r;
   bank_vec_t rd_data_bank;  // banks whose data RAM is read this cycle
   logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row;
 
-  // Data bank op: the schedule's op of each bank one cycle later, from flops, so that
-  // the row reaches the bank's macros from a register; all of a bank's data RAM ops
-  // move by the same cycle, so their order holds
+  // Bank op: the schedule's op of each bank one cycle later, from flops, so that the
+  // link and data RAMs see registers; all of a bank's ops move by the same cycle, so
+  // their order holds. The link op shares the row and write enable.
+  bank_vec_t lk_en;
+  cell_ptr_t [NUM_BANKS-1:0] lk_wdata;
+  bank_vec_t lk_en_r;
+  cell_ptr_t [NUM_BANKS-1:0] lk_wdata_r;
   bank_vec_t bk_en_r;
   bank_vec_t bk_we_r;
   logic [NUM_BANKS-1:0][ROW_W-1:0] bk_row_r;
@@ -211,17 +223,45 @@ module stf_buf_xbar
     bank_busy = wr_bank;
     for (int p = 0; p < NUM_PIPES; p++) bank_busy = bank_busy | iss_bank[p];
     for (int k = 0; k < NUM_LR; k++) begin
-      lr_take[k] = i_lr_valid[k] && !bank_busy[i_lr[k].ptr.bank];
-      lr_bank[k] = lr_take[k] ? bank_onehot(i_lr[k].ptr.bank) : '0;
+      lr_take[k] = lr_head_valid_r[k] && !bank_busy[lr_head_r[k].ptr.bank];
+      lr_bank[k] = lr_take[k] ? bank_onehot(lr_head_r[k].ptr.bank) : '0;
       bank_busy  = bank_busy | lr_bank[k];
     end
   end
 
-  assign o_lr_ready = lr_take;
+  // A request is accepted while the skid is empty; the head moves on when taken
+  assign o_lr_ready = ~lr_skid_valid_r;
+  assign lr_accept  = i_lr_valid & ~lr_skid_valid_r;
 
-  // Per-bank operation, link RAM now and data RAM next cycle at the same row. The
-  // sources of a bank are one-hot (a_one_op_per_bank), so row and link are AND-OR
-  // selects; a read's row comes from the bank's own queue slots only.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lr_head_valid_r <= '0;
+      lr_skid_valid_r <= '0;
+    end else begin
+      for (int k = 0; k < NUM_LR; k++) begin
+        if (!lr_head_valid_r[k] || lr_take[k]) begin
+          lr_head_valid_r[k] <= lr_skid_valid_r[k] || lr_accept[k];
+          lr_skid_valid_r[k] <= 1'b0;
+        end else if (lr_accept[k]) begin
+          lr_skid_valid_r[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Payload without an enable: used only under its valid
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_LR; k++) begin
+      if (!lr_head_valid_r[k] || lr_take[k]) begin
+        lr_head_r[k] <= lr_skid_valid_r[k] ? lr_skid_r[k] : i_lr[k];
+      end
+      if (lr_accept[k]) lr_skid_r[k] <= i_lr[k];
+    end
+  end
+
+  // Per-bank operation of the link and data RAMs, registered. The sources of a bank are
+  // one-hot (a_one_op_per_bank), so row and link are AND-OR selects; a read's row comes
+  // from the bank's own queue slots only.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic rd_any;
@@ -244,23 +284,23 @@ module stf_buf_xbar
         end
       end
       for (int k = 0; k < NUM_LR; k++) begin
-        row = row | (i_lr[k].ptr.row & {ROW_W{lr_bank[k][b]}});
+        row = row | (lr_head_r[k].ptr.row & {ROW_W{lr_bank[k][b]}});
       end
       rd_data_bank[b] = rd_any && !rd_drain;  // drain reads leave the data RAM idle
       bank_row[b] = row;
-      o_lk_en[b] = wr_bank[b] || rd_any || (lr_bank[0][b] || lr_bank[1][b]);
-      o_lk_we[b] = wr_bank[b];
-      o_lk_row[b] = row;
-      o_lk_wdata[b] = link;
+      lk_en[b] = wr_bank[b] || rd_any || (lr_bank[0][b] || lr_bank[1][b]);
+      lk_wdata[b] = link;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      lk_en_r   <= '0;
       bk_en_r   <= '0;
       bk_we_r   <= '0;
       bk_wsel_r <= '0;
     end else begin
+      lk_en_r   <= lk_en;
       bk_en_r   <= wr_bank | rd_data_bank;
       bk_we_r   <= wr_bank;
       bk_wsel_r <= wr_hit_r;
@@ -268,9 +308,15 @@ module stf_buf_xbar
   end
 
   always_ff @(posedge i_clk) begin
-    bk_row_r <= bank_row;
+    bk_row_r   <= bank_row;
+    lk_wdata_r <= lk_wdata;
     for (int p = 0; p < NUM_PIPES; p++) wr_data_r[p] <= wr_r[p].data;
   end
+
+  assign o_lk_en    = lk_en_r;
+  assign o_lk_we    = bk_we_r;
+  assign o_lk_row   = bk_row_r;
+  assign o_lk_wdata = lk_wdata_r;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -347,8 +393,8 @@ module stf_buf_xbar
   assign o_rq_busy = rq_busy_r;
 
   // ---------------------------------------------------------------------------
-  // Returns: the data bank's output (op + 2) and the corrected link (op + LINK_RD_LAT)
-  // registered out together. The data flops have no enable: the data is used only with
+  // Returns: the data bank's output and the corrected link, both LINK_RD_LAT after the
+  // schedule (bank op + 1), registered out together. The data flops have no enable: the data is used only with
   // its valid, and not for drain reads.
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -371,7 +417,7 @@ module stf_buf_xbar
 
   always_ff @(posedge i_clk) begin
     rsp_pipe_r[0] <= iss_rd;
-    lr_pipe_r[0]  <= i_lr;
+    lr_pipe_r[0]  <= lr_head_r;
     rd_bank_r[0]  <= iss_bank;
     for (int k = 1; k < LINK_RD_LAT; k++) begin
       rsp_pipe_r[k] <= rsp_pipe_r[k-1];
@@ -428,7 +474,7 @@ module stf_buf_xbar
     $error("stf_buf_xbar: the pick arbitration is written for two pipes");
   end
   if (LINK_RD_LAT != 2) begin : g_lat_check
-    $error("stf_buf_xbar: the data bank, a cycle behind the link bank, meets the link at 2");
+    $error("stf_buf_xbar: the data and link banks, a cycle after the schedule, meet at 2");
   end
 
 `ifndef SYNTHESIS
@@ -503,10 +549,18 @@ module stf_buf_xbar
       ##(LINK_RD_LAT + 1) o_lr_rsp_valid[k] == $past(
         lr_take[k], LINK_RD_LAT + 1
     ));
+    a_lr_skid_behind_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lr_skid_valid_r[k] |-> lr_head_valid_r[k]);
     for (genvar q = 0; q < NUM_PIPES; q++) begin : g_wr_sva
       a_lr_not_staged :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        lr_take[k] && i_wr_valid[q] |-> i_lr[k].ptr != i_wr[q].ptr);
+        lr_take[k] && i_wr_valid[q] |-> lr_head_r[k].ptr != i_wr[q].ptr);
+      // The link is read after its acceptance: no write of the cell may land meanwhile
+      a_lr_waiting_not_written :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (lr_head_valid_r[k] && i_wr_valid[q] |-> lr_head_r[k].ptr != i_wr[q].ptr) and
+        (lr_skid_valid_r[k] && i_wr_valid[q] |-> lr_skid_r[k].ptr != i_wr[q].ptr));
     end
   end
 `endif

@@ -1,7 +1,7 @@
-// Link and node memories: cell link RAM banks (driven by the stf_buf schedule),
-// node NEXT and INFO banks (driven by stf_qm), SECDED on every word, error counts
-// and the error injector. Read data is corrected and valid LINK_RD_LAT /
-// NODE_RD_LAT cycles after the read. INFO is two layout blocks of half the banks.
+// Link and node memories: cell link RAM banks (driven by stf_buf's registers), node
+// NEXT and INFO banks (driven by stf_qm), SECDED on every word, error counts and the
+// error injector. A node word is corrected and registered NODE_RD_LAT cycles after its
+// read, a link word corrected in the cycle after its read. INFO is two layout blocks.
 
 module stf_lnk
   import stf_pkg::*;
@@ -112,10 +112,13 @@ module stf_lnk
   // ---------------------------------------------------------------------------
   // Memories
   // ---------------------------------------------------------------------------
+  // No decode register: stf_buf registers the op, a cycle after its schedule, and its
+  // return register takes the corrected word (LINK_RD_LAT after the schedule)
   stf_lnk_mem #(
-      .NBANKS(NUM_BANKS),
-      .DEPTH (ROWS_PER_BANK),
-      .WORD_W(CELL_W)
+      .NBANKS (NUM_BANKS),
+      .DEPTH  (ROWS_PER_BANK),
+      .WORD_W (CELL_W),
+      .OUT_REG(1'b0)
   ) u_link (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -207,7 +210,7 @@ module stf_lnk
   // Assertions
   // ---------------------------------------------------------------------------
   if (LINK_RD_LAT != 2 || NODE_RD_LAT != 2) begin : g_lat_check
-    $error("stf_lnk: read latency is RAM plus one decode register");
+    $error("stf_lnk: link read is stf_buf's op register and the RAM, node read RAM and decode");
   end
 
 `ifndef SYNTHESIS

@@ -1,6 +1,6 @@
 // One SECDED-protected banked memory of stf_lnk, or banks BANK_BASE.. of one: NBANKS
-// single-port RAMs, encode on write (with the error injector), decode register on read,
-// per-cycle error event. A layout block of its own.
+// single-port RAMs, encode on write (with the error injector), decode on read (registered
+// when OUT_REG), per-cycle error event. A layout block of its own.
 
 module stf_lnk_mem
   import stf_pkg::*;
@@ -10,6 +10,7 @@ module stf_lnk_mem
     parameter int WORD_W = 14,
     parameter int MEM_BANKS = NBANKS,  // banks of the whole memory (event address)
     parameter int BANK_BASE = 0,  // number of bank 0 in the event address
+    parameter bit OUT_REG = 1'b1,  // decode register on o_rdata; else the decoder's output
     localparam int RAM_ROW_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int RAM_BANK_W = (MEM_BANKS > 1) ? $clog2(MEM_BANKS) : 1
 ) (
@@ -19,7 +20,7 @@ module stf_lnk_mem
     input logic [NBANKS-1:0] i_we,
     input logic [NBANKS-1:0][RAM_ROW_W-1:0] i_row,
     input logic [NBANKS-1:0][WORD_W-1:0] i_wdata,
-    output logic [NBANKS-1:0][WORD_W-1:0] o_rdata,  // corrected, 2 cycles after the op
+    output logic [NBANKS-1:0][WORD_W-1:0] o_rdata,  // corrected, 1 + OUT_REG after the op
     output logic [NBANKS-1:0] o_uncorr,  // with o_rdata
     // Error injector: flip i_inj_mask in the code word of a bank written with its
     // i_inj_first (armed, no lower bank of the whole memory written: from stf_lnk)
@@ -45,7 +46,6 @@ module stf_lnk_mem
   logic     [NBANKS-1:0]                rd_s1_r;  // bank read last cycle: RAM output valid
   logic     [NBANKS-1:0][RAM_ROW_W-1:0] row_s1_r;  // no enable: used only under rd_s1_r
   logic     [NBANKS-1:0][RAM_ROW_W-1:0] row_s2_r;
-  logic     [NBANKS-1:0][   WORD_W-1:0] rdata_r;
   logic     [NBANKS-1:0]                corr_r;
   logic     [NBANKS-1:0]                uncorr_r;
   ecc_evt_t                             evt_r;
@@ -89,7 +89,7 @@ module stf_lnk_mem
     );
   end
 
-  // Decode register: data held until the bank's next read, flags pulse with the read
+  // Error flags of the read, registered for the event
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_s1_r  <= '0;
@@ -113,15 +113,27 @@ module stf_lnk_mem
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NBANKS; b++) begin
       row_s1_r[b] <= i_row[b];
-      if (rd_s1_r[b]) begin
-        rdata_r[b]  <= dec_data[b];
-        row_s2_r[b] <= row_s1_r[b];
-      end
+      if (rd_s1_r[b]) row_s2_r[b] <= row_s1_r[b];
     end
   end
 
-  assign o_rdata  = rdata_r;
-  assign o_uncorr = uncorr_r;
+  // Read data: the decode register holds it until the bank's next read, its flag pulses
+  // with the read; without it the RAM's output is decoded to the port
+  if (OUT_REG) begin : g_out_reg
+    logic [NBANKS-1:0][WORD_W-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int b = 0; b < NBANKS; b++) begin
+        if (rd_s1_r[b]) rdata_r[b] <= dec_data[b];
+      end
+    end
+
+    assign o_rdata  = rdata_r;
+    assign o_uncorr = uncorr_r;
+  end else begin : g_out_dec
+    assign o_rdata  = dec_data;
+    assign o_uncorr = rd_s1_r & dec_uncorr;
+  end
 
   // Error event: counts over the banks and the lowest-bank error's word address
   always_ff @(posedge i_clk) begin

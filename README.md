@@ -87,7 +87,7 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | throughput, permutation of all 16 ports, 64 / 129 / 9,216 B / uniform 64 … 9,216 B | line rate, no drop | 25.00 Gb/s on every port while backlogged; worst work gap 26 / 25 / 20 / 19 cycles (proposed bound 50); no drop | `make test`: `unicast_64`, `unicast_129`, `unicast_9216`, `unicast_all`, `perm_uniform` |
 | throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | 25.00 Gb/s on every port while backlogged, except 24.99 on ports 1 and 6 at 129 B; worst gap 32 / 21 / 19 / 18; no drop | `make test`: `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
 | throughput, other builds | reported | reduced uniform 200.00 Gb/s (8 ports); mixed_a 9,216 B permutation 400.00 Gb/s from the reset configuration | `make test`: `unicast_*`, `mesh_*` on reduced, mixed_a, mixed_b |
-| latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 17 … 20 cycles | `make test`: `latency` (fails above 40) |
+| latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 18 … 21 cycles | `make test`: `latency` (fails above 40) |
 | pause bound | ≤ 50 counted cycles | worst 2 | `make test`: `pause_tc` |
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts as the model, all cells free after the drain | met | `make test`: `bad_input`, `mesh_bad` |
 | lossless incast 15-to-1, MAC at 25 Gb/s, peer stops 850 cycles after XOFF | no lossless drop, headroom ≤ 193 cells per port and class, lossy classes take the drops | 10 or more XOFF/XON cycles per PG (650,000 cycles, XOFF_TH 32): peak 86 cells (port 5, TC 4); 797 lossless frames sent, 797 delivered; the lossy TC took 10,286 `DT_LIMIT` drops; HR_USED peak 1,049 = model | `make test`: `incast_line_rate` |
