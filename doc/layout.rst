@@ -216,7 +216,10 @@ whole design.
 setup slack; hold before the clock tree is printed, not checked. On this tree's netlists
 (``make synth BUILD=reduced``), slack in ps, measured with the delays counted from the
 port (commit aadcd77); with an ideal clock the reference flop's clock arrives at 0 too,
-and stf_csr_ctr_eq0 and stf_mcr_out time the same on this tree's SDC:
+and stf_csr_ctr_eq0 and stf_mcr_out time the same on this tree's SDC. The rows of
+stf_rd_p0, stf_rd_p1, stf_buf_xbar and the four stf_lnk_mem blocks are ``make pnr-sta
+BUILD=reduced`` on netlists of this tree's RTL of stf_rd, stf_buf and stf_lnk
+(``syn/synth_units.py`` with ``STF_SYN_ONLY``), delays counted from a flop:
 
 ==================== ======== ======== ======== =================================================
 block                WC setup BC setup BC hold  worst setup path
@@ -225,14 +228,15 @@ stf_ing_p0, _p1      −1,364.2 −1,146.8 −40.9    ``i_chg_bucket`` → ``o_m
 stf_fcm              −1,345.7 −1,135.1 +5.7     ``i_ing_free_valid`` → ``o_mcr_free_ready``
 stf_sch_p0           −1,619.7 −1,264.8 −13.5    ``i_csr_req`` → ``o_csr_rsp``
 stf_sch_p1           −1,576.1 −1,248.4 −13.3    ``i_csr_req`` → ``o_csr_rsp``
-stf_rd_p0, _p1       −1,035.7 −985.7   −42.8    ``i_cfg`` → ``o_stop``
+stf_rd_p0            +76.3    +400.8   −42.8
+stf_rd_p1            +70.4    +396.6   −42.8
 stf_cng              −1,524.2 −1,226.3 +8.6     ``i_csr_req`` → ``o_csr_rsp``
-stf_buf_xbar         −1,303.8 −1,116.5 −6.3     ``i_lr`` → ``o_lk_row``
+stf_buf_xbar         +232.5   +475.5   −6.3
 stf_buf_bank         +227.9   +460.5   −24.9
-stf_lnk_mem_link     −1,096.1 −1,013.9 −42.0    ``i_inj_first`` → ``o_inj_hit``
-stf_lnk_mem_next     −1,156.9 −1,042.3 −42.0    ``i_inj_first`` → ``o_inj_hit``
-stf_lnk_mem_info_lo  −1,095.7 −1,013.5 −41.7    ``i_inj_first`` → ``o_inj_hit``
-stf_lnk_mem_info_hi  −1,095.0 −1,013.5 −41.7    ``i_inj_first`` → ``o_inj_hit``
+stf_lnk_mem_link     +89.3    +294.6   −42.0
+stf_lnk_mem_next     +415.8   +542.9   −42.1
+stf_lnk_mem_info_lo  +238.9   +458.6   −41.7
+stf_lnk_mem_info_hi  +313.7   +495.3   −41.7
 stf_adm_q            −1,695.0 −1,311.7 +29.3    ``i_chg`` → ``o_chg_min``
 stf_adm_pg           −1,801.4 −1,357.1 +6.2     ``i_lossless_tc`` → ``o_sop_hr``
 stf_qm_cnt           −2,430.8 −1,662.3 +5.7     ``i_enq`` → ``o_cut_cells``
@@ -251,18 +255,17 @@ stf_mcr_out          +280.5   +504.6   +10.6
 ==================== ======== ======== ======== =================================================
 
 The glue blocks hold their sub-blocks as black boxes and are not timed alone; of the
-units as a whole stf_lnk passes (+149.3 ps), stf_adm, stf_qm, stf_mcr and stf_csr fail
-(−1,593.2, −594.9, −1,102.8 and −1,195.1 ps: ``i_cpy`` → ``o_cng_depth``, a flop into
-``o_nf_addr``, ``i_chk`` → ``o_evt``, ``i_pwrite`` → ``o_ureq``). The negative hold is
-where an input meets a macro pin or a flop with no gate between: the hold repair after
-CTS covers it.
+units as a whole stf_buf and stf_lnk pass (+232.5 and +89.3 ps, this tree's RTL), stf_adm,
+stf_qm, stf_mcr and stf_csr fail (−1,593.2, −594.9, −1,102.8 and −1,195.1 ps: ``i_cpy`` →
+``o_cng_depth``, a flop into ``o_nf_addr``, ``i_chk`` → ``o_evt``, ``i_pwrite`` →
+``o_ureq``). The negative hold is where an input meets a macro pin or a flop with no gate
+between: the hold repair after CTS covers it.
 
 Most failing blocks have a combinational path from an input port to an output port (a
 same-cycle answer passed on: stf_adm's charge answer through stf_ing, a free's ready on
-its valid in stf_fcm, the CSR response of stf_cng and stf_sch, the error injector's hit
-in stf_lnk_mem). Some have an input that feeds more than 0.3 T of logic before a flop
-(stf_fcm −912.0 ps into its bank steering, stf_adm_q −668.6, stf_csr_cq −562.0, stf_rd's
-read response into its FIFOs −387.5, stf_cng's lossless-TC input into the watchdog
+its valid in stf_fcm, the CSR response of stf_cng and stf_sch). Some have an input that
+feeds more than 0.3 T of logic before a flop (stf_fcm −912.0 ps into its bank steering,
+stf_adm_q −668.6, stf_csr_cq −562.0, stf_cng's lossless-TC input into the watchdog
 −374.8, stf_csr_sweep −371.5, stf_mcr −281.4, stf_sch −96.3, stf_ing −16.9), or a flop
 that feeds more than 0.3 T before an output (stf_qm's ``o_nf_addr`` −594.9, stf_adm_q's
 ``o_chg_min`` −97.9). Layout cannot recover these; each needs a register in the RTL at
