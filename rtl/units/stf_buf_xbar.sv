@@ -394,8 +394,8 @@ module stf_buf_xbar
 
   // ---------------------------------------------------------------------------
   // Returns: the data bank's output and the corrected link, both LINK_RD_LAT after the
-  // schedule (bank op + 1), registered out together. The data flops have no enable: the data is used only with
-  // its valid, and not for drain reads.
+  // schedule (bank op + 1), registered out together. The data flops have no enable: the
+  // data is used only with its valid, and not for drain reads.
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
