@@ -56,7 +56,7 @@ package stf_pkg;
   localparam int ROB_SLOTS = 16;        // stf_rd reorder buffer per pipe
   localparam int RQ_DEPTH = 4;          // stf_buf read queue per bank (both pipes)
   localparam int RQ_PER_PIPE = RQ_DEPTH / NUM_PIPES;  // queue entries each pipe may hold
-  localparam int LINK_RD_LAT = 2;       // bank op to corrected link word (stf_lnk)
+  localparam int LINK_RD_LAT = 2;       // schedule to corrected link (stf_buf op reg, RAM)
   localparam int NODE_RD_LAT = 2;       // node RAM op to corrected word (stf_lnk)
   localparam int NODE_BANKS = 8;        // NEXT and INFO banks, by node id low bits
   localparam int RECLAIM_CTX = 16;      // stf_mcr reclaim walker contexts
