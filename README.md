@@ -92,7 +92,7 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | bad input, 10 % errored / truncated / runt / giant | good frames intact and in order, drop counts as the model, all cells free after the drain | met | `make test`: `bad_input`, `mesh_bad` |
 | lossless incast 15-to-1, MAC at 25 Gb/s, peer stops 850 cycles after XOFF | no lossless drop, headroom ≤ 193 cells per port and class, lossy classes take the drops | 10 or more XOFF/XON cycles per PG (650,000 cycles, XOFF_TH 32): peak 86 cells (port 5, TC 4); 797 lossless frames sent, 797 delivered; the lossy TC took 10,286 `DT_LIMIT` drops; HR_USED peak 1,049 = model | `make test`: `incast_line_rate` |
 | headroom, store-and-forward peer: a jumbo at XOFF, 850 cycles of 129 B frames, a jumbo finished after the stop | ≤ 193 cells, no drop | peak 156 cells = model, no drop | `make test`: `hr_two_jumbo` |
-| PFC watchdog storm, a lossless queue paused forever | entry as specified, drained, other TCs served | entry cycle equal to the model's; 37 frames drained in 2,231 cycles; the port's lossy TCs 11.60 + 12.86 Gb/s meanwhile | `make test`: `watchdog_storm` |
+| PFC watchdog storm, a lossless queue paused forever | entry as specified, drained, other TCs served | entry cycle equal to the model's; 37 frames drained in 2,579 cycles; the port's lossy TCs 11.60 + 12.86 Gb/s meanwhile | `make test`: `watchdog_storm` |
 | PFC watchdog under 15-to-1 incast | no lossless drop before the entry | storm entry and exit at the model's cycles; only `WATCHDOG` drops after the entry; pools as the model after the drain | `make test`: `watchdog_incast` |
 | lossy TC during a watchdog drain of 480 cells | line rate | 25.00 Gb/s during and after the drain | `make test`: `wd_bringup_rate` |
 | shaper refill, 100 Mb/s … 25 Gb/s buckets (unit testbench) | ≤ 0.1 % error above 100 Mb/s | within 0.0320 % of the rate asked (seeds 1, 2), every window bound held | `make test`: `unit stf_sch_shp` |
