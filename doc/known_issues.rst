@@ -40,8 +40,11 @@ Targets missed
   a flop drives a RAM macro's pins (``stf_buf`` into the ROBs, ``stf_mcr`` its refcounts;
   −2.3 ps in the default build too, on the earlier constraints). The receiving block's
   hold repair is to close them; ``stf_ing`` and ``stf_rd`` are not laid out.
-* ``mesh_129`` default: ports 1 and 6 at 24.99 Gb/s — 1 … 4 wire-idle cycles at the start
-  while all 16 ports start at once (first frame past the idle-block latency).
+* ``unicast_129``, ``mesh_64`` and ``mesh_129`` default: port 9 at 24.98 Gb/s (8 wire-idle
+  cycles while a frame waits past the latency target), port 12 at 24.99 (3) and port 8 at
+  24.97 (14); ``unicast_129``'s port 9 still carries 100.0 % of its offer — not traced;
+  the read loop has a cycle more (the registered read return), and all 16 ports start at
+  once.
 * ``make pnr BUILD=reduced``: 5 of 38 blocks clean on this tree's netlists and config
   (README, Layout) — the blocks below.
 * Block budgets: 16 of the 32 blocks other than glue fail setup before layout under

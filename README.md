@@ -84,8 +84,8 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| throughput, permutation of all 16 ports, 64 / 129 / 9,216 B / uniform 64 … 9,216 B | line rate, no drop | 25.00 Gb/s on every port while backlogged; worst work gap 26 / 25 / 20 / 19 cycles (proposed bound 50); no drop | `make test`: `unicast_64`, `unicast_129`, `unicast_9216`, `unicast_all`, `perm_uniform` |
-| throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | 25.00 Gb/s on every port while backlogged, except 24.99 on ports 1 and 6 at 129 B; worst gap 32 / 21 / 19 / 18; no drop | `make test`: `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
+| throughput, permutation of all 16 ports, 64 / 129 / 9,216 B / uniform 64 … 9,216 B | line rate, no drop | 25.00 Gb/s on every port while backlogged, except 24.98 on port 9 at 129 B; worst work gap 19 / 31 / 19 / 20 cycles (proposed bound 50); no drop | `make test`: `unicast_64`, `unicast_129`, `unicast_9216`, `unicast_all`, `perm_uniform` |
+| throughput, balanced random full mesh, 64 / 129 / 9,216 B / uniform | line rate; drops only as the model predicts | 25.00 Gb/s on every port while backlogged, except 24.99 on port 12 at 64 B and 24.97 on port 8 at 129 B; worst gap 25 / 30 / 21 / 19; no drop | `make test`: `mesh_64`, `mesh_129`, `mesh_9216`, `mesh_uniform` |
 | throughput, other builds | reported | reduced uniform 200.00 Gb/s (8 ports); mixed_a 9,216 B permutation 400.00 Gb/s from the reset configuration | `make test`: `unicast_*`, `mesh_*` on reduced, mixed_a, mixed_b |
 | latency, idle port, last ingress beat to first egress beat | ≤ 40 cycles | 18 … 21 cycles | `make test`: `latency` (fails above 40) |
 | pause bound | ≤ 50 counted cycles | worst 2 | `make test`: `pause_tc` |
