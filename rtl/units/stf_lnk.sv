@@ -1,7 +1,7 @@
-// Link and node memories: cell link RAM banks (driven by the stf_buf schedule),
-// node NEXT and INFO banks (driven by stf_qm), SECDED on every word, error counts
-// and the error injector. Read data is corrected and valid LINK_RD_LAT /
-// NODE_RD_LAT cycles after the read. INFO is two layout blocks of half the banks.
+// Link and node memories: cell link RAM banks (driven by stf_buf's registers), node
+// NEXT and INFO banks (driven by stf_qm), SECDED on every word, error counts and the
+// error injector. A node word is corrected and registered NODE_RD_LAT cycles after its
+// read, a link word corrected in the cycle after its read. INFO is two layout blocks.
 
 module stf_lnk
   import stf_pkg::*;
@@ -47,8 +47,8 @@ module stf_lnk
   mem_e                      inj_mem_r;
   logic     [SECDED_MAX-1:0] inj_mask_r;
   logic     [  NUM_MEMS-1:0] inj_armed;
-  logic     [  NUM_MEMS-1:0] inj_hit;
-  logic                      inj_done_r;
+  logic     [  NUM_MEMS-1:0] inj_hit;  // armed and the memory written: disarm now
+  logic     [  NUM_MEMS-1:0] mem_hit;  // each memory's hit, a cycle later, from its flop
   logic                      unused_cfg;  // only the injector fields are used
   logic     [ NUM_BANKS-1:0] lk_inj_first;  // armed, no lower bank of the memory written
   logic     [NODE_BANKS-1:0] nx_inj_first;
@@ -66,7 +66,6 @@ module stf_lnk
       inj_pend_r <= 1'b0;
       inj_mem_r  <= MEM_NONE;
       inj_mask_r <= '0;
-      inj_done_r <= 1'b0;
     end else begin
       if (i_cfg.inj_arm) begin
         inj_pend_r <= (i_cfg.inj_mem == MEM_LINK) || (i_cfg.inj_mem == MEM_NEXT) ||
@@ -76,17 +75,18 @@ module stf_lnk
       end else if (|inj_hit) begin
         inj_pend_r <= 1'b0;
       end
-      inj_done_r <= |inj_hit;
     end
   end
 
   assign inj_armed[LINK] = inj_pend_r && (inj_mem_r == MEM_LINK);
   assign inj_armed[NEXT] = inj_pend_r && (inj_mem_r == MEM_NEXT);
   assign inj_armed[INFO] = inj_pend_r && (inj_mem_r == MEM_INFO);
-  assign o_inj_done = inj_done_r;
+  // Done when the memory reports its hit, the cycle after the injected write
+  assign o_inj_done = |mem_hit;
 
   // The lowest bank written takes the injection; one prefix over a memory's banks, here
-  // rather than in each INFO half, so that no half waits on the other's hit
+  // rather than in each INFO half, so that no half waits on the other's hit. The prefix's
+  // end is the hit that disarms, as the memories register theirs.
   always_comb begin
     logic lk_lower;
     logic nx_lower;
@@ -104,16 +104,22 @@ module stf_lnk
       nx_lower = nx_lower || (i_nx_en[b] && i_nx_we[b]);
       nf_lower = nf_lower || (i_nf_en[b] && i_nf_we[b]);
     end
+    inj_hit[LINK] = inj_armed[LINK] && lk_lower;
+    inj_hit[NEXT] = inj_armed[NEXT] && nx_lower;
+    inj_hit[INFO] = inj_armed[INFO] && nf_lower;
   end
   assign unused_cfg = ^i_cfg;
 
   // ---------------------------------------------------------------------------
   // Memories
   // ---------------------------------------------------------------------------
+  // No decode register: stf_buf registers the op, a cycle after its schedule, and its
+  // return register takes the corrected word (LINK_RD_LAT after the schedule)
   stf_lnk_mem #(
-      .NBANKS(NUM_BANKS),
-      .DEPTH (ROWS_PER_BANK),
-      .WORD_W(CELL_W)
+      .NBANKS (NUM_BANKS),
+      .DEPTH  (ROWS_PER_BANK),
+      .WORD_W (CELL_W),
+      .OUT_REG(1'b0)
   ) u_link (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -125,7 +131,7 @@ module stf_lnk
       .o_uncorr   (o_lk_uncorr),
       .i_inj_first(lk_inj_first),
       .i_inj_mask (inj_mask_r),
-      .o_inj_hit  (inj_hit[LINK]),
+      .o_inj_hit  (mem_hit[LINK]),
       .o_evt      (o_ecc_evt[LINK])
   );
 
@@ -144,7 +150,7 @@ module stf_lnk
       .o_uncorr   (o_nx_uncorr),
       .i_inj_first(nx_inj_first),
       .i_inj_mask (inj_mask_r),
-      .o_inj_hit  (inj_hit[NEXT]),
+      .o_inj_hit  (mem_hit[NEXT]),
       .o_evt      (o_ecc_evt[NEXT])
   );
 
@@ -191,7 +197,7 @@ module stf_lnk
       .o_evt      (info_hi_evt)
   );
 
-  assign inj_hit[INFO] = info_lo_hit || info_hi_hit;
+  assign mem_hit[INFO] = info_lo_hit || info_hi_hit;
 
   always_comb begin
     o_ecc_evt[INFO].corr = info_lo_evt.corr + info_hi_evt.corr;
@@ -205,7 +211,7 @@ module stf_lnk
   // Assertions
   // ---------------------------------------------------------------------------
   if (LINK_RD_LAT != 2 || NODE_RD_LAT != 2) begin : g_lat_check
-    $error("stf_lnk: read latency is RAM plus one decode register");
+    $error("stf_lnk: link read is stf_buf's op register and the RAM, node read RAM and decode");
   end
 
 `ifndef SYNTHESIS
@@ -219,6 +225,13 @@ module stf_lnk
   ));
   a_info_inj_one_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(info_lo_hit && info_hi_hit));
+  // Each memory flips the word of the write that disarmed the injector, and only that one
+  a_inj_mem_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> mem_hit == $past(
+      inj_hit
+  ));
   a_inj_arm_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.inj_arm |=> !i_cfg.inj_arm);
 `endif
