@@ -145,14 +145,21 @@ interface stf_apb_if (
     assert_errors++;
   end
 
+  function automatic bit window(logic [15:0] addr);
+    return addr[15:4] == 12'h00B || addr[15:8] == 8'h04 || addr[15:13] == 3'b010;
+  endfunction
+
   // Wait states only in statistics accesses (reads of 0x3000 ... 0x33FF, reads and counter
-  // writes of 0x6000 ... 0xFFFF; their number is not fixed, the driver waits on PREADY)
-  // and one in LOSSLESS_TC and TC_QMAP writes (Configuration rules)
+  // writes of 0x6000 ... 0xFFFF; their number is not fixed, the driver waits on PREADY),
+  // one in LOSSLESS_TC and TC_QMAP writes (Configuration rules), and in the unit windows
+  // (0x00B0 ... 0x00BF, 0x0400 ... 0x04FF, 0x4000 ... 0x5FFF): one for a write, three for
+  // a read
   a_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && penable && !pready |->
       paddr >= 16'h6000 || (!pwrite && paddr >= 16'h3000 && paddr < 16'h3400) ||
-      (pwrite && (paddr[15:2] == 14'h0007 || paddr[15:2] == 14'h0008) && $past(!penable)))
+      (pwrite && (paddr[15:2] == 14'h0007 || paddr[15:2] == 14'h0008) && $past(!penable)) ||
+      (window(paddr) && (!pwrite || $past(!penable))))
   else begin
     $display("ASSERT %m: PREADY low in an access phase outside the statistics");
     assert_errors++;

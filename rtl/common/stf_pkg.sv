@@ -351,24 +351,28 @@ package stf_pkg;
   } cfg_t;
 
   // Register access that stf_csr forwards to a unit keeping its own registers (interface
-  // specification, "Register map": the windows of stf_cng and stf_sch). The unit decodes
-  // in the setup phase and answers in the same cycle; a write applies in the access phase.
+  // specification, "Register map": the windows of stf_cng and stf_sch). The request leaves
+  // stf_csr's flops the cycle after the APB setup phase. A unit registers it and hands the
+  // copy to its parts, which answer in the copy's setup cycle and apply a write at the end
+  // of its wr cycle; the unit registers the answer. At a unit's ports: hit and rdata
+  // CSR_RSP_LAT cycles after setup, for one cycle; a write applied at the end of the cycle
+  // after wr. The windows lie where no address gives PSLVERR: a unit refuses nothing.
   localparam int CSR_UNITS = 1 + NUM_PIPES;  // stf_cng, stf_sch per pipe
   localparam int CSR_UNIT_CNG = 0;
   localparam int CSR_UNIT_SCH = 1;           // + pipe
+  localparam int CSR_RSP_LAT = 2;            // request register, answer register
 
   typedef struct packed {
-    logic setup;          // APB setup phase: answer hit, err and rdata this cycle
+    logic setup;          // first cycle of a transfer: answer it
     logic write;          // the transfer is a write
-    logic wr;             // APB access phase of a write: apply it at this edge
-    logic [15:0] addr;    // byte address, [1:0] zero
+    logic wr;             // a write (see above for the edge it applies at)
+    logic [15:0] addr;    // byte address, [1:0] zero; held for the transfer
     logic [31:0] wdata;
     logic [3:0] strb;
   } csr_req_t;
 
   typedef struct packed {
     logic hit;            // addr is a register of this unit
-    logic err;            // with hit and a write: value refused (PSLVERR, nothing written)
     logic [31:0] rdata;
   } csr_rsp_t;
 

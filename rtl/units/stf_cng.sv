@@ -27,8 +27,21 @@ module stf_cng
     output csr_rsp_t                             o_csr_rsp
 );
 
+  csr_req_t csr_req_r;  // the parts decode a registered request
   csr_rsp_t wred_csr_rsp;
   csr_rsp_t wd_csr_rsp;
+  csr_rsp_t csr_rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      csr_req_r <= '0;
+      csr_rsp_r <= '0;
+    end else begin
+      csr_req_r <= i_csr_req;
+      // The two windows are disjoint: at most one part hits
+      csr_rsp_r <= wred_csr_rsp | wd_csr_rsp;
+    end
+  end
 
   stf_cng_wred u_wred (
       .i_clk    (i_clk),
@@ -38,7 +51,7 @@ module stf_cng
       .i_depth  (i_depth),
       .o_mark   (o_mark),
       .o_drop   (o_drop),
-      .i_csr_req(i_csr_req),
+      .i_csr_req(csr_req_r),
       .o_csr_rsp(wred_csr_rsp)
   );
 
@@ -54,16 +67,16 @@ module stf_cng
       .i_q_tc      (i_q_tc),
       .o_storm  (o_storm),
       .o_evt    (o_wd_evt),
-      .i_csr_req(i_csr_req),
+      .i_csr_req(csr_req_r),
       .o_csr_rsp(wd_csr_rsp)
   );
 
-  // The two windows are disjoint: at most one part hits
-  assign o_csr_rsp = wred_csr_rsp | wd_csr_rsp;
+  assign o_csr_rsp = csr_rsp_r;
 
 `ifndef SYNTHESIS
-  a_answer_in_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csr_rsp.hit |-> i_csr_req.setup);
+  a_answer_lat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_csr_rsp.hit |-> $past(i_csr_req.setup, CSR_RSP_LAT));
   a_one_part_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wred_csr_rsp.hit && wd_csr_rsp.hit));
 `endif

@@ -102,7 +102,6 @@ module stf_cng_wd
       endcase
     end
     o_csr_rsp.hit   = i_csr_req.setup && wd_hit;
-    o_csr_rsp.err   = 1'b0;
     o_csr_rsp.rdata = i_csr_req.setup ? wd_rdata : '0;
   end
 

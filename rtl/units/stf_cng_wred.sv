@@ -91,7 +91,6 @@ module stf_cng_wred
   end
 
   assign o_csr_rsp.hit   = i_csr_req.setup && (prof_sel || pidx_sel || seed_sel);
-  assign o_csr_rsp.err   = 1'b0;  // every value is taken
   assign o_csr_rsp.rdata = o_csr_rsp.hit ? reg_rdata : '0;
 
   // Writes in the access phase

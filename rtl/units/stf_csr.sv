@@ -1,6 +1,7 @@
 // Registers: APB4 slave, configuration to every unit, status and interrupts; statistics
 // in stf_csr_stats. Register map: interface specification, "Register map". Decode and read
-// data are registered in the setup phase; counter reads and writes wait for stf_csr_stats.
+// data are registered in the setup phase; counter reads and writes wait for stf_csr_stats,
+// unit window accesses for the unit's registered answer.
 
 module stf_csr
   import stf_pkg::*;
@@ -141,11 +142,14 @@ module stf_csr
   logic      [          WSEL_W-1:0]                              dec_wsel;
   logic      [          WSEL_W-1:0]                              wsel_r;
   logic                                                          dec_hit;
-  logic                                                          dec_rsv;
+  logic                                                          dec_win;  // a unit window
   logic                                                          unit_hit;
   logic      [           CSR_UNITS-1:0]                          unit_hits;
-  logic                                                          unit_err;
   logic      [                31:0]                              unit_rdata;
+  csr_req_t                                                      apb_req;  // to stf_csr_stats
+  csr_req_t                                                      ureq_r;
+  logic                                                          win_wr_r;
+  logic      [         CSR_RSP_LAT:0]                            win_rd_r;
   logic      [                31:0]                              dec_rdata;
   logic      [                31:0]                              prdata_r;
   logic                                                          pready_r;
@@ -222,7 +226,7 @@ module stf_csr
 
   always_comb begin
     dec_hit   = 1'b0;
-    dec_rsv   = 1'b0;
+    dec_win   = 1'b0;
     dec_wsel  = W_NONE;
     dec_rdata = '0;
     unique case (addr[15:12])
@@ -302,7 +306,7 @@ module stf_csr
                 dec_rdata = 32'(xon_th_r[addr[4:2]]);
               end else begin
                 dec_hit = 1'b0;
-                dec_rsv = (addr[7:4] == 4'hB);  // LFSR seed window
+                dec_win = (addr[7:4] == 4'hB);  // LFSR seeds, stf_cng
               end
             end
           endcase
@@ -319,7 +323,7 @@ module stf_csr
             dec_rdata = 32'(credit_init_r[addr[2+:PORT_W]]);
           end
         end else if (addr[11:8] == 4'h4) begin
-          dec_rsv = 1'b1;  // PFC watchdog window
+          dec_win = 1'b1;  // PFC watchdog, stf_cng
         end
       end
       4'h1: begin  // QCFG, QMIN, QUANTUM of queue q
@@ -352,7 +356,7 @@ module stf_csr
     if (!dec_hit) begin
       dec_rdata = '0;
       dec_wsel  = W_NONE;
-      if (addr[15:12] == 4'h4 || addr[15:12] == 4'h5) dec_rsv = 1'b1;  // shaper, WRED windows
+      if (addr[15:12] == 4'h4 || addr[15:12] == 4'h5) dec_win = 1'b1;  // shapers, WRED
     end
   end
 
@@ -409,9 +413,45 @@ module stf_csr
     end
   end
 
-  // Unit windows: the request goes out in both phases, the answer comes back in the setup
-  // phase. A mapped unit register takes precedence over a reserved address.
-  assign o_ureq = '{
+  // Unit windows: the request leaves a flop the cycle after the setup phase, the units
+  // answer CSR_RSP_LAT cycles later from their own flops (csr_req_t). A write applies in
+  // the cycle after its request, PREADY with it; a read waits for the answer. No window
+  // address gives PSLVERR, so no answer is needed for PSLVERR.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ureq_r   <= '0;
+      win_wr_r <= 1'b0;
+      win_rd_r <= '0;
+    end else begin
+      ureq_r.setup <= setup;
+      ureq_r.wr    <= setup && i_pwrite;
+      if (setup) begin
+        ureq_r.write <= i_pwrite;
+        ureq_r.addr  <= addr;
+        ureq_r.wdata <= i_pwdata;
+        ureq_r.strb  <= i_pstrb;
+      end
+      win_wr_r <= setup && dec_win && i_pwrite;
+      win_rd_r <= {win_rd_r[CSR_RSP_LAT-1:0], setup && dec_win && !i_pwrite};
+    end
+  end
+
+  assign o_ureq = ureq_r;
+
+  always_comb begin
+    unit_hit   = 1'b0;
+    unit_rdata = '0;
+    for (int u = 0; u < CSR_UNITS; u++) begin
+      unit_hits[u] = i_ursp[u].hit;
+      if (i_ursp[u].hit) begin
+        unit_hit   = 1'b1;
+        unit_rdata = unit_rdata | i_ursp[u].rdata;
+      end
+    end
+  end
+
+  // stf_csr_stats decodes the APB request itself, in the setup phase
+  assign apb_req = '{
           setup: setup,
           write: i_pwrite,
           wr: i_psel && i_penable && i_pwrite && pready_r,
@@ -419,20 +459,6 @@ module stf_csr
           wdata: i_pwdata,
           strb: i_pstrb
       };
-
-  always_comb begin
-    unit_hit   = 1'b0;
-    unit_err   = 1'b0;
-    unit_rdata = '0;
-    for (int u = 0; u < CSR_UNITS; u++) begin
-      unit_hits[u] = i_ursp[u].hit;
-      if (i_ursp[u].hit) begin
-        unit_hit   = 1'b1;
-        unit_err   = unit_err || i_ursp[u].err;
-        unit_rdata = unit_rdata | i_ursp[u].rdata;
-      end
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -442,16 +468,19 @@ module stf_csr
       wsel_r <= W_NONE;
       addr_r <= '0;
     end else begin
-      // High in the first access cycle, or when a statistics access is done
-      pready_r <= (setup && !stats_wait && !dec_ll_reg) || stats_rd_done || ll_pend_r;
-      pslverr_r <= (setup && ((!dec_hit && !unit_hit && !dec_rsv && !stats_hit) ||
-                              (unit_hit && i_pwrite && unit_err))) || (ll_pend_r && ll_refuse);
+      // High in the first access cycle, or when a statistics access or a window access is
+      // done
+      pready_r <= (setup && !stats_wait && !dec_ll_reg && !dec_win) || stats_rd_done ||
+          ll_pend_r || win_wr_r || win_rd_r[CSR_RSP_LAT];
+      pslverr_r <= (setup && !dec_hit && !dec_win && !stats_hit) || (ll_pend_r && ll_refuse);
       if (setup) begin
-        prdata_r <= i_pwrite ? '0 : (dec_rdata | unit_rdata);
+        prdata_r <= i_pwrite ? '0 : dec_rdata;
         wsel_r   <= (i_pwrite && !dec_ll_reg) ? dec_wsel : W_NONE;
         addr_r   <= addr;
       end else if (stats_rd_done) begin
         prdata_r <= stats_rdata;
+      end else if (win_rd_r[CSR_RSP_LAT]) begin
+        prdata_r <= unit_rdata;
       end
     end
   end
@@ -623,7 +652,7 @@ module stf_csr
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .o_clear_done(stats_clear_done),
-      .i_req       (o_ureq),
+      .i_req       (apb_req),
       .o_hit       (stats_hit),
       .o_wait      (stats_wait),
       .o_rd_done   (stats_rd_done),
@@ -680,11 +709,20 @@ module stf_csr
   ));
   a_apb_setup_to_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> i_psel && i_penable);
-  // Wait states only for statistics accesses, STATS_MIN_WAIT or more, and one for the
-  // LOSSLESS_TC and TC_QMAP writes; reads always wait
+  // Wait states only for statistics accesses, STATS_MIN_WAIT or more, one for the
+  // LOSSLESS_TC and TC_QMAP writes, and the unit windows' (below)
   a_wait_only_stats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup && !stats_wait && !dec_ll_reg |=> o_pready);
+    setup && !stats_wait && !dec_ll_reg && !dec_win |=> o_pready);
+  // Unit windows: one wait state for a write, CSR_RSP_LAT + 1 for a read
+  a_win_write_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && dec_win && i_pwrite |=> !o_pready ##1 o_pready);
+  a_win_read_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && dec_win && !i_pwrite |=> !o_pready [* CSR_RSP_LAT + 1] ##1 o_pready);
+  a_win_not_stats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup && dec_win |-> !stats_hit);
   a_ll_one_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dec_ll_reg |=> !o_pready ##1 o_pready);
@@ -723,10 +761,13 @@ module stf_csr
   ) |-> o_irq == $past(
       |(irq_status_r & irq_enable_r)
   ));
-  // A register window belongs to one unit, and never overlaps the registers kept here
+  // A register window belongs to one unit, and a unit answers only a window read's request
+  // or a window write's
   a_unit_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(unit_hits));
+  a_unit_hit_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup |-> $onehot0(unit_hits) && !(unit_hit && dec_hit));
+    unit_hit |-> win_rd_r[CSR_RSP_LAT] || $past(win_wr_r, CSR_RSP_LAT));
 `endif
 
 endmodule

@@ -342,6 +342,23 @@ module stf_sch
   assign o_job_drain = job_drain_r;
   assign o_job_wd = job_wd_r;
 
+  // Register window: the request registered on arrival, the shapers' answer registered
+  csr_req_t csr_req_r;
+  csr_rsp_t shp_csr_rsp;
+  csr_rsp_t csr_rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      csr_req_r <= '0;
+      csr_rsp_r <= '0;
+    end else begin
+      csr_req_r <= i_csr_req;
+      csr_rsp_r <= shp_csr_rsp;
+    end
+  end
+
+  assign o_csr_rsp = csr_rsp_r;
+
   // Shapers: drain dequeues charge nothing
   stf_sch_shp #(
       .PIPE(PIPE)
@@ -353,8 +370,8 @@ module stf_sch
       .i_deq_sel  (choice_k_r[deq_idx]),
       .i_deq_len  (choice_len_r[deq_idx]),
       .o_conform  (shp_conform),
-      .i_csr_req  (i_csr_req),
-      .o_csr_rsp  (o_csr_rsp)
+      .i_csr_req  (csr_req_r),
+      .o_csr_rsp  (shp_csr_rsp)
   );
 
   always_ff @(posedge i_clk) begin
@@ -616,6 +633,10 @@ module stf_sch
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       credit_take[p] |-> credit_used_r[p] < i_credit_init[p]);
   end
+  // Register window: the answer CSR_RSP_LAT cycles after the request
+  a_csr_answer_lat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_csr_rsp.hit |-> $past(i_csr_req.setup, CSR_RSP_LAT));
 `endif
 
 endmodule

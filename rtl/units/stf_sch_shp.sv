@@ -354,7 +354,6 @@ module stf_sch_shp
 
   assign o_csr_rsp = '{
           hit: i_csr_req.setup && dec_hit,
-          err: 1'b0,
           rdata: (i_csr_req.setup && dec_hit) ? dec_rdata : '0
       };
 

@@ -1,10 +1,12 @@
 // Header check of stf_csr: every register of sw/stf_regs.h read, written and swept over
 // APB against the header's offsets, masks and reset values (PORT_EN, LOSSLESS_TC, TC_QMAP,
 // pools, thresholds and QMIN also in o_cfg); counters and their writes, logs, interrupts
-// and refused writes. Event inputs are packed by hand from the stf_pkg records (MSB first).
+// and refused writes; the unit windows through a unit that keeps the window protocol
+// (csr_req_t). Event inputs are packed by hand from the stf_pkg records (MSB first).
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <random>
 #include <string>
 #include <type_traits>
@@ -72,10 +74,21 @@ constexpr int CFG_TC_QMAP = CFG_TC_MCQMAP + STF_NUM_TC;
 constexpr int CFG_LOSSLESS_TC = CFG_TC_QMAP + STF_NUM_TC * QPP_W;
 constexpr int CFG_PORT_EN = CFG_LOSSLESS_TC + STF_NUM_TC;
 
+// Unit window protocol (stf_pkg csr_req_t, csr_rsp_t)
+constexpr int CSR_RSP_LAT = 2;
+constexpr int REQ_STRB = 0;  // o_ureq fields, LSB first
+constexpr int REQ_WDATA = 4;
+constexpr int REQ_ADDR = 36;
+constexpr int REQ_WR = 52;
+constexpr int REQ_SETUP = 54;
+constexpr int RSP_W = 33;  // hit, rdata
+
 Vstf_csr* dut;
 int fails;
 int last_waits;
 std::mt19937 rng;
+uint64_t ureq_held;  // the request the unit registered at the last edge
+std::map<uint32_t, uint32_t> unit_regs;  // window registers written, by address
 
 void fail(const std::string& what, uint32_t addr, uint32_t exp, uint32_t got) {
   fails++;
@@ -133,9 +146,45 @@ void clear_events() {
   clear(dut->i_adm_req);
 }
 
+bool in_window(uint32_t a) {
+  return (a >= STF_WIN_LFSR_BASE && a <= STF_WIN_LFSR_END) ||
+         (a >= STF_WIN_PFC_WD_BASE && a <= STF_WIN_PFC_WD_END) ||
+         (a >= STF_WIN_SHAPER_BASE && a <= STF_WIN_SHAPER_END) ||
+         (a >= STF_WIN_WRED_BASE && a <= STF_WIN_WRED_END);
+}
+
+// A window register not written reads a value of its address
+uint32_t unit_value(uint32_t a) {
+  auto it = unit_regs.find(a);
+  return it != unit_regs.end() ? it->second : (a * 0x9E3779B1u) ^ 0x5A5A0000u;
+}
+
+// The shapers answer as stf_sch of pipe 0, the rest as stf_cng
+int window_unit(uint32_t a) { return (a >= STF_WIN_SHAPER_BASE && a <= STF_WIN_SHAPER_END) ? 1 : 0; }
+
+// A unit as the protocol has it: the request registered at one edge, the answer at the
+// next (CSR_RSP_LAT), a write applied with the answer
+void unit_edge(uint64_t ureq) {
+  clear(dut->i_ursp);
+  uint32_t a = (ureq_held >> REQ_ADDR) & 0xFFFFu;
+  if (((ureq_held >> REQ_SETUP) & 1) && in_window(a)) {
+    set_bits(dut->i_ursp, window_unit(a) * RSP_W + 32, 1, 1);
+    set_bits(dut->i_ursp, window_unit(a) * RSP_W, 32, unit_value(a));
+  }
+  if (((ureq_held >> REQ_WR) & 1) && in_window(a)) {
+    uint32_t old = unit_value(a), wdata = (ureq_held >> REQ_WDATA) & 0xFFFFFFFFu;
+    uint32_t strb = (ureq_held >> REQ_STRB) & 0xFu, merged = 0;
+    for (int i = 0; i < 4; i++) merged |= (((strb >> i) & 1) ? wdata : old) & (0xFFu << (8 * i));
+    unit_regs[a] = merged;
+  }
+  ureq_held = ureq;
+}
+
 void tick() {
+  uint64_t ureq = dut->o_ureq;
   dut->i_clk = 1;
   dut->eval();
+  unit_edge(ureq);
   dut->i_clk = 0;
   dut->eval();
   clear_events();
@@ -172,11 +221,17 @@ Apb apb(bool write, uint32_t addr, uint32_t wdata = 0, uint32_t strb = 0xF) {
   // LOSSLESS_TC and TC_QMAP writes: one wait state (their rule is taken in that cycle)
   bool ll_reg = (addr & 0xFFFCu) == STF_LOSSLESS_TC || (addr & 0xFFFCu) == STF_TC_QMAP;
   if (write && ll_reg && waits != 1) fail("LOSSLESS_TC/TC_QMAP write wait states", addr, 1, waits);
-  if (write && !ll_reg && waits > 0 && !ctr_low(addr & 0xFFFCu)) fail("wait state on a write", addr, 0, waits);
+  if (write && !ll_reg && waits > 0 && !ctr_low(addr & 0xFFFCu) && !in_window(addr & 0xFFFCu)) {
+    fail("wait state on a write", addr, 0, waits);
+  }
   if (!write && stats && !dut->o_pslverr && waits < MIN_WAITS) {
     fail("statistics read wait states", addr, MIN_WAITS, waits);
   }
   if (write && ctr_low(addr & 0xFFFCu) && waits < MIN_WAITS) fail("counter write wait states", addr, MIN_WAITS, waits);
+  // Unit windows: a write waits a cycle for the unit, a read for its registered answer
+  if (in_window(addr & 0xFFFCu) && waits != (write ? 1 : CSR_RSP_LAT + 1)) {
+    fail("window wait states", addr, write ? 1 : CSR_RSP_LAT + 1, waits);
+  }
   last_waits = waits;
   Apb r{dut->o_prdata, dut->o_pslverr != 0};
   tick();
@@ -324,14 +379,6 @@ Reg* find(uint32_t addr) {
     if (r.addr == addr) return &r;
   }
   return nullptr;
-}
-
-bool reserved(uint32_t a) {
-  // Unit windows: stf_csr alone answers them as reserved (the units are not here)
-  return (a >= STF_WIN_LFSR_BASE && a <= STF_WIN_LFSR_END) ||
-         (a >= STF_WIN_PFC_WD_BASE && a <= STF_WIN_PFC_WD_END) ||
-         (a >= STF_WIN_SHAPER_BASE && a <= STF_WIN_SHAPER_END) ||
-         (a >= STF_WIN_WRED_BASE && a <= STF_WIN_WRED_END);
 }
 
 // The configuration the units see (o_cfg) follows PORT_EN, LOSSLESS_TC, TC_QMAP and the
@@ -596,8 +643,8 @@ void test_lossless() {
   test_lossless_window();
 }
 
-// Every word address: mapped ones answer without PSLVERR with their value, reserved ones
-// read 0 without PSLVERR, the rest set PSLVERR.
+// Every word address: mapped ones answer without PSLVERR with their value, window ones
+// with the unit's answer and no PSLVERR (a write of each read back), the rest set PSLVERR.
 void test_sweep() {
   int mapped = 0, rsv = 0, unmapped = 0;
   for (uint32_t a = 0; a < 0x10000u; a += 4) {
@@ -608,10 +655,17 @@ void test_sweep() {
       mapped++;
       if (res.err) fail(r->name + " PSLVERR (sweep)", a, 0, 1);
       if (res.data != r->cur) fail(r->name + " (sweep)", a, r->cur, res.data);
-    } else if (reserved(a)) {
+    } else if (in_window(a)) {
       rsv++;
-      if (res.err) fail("reserved PSLVERR", a, 0, 1);
-      if (res.data != 0) fail("reserved reads 0", a, 0, res.data);
+      if (res.err) fail("window PSLVERR", a, 0, 1);
+      if (res.data != unit_value(a)) fail("window read", a, unit_value(a), res.data);
+      uint32_t strb = rng() & 0xF, value = (uint32_t)rng(), exp = 0;
+      for (int i = 0; i < 4; i++) exp |= (((strb >> i) & 1) ? value : res.data) & (0xFFu << (8 * i));
+      Apb w = apb(true, a | lane, value, strb);
+      if (w.err) fail("window write PSLVERR", a, 0, 1);
+      if (unit_regs.count(a) == 0 || unit_regs[a] != exp) fail("window write at the unit", a, exp, unit_value(a));
+      res = apb(false, a);
+      if (res.data != exp) fail("window read after write", a, exp, res.data);
     } else {
       unmapped++;
       if (!res.err) fail("unmapped without PSLVERR", a, 1, 0);
@@ -619,7 +673,7 @@ void test_sweep() {
       if (!w.err) fail("unmapped write without PSLVERR", a, 1, 0);
     }
   }
-  printf("sweep: %d mapped, %d reserved, %d unmapped\n", mapped, rsv, unmapped);
+  printf("sweep: %d mapped, %d window, %d unmapped\n", mapped, rsv, unmapped);
 }
 
 void fate_event(int pipe, int src, bool drop, int reason, int len) {
@@ -854,7 +908,6 @@ int main(int argc, char** argv) {
   build_table();
 
   dut->i_clk = 0;
-  // No unit answers in its register windows here
   clear(dut->i_ursp);
   dut->i_rst_n = 0;
   dut->i_psel = 0;
