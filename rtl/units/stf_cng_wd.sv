@@ -166,11 +166,25 @@ module stf_cng_wd
   // ---------------------------------------------------------------------------
   typedef logic [QPP_W-1:0] qsel_t;
 
-  logic  [SLOTS-1:0] ll_valid;
-  qsel_t [SLOTS-1:0] ll_sel;
-  logic  [SLOTS-1:0] ll_valid_r;
-  qsel_t [SLOTS-1:0] ll_sel_r;
-  logic              ll_change;
+  tc_map_t                         lossless_tc_r;  // the configuration, registered on arrival
+  logic    [NUM_TC-1:0][QPP_W-1:0] tc_qmap_r;
+  logic    [ SLOTS-1:0]            ll_valid;
+  qsel_t   [ SLOTS-1:0]            ll_sel;
+  logic    [ SLOTS-1:0]            ll_valid_r;
+  qsel_t   [ SLOTS-1:0]            ll_sel_r;
+  logic                            ll_change;
+
+  // LOSSLESS_TC and TC_QMAP take a cycle to the slots: their writes come with LL_USED and
+  // HR_USED at 0, so no slot watches a lossless head across the change
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lossless_tc_r <= tc_map_t'(DEF_LOSSLESS_TC);
+      for (int tc = 0; tc < NUM_TC; tc++) tc_qmap_r[tc] <= QPP_W'(tc * QUEUES_PER_PORT / NUM_TC);
+    end else begin
+      lossless_tc_r <= i_lossless_tc;
+      tc_qmap_r     <= i_tc_qmap;
+    end
+  end
 
   always_comb begin
     int n;
@@ -178,11 +192,11 @@ module stf_cng_wd
     ll_valid = '0;
     ll_sel = '0;
     for (int tc = 0; tc < NUM_TC; tc++) begin
-      if (i_lossless_tc[tc] && (n < SLOTS)) begin
+      if (lossless_tc_r[tc] && (n < SLOTS)) begin
         ll_valid[n] = 1'b1;
-        ll_sel[n]   = i_tc_qmap[tc];
+        ll_sel[n]   = tc_qmap_r[tc];
         for (int s = 0; s < SLOTS; s++) begin
-          if ((s < n) && ll_valid[s] && (ll_sel[s] == i_tc_qmap[tc])) ll_valid[n] = 1'b0;
+          if ((s < n) && ll_valid[s] && (ll_sel[s] == tc_qmap_r[tc])) ll_valid[n] = 1'b0;
         end
         n = n + 1;
       end
