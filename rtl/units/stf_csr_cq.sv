@@ -45,18 +45,21 @@ module stf_csr_cq
     logic [BY_W-1:0] drop_b;
   } acc_t;
 
-  logic                                   cq_done;
-  acc_t      [    ROWS-1:0]               acc_r;
-  logic      [    ROWS-1:0]               row_take;
-  logic      [   LANES-1:0][CQ_ROW_W-1:0] copy_row;
-  logic      [   LANES-1:0]               lane_wr;  // the lane writes its row's accumulators
-  acc_t      [   LANES-1:0]               lane_acc;  // its row's accumulators plus its copies
-  logic      [CQ_ROW_W-1:0]               sweep_row_r;
-  logic      [CQ_ROW_W-1:0]               slot_row;
-  acc_t                                   slot_acc;
-  slot_inc_t                              slot_inc;
-  logic                                   sweep_valid;
-  logic                                   same_row;
+  logic                                    cq_done;
+  acc_t       [    ROWS-1:0]               acc_r;
+  logic       [    ROWS-1:0]               row_take;
+  logic       [   LANES-1:0][CQ_ROW_W-1:0] copy_row;
+  stat_copy_t [   LANES-1:0]               copy_r;  // the copy lanes, registered on arrival
+  logic       [   LANES-1:0]               lane_wr;  // the lane writes its row's accumulators
+  logic       [   LANES-1:0]               lane_take;  // ... which the slot takes this cycle
+  acc_t       [   LANES-1:0]               lane_inc;  // its copies
+  acc_t       [   LANES-1:0]               lane_acc;  // its row's accumulators plus its copies
+  logic       [CQ_ROW_W-1:0]               sweep_row_r;
+  logic       [CQ_ROW_W-1:0]               slot_row;
+  acc_t                                    slot_acc;
+  slot_inc_t                               slot_inc;
+  logic                                    sweep_valid;
+  logic                                    same_row;
 
   // The slot: an operation's row, else the sweep's; its accumulators go to the RAM
   assign sweep_valid = cq_done && !i_op_valid;
@@ -73,30 +76,47 @@ module stf_csr_cq
     for (int r = 0; r < ROWS; r++) row_take[r] = cq_done && slot_row == CQ_ROW_W'(r);
   end
 
+  // Copies are counted from a register: the operation's slot is the only late input of
+  // the accumulators, and it only selects
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_r <= '0;
+    end else begin
+      copy_r <= i_copy;
+    end
+  end
+
   // Each copy lane adds into its queue's accumulators (one read-modify-write of the row a
   // lane); two copies of one queue in a cycle both go through lane 1. A row the slot takes
   // restarts at this cycle's copies.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      copy_row[l] = CQ_ROW_W'(i_copy[l].queue - queue_t'(NUM_UC_QUEUES));
+      copy_row[l] = CQ_ROW_W'(copy_r[l].queue - queue_t'(NUM_UC_QUEUES));
     end
-    same_row   = i_copy[0].valid && i_copy[1].valid && copy_row[0] == copy_row[1];
-    lane_wr[0] = i_copy[0].valid && !same_row;
-    lane_wr[1] = i_copy[1].valid;
+    same_row   = copy_r[0].valid && copy_r[1].valid && copy_row[0] == copy_row[1];
+    lane_wr[0] = copy_r[0].valid && !same_row;
+    lane_wr[1] = copy_r[1].valid;
     for (int l = 0; l < LANES; l++) begin
-      lane_acc[l] = row_take[copy_row[l]] ? '0 : acc_r[copy_row[l]];
+      lane_take[l] = cq_done && (slot_row == copy_row[l]);
+      lane_inc[l]  = '0;
       for (int m = 0; m < LANES; m++) begin
         if (m == l || (l == 1 && m == 0 && same_row)) begin
-          if (i_copy[m].ok) begin
-            lane_acc[l].enq_f = lane_acc[l].enq_f + 1'b1;
-            lane_acc[l].enq_b = lane_acc[l].enq_b + BY_W'(i_copy[m].len);
+          if (copy_r[m].ok) begin
+            lane_inc[l].enq_f = lane_inc[l].enq_f + 1'b1;
+            lane_inc[l].enq_b = lane_inc[l].enq_b + BY_W'(copy_r[m].len);
           end else begin
-            lane_acc[l].drop_f = lane_acc[l].drop_f + 1'b1;
-            lane_acc[l].drop_b = lane_acc[l].drop_b + BY_W'(i_copy[m].len);
+            lane_inc[l].drop_f = lane_inc[l].drop_f + 1'b1;
+            lane_inc[l].drop_b = lane_inc[l].drop_b + BY_W'(copy_r[m].len);
           end
-          lane_acc[l].ecn_f = lane_acc[l].ecn_f + FR_W'(i_copy[m].ecn);
+          lane_inc[l].ecn_f = lane_inc[l].ecn_f + FR_W'(copy_r[m].ecn);
         end
       end
+      lane_acc[l].enq_f  = acc_r[copy_row[l]].enq_f + lane_inc[l].enq_f;
+      lane_acc[l].enq_b  = acc_r[copy_row[l]].enq_b + lane_inc[l].enq_b;
+      lane_acc[l].ecn_f  = acc_r[copy_row[l]].ecn_f + lane_inc[l].ecn_f;
+      lane_acc[l].drop_f = acc_r[copy_row[l]].drop_f + lane_inc[l].drop_f;
+      lane_acc[l].drop_b = acc_r[copy_row[l]].drop_b + lane_inc[l].drop_b;
+      if (lane_take[l]) lane_acc[l] = lane_inc[l];
     end
   end
 

@@ -59,36 +59,69 @@ module stf_csr_sweep
     logic [BY_W-1:0] b;
   } pair_acc_t;
 
-  logic                                         sw_done;
-  fate_acc_t [    NUM_PORTS-1:0]                fate_r;
-  pair_acc_t [    NUM_PORTS-1:0]                dd_r;
-  pair_acc_t [    NUM_PORTS-1:0]                tx_r;
-  fate_acc_t [    NUM_PORTS-1:0]                fate_kept;  // less the fields the slot takes
-  pair_acc_t [    NUM_PORTS-1:0]                dd_kept;
-  pair_acc_t [    NUM_PORTS-1:0]                tx_kept;
-  fate_acc_t [    NUM_PIPES-1:0]                fate_new;  // a lane's port, its events added
-  pair_acc_t [    NUM_PIPES-1:0]                dd_new;
-  pair_acc_t [    NUM_PIPES-1:0]                tx_new;
-  logic      [    NUM_PIPES-1:0]                fate_wr;
-  logic      [    NUM_PIPES-1:0]                dd_wr;
-  logic      [    NUM_PIPES-1:0]                dd_valid;
-  logic                                         fate_same;
-  logic                                         dd_same;
-  logic      [STAT_ERR_CTRS-1:0][     ER_W-1:0] err_r;
-  logic      [      P_KINDS-1:0][NUM_PORTS-1:0] take;
-  logic      [STAT_ERR_CTRS-1:0]                err_take;
-  logic      [     SW_ROW_W-1:0]                sweep_row_r;
-  logic      [     SW_ROW_W-1:0]                slot_row;
-  port_t                                        slot_port;
-  logic      [     SW_ROW_W-1:0]                slot_k;
-  acc_t                                         slot_inc;
-  logic                                         sweep_valid;
+  logic                                           sw_done;
+  // The events, registered on arrival: the operation's slot is the only late input of
+  // the accumulators, and it only selects
+  stat_fate_t  [    NUM_PIPES-1:0]                fate_evt_r;
+  stat_tx_t    [    NUM_PIPES-1:0]                tx_evt_r;
+  stat_drain_t [    NUM_PIPES-1:0]                drain_evt_r;
+  logic        [STAT_ERR_CTRS-1:0][ERR_INC_W-1:0] err_inc_r;
+  fate_acc_t   [    NUM_PORTS-1:0]                fate_r;
+  pair_acc_t   [    NUM_PORTS-1:0]                dd_r;
+  pair_acc_t   [    NUM_PORTS-1:0]                tx_r;
+  fate_acc_t   [    NUM_PORTS-1:0]                fate_kept;  // less the fields the slot takes
+  pair_acc_t   [    NUM_PORTS-1:0]                dd_kept;
+  pair_acc_t   [    NUM_PORTS-1:0]                tx_kept;
+  fate_acc_t   [    NUM_PIPES-1:0]                fate_new;  // a lane's port, its events added
+  pair_acc_t   [    NUM_PIPES-1:0]                dd_new;
+  pair_acc_t   [    NUM_PIPES-1:0]                tx_new;
+  fate_acc_t   [    NUM_PIPES-1:0]                fate_inc;  // a lane's events
+  pair_acc_t   [    NUM_PIPES-1:0]                dd_inc;
+  pair_acc_t   [    NUM_PIPES-1:0]                tx_inc;
+  logic        [    NUM_PORTS-1:0][    ACC_W-1:0] drop_f_sum;  // DROP_* of each port
+  logic        [    NUM_PORTS-1:0][    ACC_W-1:0] drop_b_sum;
+  logic        [    NUM_PIPES-1:0]                fate_wr;
+  logic        [    NUM_PIPES-1:0]                dd_wr;
+  logic        [    NUM_PIPES-1:0]                dd_valid;
+  logic                                           fate_same;
+  logic                                           dd_same;
+  logic        [STAT_ERR_CTRS-1:0][     ER_W-1:0] err_r;
+  logic        [      P_KINDS-1:0][NUM_PORTS-1:0] take;
+  logic        [STAT_ERR_CTRS-1:0]                err_take;
+  logic        [     SW_ROW_W-1:0]                sweep_row_r;
+  logic        [     SW_ROW_W-1:0]                slot_row;
+  port_t                                          slot_port;
+  logic        [     SW_ROW_W-1:0]                slot_k;
+  acc_t                                           slot_inc;
+  logic                                           sweep_valid;
 
   // The slot: an operation's row, else the sweep's; its accumulator goes to the RAM
   assign sweep_valid = sw_done && !i_op_valid;
   assign slot_row = i_op_valid ? i_op_row : sweep_row_r;
   assign slot_port = port_t'(slot_row);  // NUM_PORTS is a power of two
   assign slot_k = slot_row >> PORT_W;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fate_evt_r  <= '0;
+      tx_evt_r    <= '0;
+      drain_evt_r <= '0;
+      err_inc_r   <= '0;
+    end else begin
+      fate_evt_r  <= i_fate;
+      tx_evt_r    <= i_tx;
+      drain_evt_r <= i_drain;
+      err_inc_r   <= i_err_inc;
+    end
+  end
+
+  // The slot's increment: every row's value formed from registers, one mux on the slot
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      drop_f_sum[i] = ACC_W'(fate_r[i].fd_f) + ACC_W'(dd_r[i].f);
+      drop_b_sum[i] = ACC_W'(fate_r[i].fd_b) + ACC_W'(dd_r[i].b);
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < P_KINDS; k++) begin
@@ -104,14 +137,15 @@ module stf_csr_sweep
         K_RX_BYTES: slot_inc = ACC_W'(fate_r[slot_port].rx_b);
         K_TX_FRAMES: slot_inc = ACC_W'(tx_r[slot_port].f);
         K_TX_BYTES: slot_inc = ACC_W'(tx_r[slot_port].b);
-        K_DROP_FRAMES: slot_inc = ACC_W'(fate_r[slot_port].fd_f) + ACC_W'(dd_r[slot_port].f);
-        default: slot_inc = ACC_W'(fate_r[slot_port].fd_b) + ACC_W'(dd_r[slot_port].b);
+        K_DROP_FRAMES: slot_inc = drop_f_sum[slot_port];
+        default: slot_inc = drop_b_sum[slot_port];
       endcase
     end
   end
 
   // Each lane adds into its port's accumulators (one read-modify-write a lane); events of
-  // both fate lanes, or both drain lanes, for one port in a cycle go through lane 1
+  // both fate lanes, or both drain lanes, for one port in a cycle go through lane 1. A
+  // field the slot takes restarts at this cycle's events.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       fate_kept[i] = fate_r[i];
@@ -126,33 +160,50 @@ module stf_csr_sweep
       if (take[K_TX_FRAMES][i]) tx_kept[i].f = '0;
       if (take[K_TX_BYTES][i]) tx_kept[i].b = '0;
     end
-    for (int p = 0; p < NUM_PIPES; p++) dd_valid[p] = i_drain[p].valid && !i_drain[p].mc;
-    fate_same = i_fate[0].valid && i_fate[1].valid && i_fate[0].src == i_fate[1].src;
-    dd_same = dd_valid[0] && dd_valid[1] && i_drain[0].src == i_drain[1].src;
-    fate_wr[0] = i_fate[0].valid && !fate_same;
-    fate_wr[1] = i_fate[1].valid;
+    for (int p = 0; p < NUM_PIPES; p++) dd_valid[p] = drain_evt_r[p].valid && !drain_evt_r[p].mc;
+    fate_same = fate_evt_r[0].valid && fate_evt_r[1].valid &&
+        fate_evt_r[0].src == fate_evt_r[1].src;
+    dd_same = dd_valid[0] && dd_valid[1] && drain_evt_r[0].src == drain_evt_r[1].src;
+    fate_wr[0] = fate_evt_r[0].valid && !fate_same;
+    fate_wr[1] = fate_evt_r[1].valid;
     dd_wr[0] = dd_valid[0] && !dd_same;
     dd_wr[1] = dd_valid[1];
     for (int l = 0; l < NUM_PIPES; l++) begin
-      fate_new[l] = fate_kept[i_fate[l].src];
-      dd_new[l]   = dd_kept[i_drain[l].src];
-      tx_new[l]   = tx_kept[i_tx[l].port];
+      fate_inc[l] = '0;
+      dd_inc[l]   = '0;
       for (int m = 0; m < NUM_PIPES; m++) begin
         if (m == l || (l == 1 && m == 0 && fate_same)) begin
-          fate_new[l].rx_f = fate_new[l].rx_f + 1'b1;
-          fate_new[l].rx_b = fate_new[l].rx_b + BY_W'(i_fate[m].len);
-          if (i_fate[m].drop) begin
-            fate_new[l].fd_f = fate_new[l].fd_f + 1'b1;
-            fate_new[l].fd_b = fate_new[l].fd_b + BY_W'(i_fate[m].len);
+          fate_inc[l].rx_f = fate_inc[l].rx_f + 1'b1;
+          fate_inc[l].rx_b = fate_inc[l].rx_b + BY_W'(fate_evt_r[m].len);
+          if (fate_evt_r[m].drop) begin
+            fate_inc[l].fd_f = fate_inc[l].fd_f + 1'b1;
+            fate_inc[l].fd_b = fate_inc[l].fd_b + BY_W'(fate_evt_r[m].len);
           end
         end
         if (m == l || (l == 1 && m == 0 && dd_same)) begin
-          dd_new[l].f = dd_new[l].f + 1'b1;
-          dd_new[l].b = dd_new[l].b + BY_W'(i_drain[m].len);
+          dd_inc[l].f = dd_inc[l].f + 1'b1;
+          dd_inc[l].b = dd_inc[l].b + BY_W'(drain_evt_r[m].len);
         end
       end
-      tx_new[l].f = tx_new[l].f + 1'b1;
-      tx_new[l].b = tx_new[l].b + BY_W'(i_tx[l].len);
+      tx_inc[l].f = FR_W'(1);
+      tx_inc[l].b = BY_W'(tx_evt_r[l].len);
+      // Sums on the accumulators as registered; the slot's take selects the events alone
+      fate_new[l].rx_f = fate_r[fate_evt_r[l].src].rx_f + fate_inc[l].rx_f;
+      fate_new[l].rx_b = fate_r[fate_evt_r[l].src].rx_b + fate_inc[l].rx_b;
+      fate_new[l].fd_f = fate_r[fate_evt_r[l].src].fd_f + fate_inc[l].fd_f;
+      fate_new[l].fd_b = fate_r[fate_evt_r[l].src].fd_b + fate_inc[l].fd_b;
+      dd_new[l].f = dd_r[drain_evt_r[l].src].f + dd_inc[l].f;
+      dd_new[l].b = dd_r[drain_evt_r[l].src].b + dd_inc[l].b;
+      tx_new[l].f = tx_r[tx_evt_r[l].port].f + tx_inc[l].f;
+      tx_new[l].b = tx_r[tx_evt_r[l].port].b + tx_inc[l].b;
+      if (take[K_RX_FRAMES][fate_evt_r[l].src]) fate_new[l].rx_f = fate_inc[l].rx_f;
+      if (take[K_RX_BYTES][fate_evt_r[l].src]) fate_new[l].rx_b = fate_inc[l].rx_b;
+      if (take[K_DROP_FRAMES][fate_evt_r[l].src]) fate_new[l].fd_f = fate_inc[l].fd_f;
+      if (take[K_DROP_BYTES][fate_evt_r[l].src]) fate_new[l].fd_b = fate_inc[l].fd_b;
+      if (take[K_DROP_FRAMES][drain_evt_r[l].src]) dd_new[l].f = dd_inc[l].f;
+      if (take[K_DROP_BYTES][drain_evt_r[l].src]) dd_new[l].b = dd_inc[l].b;
+      if (take[K_TX_FRAMES][tx_evt_r[l].port]) tx_new[l].f = tx_inc[l].f;
+      if (take[K_TX_BYTES][tx_evt_r[l].port]) tx_new[l].b = tx_inc[l].b;
     end
   end
 
@@ -164,19 +215,23 @@ module stf_csr_sweep
       err_r  <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        if (fate_wr[1] && i_fate[1].src == port_t'(i)) fate_r[i] <= fate_new[1];
-        else if (fate_wr[0] && i_fate[0].src == port_t'(i)) fate_r[i] <= fate_new[0];
+        if (fate_wr[1] && fate_evt_r[1].src == port_t'(i)) fate_r[i] <= fate_new[1];
+        else if (fate_wr[0] && fate_evt_r[0].src == port_t'(i)) fate_r[i] <= fate_new[0];
         else fate_r[i] <= fate_kept[i];
-        if (dd_wr[1] && i_drain[1].src == port_t'(i)) dd_r[i] <= dd_new[1];
-        else if (dd_wr[0] && i_drain[0].src == port_t'(i)) dd_r[i] <= dd_new[0];
+        if (dd_wr[1] && drain_evt_r[1].src == port_t'(i)) dd_r[i] <= dd_new[1];
+        else if (dd_wr[0] && drain_evt_r[0].src == port_t'(i)) dd_r[i] <= dd_new[0];
         else dd_r[i] <= dd_kept[i];
         // A transmit is counted by the pipe of its egress port
-        if (i_tx[port_pipe(port_t'(i))].valid && i_tx[port_pipe(port_t'(i))].port == port_t'(i))
+        if (tx_evt_r[port_pipe(
+                port_t'(i)
+            )].valid && tx_evt_r[port_pipe(
+                port_t'(i)
+            )].port == port_t'(i))
           tx_r[i] <= tx_new[port_pipe(port_t'(i))];
         else tx_r[i] <= tx_kept[i];
       end
       for (int c = 0; c < STAT_ERR_CTRS; c++) begin
-        err_r[c] <= (err_take[c] ? '0 : err_r[c]) + ER_W'(i_err_inc[c]);
+        err_r[c] <= err_take[c] ? ER_W'(err_inc_r[c]) : err_r[c] + ER_W'(err_inc_r[c]);
       end
     end
   end
@@ -215,7 +270,7 @@ module stf_csr_sweep
 
   // Only the fields counted here
   logic unused_in;
-  assign unused_in = ^{i_fate, i_tx, i_drain};
+  assign unused_in = ^{fate_evt_r, tx_evt_r, drain_evt_r};
 
   // ---------------------------------------------------------------------------
   // Assertions
