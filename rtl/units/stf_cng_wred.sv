@@ -141,33 +141,35 @@ module stf_cng_wred
   end
 
   // ---------------------------------------------------------------------------
-  // Verdicts. R < (U - min) << slope is evaluated as min + (R >> slope) < U (exact), as
-  // U + ~min + ~(R >> slope) + 1 >= 0: one carry-save level and one carry chain after the
-  // 8:1 profile select and the shift, so no add precedes the compare.
+  // Verdicts. R < (U - min) << slope is evaluated as min + (R >> slope) < U (exact). The
+  // thresholds come from registers only, so every profile's verdict is formed beside the
+  // queue's profile lookup and the lookup selects one: the depth meets three compares and
+  // an 8:1 select, the queue an index mux and the same select.
   // ---------------------------------------------------------------------------
-  typedef logic [SUM_W:0] diff_t;  // signed: U - min - (R >> slope) - 1
+  typedef logic [SUM_W-1:0] sum_t;  // min + (R >> slope)
 
-  prof_idx_t  [CNG_POINTS-1:0] qprof;
-  wred_prof_t [CNG_POINTS-1:0] prof;
-  lfsr_t      [CNG_POINTS-1:0] r_shift;
-  diff_t      [CNG_POINTS-1:0] rand_diff;
-  logic       [CNG_POINTS-1:0] hit;
-  logic       [CNG_POINTS-1:0] mark;
-  logic       [CNG_POINTS-1:0] drop;
-  logic       [CNG_POINTS-1:0] mark_r;
-  logic       [CNG_POINTS-1:0] drop_r;
+  sum_t       [CNG_POINTS-1:0][WRED_PROFILES-1:0] rand_th;
+  logic       [CNG_POINTS-1:0][WRED_PROFILES-1:0] prof_mark;
+  logic       [CNG_POINTS-1:0][WRED_PROFILES-1:0] prof_drop;
+  prof_idx_t  [CNG_POINTS-1:0]                    qprof;
+  logic       [CNG_POINTS-1:0]                    mark;
+  logic       [CNG_POINTS-1:0]                    drop;
+  logic       [CNG_POINTS-1:0]                    mark_r;
+  logic       [CNG_POINTS-1:0]                    drop_r;
 
   always_comb begin
+    logic hit;
     for (int k = 0; k < CNG_POINTS; k++) begin
+      for (int p = 0; p < WRED_PROFILES; p++) begin
+        rand_th[k][p] = sum_t'(prof_r[p].min_th) + sum_t'(lfsr_t'(lfsr_r[k] >> prof_r[p].slope));
+        hit = (i_depth[k] >= prof_r[p].min_th) &&
+            ((i_depth[k] >= prof_r[p].max_th) || (sum_t'(i_depth[k]) > rand_th[k][p]));
+        prof_mark[k][p] = hit && prof_r[p].ecn_en;
+        prof_drop[k][p] = hit && !prof_r[p].ecn_en && prof_r[p].wred_en;
+      end
       qprof[k] = pidx_r[i_queue[k]];
-      prof[k] = prof_r[qprof[k]];
-      r_shift[k] = lfsr_r[k] >> prof[k].slope;
-      rand_diff[k] = diff_t'(i_depth[k]) + ~diff_t'(prof[k].min_th) + ~diff_t'(r_shift[k]) +
-          diff_t'(1);
-      hit[k] = (i_depth[k] >= prof[k].min_th) &&
-          ((i_depth[k] >= prof[k].max_th) || !rand_diff[k][SUM_W]);
-      mark[k] = i_valid[k] && hit[k] && prof[k].ecn_en;
-      drop[k] = i_valid[k] && hit[k] && !prof[k].ecn_en && prof[k].wred_en;
+      mark[k]  = i_valid[k] && prof_mark[k][qprof[k]];
+      drop[k]  = i_valid[k] && prof_drop[k][qprof[k]];
     end
   end
 
