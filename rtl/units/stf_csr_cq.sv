@@ -73,7 +73,11 @@ module stf_csr_cq
     slot_inc[F_ECN_FRAMES] = BY_W'(slot_acc.ecn_f);
     slot_inc[F_DROP_FRAMES] = BY_W'(slot_acc.drop_f);
     slot_inc[F_DROP_BYTES] = slot_acc.drop_b;
-    for (int r = 0; r < ROWS; r++) row_take[r] = cq_done && slot_row == CQ_ROW_W'(r);
+    // Rows compared to both candidates, the operation's valid the last select
+    for (int r = 0; r < ROWS; r++) begin
+      row_take[r] = cq_done &&
+          (i_op_valid ? (i_op_row == CQ_ROW_W'(r)) : (sweep_row_r == CQ_ROW_W'(r)));
+    end
   end
 
   // Copies are counted from a register: the operation's slot is the only late input of
@@ -97,8 +101,9 @@ module stf_csr_cq
     lane_wr[0] = copy_r[0].valid && !same_row;
     lane_wr[1] = copy_r[1].valid;
     for (int l = 0; l < LANES; l++) begin
-      lane_take[l] = cq_done && (slot_row == copy_row[l]);
-      lane_inc[l]  = '0;
+      lane_take[l] = cq_done &&
+          (i_op_valid ? (i_op_row == copy_row[l]) : (sweep_row_r == copy_row[l]));
+      lane_inc[l] = '0;
       for (int m = 0; m < LANES; m++) begin
         if (m == l || (l == 1 && m == 0 && same_row)) begin
           if (copy_r[m].ok) begin

@@ -95,6 +95,10 @@ module stf_csr_sweep
   acc_t                                           slot_inc;
   logic                                           sweep_valid;
 
+  function automatic logic [SW_ROW_W-1:0] port_row(input int kind, input port_t port);
+    return SW_ROW_W'(kind * NUM_PORTS) + SW_ROW_W'(port);
+  endfunction
+
   // The slot: an operation's row, else the sweep's; its accumulator goes to the RAM
   assign sweep_valid = sw_done && !i_op_valid;
   assign slot_row = i_op_valid ? i_op_row : sweep_row_r;
@@ -123,13 +127,17 @@ module stf_csr_sweep
     end
   end
 
+  // Whether the slot takes a row: the row compared to both candidates, the operation's
+  // valid the last select
+  function automatic logic slot_takes(input logic [SW_ROW_W-1:0] row);
+    return sw_done && (i_op_valid ? (i_op_row == row) : (sweep_row_r == row));
+  endfunction
+
   always_comb begin
     for (int k = 0; k < P_KINDS; k++) begin
-      for (int i = 0; i < NUM_PORTS; i++)
-      take[k][i] = sw_done && slot_row == SW_ROW_W'(k * NUM_PORTS + i);
+      for (int i = 0; i < NUM_PORTS; i++) take[k][i] = slot_takes(SW_ROW_W'(k * NUM_PORTS + i));
     end
-    for (int c = 0; c < STAT_ERR_CTRS; c++)
-    err_take[c] = sw_done && slot_row == SW_ROW_W'(ERR_BASE + c);
+    for (int c = 0; c < STAT_ERR_CTRS; c++) err_take[c] = slot_takes(SW_ROW_W'(ERR_BASE + c));
     if (int'(slot_row) >= ERR_BASE) slot_inc = ACC_W'(err_r[5'(slot_row-SW_ROW_W'(ERR_BASE))]);
     else begin
       unique case (int'(slot_k))
@@ -196,14 +204,16 @@ module stf_csr_sweep
       dd_new[l].b = dd_r[drain_evt_r[l].src].b + dd_inc[l].b;
       tx_new[l].f = tx_r[tx_evt_r[l].port].f + tx_inc[l].f;
       tx_new[l].b = tx_r[tx_evt_r[l].port].b + tx_inc[l].b;
-      if (take[K_RX_FRAMES][fate_evt_r[l].src]) fate_new[l].rx_f = fate_inc[l].rx_f;
-      if (take[K_RX_BYTES][fate_evt_r[l].src]) fate_new[l].rx_b = fate_inc[l].rx_b;
-      if (take[K_DROP_FRAMES][fate_evt_r[l].src]) fate_new[l].fd_f = fate_inc[l].fd_f;
-      if (take[K_DROP_BYTES][fate_evt_r[l].src]) fate_new[l].fd_b = fate_inc[l].fd_b;
-      if (take[K_DROP_FRAMES][drain_evt_r[l].src]) dd_new[l].f = dd_inc[l].f;
-      if (take[K_DROP_BYTES][drain_evt_r[l].src]) dd_new[l].b = dd_inc[l].b;
-      if (take[K_TX_FRAMES][tx_evt_r[l].port]) tx_new[l].f = tx_inc[l].f;
-      if (take[K_TX_BYTES][tx_evt_r[l].port]) tx_new[l].b = tx_inc[l].b;
+      if (slot_takes(port_row(K_RX_FRAMES, fate_evt_r[l].src))) fate_new[l].rx_f = fate_inc[l].rx_f;
+      if (slot_takes(port_row(K_RX_BYTES, fate_evt_r[l].src))) fate_new[l].rx_b = fate_inc[l].rx_b;
+      if (slot_takes(port_row(K_DROP_FRAMES, fate_evt_r[l].src)))
+        fate_new[l].fd_f = fate_inc[l].fd_f;
+      if (slot_takes(port_row(K_DROP_BYTES, fate_evt_r[l].src)))
+        fate_new[l].fd_b = fate_inc[l].fd_b;
+      if (slot_takes(port_row(K_DROP_FRAMES, drain_evt_r[l].src))) dd_new[l].f = dd_inc[l].f;
+      if (slot_takes(port_row(K_DROP_BYTES, drain_evt_r[l].src))) dd_new[l].b = dd_inc[l].b;
+      if (slot_takes(port_row(K_TX_FRAMES, tx_evt_r[l].port))) tx_new[l].f = tx_inc[l].f;
+      if (slot_takes(port_row(K_TX_BYTES, tx_evt_r[l].port))) tx_new[l].b = tx_inc[l].b;
     end
   end
 
