@@ -46,6 +46,7 @@ module stf_top
   // Nets between units
   // ---------------------------------------------------------------------------
   cfg_t cfg;
+  port_map_t port_en_nxt;  // cfg.port_en of the next cycle, for the schedulers
   logic fcm_init_done;
 
   // stf_ing <-> stf_adm
@@ -113,8 +114,8 @@ module stf_top
   len_t        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_len;
   tc_t         [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_q_tc;
   logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT-1:0] sch_storm;
-  // cfg_t fields of each pipe's ports and queues, to its stf_sch
-  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0] sch_port_en;
+  // cfg_t fields of each pipe's ports and queues, to its stf_sch (PORT_EN a cycle ahead)
+  logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0] sch_port_en_nxt;
   logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0] sch_sp;
   logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0][QUANT_W-1:0] sch_quantum;
   logic        [NUM_PIPES-1:0][PORTS_PER_PIPE-1:0][CREDIT_W-1:0] sch_credit_init;
@@ -233,7 +234,7 @@ module stf_top
           sch_sp[p][i][k]         = cfg.sp[qq];
           sch_quantum[p][i][k]    = cfg.quantum[qq];
         end
-        sch_port_en[p][i]     = cfg.port_en[p*PORTS_PER_PIPE+i];
+        sch_port_en_nxt[p][i] = port_en_nxt[p*PORTS_PER_PIPE+i];
         sch_credit_init[p][i] = cfg.credit_init[p*PORTS_PER_PIPE+i];
         for (int k = 0; k < QUEUES_PER_PORT; k++) begin
           sch_storm[p][i][k] = storm[UCQ_W'(uc_queue(port_t'(p * PORTS_PER_PIPE + i), QPP_W'(k)))];
@@ -296,7 +297,7 @@ module stf_top
     ) u_sch (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_port_en     (sch_port_en[p]),
+      .i_port_en_nxt (sch_port_en_nxt[p]),
       .i_sp          (sch_sp[p]),
       .i_quantum     (sch_quantum[p]),
       .i_cal         (cfg.cal[p]),
@@ -605,6 +606,7 @@ module stf_top
     .o_pready       (o_pready),
     .o_pslverr      (o_pslverr),
     .o_cfg          (cfg),
+    .o_port_en_nxt  (port_en_nxt),
     .i_fcm_init_done(fcm_init_done),
     .o_init_done    (o_init_done),
     .o_irq          (o_irq),

@@ -18,8 +18,8 @@ module stf_sch_fv
     input  logic [PORTS_PER_PIPE-1:0][             QA-1:0][QUANT_SPAN_W-1:0] i_quant_sel,
     input  logic [     CAL_SLOTS-1:0][        PPORT_W-1:0]                   i_cal,
     input  logic [PORTS_PER_PIPE-1:0][       CREDIT_W-1:0]                   i_credit_init,
-    // Port enables, free
-    input  logic [PORTS_PER_PIPE-1:0]                                        i_port_en,
+    // Port enables of the next cycle, free (stf_csr's o_port_en_nxt)
+    input  logic [PORTS_PER_PIPE-1:0]                                        i_port_en_nxt,
     // Queue model: arrivals, the last frame leaving, head loads and the next head
     input  logic [PORTS_PER_PIPE-1:0][             QA-1:0]                   i_arrive,
     input  logic [PORTS_PER_PIPE-1:0][             QA-1:0]                   i_last,
@@ -88,6 +88,17 @@ module stf_sch_fv
     end
   end
 
+  // The port enables in use, as stf_sch registers them
+  logic [PORTS_PER_PIPE-1:0] port_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_en_r <= '1;
+    end else begin
+      port_en_r <= i_port_en_nxt;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Unit under test
   // ---------------------------------------------------------------------------
@@ -113,7 +124,7 @@ module stf_sch_fv
   ) u_sch (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_port_en     (i_port_en),
+      .i_port_en_nxt (i_port_en_nxt),
       .i_sp          (sp_r),
       .i_quantum     (quantum_r),
       .i_cal         (cal_r),
@@ -283,7 +294,7 @@ module stf_sch_fv
         end
         stormed = (k < QUEUES_PER_PORT) && i_storm[p][k%QUEUES_PER_PORT];
         // Not paused in this cycle or the last: the choice sees the pause a cycle late
-        servable[p][k] = i_port_en[p] && nonempty_r[p][k] && !i_pause[p][tc_r[p][k]] &&
+        servable[p][k] = port_en_r[p] && nonempty_r[p][k] && !i_pause[p][tc_r[p][k]] &&
             !pause_hist_r[0][p][tc_r[p][k]] && !stormed && !sp_other;
         if (int'(wait_r[p][k]) > PROGRESS_BOUND) wait_over = 1'b1;
         if (int'(wait_r[p][k]) >= PROGRESS_BOUND / 2) wait_long = 1'b1;
@@ -325,7 +336,7 @@ module stf_sch_fv
   c_sch_pause_held :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     q_ready[0][0] && i_pause[0][tc_r[0][0]] && pause_hist_r[PAUSE_SCH_LAG-1][0][tc_r[0][0]] &&
-        i_rd_need_job[0] && i_port_en[0] && !sp_r[0][0]);
+        i_rd_need_job[0] && port_en_r[0] && !sp_r[0][0]);
   c_sch_wait_long :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) wait_long);
 

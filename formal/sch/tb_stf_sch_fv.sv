@@ -43,7 +43,7 @@ module tb_stf_sch_fv;
       .i_quant_sel   (quant_sel),
       .i_cal         (cal),
       .i_credit_init (credit_init),
-      .i_port_en     (port_en),
+      .i_port_en_nxt (port_en),
       .i_arrive      (arrive),
       .i_last        (last),
       .i_load        (load),
@@ -141,7 +141,7 @@ module tb_stf_sch_fv;
       n_deq <= n_deq + int'(u_fv.deq_valid);
       n_paused_held <= n_paused_held + int'(u_fv.q_ready[0][0] &&
           u_fv.i_pause[0][u_fv.tc_r[0][0]] && u_fv.pause_hist_r[1][0][u_fv.tc_r[0][0]] &&
-          u_fv.i_rd_need_job[0] && u_fv.i_port_en[0]);
+          u_fv.i_rd_need_job[0] && u_fv.port_en_r[0]);
       for (int p = 0; p < PORTS_PER_PIPE; p++) begin
         for (int k = 0; k < QA; k++) begin
           if (int'(u_fv.wait_r[p][k]) > max_wait) max_wait <= int'(u_fv.wait_r[p][k]);

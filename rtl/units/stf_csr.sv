@@ -21,6 +21,8 @@ module stf_csr
     output logic                           o_pslverr,
     // Configuration and status
     output cfg_t                           o_cfg,
+    // PORT_EN as it stands in the next cycle, from flops: stf_sch registers it
+    output port_map_t                      o_port_en_nxt,
     input  logic                           i_fcm_init_done,
     output logic                           o_init_done,
     output logic                           o_irq,
@@ -160,6 +162,9 @@ module stf_csr
   logic      [           IRQ_W-1:0]                              irq_status_r;
   logic      [           IRQ_W-1:0]                              irq_enable_r;
   port_map_t                                                     port_en_r;
+  port_map_t                                                     port_en_nxt;
+  logic                                                          port_en_wr_r;
+  port_map_t                                                     port_en_wval_r;
   tc_map_t                                                       lossless_tc_r;
   logic      [          NUM_TC-1:0][     QPP_W-1:0]              tc_qmap_r;
   logic      [          NUM_TC-1:0]                              tc_mcqmap_r;
@@ -521,6 +526,7 @@ module stf_csr
       inj_arm_r  <= 1'b0;
     end else begin
       inj_arm_r <= wr_en && (wsel_r == W_INJ_CTRL) && i_pstrb[3] && i_pwdata[31];
+      port_en_r <= port_en_nxt;
       if (ll_pend_r && !ll_refuse) begin
         if (ll_is_tc_r) lossless_tc_r <= NUM_TC'(ll_image);
         else for (int k = 0; k < NUM_TC; k++) tc_qmap_r[k] <= ll_image[3*k+:QPP_W];
@@ -529,7 +535,6 @@ module stf_csr
         unique case (wsel_r)
           W_CTRL: ig_en_r <= NUM_PIPES'(merge(32'(ig_en_r), i_pwdata, i_pstrb));
           W_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(32'(irq_enable_r), i_pwdata, i_pstrb));
-          W_PORT_EN: port_en_r <= NUM_PORTS'(merge(32'(port_en_r), i_pwdata, i_pstrb));
           W_TC_MCQMAP: tc_mcqmap_r <= NUM_TC'(merge(32'(tc_mcqmap_r), i_pwdata, i_pstrb));
           W_ALPHA_MC: alpha_mc_r <= ALPHA_W'(merge(32'(alpha_mc_r), i_pwdata, i_pstrb));
           W_HR_LIMIT: hr_limit_r <= HR_LIMIT_W'(merge(32'(hr_limit_r), i_pwdata, i_pstrb));
@@ -551,6 +556,22 @@ module stf_csr
       end
     end
   end
+
+  // PORT_EN: the write and its merged value are taken in the setup phase (it has no wait
+  // state, so its access phase is the next cycle), so the value of the next cycle comes
+  // from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_en_wr_r   <= 1'b0;
+      port_en_wval_r <= '1;
+    end else begin
+      port_en_wr_r <= setup && i_pwrite && (dec_wsel == W_PORT_EN);
+      if (setup) port_en_wval_r <= NUM_PORTS'(merge(32'(port_en_r), i_pwdata, i_pstrb));
+    end
+  end
+
+  assign port_en_nxt   = port_en_wr_r ? port_en_wval_r : port_en_r;
+  assign o_port_en_nxt = port_en_nxt;
 
   // Arrays: one write port each, element selected by the registered address
   always_ff @(posedge i_clk) begin
@@ -753,6 +774,9 @@ module stf_csr
   ));
   a_pslverr_with_pready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+  a_port_en_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    port_en_wr_r |-> wr_en && wsel_r == W_PORT_EN);
   a_inj_arm_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inj_arm_r |=> !inj_arm_r);
   a_irq_level :

@@ -9,8 +9,9 @@ module stf_sch
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
-    // Configuration of this pipe's ports and queues (cfg_t fields, sliced in stf_top)
-    input  logic     [PORTS_PER_PIPE-1:0]                                 i_port_en,
+    // Configuration of this pipe's ports and queues (cfg_t fields, sliced in stf_top);
+    // PORT_EN as it stands in the next cycle (stf_csr), registered here
+    input  logic     [PORTS_PER_PIPE-1:0]                                 i_port_en_nxt,
     input  logic     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0]              i_sp,
     input  logic     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0][QUANT_W-1:0] i_quantum,
     input  logic     [     CAL_SLOTS-1:0][PPORT_W-1:0]                    i_cal,
@@ -103,7 +104,7 @@ module stf_sch
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_elig;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_sp;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_storm;  // unicast queue in storm
-  logic     [PORTS_PER_PIPE-1:0]             port_en;
+  logic     [PORTS_PER_PIPE-1:0]             port_en_r;  // PORT_EN now, from a flop
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_conform;  // queue and port buckets, registered
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_ok;
   logic     [PORTS_PER_PIPE-1:0]             deq_port;  // one-hot, this cycle
@@ -114,17 +115,25 @@ module stf_sch
   qsel_t    [PORTS_PER_PIPE-1:0]             def_widx;
   deficit_t [PORTS_PER_PIPE-1:0]             def_wdata;
 
+  // The port enables from a flop: the dequeue and the choice see no port input late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_en_r <= '1;
+    end else begin
+      port_en_r <= i_port_en_nxt;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
-      port_en[p] = i_port_en[p];
       for (int k = 0; k < QA; k++) begin
         q_sp[p][k] = i_sp[p][k];
         q_storm[p][k] = (k < QUEUES_PER_PORT) && i_storm[p][k%QUEUES_PER_PORT];
         // A disabled port drains its queues whatever their pause state and shapers; a
         // stormed queue drains through the watchdog drain context only
-        shp_ok[p][k] = shp_conform[p][k] || !port_en[p];
+        shp_ok[p][k] = shp_conform[p][k] || !port_en_r[p];
         q_elig[p][k] = i_q_ready[p][k] && !q_storm[p][k] &&
-            !(pause_r[p][i_q_tc[p][k]] && port_en[p]) && shp_ok[p][k];
+            !(pause_r[p][i_q_tc[p][k]] && port_en_r[p]) && shp_ok[p][k];
       end
     end
   end
@@ -249,7 +258,7 @@ module stf_sch
       // A choice made before a port-enable change waits for one made after it
       // A choice made before its queue entered storm is dropped
       deq_req[p] = i_rd_need_job[p] && choice_valid_r[p] && (hold_r[p] == '0) &&
-          (choice_drain_r[p] == !port_en[p]) && !q_storm[p][choice_k_r[p]];
+          (choice_drain_r[p] == !port_en_r[p]) && !q_storm[p][choice_k_r[p]];
     end
   end
 
@@ -365,7 +374,7 @@ module stf_sch
   ) u_shp (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_deq_valid(deq_any && port_en[deq_idx]),
+      .i_deq_valid(deq_any && port_en_r[deq_idx]),
       .i_deq_port (deq_idx),
       .i_deq_sel  (choice_k_r[deq_idx]),
       .i_deq_len  (choice_len_r[deq_idx]),
@@ -393,8 +402,8 @@ module stf_sch
       choice_k_r <= choice_k_nxt;
       choice_dwrr_r <= choice_dwrr_nxt;
       choice_len_r <= choice_len_nxt;
-      choice_drain_r <= ~port_en;
-      job_drain_r <= deq_any && !port_en[deq_idx];
+      choice_drain_r <= ~port_en_r;
+      job_drain_r <= deq_any && !port_en_r[deq_idx];
     end
   end
 
@@ -548,7 +557,7 @@ module stf_sch
   // A TC paused for three cycles is never dequeued on an enabled port
   a_pause_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    deq_any && port_en[deq_idx] |->
+    deq_any && port_en_r[deq_idx] |->
       !(i_pause[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]] &&
         pause_d1[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]] &&
         pause_d2[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]]));
@@ -562,8 +571,8 @@ module stf_sch
       logic [QA-1:0] servable;
       for (int j = 0; j < QA; j++) begin
         servable[j] = i_sp[p][j] && !((j < QUEUES_PER_PORT) && i_storm[p][j%QUEUES_PER_PORT]) &&
-            (shp_conform[p][j] || !i_port_en[p]) &&
-            ((i_q_ready[p][j] && !(pause_r[p][i_q_tc[p][j]] && i_port_en[p])) ||
+            (shp_conform[p][j] || !port_en_r[p]) &&
+            ((i_q_ready[p][j] && !(pause_r[p][i_q_tc[p][j]] && port_en_r[p])) ||
              (i_q_nonempty[p][j] && !i_q_ready[p][j]));
       end
       sp_some_d1[p] <= |servable;
@@ -600,7 +609,7 @@ module stf_sch
   always_ff @(posedge i_clk) shp_conform_d1 <= shp_conform;
   a_deq_conform :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    deq_any && port_en[deq_idx] |-> shp_conform_d1[deq_idx][choice_k_r[deq_idx]]);
+    deq_any && port_en_r[deq_idx] |-> shp_conform_d1[deq_idx][choice_k_r[deq_idx]]);
   // Storm picker dequeues are not DWRR, and deq_idx and the choice do not describe them
   a_deficit_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
