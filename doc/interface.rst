@@ -731,8 +731,8 @@ evaluation whatever the profile and the verdict:
 ``S ← {S[14:0], S[15] ^ S[13] ^ S[12] ^ S[10]}`` (x^16 + x^14 + x^13 + x^11 + 1, shift
 toward the MSB, period 65,535).
 
-* ``LFSR_SEED[k]`` reads S[k] as it stands in the read's setup phase: the R of the next
-  evaluation at k.
+* ``LFSR_SEED[k]`` reads S[k] as it stands two cycles after the read's setup phase
+  (Register map, register windows): the R of the next evaluation at k after that cycle.
 * A write loads ``S[k]`` with the written value (``PSTRB`` merges with the current S[k]);
   a result of 0 loads 0x0001. An evaluation in the write's access-phase cycle compares the
   old S[k] and its advance is lost: the written value is the R of the next evaluation.
@@ -823,7 +823,7 @@ cycle ``s`` on, ``E`` lies in ``[s + 2 + (DETECT − 1) × TICK, s + 1 + DETECT 
 RESTORE × TICK]``.
 
 * ``WD_ENTRIES`` and ``WD_EXITS`` count every entry and exit (several queues may enter at
-  one tick; each counts); a read whose setup phase is in ``E + 2`` (``X + 2``) or later
+  one tick; each counts); a read whose setup phase is in ``E`` (``X``) or later
   returns the new count.
 * ``IRQ_STATUS`` bit 8 (entry) or bit 9 (exit) is set in cycle ``E + 2`` (``X + 2``); with the
   bit enabled and ``o_irq`` low before, ``o_irq`` rises in ``E + 3`` (``X + 3``), so a model
@@ -973,8 +973,9 @@ Reading
   without an event on each event lane of the queue (unicast: the frame fates of both
   pipes and the transmits and drains of the queue's pipe; multicast: those transmits and
   drains). At line rate such cycles come every few cycles. Every other read and write has
-  no wait state, except counter writes (Writing) and ``LOSSLESS_TC`` and ``TC_QMAP``
-  writes (one, Configuration rules). Counter updates never wait for an access.
+  no wait state, except counter writes (Writing), ``LOSSLESS_TC`` and ``TC_QMAP``
+  writes (one, Configuration rules) and the unit windows (Register map). Counter updates
+  never wait for an access.
 * The value read is the counter at one cycle between the setup phase and ``PREADY``.
 * Counters clear in the cycles after reset, inside the free-list build; ``o_init_done``
   rises only when both are done, and reads before that return 0.
@@ -1115,8 +1116,9 @@ registers. Pool, threshold and depth fields are ``log2(NC) + 1`` bits wide in ea
 bits above read 0 and are not stored, as are ``TC_QMAP`` bits above ``log2(QPP)``. Alpha
 values below −6 act as −6, above 3 as 3. ``DROP[r]`` exists for r = 0 … 13. ``PREADY``
 is high in the first cycle of the access phase, except for statistics reads and counter
-writes (4 or more wait states, Statistics, Reading) and ``LOSSLESS_TC`` and ``TC_QMAP``
-writes (one, Configuration rules): a master waits on ``PREADY``, not a fixed count.
+writes (4 or more wait states, Statistics, Reading), ``LOSSLESS_TC`` and ``TC_QMAP``
+writes (one, Configuration rules) and the registers of the unit windows (below): a master
+waits on ``PREADY``, not a fixed count.
 ``PSLVERR`` is set for an address outside the map and for a refused write (Statistics,
 configuration rules). The counters at 0x3000 … 0x33FF are the low words of 64-bit
 counters (Statistics). ``W1C``: write 1 to clear.
@@ -1225,9 +1227,18 @@ SHP_PTOKENS[g]
 =======================  =====  ======================================  =============
 
 Register windows. Some units keep their own registers; ``stf_csr`` forwards an access in
-these windows to the unit and returns its answer with the same timing as its own registers.
-In the windows of ``stf_cng`` and ``stf_sch`` an address that the unit does not map reads
-0 without ``PSLVERR``.
+these windows to the unit and returns its answer. In the windows of ``stf_cng`` and
+``stf_sch`` an address that the unit does not map reads 0 without ``PSLVERR``, and no access
+sets ``PSLVERR``. With the setup phase in cycle s:
+
+=======  ==================================================================
+access   timing
+=======  ==================================================================
+write    one wait state: ``PREADY`` in s + 2, the write applied at the end
+         of s + 2 (the access phase w of the lags that writes state)
+read     three wait states: ``PREADY`` in s + 4, the value the register
+         holds in s + 2
+=======  ==================================================================
 
 ===================  ==========  ====================================================
 window               unit        registers

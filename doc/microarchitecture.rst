@@ -231,8 +231,8 @@ PFC watchdog (stf_cng_wd, stf_adm, stf_sch, stf_rd)
 ``QM_LL_SLOTS`` = 2 slots a port: slot s times queue ``TC_QMAP[t]`` of the s-th lossless TC
 t in TC order (none when that queue is slot 0's). Only lossless heads are watched and
 ``LOSSLESS_TC`` has at most two bits, so no other queue needs a timer; a change of a slot's
-queue (``ll_change``, from ``i_lossless_tc`` and ``i_tc_qmap`` as registered in stf_csr)
-clears every slot in the next cycle, as clearing ``ENABLE`` does. ``W`` stays per queue
+queue (``ll_change``, from ``i_lossless_tc`` and ``i_tc_qmap`` registered again on
+arrival) clears every slot in the cycle after it is seen, as clearing ``ENABLE`` does. ``W`` stays per queue
 (and the head TC with it), so a slot's first cycle after a change already sees the ``W``
 of its new queue. The interface specification ("PFC watchdog") gives the states and the
 timing. ``make synth-unit UNIT=stf_cng BUILD=reduced``: 14,059 standard cells (18,109 with
@@ -279,6 +279,11 @@ Scheduler (stf_sch)
   ``i_storm`` as ``[PPP][QPP]``. ``stf_top`` slices ``o_q_ready``, ``o_q_nonempty`` and
   ``o_q_head`` of stf_qm per pipe; stf_cng gets ``ready``, ``lossless`` and ``tc`` of
   the unicast queues.
+* ``i_port_en_nxt``: ``PORT_EN`` as it will stand in the next cycle (stf_csr's
+  ``o_port_en_nxt``, from its flops: a ``PORT_EN`` write and its merged value are taken
+  in the setup phase); stf_sch registers it, so the enable it uses equals
+  ``cfg.port_en`` in every cycle and comes from a flop into the choice, the DWRR visit
+  and the dequeue request.
 * DWRR per port evaluates one queue a cycle, the one at the pointer ``dw_ptr_r``: its
   deficit is read from the port's deficit table (QA × 17 bits, a flop array, one read
   port addressed by the pointer register, one write port). In the round and head known:
@@ -355,8 +360,10 @@ unlimited flags    flops, NB            RATE = 0; conform, charges, wheel
   cycle): a single-write table would have to stall the wheel, whose schedule
   (c ≡ b + 1 mod K) is specified. The fold of a charge into the refill of its own
   bucket keeps the lanes on distinct buckets (``a_lanes_distinct``).
-* Registers answer in the setup phase from ``i_csr_req.addr`` (combinational mux),
-  which is why the register copy and the integer T stay in flops; the field (RATE,
+* Registers answer in the request's ``setup`` cycle from ``i_csr_req.addr``
+  (combinational mux), which is why the register copy and the integer T stay in flops;
+  ``stf_sch`` registers the request before ``stf_sch_shp`` and the answer after it (CSR
+  window protocol, Configuration and events); the field (RATE,
   BURST or TOKENS) is picked per bucket before the bucket mux. Writes apply at
   ``i_csr_req.wr``; the strobe merge reads the old field in the access phase. Both
   pipes store ``SHP_OVERHEAD``, pipe 0 answers.
@@ -813,8 +820,10 @@ point k     ``i_valid[k]``, ``i_queue[k]``, ``i_depth[k]`` from stf_adm
   default build), 4 × 16 LFSR flops. An LFSR advances at the edge ending its evaluation
   cycle; a seed write (``csr_req_t.wr``) at the same edge wins. A profile or index write
   at the end of cycle w is used by evaluations from w + 1.
-* Register window: decoded from ``csr_req_t.addr`` in both phases, ``hit`` and ``rdata``
-  in the setup phase, writes at ``wr``; ``err`` is never set.
+* Register window: ``stf_cng`` registers the request on arrival and gives the copy to
+  both parts, which decode its ``addr``, answer ``hit`` and ``rdata`` in its ``setup``
+  cycle and write at its ``wr``; ``stf_cng`` registers their ORed answer (CSR window
+  protocol, Configuration and events).
 
 Configuration and events (stf_csr)
 ----------------------------------
@@ -823,11 +832,11 @@ Configuration and events (stf_csr)
 (``stf_pkg``, "Statistics event records") are pulses sampled by stf_csr every cycle and
 counted in ``stf_csr_stats``.
 
-* APB: decode and read data registered in the setup phase; no wait states, except
-  statistics reads (0x3000 … 0x33FF, 0x6000 … 0xFFFF) and counter writes: the setup phase
-  registers the access in stf_csr_stats, which takes a slot of the counter's lanes at the
-  first cycle they are ready and ends 3 cycles later (``PREADY`` in the 5th access cycle
-  at the earliest).
+* APB: decode and read data registered in the setup phase; no wait states, except the
+  unit windows (below), statistics reads (0x3000 … 0x33FF, 0x6000 … 0xFFFF) and counter
+  writes: the setup phase registers the access in stf_csr_stats, which takes a slot of
+  the counter's lanes at the first cycle they are ready and ends 3 cycles later
+  (``PREADY`` in the 5th access cycle at the earliest).
   ``LOSSLESS_TC`` and ``TC_QMAP`` writes take one wait state: their rule is taken in the
   first access cycle a from the write data, ``LL_USED``/``HR_USED`` and the SOP requests
   (``adm_req``) of cycles a − 5 … a whose TC is lossless (a shift of one bit a cycle), and
@@ -835,6 +844,26 @@ counted in ``stf_csr_stats``.
   cycle, and its first cell is in ``LL_USED``/``HR_USED`` from request + 6 (decision at
   + 4, charge the same cycle, counters registered twice), so no lossless SOP is between
   the old and the new mapping unseen.
+* CSR window protocol (``csr_req_t``, ``csr_rsp_t``) to ``stf_cng`` and ``stf_sch``: every
+  port of it from a flop. With the APB setup phase in s:
+
+  ======  ==========================================================================
+  cycle   what happens
+  ======  ==========================================================================
+  s       stf_csr registers the request (address, data, strobes, kind; ``setup`` and,
+          for a write, ``wr`` for one cycle); its own decode marks a window address
+  s + 1   the request on ``o_ureq``; each unit registers it
+  s + 2   the unit's parts decode the copy, answer, and apply a write at its end;
+          the unit registers the answer. A write's ``PREADY``
+  s + 3   the answers at stf_csr (``CSR_RSP_LAT`` = 2 after ``setup``), ORed and
+          registered into ``PRDATA``
+  s + 4   a read's ``PREADY``
+  ======  ==========================================================================
+
+  Every window lies in addresses that never set ``PSLVERR``, so stf_csr decides
+  ``PSLVERR`` from its own decode and a unit has no refusal; a unit answers ``hit`` only
+  for its own registers (``a_unit_one_hit``, ``a_unit_hit_window``). stf_csr_stats takes
+  the APB request in the setup phase as before (it is inside the stf_csr glue).
 * ``o_init_done`` = free lists built and counter RAMs cleared (a row a cycle, 128 cycles
   in the default build).
 
@@ -897,7 +926,9 @@ S1      read data, or the word written in the cycle before for the same row (the
 Swept lanes (CQ ``stf_csr_cq``, SW ``stf_csr_sweep``, PFC ``stf_csr_pfc``): each cycle
 the slot's row (an operation's, else the sweep pointer's, round-robin) takes its
 accumulators into the same two-stage read-modify-write, and they restart at this cycle's
-increments. Accumulators per row: CQ copies of both lanes (each copy lane a
+increments. CQ and SW register their events on arrival and form each accumulator's sum
+from registers; the slot, the one input of the cycle, only selects the increments alone
+for a row it takes (and the sweep's DROP sums are formed per port before its mux). Accumulators per row: CQ copies of both lanes (each copy lane a
 read-modify-write of its queue's accumulators, two copies of one queue in a cycle through
 one lane); SW a port's received (both
 fates), transmitted (its pipe), dropped (both fates and both drains) frames and bytes,
