@@ -144,6 +144,9 @@ module stf_sch
     logic [QA-1:0] rr_mask;
     logic [QA-1:0] dw_upper;
     logic [QA-1:0] dw_pick;
+    logic [QA-1:0] sp_top;  // one-hot: the highest SP candidate
+    logic sp_above;
+    len_t sp_len;
     logic sp_any;
     logic sp_hold;  // the highest SP candidate is loading its head
     logic dw_any;
@@ -179,6 +182,14 @@ module stf_sch
           sp_hold = sp_load[k];
         end
       end
+      // Its head length as an AND-OR on the one-hot, not a mux on the encoded index
+      sp_above = 1'b0;
+      for (int k = QA - 1; k >= 0; k--) begin
+        sp_top[k] = (sp_mask[k] || sp_load[k]) && !sp_above;
+        sp_above  = sp_above || sp_mask[k] || sp_load[k];
+      end
+      sp_len = '0;
+      for (int k = 0; k < QA; k++) sp_len = sp_len | (sp_top[k] ? i_q_len[p][k] : '0);
       // Where the pointer goes when its queue leaves the round: the first queue in the
       // round above it, else the lowest
       for (int k = 0; k < QA; k++) begin
@@ -204,7 +215,7 @@ module stf_sch
       choice_valid_nxt[p] = active[p] && (sp_any ? !sp_hold : (here && fits));
       choice_k_nxt[p] = sp_any ? sp_k : ptr;
       choice_dwrr_nxt[p] = !sp_any;
-      choice_len_nxt[p] = i_q_len[p][choice_k_nxt[p]];
+      choice_len_nxt[p] = sp_any ? sp_len : i_q_len[p][ptr];
 
       dw_ptr_nxt[p] = ptr;
       if (visit) begin
@@ -641,6 +652,12 @@ module stf_sch
     a_credit_nonneg :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       credit_take[p] |-> credit_used_r[p] < i_credit_init[p]);
+  end
+  // The chosen head's length is the one at the chosen queue
+  for (genvar p = 0; p < PORTS_PER_PIPE; p++) begin : g_len_check
+    a_choice_len :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      choice_len_nxt[p] == i_q_len[p][choice_k_nxt[p]]);
   end
   // Register window: the answer CSR_RSP_LAT cycles after the request
   a_csr_answer_lat :
