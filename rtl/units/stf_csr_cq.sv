@@ -60,6 +60,12 @@ module stf_csr_cq
   slot_inc_t                               slot_inc;
   logic                                    sweep_valid;
   logic                                    same_row;
+  // The sweep's row as the slot would take it, compared a cycle ahead: the operation's
+  // valid then only selects between a registered and an input compare
+  logic       [CQ_ROW_W-1:0]               sweep_row_nxt;
+  logic       [   LANES-1:0][CQ_ROW_W-1:0] copy_row_nxt;
+  logic       [    ROWS-1:0]               sweep_hot_r;  // one-hot of sweep_row_r
+  logic       [   LANES-1:0]               sweep_lane_r;  // sweep_row_r == copy_row
 
   // The slot: an operation's row, else the sweep's; its accumulators go to the RAM
   assign sweep_valid = cq_done && !i_op_valid;
@@ -73,10 +79,8 @@ module stf_csr_cq
     slot_inc[F_ECN_FRAMES] = BY_W'(slot_acc.ecn_f);
     slot_inc[F_DROP_FRAMES] = BY_W'(slot_acc.drop_f);
     slot_inc[F_DROP_BYTES] = slot_acc.drop_b;
-    // Rows compared to both candidates, the operation's valid the last select
     for (int r = 0; r < ROWS; r++) begin
-      row_take[r] = cq_done &&
-          (i_op_valid ? (i_op_row == CQ_ROW_W'(r)) : (sweep_row_r == CQ_ROW_W'(r)));
+      row_take[r] = cq_done && (i_op_valid ? (i_op_row == CQ_ROW_W'(r)) : sweep_hot_r[r]);
     end
   end
 
@@ -101,9 +105,8 @@ module stf_csr_cq
     lane_wr[0] = copy_r[0].valid && !same_row;
     lane_wr[1] = copy_r[1].valid;
     for (int l = 0; l < LANES; l++) begin
-      lane_take[l] = cq_done &&
-          (i_op_valid ? (i_op_row == copy_row[l]) : (sweep_row_r == copy_row[l]));
-      lane_inc[l] = '0;
+      lane_take[l] = cq_done && (i_op_valid ? (i_op_row == copy_row[l]) : sweep_lane_r[l]);
+      lane_inc[l]  = '0;
       for (int m = 0; m < LANES; m++) begin
         if (m == l || (l == 1 && m == 0 && same_row)) begin
           if (copy_r[m].ok) begin
@@ -137,11 +140,23 @@ module stf_csr_cq
     end
   end
 
+  assign sweep_row_nxt = sweep_valid ? sweep_row_r + 1'b1 : sweep_row_r;  // ROWS: a power of 2
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      copy_row_nxt[l] = CQ_ROW_W'(i_copy[l].queue - queue_t'(NUM_UC_QUEUES));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_row_r <= '0;
-    end else if (sweep_valid) begin
-      sweep_row_r <= sweep_row_r + 1'b1;  // ROWS is a power of two
+      sweep_row_r  <= '0;
+      sweep_hot_r  <= ROWS'(1);
+      sweep_lane_r <= {LANES{CQ_ROW_W'(queue_t'(0) - queue_t'(NUM_UC_QUEUES)) == '0}};
+    end else begin
+      sweep_row_r <= sweep_row_nxt;
+      for (int r = 0; r < ROWS; r++) sweep_hot_r[r] <= (sweep_row_nxt == CQ_ROW_W'(r));
+      for (int l = 0; l < LANES; l++) sweep_lane_r[l] <= (sweep_row_nxt == copy_row_nxt[l]);
     end
   end
 
@@ -183,6 +198,13 @@ module stf_csr_cq
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       &acc_r[r].enq_f == 1'b0 && &acc_r[r].ecn_f == 1'b0 && &acc_r[r].drop_f == 1'b0 &&
       &acc_r[r].enq_b == 1'b0 && &acc_r[r].drop_b == 1'b0);
+  end
+  a_sweep_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_hot_r == ROWS'(1) << sweep_row_r);
+  for (genvar l = 0; l < LANES; l++) begin : g_sweep_lane_check
+    a_sweep_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_lane_r[l] == (sweep_row_r == copy_row[l]));
   end
   a_op_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
