@@ -44,18 +44,21 @@ Targets missed
   while all 16 ports start at once (first frame past the idle-block latency).
 * ``make pnr BUILD=reduced``: 5 of 38 blocks clean on this tree's netlists and config
   (README, Layout) — the blocks below.
-* Block budgets: 23 of the 32 blocks other than glue fail setup before layout under
-  ``syn/pnr.sdc`` (−371.5 … −2,430.8 ps at WC; layout notes, Block budgets) — a
+* Block budgets: 20 of the 32 blocks other than glue fail setup before layout under
+  ``syn/pnr.sdc`` (−1,035.7 … −2,430.8 ps at WC; layout notes, Block budgets) — a
   combinational path from an input port to an output port, or more than 0.3 T of logic
   between a port and a flop; each needs a register in the RTL at one end of the path.
-  ``stf_ing``, ``stf_sch``, ``stf_adm_q`` and ``stf_adm_pg`` were timed on the netlists
-  before this tree's unit changes, not on this tree's.
+  ``stf_ing``, ``stf_adm_q`` and ``stf_adm_pg`` were timed on the netlists before this
+  tree's unit changes, not on this tree's.
 * RTL paths to register, worst per block (WC, before layout): ``stf_ing`` ``i_chg_bucket``
   → ``o_mc_job`` −1,364.2 ps (stf_adm's charge answer through to ``o_mc_job``, ``o_enq``,
   ``o_rel``, ``o_free_valid``; ``i_adm_rsp`` → ``o_chg``; ``i_pa_*`` → ``o_wr``);
   ``stf_fcm`` ``i_ing_free_valid`` → ``o_*_free_ready`` −1,345.7 (ready on valid; and
-  −912.0 into the bank steering); ``stf_sch`` and ``stf_cng`` ``i_csr_req`` →
-  ``o_csr_rsp`` −1,619.7 and −1,524.2 (combinational CSR response); ``stf_rd`` ``i_cfg``
+  −912.0 into the bank steering); ``stf_sch`` ``i_storm`` → ``o_deq_queue`` −1,502.5
+  (the dequeue and the grant answer the queue heads, the storm state, stf_rd's port
+  state and demand and the read-queue and ROB room in their cycle; registering either
+  end moves the dequeue or the grant a cycle, or needs those inputs a cycle ahead from
+  stf_cng, stf_rd and stf_buf); ``stf_rd`` ``i_cfg``
   → ``o_stop`` −1,035.7 (and its read response into the FIFOs, −387.5); ``stf_buf_xbar``
   ``i_lr`` → ``o_lk_row`` −1,303.8; ``stf_lnk_mem`` ``i_inj_first`` → ``o_inj_hit``
   −1,156.9; ``stf_adm_q`` ``i_chg`` → ``o_chg_min`` −1,695.0; ``stf_adm_pg``
@@ -63,8 +66,7 @@ Targets missed
   −2,430.8; ``stf_qm_llsum`` ``i_cut_queue`` → ``o_cut_cells`` −1,556.7;
   ``stf_qm_node_next`` ``i_rd_node`` → ``o_addr`` −1,923.9; ``stf_qm_wq_info``
   ``i_lookup_node`` → ``o_lookup_data`` −1,449.7; ``stf_qm_qstate<h>`` ``i_deq_queue`` →
-  ``o_deq_*`` −1,451.5; ``stf_csr_cq`` and ``stf_csr_sweep`` ``i_op_valid`` into
-  ``acc_r`` / ``fate_r`` −562.0 / −371.5 — timed by ``make pnr-sta BUILD=reduced``.
+  ``o_deq_*`` −1,451.5 — timed by ``make pnr-sta BUILD=reduced``.
 * Block budgets count from the clock at each block's flops — they assume a top-level
   clock tree that clocks every block's flops together, which is not built; its skew
   between blocks has no budget beyond the 20 ps hold margin. Counted from the port, the

@@ -223,10 +223,10 @@ block                WC setup BC setup BC hold  worst setup path
 ==================== ======== ======== ======== =================================================
 stf_ing_p0, _p1      −1,364.2 −1,146.8 −40.9    ``i_chg_bucket`` → ``o_mc_job``
 stf_fcm              −1,345.7 −1,135.1 +5.7     ``i_ing_free_valid`` → ``o_mcr_free_ready``
-stf_sch_p0           −1,619.7 −1,264.8 −13.5    ``i_csr_req`` → ``o_csr_rsp``
-stf_sch_p1           −1,576.1 −1,248.4 −13.3    ``i_csr_req`` → ``o_csr_rsp``
+stf_sch_p0 ¹         −1,502.5 −1,211.9 −1.9     ``i_storm`` → ``o_deq_queue``
+stf_sch_p1 ¹         −1,490.7 −1,204.2 −1.9     ``i_storm`` → ``o_deq_queue``
 stf_rd_p0, _p1       −1,035.7 −985.7   −42.8    ``i_cfg`` → ``o_stop``
-stf_cng              −1,524.2 −1,226.3 +8.6     ``i_csr_req`` → ``o_csr_rsp``
+stf_cng ¹            +107.5   +413.8   +5.2
 stf_buf_xbar         −1,303.8 −1,116.5 −6.3     ``i_lr`` → ``o_lk_row``
 stf_buf_bank         +227.9   +460.5   −24.9
 stf_lnk_mem_link     −1,096.1 −1,013.9 −42.0    ``i_inj_first`` → ``o_inj_hit``
@@ -243,27 +243,35 @@ stf_qm_qstate0       −1,451.5 −1,191.5 +19.8    ``i_deq_queue`` → ``o_deq_
 stf_qm_qstate1       −1,391.8 −1,162.7 +8.4     ``i_deq_queue`` → ``o_deq_head_info``
 stf_csr_ctr_eq0, eq1 +376.7   +524.8   −18.8
 stf_csr_ctr_fq0, fq1 +376.2   +525.4   −17.0
-stf_csr_cq           −562.0   +116.7   −18.6    ``i_op_valid`` → ``acc_r`` (input to flop)
+stf_csr_cq ¹         +86.6    +412.3   −20.0
 stf_csr_pfc          +18.0    +379.8   −23.6
-stf_csr_sweep        −371.5   +184.4   −28.2    ``i_op_valid`` → ``fate_r`` (input to flop)
+stf_csr_sweep ¹      +10.9    +370.8   −24.9
 stf_mcr_rc_tbl0, 1   +398.5   +444.5   −23.7
 stf_mcr_out          +280.5   +504.6   +10.6
 ==================== ======== ======== ======== =================================================
 
+¹ Netlists of this tree's RTL of these units (``syn/synth_units.py reduced``, the other
+units' netlists as above) timed by ``make pnr-sta BUILD=reduced`` with the delays counted
+from a flop. stf_sch's window, its port enables and its SP length are registered or
+formed ahead; what fails is its dequeue and grant answering their inputs in the same
+cycle: ``i_storm``, ``i_q_ready``, ``i_rd_need_job`` and ``i_wd_need_job`` into
+``o_deq_*`` and ``i_rq_used``, ``i_rob_free`` and stf_rd's port state into
+``o_grant_*`` (−1,236 … −1,328 ps), and the queue heads' TC and ``i_storm`` into the
+deficit tables (−24.6 and −9.1 ps).
+
 The glue blocks hold their sub-blocks as black boxes and are not timed alone; of the
-units as a whole stf_lnk passes (+149.3 ps), stf_adm, stf_qm, stf_mcr and stf_csr fail
-(−1,593.2, −594.9, −1,102.8 and −1,195.1 ps: ``i_cpy`` → ``o_cng_depth``, a flop into
-``o_nf_addr``, ``i_chk`` → ``o_evt``, ``i_pwrite`` → ``o_ureq``). The negative hold is
+units as a whole stf_lnk passes (+149.3 ps) and stf_csr passes on this tree's RTL
+(+144.8 ps, ¹), stf_adm, stf_qm and stf_mcr fail (−1,593.2, −594.9 and −1,102.8 ps:
+``i_cpy`` → ``o_cng_depth``, a flop into ``o_nf_addr``, ``i_chk`` → ``o_evt``). The negative hold is
 where an input meets a macro pin or a flop with no gate between: the hold repair after
 CTS covers it.
 
 Most failing blocks have a combinational path from an input port to an output port (a
 same-cycle answer passed on: stf_adm's charge answer through stf_ing, a free's ready on
-its valid in stf_fcm, the CSR response of stf_cng and stf_sch, the error injector's hit
-in stf_lnk_mem). Some have an input that feeds more than 0.3 T of logic before a flop
-(stf_fcm −912.0 ps into its bank steering, stf_adm_q −668.6, stf_csr_cq −562.0, stf_rd's
-read response into its FIFOs −387.5, stf_cng's lossless-TC input into the watchdog
-−374.8, stf_csr_sweep −371.5, stf_mcr −281.4, stf_sch −96.3, stf_ing −16.9), or a flop
+its valid in stf_fcm, stf_sch's dequeue and grant, the error injector's hit in
+stf_lnk_mem). Some have an input that feeds more than 0.3 T of logic before a flop
+(stf_fcm −912.0 ps into its bank steering, stf_adm_q −668.6, stf_rd's read response into
+its FIFOs −387.5, stf_mcr −281.4, stf_sch −24.6, stf_ing −16.9), or a flop
 that feeds more than 0.3 T before an output (stf_qm's ``o_nf_addr`` −594.9, stf_adm_q's
 ``o_chg_min`` −97.9). Layout cannot recover these; each needs a register in the RTL at
 one end of the path (known issues). Budgets per port from the flat timing
