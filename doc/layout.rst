@@ -261,7 +261,7 @@ deficit tables (−24.6 and −9.1 ps).
 
 The glue blocks hold their sub-blocks as black boxes and are not timed alone; of the
 units as a whole stf_lnk passes (+149.3 ps) and stf_csr passes on this tree's RTL
-(+144.8 ps, ¹), stf_adm, stf_qm and stf_mcr fail (−1,593.2, −594.9 and −1,102.8 ps:
+(+153.2 ps, ¹), stf_adm, stf_qm and stf_mcr fail (−1,593.2, −594.9 and −1,102.8 ps:
 ``i_cpy`` → ``o_cng_depth``, a flop into ``o_nf_addr``, ``i_chk`` → ``o_evt``). The negative hold is
 where an input meets a macro pin or a flop with no gate between: the hold repair after
 CTS covers it.
