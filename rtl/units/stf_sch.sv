@@ -9,8 +9,9 @@ module stf_sch
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
-    // Configuration of this pipe's ports and queues (cfg_t fields, sliced in stf_top)
-    input  logic     [PORTS_PER_PIPE-1:0]                                 i_port_en,
+    // Configuration of this pipe's ports and queues (cfg_t fields, sliced in stf_top);
+    // PORT_EN as it stands in the next cycle (stf_csr), registered here
+    input  logic     [PORTS_PER_PIPE-1:0]                                 i_port_en_nxt,
     input  logic     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0]              i_sp,
     input  logic     [PORTS_PER_PIPE-1:0][QUEUES_PER_PORT_ALL-1:0][QUANT_W-1:0] i_quantum,
     input  logic     [     CAL_SLOTS-1:0][PPORT_W-1:0]                    i_cal,
@@ -103,7 +104,7 @@ module stf_sch
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_elig;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_sp;
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] q_storm;  // unicast queue in storm
-  logic     [PORTS_PER_PIPE-1:0]             port_en;
+  logic     [PORTS_PER_PIPE-1:0]             port_en_r;  // PORT_EN now, from a flop
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_conform;  // queue and port buckets, registered
   logic     [PORTS_PER_PIPE-1:0][    QA-1:0] shp_ok;
   logic     [PORTS_PER_PIPE-1:0]             deq_port;  // one-hot, this cycle
@@ -114,17 +115,25 @@ module stf_sch
   qsel_t    [PORTS_PER_PIPE-1:0]             def_widx;
   deficit_t [PORTS_PER_PIPE-1:0]             def_wdata;
 
+  // The port enables from a flop: the dequeue and the choice see no port input late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_en_r <= '1;
+    end else begin
+      port_en_r <= i_port_en_nxt;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < PORTS_PER_PIPE; p++) begin
-      port_en[p] = i_port_en[p];
       for (int k = 0; k < QA; k++) begin
         q_sp[p][k] = i_sp[p][k];
         q_storm[p][k] = (k < QUEUES_PER_PORT) && i_storm[p][k%QUEUES_PER_PORT];
         // A disabled port drains its queues whatever their pause state and shapers; a
         // stormed queue drains through the watchdog drain context only
-        shp_ok[p][k] = shp_conform[p][k] || !port_en[p];
+        shp_ok[p][k] = shp_conform[p][k] || !port_en_r[p];
         q_elig[p][k] = i_q_ready[p][k] && !q_storm[p][k] &&
-            !(pause_r[p][i_q_tc[p][k]] && port_en[p]) && shp_ok[p][k];
+            !(pause_r[p][i_q_tc[p][k]] && port_en_r[p]) && shp_ok[p][k];
       end
     end
   end
@@ -135,6 +144,9 @@ module stf_sch
     logic [QA-1:0] rr_mask;
     logic [QA-1:0] dw_upper;
     logic [QA-1:0] dw_pick;
+    logic [QA-1:0] sp_top;  // one-hot: the highest SP candidate
+    logic sp_above;
+    len_t sp_len;
     logic sp_any;
     logic sp_hold;  // the highest SP candidate is loading its head
     logic dw_any;
@@ -170,6 +182,14 @@ module stf_sch
           sp_hold = sp_load[k];
         end
       end
+      // Its head length as an AND-OR on the one-hot, not a mux on the encoded index
+      sp_above = 1'b0;
+      for (int k = QA - 1; k >= 0; k--) begin
+        sp_top[k] = (sp_mask[k] || sp_load[k]) && !sp_above;
+        sp_above  = sp_above || sp_mask[k] || sp_load[k];
+      end
+      sp_len = '0;
+      for (int k = 0; k < QA; k++) sp_len = sp_len | (sp_top[k] ? i_q_len[p][k] : '0);
       // Where the pointer goes when its queue leaves the round: the first queue in the
       // round above it, else the lowest
       for (int k = 0; k < QA; k++) begin
@@ -195,7 +215,7 @@ module stf_sch
       choice_valid_nxt[p] = active[p] && (sp_any ? !sp_hold : (here && fits));
       choice_k_nxt[p] = sp_any ? sp_k : ptr;
       choice_dwrr_nxt[p] = !sp_any;
-      choice_len_nxt[p] = i_q_len[p][choice_k_nxt[p]];
+      choice_len_nxt[p] = sp_any ? sp_len : i_q_len[p][ptr];
 
       dw_ptr_nxt[p] = ptr;
       if (visit) begin
@@ -249,7 +269,7 @@ module stf_sch
       // A choice made before a port-enable change waits for one made after it
       // A choice made before its queue entered storm is dropped
       deq_req[p] = i_rd_need_job[p] && choice_valid_r[p] && (hold_r[p] == '0) &&
-          (choice_drain_r[p] == !port_en[p]) && !q_storm[p][choice_k_r[p]];
+          (choice_drain_r[p] == !port_en_r[p]) && !q_storm[p][choice_k_r[p]];
     end
   end
 
@@ -342,19 +362,36 @@ module stf_sch
   assign o_job_drain = job_drain_r;
   assign o_job_wd = job_wd_r;
 
+  // Register window: the request registered on arrival, the shapers' answer registered
+  csr_req_t csr_req_r;
+  csr_rsp_t shp_csr_rsp;
+  csr_rsp_t csr_rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      csr_req_r <= '0;
+      csr_rsp_r <= '0;
+    end else begin
+      csr_req_r <= i_csr_req;
+      csr_rsp_r <= shp_csr_rsp;
+    end
+  end
+
+  assign o_csr_rsp = csr_rsp_r;
+
   // Shapers: drain dequeues charge nothing
   stf_sch_shp #(
       .PIPE(PIPE)
   ) u_shp (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_deq_valid(deq_any && port_en[deq_idx]),
+      .i_deq_valid(deq_any && port_en_r[deq_idx]),
       .i_deq_port (deq_idx),
       .i_deq_sel  (choice_k_r[deq_idx]),
       .i_deq_len  (choice_len_r[deq_idx]),
       .o_conform  (shp_conform),
-      .i_csr_req  (i_csr_req),
-      .o_csr_rsp  (o_csr_rsp)
+      .i_csr_req  (csr_req_r),
+      .o_csr_rsp  (shp_csr_rsp)
   );
 
   always_ff @(posedge i_clk) begin
@@ -376,8 +413,8 @@ module stf_sch
       choice_k_r <= choice_k_nxt;
       choice_dwrr_r <= choice_dwrr_nxt;
       choice_len_r <= choice_len_nxt;
-      choice_drain_r <= ~port_en;
-      job_drain_r <= deq_any && !port_en[deq_idx];
+      choice_drain_r <= ~port_en_r;
+      job_drain_r <= deq_any && !port_en_r[deq_idx];
     end
   end
 
@@ -531,7 +568,7 @@ module stf_sch
   // A TC paused for three cycles is never dequeued on an enabled port
   a_pause_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    deq_any && port_en[deq_idx] |->
+    deq_any && port_en_r[deq_idx] |->
       !(i_pause[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]] &&
         pause_d1[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]] &&
         pause_d2[deq_idx][i_q_tc[deq_idx][choice_k_r[deq_idx]]]));
@@ -545,8 +582,8 @@ module stf_sch
       logic [QA-1:0] servable;
       for (int j = 0; j < QA; j++) begin
         servable[j] = i_sp[p][j] && !((j < QUEUES_PER_PORT) && i_storm[p][j%QUEUES_PER_PORT]) &&
-            (shp_conform[p][j] || !i_port_en[p]) &&
-            ((i_q_ready[p][j] && !(pause_r[p][i_q_tc[p][j]] && i_port_en[p])) ||
+            (shp_conform[p][j] || !port_en_r[p]) &&
+            ((i_q_ready[p][j] && !(pause_r[p][i_q_tc[p][j]] && port_en_r[p])) ||
              (i_q_nonempty[p][j] && !i_q_ready[p][j]));
       end
       sp_some_d1[p] <= |servable;
@@ -583,7 +620,7 @@ module stf_sch
   always_ff @(posedge i_clk) shp_conform_d1 <= shp_conform;
   a_deq_conform :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    deq_any && port_en[deq_idx] |-> shp_conform_d1[deq_idx][choice_k_r[deq_idx]]);
+    deq_any && port_en_r[deq_idx] |-> shp_conform_d1[deq_idx][choice_k_r[deq_idx]]);
   // Storm picker dequeues are not DWRR, and deq_idx and the choice do not describe them
   a_deficit_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -616,6 +653,16 @@ module stf_sch
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       credit_take[p] |-> credit_used_r[p] < i_credit_init[p]);
   end
+  // The chosen head's length is the one at the chosen queue
+  for (genvar p = 0; p < PORTS_PER_PIPE; p++) begin : g_len_check
+    a_choice_len :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      choice_len_nxt[p] == i_q_len[p][choice_k_nxt[p]]);
+  end
+  // Register window: the answer CSR_RSP_LAT cycles after the request
+  a_csr_answer_lat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_csr_rsp.hit |-> $past(i_csr_req.setup, CSR_RSP_LAT));
 `endif
 
 endmodule
