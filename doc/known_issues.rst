@@ -178,12 +178,6 @@ Weaknesses
   lost with it.
 * Cut walk and lossless cut releases — not in the ``stf_qm`` formal harness, whose node
   words never carry an uncorrectable flag; checked by ``unit stf_qm`` and the cut tests.
-* Link-only reads — ``stf_buf`` reads the link two or more cycles after the acceptance
-  (registered ``o_lr_ready``, a two-entry skid a lane, last in the bank priority), while
-  ``stf_mcr``'s reclaim walker may free the cell from the acceptance on: a cell freed,
-  allocated again and written before its waiting read would send the walk down the new
-  frame's chain. ``a_lr_waiting_not_written`` fails if such a write lands; no test has hit
-  it. The walker is to free a cell at its link's return instead.
 * ``stf_cng``'s register response — combinational from request to response.
 * PFC watchdog — drains one frame at a time a pipe, times only the first two lossless TCs'
   queues.

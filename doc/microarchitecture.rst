@@ -826,7 +826,8 @@ Multicast (stf_mcr)
   whenever a job start must write the bank it reads (the other bank's pool empty), which
   in the 64-byte storm of ``mc_node_limit`` is most of the time.
 * The released packet then goes to the reclaim walker, which only frees cells (free ports
-  2/3) and moves no accounting. A walk stopped by an uncorrectable link word reports the
+  2/3) and moves no accounting. A cell is freed once its link has returned (stf_buf may
+  read a link some cycles after accepting the request: ``a_rsp_free_empty``). A walk stopped by an uncorrectable link word reports the
   unread rest on ``o_leak_valid``/``o_leak_cells`` (to LEAKED) the cycle after it is seen.
 * ``o_reclaim_cells`` (RECLAIM, a register): + a packet's cells in the cycle its
   ``REL_MC`` reaches stf_adm, − 1 per walker free accepted by stf_fcm, − a leak report's

@@ -193,13 +193,14 @@ module stf_mcr_walk
             need_lr   = 1'b0;
             in_flight = 1'b1;
           end
-          // The link is read at acceptance: the cell may be freed from now on
-          if (lr_fire[l] && (lr_r[l].ctx == ctx_t'(i))) fr_pend = 1'b1;
           if (fr_load[l] && (fr_load_ctx[l] == ctx_t'(i))) begin
             if (fr_pend_r[i]) fr_pend = 1'b0;
             else last_pend = 1'b0;
           end
           if (i_lr_rsp_valid[l] && (i_lr_rsp[l].ctx == ctx_t'(i))) begin
+            // stf_buf may read the link some cycles after accepting the request:
+            // the cell is freed only once its link has returned
+            fr_pend   = 1'b1;
             in_flight = 1'b0;
             if (i_lr_rsp[l].link_err) begin
               leak_pend = 1'b1;  // the rest of the chain is lost
@@ -231,9 +232,9 @@ module stf_mcr_walk
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NCTX; i++) begin
       for (int l = 0; l < 2; l++) begin
-        if (lr_fire[l] && (lr_r[l].ctx == ctx_t'(i))) fr_ptr_r[i] <= cur_r[i];
         if (i_lr_rsp_valid[l] && (i_lr_rsp[l].ctx == ctx_t'(i))) begin
-          cur_r[i]  <= i_lr_rsp[l].link;
+          fr_ptr_r[i] <= cur_r[i];
+          cur_r[i] <= i_lr_rsp[l].link;
           // After an error, left is the number of cells leaked
           left_r[i] <= left_r[i] - 1'b1;
         end
@@ -299,6 +300,10 @@ module stf_mcr_walk
     a_rsp_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_lr_rsp_valid[l] |-> in_flight_r[i_lr_rsp[l].ctx] && busy_r[i_lr_rsp[l].ctx]);
+    // The context's one free register is empty when its link returns
+    a_rsp_free_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lr_rsp_valid[l] |-> !fr_pend_r[i_lr_rsp[l].ctx]);
   end
   a_grants_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
