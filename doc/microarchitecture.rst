@@ -28,7 +28,9 @@ cycle   what happens
 6       ``i_chg_bucket`` for that charge; counters include it
 6       last beat: EOP checks done; good unicast: ``o_enq_valid``; good
         multicast: ``o_mc_job_valid``; bad: ``o_rel_valid`` with the frame's
-        tallies, ring frees start (``o_free_valid``, one a cycle)
+        tallies
+7       bad last beat: ring frees start (``o_free_valid`` from registers, one a
+        cycle)
 ======  =====================================================================
 
 * The beats of a frame dropped at SOP are discarded at cycle 5 (no write, no charge).

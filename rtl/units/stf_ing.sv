@@ -463,11 +463,15 @@ module stf_ing
 
   assign o_enq_valid = eop_good && !frame_r.mc;
   assign o_enq.queue = frame_r.queue;
-  assign o_enq.node = node_t'(head_r);
-  assign o_enq.info = info;
+  assign o_enq.node  = node_t'(head_r);
+  assign o_enq.info  = info;
 
+  // A multicast job's info carries no tally (info_t.cnt_a is 0): none from the bucket
+  always_comb begin
+    o_mc_job.info = info;
+    o_mc_job.info.cnt_a = '0;
+  end
   assign o_mc_job_valid = eop_good && frame_r.mc;
-  assign o_mc_job.info = info;
   assign o_mc_job.bitmap = frame_r.bitmap;
 
   assign o_rel_valid = eop_bad;
@@ -507,9 +511,9 @@ module stf_ing
     ring_wr_addr = eop_good ? prog_base_r : wr_ptr_r;
     wr_ptr_nxt = ring_wr_addr + RING_PTR_W'(s5_wr);
     prog_base_nxt = eop_bad ? wr_ptr_r : prog_base_r;
-    // Frees start in the cycle of a bad EOP: with nothing pending, free_rd_r
-    // already points at the frame's first cell.
-    o_free_valid = (free_rd_r != prog_base_r) || (eop_bad && (wr_ptr_r != prog_base_r));
+    // Frees start the cycle after a bad EOP, from registers only: the EOP fate waits on
+    // this cycle's bucket and job room
+    o_free_valid = (free_rd_r != prog_base_r);
     o_free_cell = ring_fwd_valid_r ? ring_fwd_r : ring_rdata;
     free_accept = o_free_valid && i_free_ready;
     free_rd_nxt = free_rd_r + RING_PTR_W'(free_accept);
