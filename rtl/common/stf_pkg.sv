@@ -843,6 +843,7 @@ package stf_pkg;
   // ---------------------------------------------------------------------------
   localparam int MC_JOB_DEPTH = 8;            // job FIFO entries
   localparam int MC_OUT_DEPTH = 16;           // copy pairs in S1 .. S3 and the hand-off FIFO
+  localparam int MC_CHK_WAIT = 4;             // S2 copy check to its answer in S3 (registered)
   localparam int MC_RC_W = $clog2(NUM_PORTS + 2);  // refcount: copies + 1
   localparam int MCQ_W = $clog2(NUM_MC_QUEUES);
   localparam int MC_QCNT_W = MCN_W + 1;       // copies held by one multicast queue

@@ -32,7 +32,7 @@ module stf_adm
     input  cnt_t        [ADM_NUM_LEAK-1:0]           i_leak_cells,
     // Released multicast cells the reclaim walker has not freed yet
     input  cnt_t                                     i_reclaim_cells,
-    // Per-copy checks of stf_mcr, answered one cycle later
+    // Per-copy checks of stf_mcr, answered MC_CHK_WAIT - 1 cycles later (registered)
     input  logic        [           1:0]             i_cpy_valid,
     input  copy_req_t   [           1:0]             i_cpy,
     output copy_rsp_t   [           1:0]             o_cpy,
@@ -70,13 +70,13 @@ module stf_adm
   // Counter state from the sub-blocks
   cnt_t [NUM_UC_QUEUES-1:0] u_uc;
   logic [NUM_MC_QUEUES-1:0][UMC_W-1:0] u_mc;
-  cnt_t [NUM_UC_QUEUES-1:0] umin;
-  logic [NUM_UC_QUEUES-1:0] min_open;
   logic [RSV_W-1:0] min_rsv;
   logic [NUM_PG-1:0] xoff;
   pg_t [NUM_PIPES-1:0] s2_pg_r;  // SOP cycle 2: the frame's PG
   logic [NUM_PIPES-1:0] s3_xoff;  // SOP cycle 3: its XOFF from the cycle-2 counters
-  cnt_t [NUM_PIPES-1:0] s2_hr;  // SOP cycle 2: HR of the frame's PG
+  cnt_t [NUM_PIPES-1:0] s3_hr;  // SOP cycle 3: HR of the frame's PG in cycle 2
+  cnt_t [NUM_PIPES-1:0] s3_umin;  // SOP cycle 3: Umin of the queue in cycle 2
+  logic [NUM_PIPES-1:0] s3_min_full;  // SOP cycle 3: no MIN room in cycle 2
   cnt_t [NUM_PG-1:0] hr;
   cnt_t ll_used;
   cnt_t hr_used;
@@ -128,27 +128,34 @@ module stf_adm
     end
   end
 
-  // Unconditional sums of the masked operands: one multi-operand add each (carry-save
-  // tree, one carry-propagate adder) instead of a chain of conditional adds
+  // Unconditional sums of the masked operands, registered the cycle they arrive as the
+  // counter blocks register the releases: one multi-operand add each (carry-save tree,
+  // one carry-propagate adder) instead of a chain of conditional adds
+  cnt_t [ADM_NUM_REL-1:0] shr_n_r;
+  cnt_t [ADM_NUM_REL-1:0] shr_a_r;
+  cnt_t [ADM_NUM_REL-1:0] mc_n_r;
+
   always_comb begin
     shared_rel = '0;
     mc_rel = '0;
     for (int r = 0; r < ADM_NUM_REL; r++) begin
-      shared_rel = shared_rel + rel_sum_t'(shr_n[r]) - rel_sum_t'(shr_a[r]);
-      mc_rel = mc_rel + rel_sum_t'(mc_n[r]);
+      shared_rel = shared_rel + rel_sum_t'(shr_n_r[r]) - rel_sum_t'(shr_a_r[r]);
+      mc_rel = mc_rel + rel_sum_t'(mc_n_r[r]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Charges: bucket from this cycle's counters, registered to stf_ing
+  // Charges: bucket from this cycle's counters, to stf_ing the next cycle from the
+  // registered charge and stf_adm_q's registered MIN choice
   // ---------------------------------------------------------------------------
   adm_q_chg_t [NUM_PIPES-1:0] q_chg;
   adm_pg_chg_t [NUM_PIPES-1:0] pg_chg;
-  logic [NUM_PIPES-1:0] chg_min;
+  logic [NUM_PIPES-1:0] chg_min;  // of the previous cycle's charge
   bucket_e [NUM_PIPES-1:0] chg_bucket;
-  bucket_e [NUM_PIPES-1:0] chg_bucket_r;
   logic [NUM_PIPES-1:0] chg_valid_r;
   logic [NUM_PIPES-1:0] chg_mc_r;
+  logic [NUM_PIPES-1:0] chg_lossless_r;
+  logic [NUM_PIPES-1:0] chg_headroom_r;
 
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -161,36 +168,41 @@ module stf_adm
       pg_chg[p].pg = {i_chg[p].src, i_chg[p].tc};
       // A lossless frame's bucket is fixed at SOP, so the frame in progress when XOFF
       // rises stays in LOSSLESS and HEADROOM holds only frames started after it
-      if (i_chg[p].mc) chg_bucket[p] = BKT_SHARED;
-      else if (i_chg[p].lossless) chg_bucket[p] = i_chg[p].headroom ? BKT_HEADROOM : BKT_LOSSLESS;
+      if (chg_mc_r[p]) chg_bucket[p] = BKT_SHARED;
+      else if (chg_lossless_r[p]) chg_bucket[p] = chg_headroom_r[p] ? BKT_HEADROOM : BKT_LOSSLESS;
       else chg_bucket[p] = chg_min[p] ? BKT_MIN : BKT_SHARED;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Copy checks: U[q] < alpha[q] x SHFREE with this cycle's U; an accepted copy
-  // adds its cells in the next cycle (with o_cpy)
+  // Copy checks, request at c: U[q], alpha[q] and SHFREE of cycle c registered; c + 1
+  // stf_cng points 2/3 and the U test; c + 2 the verdict, the U add to stf_adm_q (U
+  // visible at c + 4); o_cpy registered at c + 3
   // ---------------------------------------------------------------------------
+  logic [1:0] cpy_valid_r;
+  copy_req_t [1:0] cpy_r;
+  logic [1:0][UMC_W-1:0] cpy_depth_r;
+  alpha_t [1:0] cpy_alpha_r;
+  cnt_t cpy_shfree_r;
   logic [1:0] cpy_ok;
   logic [1:0] cpy_ok_r;
-  copy_req_t [1:0] cpy_r;
+  copy_req_t [1:0] cpy_ok_req_r;
   logic [1:0] cpy_add_valid;
-  logic [1:0][UMC_W-1:0] cpy_depth;
+  copy_rsp_t [1:0] cpy_rsp;
+  copy_rsp_t [1:0] cpy_rsp_r;
   cnt_t shfree_r;
 
   always_comb begin
-    mc_idx_t mcq;
     for (int k = 0; k < 2; k++) begin
-      mcq = mc_idx_t'(i_cpy[k].queue - queue_t'(NUM_UC_QUEUES));
-      cpy_depth[k] = u_mc[mcq];
-      cpy_ok[k] = i_cpy_valid[k] &&
-          (cpy_depth[k] < alpha_scale(shfree_r, alpha_t'(i_cfg.alpha[i_cpy[k].queue])));
-      o_cpy[k].ok = cpy_ok_r[k] && !i_cng_drop[2+k];  // U test first, then WRED
-      o_cpy[k].ecn = i_cng_mark[2+k];
-      o_cpy[k].wred = cpy_ok_r[k] && i_cng_drop[2+k];
-      cpy_add_valid[k] = o_cpy[k].ok;
+      cpy_ok[k] = cpy_valid_r[k] && (cpy_depth_r[k] < alpha_scale(cpy_shfree_r, cpy_alpha_r[k]));
+      cpy_rsp[k].ok = cpy_ok_r[k] && !i_cng_drop[2+k];  // U test first, then WRED
+      cpy_rsp[k].ecn = i_cng_mark[2+k];
+      cpy_rsp[k].wred = cpy_ok_r[k] && i_cng_drop[2+k];
+      cpy_add_valid[k] = cpy_rsp[k].ok;
     end
   end
+
+  assign o_cpy = cpy_rsp_r;
 
   // ---------------------------------------------------------------------------
   // Counter blocks
@@ -201,6 +213,8 @@ module stf_adm
   assign qmin_cfg   = i_cfg.qmin;
   assign unused_cfg = ^i_cfg;
 
+  queue_t [NUM_PIPES-1:0] s2_queue;  // SOP cycle 2: the frame's queue
+
   stf_adm_q u_q (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -208,12 +222,13 @@ module stf_adm
       .i_chg          (q_chg),
       .o_chg_min      (chg_min),
       .i_cpy_add_valid(cpy_add_valid),
-      .i_cpy_add      (cpy_r),
+      .i_cpy_add      (cpy_ok_req_r),
       .i_rel          (q_rel),
+      .i_sop_queue    (s2_queue),
+      .o_sop_umin     (s3_umin),
+      .o_sop_min_full (s3_min_full),
       .o_u_uc         (u_uc),
       .o_u_mc         (u_mc),
-      .o_umin         (umin),
-      .o_min_open     (min_open),
       .o_min_rsv      (min_rsv)
   );
 
@@ -228,7 +243,7 @@ module stf_adm
       .i_chg        (pg_chg),
       .i_rel        (pg_rel),
       .i_sop_pg     (s2_pg_r),
-      .o_sop_hr     (s2_hr),
+      .o_sop_hr     (s3_hr),
       .o_sop_xoff   (s3_xoff),
       .o_xoff       (xoff),
       .o_hr         (hr),
@@ -239,7 +254,7 @@ module stf_adm
 
   // ---------------------------------------------------------------------------
   // SHARED_USED and MC_USED, one cycle behind the counters; SHFREE from them
-  // (SHFREE_LAG = 2)
+  // (SHFREE_LAG = 2), with the pool sizes registered
   // ---------------------------------------------------------------------------
   cnt_t shared_used_r;
   cnt_t mc_used_r;
@@ -254,21 +269,25 @@ module stf_adm
   cnt_t reclaim_r;
   cnt_t reclaim_peak_r;
   cnt_t reclaim_over_nxt;  // max(0, reclaim - RECLAIM_ALLOW)
+  cnt_t reclaim_over_r;
   logic [CNT_W+2:0] leak_sum;
   cnt_t leaked_nxt;
-  // SHFREE_BASE - LEAKED - reclaim over the allowance, registered with those two: the
-  // same value as from leaked_r and reclaim_r's excess, two terms fewer in the SHFREE sum
+  cnt_t ll_pool_r;
+  cnt_t hr_pool_r;
+  // SHFREE_BASE - LEAKED - reclaim over the allowance, registered from those registers:
+  // two terms fewer in the SHFREE sum, and leaks and RECLAIM a cycle later as the
+  // counter blocks' releases
   logic signed [SHF_W-1:0] shf_base_r;
 
   always_comb begin
     shared_sum = (REL_SUM_W + 2)'(shared_used_r) - (REL_SUM_W + 2)'(shared_rel_r);
     mc_sum = (REL_SUM_W + 2)'(mc_used_r) - (REL_SUM_W + 2)'(mc_rel_r);
     for (int p = 0; p < NUM_PIPES; p++) begin
-      shared_sum = shared_sum + (REL_SUM_W + 2)'(chg_valid_r[p] && chg_bucket_r[p] == BKT_SHARED);
+      shared_sum = shared_sum + (REL_SUM_W + 2)'(chg_valid_r[p] && chg_bucket[p] == BKT_SHARED);
       mc_sum = mc_sum + (REL_SUM_W + 2)'(chg_valid_r[p] && chg_mc_r[p]);
     end
-    ll_take = (ll_used > i_cfg.ll_pool) ? ll_used : i_cfg.ll_pool;
-    hr_take = (hr_used > i_cfg.hr_pool) ? hr_used : i_cfg.hr_pool;
+    ll_take = (ll_used > ll_pool_r) ? ll_used : ll_pool_r;
+    hr_take = (hr_used > hr_pool_r) ? hr_used : hr_pool_r;
     shfree_sum = shf_base_r - SHF_W'(ll_take) - SHF_W'(hr_take) - SHF_W'(min_rsv)
                - SHF_W'(shared_used_r);
     leak_sum = '0;
@@ -300,11 +319,8 @@ module stf_adm
   logic [NUM_PIPES-1:0] s3_valid_r;
   sop_t [NUM_PIPES-1:0] s3_r;
   cnt_t [NUM_PIPES-1:0] s3_u_r;
-  cnt_t [NUM_PIPES-1:0] s3_umin_r;
-  logic [NUM_PIPES-1:0] s3_min_full_r;
   alpha_t [NUM_PIPES-1:0] s3_alpha_r;
   cnt_t [NUM_PIPES-1:0] s3_shfree_r;
-  cnt_t [NUM_PIPES-1:0] s3_hr_r;
   logic [NUM_PIPES-1:0] s4_valid_r;
   sop_t [NUM_PIPES-1:0] s4_r;
   logic [NUM_PIPES-1:0] s3_storm_r;  // unicast queue in storm in cycle 2
@@ -346,18 +362,20 @@ module stf_adm
     end
   end
 
-  // Cycle 2: stf_cng points 0/1 with this cycle's U
+  // Cycle 2: stf_cng points 0/1 with this cycle's U; points 2/3 the copy checks of the
+  // cycle before
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
+      s2_queue[p] = s2_r[p].dest_queue;
       s2_u[p] = u_uc[ucq_t'(s2_r[p].dest_queue)];
       o_cng_valid[p] = s2_valid_r[p] && !s2_r[p].mc && !s2_r[p].bad;
       o_cng_queue[p] = s2_r[p].dest_queue;
       o_cng_depth[p] = s2_u[p];
     end
     for (int k = 0; k < 2; k++) begin
-      o_cng_valid[2+k] = i_cpy_valid[k];
-      o_cng_queue[2+k] = i_cpy[k].queue;
-      o_cng_depth[2+k] = (cpy_depth[k] > UMC_W'(cnt_t'('1))) ? '1 : cnt_t'(cpy_depth[k]);
+      o_cng_valid[2+k] = cpy_valid_r[k];
+      o_cng_queue[2+k] = cpy_r[k].queue;
+      o_cng_depth[2+k] = (cpy_depth_r[k] > UMC_W'(cnt_t'('1))) ? '1 : cnt_t'(cpy_depth_r[k]);
     end
   end
 
@@ -367,16 +385,16 @@ module stf_adm
     logic [CNT_W:0] excess;  // U - Umin: the queue's SHARED cells
     logic hr_full;
     for (int p = 0; p < NUM_PIPES; p++) begin
-      excess = {1'b0, s3_u_r[p]} - {1'b0, s3_umin_r[p]};
-      hr_full = ({1'b0, s3_hr_r[p]} >= (CNT_W + 1)'(i_cfg.hr_limit)) || (hr_used >= i_cfg.hr_pool);
+      excess = {1'b0, s3_u_r[p]} - {1'b0, s3_umin[p]};
+      hr_full = ({1'b0, s3_hr[p]} >= (CNT_W + 1)'(i_cfg.hr_limit)) || (hr_used >= i_cfg.hr_pool);
       s3_headroom[p] = s3_r[p].lossless && s3_xoff[p] && hr_full;
       s3_min_only[p] = 1'b0;
       if (s3_r[p].mc) begin
         s3_dt[p] = THR_W'(mc_used_r) >= alpha_scale(s3_shfree_r[p], i_cfg.alpha_mc);
       end else begin
-        s3_dt[p] = !s3_r[p].lossless && s3_min_full_r[p] &&
+        s3_dt[p] = !s3_r[p].lossless && s3_min_full[p] &&
             (THR_W'(excess) >= alpha_scale(s3_shfree_r[p], s3_alpha_r[p]));
-        s3_min_only[p] = !s3_r[p].lossless && !s3_min_full_r[p] &&
+        s3_min_only[p] = !s3_r[p].lossless && !s3_min_full[p] &&
             (THR_W'(excess) >= alpha_scale(s3_shfree_r[p], s3_alpha_r[p]));
       end
     end
@@ -407,11 +425,24 @@ module stf_adm
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chg_bucket_r <= {NUM_PIPES{BKT_MIN}};
       chg_valid_r <= '0;
       chg_mc_r <= '0;
-      cpy_ok_r <= '0;
+      chg_lossless_r <= '0;
+      chg_headroom_r <= '0;
+      shr_n_r <= '0;
+      shr_a_r <= '0;
+      mc_n_r <= '0;
+      cpy_valid_r <= '0;
       cpy_r <= '0;
+      cpy_depth_r <= '0;
+      cpy_alpha_r <= '0;
+      cpy_shfree_r <= '0;
+      cpy_ok_r <= '0;
+      cpy_ok_req_r <= '0;
+      cpy_rsp_r <= '0;
+      ll_pool_r <= '0;
+      hr_pool_r <= '0;
+      reclaim_over_r <= '0;
       shared_used_r <= '0;
       mc_used_r <= '0;
       shared_rel_r <= '0;
@@ -423,11 +454,8 @@ module stf_adm
       s3_valid_r <= '0;
       s3_r <= '0;
       s3_u_r <= '0;
-      s3_umin_r <= '0;
-      s3_min_full_r <= '0;
       s3_alpha_r <= '0;
       s3_shfree_r <= '0;
-      s3_hr_r <= '0;
       s4_valid_r <= '0;
       s4_r <= '0;
       s3_storm_r <= '0;
@@ -445,11 +473,28 @@ module stf_adm
       rsp_valid_r <= '0;
       rsp_r <= '0;
     end else begin
-      chg_bucket_r <= chg_bucket;
-      chg_valid_r  <= i_chg_valid;
-      for (int p = 0; p < NUM_PIPES; p++) chg_mc_r[p] <= i_chg[p].mc;
-      cpy_ok_r <= cpy_ok;
+      chg_valid_r <= i_chg_valid;
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        chg_mc_r[p] <= i_chg[p].mc;
+        chg_lossless_r[p] <= i_chg[p].lossless;
+        chg_headroom_r[p] <= i_chg[p].headroom;
+      end
+      shr_n_r <= shr_n;
+      shr_a_r <= shr_a;
+      mc_n_r <= mc_n;
+      cpy_valid_r <= i_cpy_valid;
       cpy_r <= i_cpy;
+      for (int k = 0; k < 2; k++) begin
+        cpy_depth_r[k] <= u_mc[mc_idx_t'(i_cpy[k].queue-queue_t'(NUM_UC_QUEUES))];
+        cpy_alpha_r[k] <= alpha_t'(i_cfg.alpha[i_cpy[k].queue]);
+      end
+      cpy_shfree_r <= shfree_r;
+      cpy_ok_r <= cpy_ok;
+      cpy_ok_req_r <= cpy_r;
+      cpy_rsp_r <= cpy_rsp;
+      ll_pool_r <= i_cfg.ll_pool;
+      hr_pool_r <= i_cfg.hr_pool;
+      reclaim_over_r <= reclaim_over_nxt;
       shared_used_r <= cnt_t'(shared_sum);
       mc_used_r <= cnt_t'(mc_sum);
       shared_rel_r <= shared_rel;
@@ -458,7 +503,7 @@ module stf_adm
       leaked_r <= leaked_nxt;
       reclaim_r <= i_reclaim_cells;
       if (reclaim_r > reclaim_peak_r) reclaim_peak_r <= reclaim_r;
-      shf_base_r <= SHF_W'(SHFREE_BASE) - SHF_W'(leaked_nxt) - SHF_W'(reclaim_over_nxt);
+      shf_base_r <= SHF_W'(SHFREE_BASE) - SHF_W'(leaked_r) - SHF_W'(reclaim_over_r);
       s2_valid_r <= i_req_valid;
       s2_r <= s1;
       s3_valid_r <= s2_valid_r;
@@ -468,11 +513,8 @@ module stf_adm
       for (int p = 0; p < NUM_PIPES; p++) begin
         s2_pg_r[p] <= {i_req[p].src, i_req[p].tc};
         s3_u_r[p] <= s2_u[p];
-        s3_umin_r[p] <= umin[ucq_t'(s2_r[p].dest_queue)];
-        s3_min_full_r[p] <= !min_open[ucq_t'(s2_r[p].dest_queue)];
         s3_alpha_r[p] <= alpha_t'(i_cfg.alpha[s2_r[p].dest_queue]);
         s3_shfree_r[p] <= shfree_r;
-        s3_hr_r[p] <= s2_hr[p];
         s3_storm_r[p] <= !s2_r[p].mc && i_storm[ucq_t'(s2_r[p].dest_queue)];
         s4_storm_r[p] <= s3_storm_r[p];
         s4_headroom_r[p] <= s3_headroom[p];
@@ -493,7 +535,7 @@ module stf_adm
   // ---------------------------------------------------------------------------
   assign o_rsp_valid = rsp_valid_r;
   assign o_rsp = rsp_r;
-  assign o_chg_bucket = chg_bucket_r;
+  assign o_chg_bucket = chg_bucket;
   assign o_pfc_xoff = xoff;
   assign o_pg_hr = hr;
 
@@ -547,7 +589,8 @@ module stf_adm
   a_mc_le_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mc_used_r <= shared_used_r);
 
-  // The masked release sums against the per-port terms, taken release by release
+  // The masked release sums (of the releases registered the cycle before) against the
+  // per-port terms, taken release by release
   rel_sum_t shared_rel_ref;
   rel_sum_t mc_rel_ref;
   always_comb begin
@@ -565,9 +608,17 @@ module stf_adm
   end
 
   a_shared_rel_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shared_rel == shared_rel_ref);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> shared_rel == $past(
+      shared_rel_ref
+  ));
   a_mc_rel_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mc_rel == mc_rel_ref);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> mc_rel == $past(
+      mc_rel_ref
+  ));
 
   // Each release port carries only its kinds
   for (genvar r = 0; r < ADM_NUM_REL; r++) begin : g_assert_rel

@@ -43,12 +43,11 @@ module stf_adm_hr
       .o_member(member)
   );
 
-  // HR - released and HR - released + charge side by side; the first one's sign picks
+  // max(0, HR - released) per lane; the entry's HEADROOM charge is added after the
+  // write-back select, as it comes late
   hr_t  [LANES-1:0] lane_hr;
-  logic [LANES-1:0] lane_inc;
   sum_t [LANES-1:0] lane_rel;
   sum_t [LANES-1:0] lane_keep;
-  sum_t [LANES-1:0] lane_keep_inc;
   hr_t  [LANES-1:0] lane_new;
 
   cnt_t [LANES-1:0] lane_n;
@@ -59,23 +58,23 @@ module stf_adm_hr
     end
     for (int l = 0; l < LANES; l++) begin
       lane_hr[l]  = hr_r[i_lane_idx[l]];
-      lane_inc[l] = i_inc[i_lane_idx[l]];
       lane_rel[l] = '0;
       for (int j = l; j < LANES; j++) begin
         lane_rel[l] = lane_rel[l] + sum_t'({1'b0, lane_n[j] & {CNT_W{member[l][j]}}});
       end
       lane_keep[l] = sum_t'({1'b0, CNT_W'(lane_hr[l])}) - lane_rel[l];
-      lane_keep_inc[l] = lane_keep[l] + sum_t'(lane_inc[l]);
-      lane_new[l] = (lane_keep[l] < 0) ? hr_t'(lane_inc[l]) : hr_t'(lane_keep_inc[l]);
+      lane_new[l] = (lane_keep[l] < 0) ? '0 : hr_t'(lane_keep[l]);
       o_take[l] = '0;  // min(HR, released) <= HR fits W bits
       if (leader[l]) o_take[l] = (lane_keep[l] < 0) ? lane_hr[l] : hr_t'(lane_rel[l]);
     end
   end
 
-  // Write-back: the leader of an entry's index, else the entry's own HEADROOM charge
+  // Write-back: the leader of an entry's index, else the entry itself, plus its HEADROOM
+  // charge
   logic [ENTRIES-1:0][LANES-1:0] sel;
   logic [ENTRIES-1:0] lane_we;
   hr_t [ENTRIES-1:0] lane_wdata;
+  hr_t [ENTRIES-1:0] base;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -85,7 +84,8 @@ module stf_adm_hr
         lane_wdata[e] = lane_wdata[e] | (lane_new[l] & {W{sel[e][l]}});
       end
       lane_we[e]  = sel[e] != '0;
-      o_hr_nxt[e] = lane_we[e] ? lane_wdata[e] : hr_r[e] + hr_t'(i_inc[e]);
+      base[e]     = lane_we[e] ? lane_wdata[e] : hr_r[e];
+      o_hr_nxt[e] = base[e] + hr_t'(i_inc[e]);
     end
   end
 

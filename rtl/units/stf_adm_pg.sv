@@ -1,5 +1,6 @@
 // Per-PG counters of stf_adm: P and XOFF per {ingress port, TC}, HR per lossless slot,
 // and the LL_USED and HR_USED totals with the HEADROOM-first split of lossless releases.
+// Releases and the configuration are registered here; releases apply the cycle after.
 
 module stf_adm_pg
   import stf_pkg::*;
@@ -13,7 +14,7 @@ module stf_adm_pg
     input  cnt_t                                     i_ll_floor,
     input  adm_pg_chg_t [  NUM_PIPES-1:0]            i_chg,
     input  adm_pg_rel_t [ADM_NUM_REL-1:0]            i_rel,
-    // SOP decisions: PG sampled in SOP cycle 2 with its HR; its XOFF in cycle 3
+    // SOP decisions: PG of SOP cycle 2; its HR of cycle 2 and XOFF, registered (cycle 3)
     input  pg_t         [  NUM_PIPES-1:0]            i_sop_pg,
     output cnt_t        [  NUM_PIPES-1:0]            o_sop_hr,
     output logic        [  NUM_PIPES-1:0]            o_sop_xoff,
@@ -63,25 +64,40 @@ module stf_adm_pg
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Lossless slots: slot 0 holds the lowest TC of LOSSLESS_TC, slot 1 the highest
+  // Lossless slots: slot 0 holds the lowest TC of LOSSLESS_TC, slot 1 the highest. The
+  // slot map and the slots' thresholds are registered: the counters and XOFF use the
+  // previous cycle's map, which is exact as no cell is LOSSLESS or HEADROOM while it moves.
   // ---------------------------------------------------------------------------
   tc_t [ADM_LL_SLOTS-1:0] slot_tc;
   logic [ADM_LL_SLOTS-1:0] slot_used;
   logic [NUM_TC-1:0][ADM_LL_SLOTS-1:0] tc_in_slot;  // lossless TC t is in slot s
+  tc_map_t first_ll_tc;  // lowest bit of LOSSLESS_TC
+  tc_map_t last_ll_tc;  // highest bit
+  tc_t [ADM_LL_SLOTS-1:0] slot_tc_r;
+  logic [ADM_LL_SLOTS-1:0] slot_used_r;
+  logic [NUM_TC-1:0][ADM_LL_SLOTS-1:0] tc_in_slot_r;
+  cnt_t [ADM_LL_SLOTS-1:0] slot_xoff_th_r;
+  cnt_t [ADM_LL_SLOTS-1:0] slot_xon_th_r;
+  cnt_t ll_pool_r;
+  cnt_t ll_floor_r;
 
   always_comb begin
+    tc_map_t rev;
+    tc_map_t rev_first;
+    first_ll_tc = i_lossless_tc & (~i_lossless_tc + 1'b1);
+    for (int t = 0; t < NUM_TC; t++) rev[t] = i_lossless_tc[NUM_TC-1-t];
+    rev_first = rev & (~rev + 1'b1);
+    for (int t = 0; t < NUM_TC; t++) last_ll_tc[t] = rev_first[NUM_TC-1-t];
     slot_tc = '0;
-    for (int t = NUM_TC - 1; t >= 0; t--) begin
-      if (i_lossless_tc[t]) slot_tc[0] = tc_t'(t);
-    end
     for (int t = 0; t < NUM_TC; t++) begin
-      if (i_lossless_tc[t]) slot_tc[1] = tc_t'(t);
+      if (first_ll_tc[t]) slot_tc[0] = slot_tc[0] | tc_t'(t);
+      if (last_ll_tc[t]) slot_tc[1] = slot_tc[1] | tc_t'(t);
     end
     slot_used[0] = i_lossless_tc != '0;
-    slot_used[1] = (i_lossless_tc & (i_lossless_tc - 1'b1)) != '0;
+    slot_used[1] = (i_lossless_tc & ~first_ll_tc) != '0;
     for (int t = 0; t < NUM_TC; t++) begin
-      tc_in_slot[t][0] = i_lossless_tc[t] && (slot_tc[0] == tc_t'(t));
-      tc_in_slot[t][1] = i_lossless_tc[t] && (slot_tc[0] != tc_t'(t));
+      tc_in_slot[t][0] = first_ll_tc[t];
+      tc_in_slot[t][1] = i_lossless_tc[t] && !first_ll_tc[t];
     end
   end
 
@@ -108,6 +124,8 @@ module stf_adm_pg
   cnt_t [NUM_PIPES-1:0][BANK_HR_LANES-1:0] lane_n;
   adm_hr_t [NUM_PIPES-1:0][BANK_HR_LANES-1:0] lane_take;
 
+  adm_pg_rel_t [ADM_NUM_REL-1:0] rel_r;
+
   always_comb begin
     int r;
     for (int g = 0; g < NUM_PG; g++) begin
@@ -120,21 +138,21 @@ module stf_adm_pg
     for (int b = 0; b < NUM_PIPES; b++) begin
       for (int s = 0; s < SLOTS_PER_BANK; s++) begin
         hr_inc[b*SLOTS_PER_BANK+s] = i_chg[b].valid && i_chg[b].lossless && i_chg[b].headroom &&
-            (pg_slot(pport_t'(i_chg[b].pg[TC_W+:PPORT_W]), tc_t'(i_chg[b].pg), slot_tc[0]) ==
+            (pg_slot(pport_t'(i_chg[b].pg[TC_W+:PPORT_W]), tc_t'(i_chg[b].pg), slot_tc_r[0]) ==
             slot_idx_t'(s));
       end
     end
     for (int b = 0; b < NUM_PIPES; b++) begin
       for (int l = 0; l < BANK_LANES; l++) begin
         r = lane_port(b, l);
-        lane_p_valid[b][l] = i_rel[r].p_valid && (i_rel[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(b));
-        lane_idx[b][l] = bank_idx_t'(i_rel[r].pg);
-        lane_p_n[b][l] = i_rel[r].n;
+        lane_p_valid[b][l] = rel_r[r].p_valid && (rel_r[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(b));
+        lane_idx[b][l] = bank_idx_t'(rel_r[r].pg);
+        lane_p_n[b][l] = rel_r[r].n;
         if (l < BANK_HR_LANES) begin
-          lane_hr_valid[b][l] = i_rel[r].hr_valid && (i_rel[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(b));
+          lane_hr_valid[b][l] = rel_r[r].hr_valid && (rel_r[r].pg[PG_W-1-:PIPE_W] == PIPE_W'(b));
           lane_slot[b][l] =
-              pg_slot(pport_t'(i_rel[r].pg[TC_W+:PPORT_W]), tc_t'(i_rel[r].pg), slot_tc[0]);
-          lane_n[b][l] = i_rel[r].n;
+              pg_slot(pport_t'(rel_r[r].pg[TC_W+:PPORT_W]), tc_t'(rel_r[r].pg), slot_tc_r[0]);
+          lane_n[b][l] = rel_r[r].n;
         end
       end
     end
@@ -189,7 +207,7 @@ module stf_adm_pg
   always_comb begin
     ll_rel = '0;
     for (int r = 0; r < ADM_NUM_QREL; r++) begin
-      ll_rel = ll_rel + (CNT_W + 3)'(i_rel[r].n & {CNT_W{i_rel[r].hr_valid}});
+      ll_rel = ll_rel + (CNT_W + 3)'(rel_r[r].n & {CNT_W{rel_r[r].hr_valid}});
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
       chg_hr[p] = i_chg[p].valid && i_chg[p].lossless && i_chg[p].headroom;
@@ -220,12 +238,11 @@ module stf_adm_pg
   end
 
   // ---------------------------------------------------------------------------
-  // XOFF from this cycle's counters, registered. Evaluated per lossless slot: P of the
-  // slot's TC, its HR and the slot's thresholds; a lossy TC's XOFF is 0.
+  // XOFF from this cycle's counters and the registered configuration, registered.
+  // Evaluated per lossless slot: P of the slot's TC, its HR and the slot's thresholds; a
+  // lossy TC's XOFF is 0.
   // ---------------------------------------------------------------------------
   logic ll_low;  // LL_POOL - LL_USED < LL_FLOOR
-  cnt_t [ADM_LL_SLOTS-1:0] slot_xoff_th;
-  cnt_t [ADM_LL_SLOTS-1:0] slot_xon_th;
   logic [NUM_PORTS-1:0][ADM_LL_SLOTS-1:0] slot_xoff_nxt;
   logic [NUM_PG-1:0] xoff_nxt;
 
@@ -236,30 +253,25 @@ module stf_adm_pg
     cnt_t slot_p;
     logic xoff_set;
     logic xoff_clr;
-    ll_low = (ll_used_now + TOT_W'(i_ll_floor)) > TOT_W'(i_ll_pool);
-    for (int s = 0; s < ADM_LL_SLOTS; s++) begin
-      slot_xoff_th[s] = i_xoff_th[slot_tc[s]];
-      slot_xon_th[s]  = i_xon_th[slot_tc[s]];
-    end
+    ll_low = (ll_used_now + TOT_W'(ll_floor_r)) > TOT_W'(ll_pool_r);
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int s = 0; s < ADM_LL_SLOTS; s++) begin
-        slot_p = p_r[i*NUM_TC+int'(slot_tc[s])];
+        slot_p = p_r[i*NUM_TC+int'(slot_tc_r[s])];
         ll_cells = $signed({2'b00, slot_p}) - $signed({2'b00, cnt_t'(hr_r[i][s])});
-        xoff_set = (ll_cells >= $signed({2'b00, slot_xoff_th[s]})) || ll_low;
-        xoff_clr = (hr_r[i][s] == '0) && (ll_cells <= $signed({2'b00, slot_xon_th[s]})) && !ll_low;
-        slot_xoff_nxt[i][s] = slot_used[s] &&
-            (xoff_set || (xoff_r[i*NUM_TC+int'(slot_tc[s])] && !xoff_clr));
+        xoff_set = (ll_cells >= $signed({2'b00, slot_xoff_th_r[s]})) || ll_low;
+        xoff_clr = (hr_r[i][s] == '0) && (ll_cells <= $signed({2'b00, slot_xon_th_r[s]})) &&
+            !ll_low;
+        slot_xoff_nxt[i][s] = slot_used_r[s] &&
+            (xoff_set || (xoff_r[i*NUM_TC+int'(slot_tc_r[s])] && !xoff_clr));
       end
     end
     for (int g = 0; g < NUM_PG; g++) begin
-      xoff_nxt[g] = (tc_in_slot[g%NUM_TC][0] && slot_xoff_nxt[g/NUM_TC][0]) ||
-          (tc_in_slot[g%NUM_TC][1] && slot_xoff_nxt[g/NUM_TC][1]);
+      xoff_nxt[g] = (tc_in_slot_r[g%NUM_TC][0] && slot_xoff_nxt[g/NUM_TC][0]) ||
+          (tc_in_slot_r[g%NUM_TC][1] && slot_xoff_nxt[g/NUM_TC][1]);
     end
   end
 
-  // HR per PG for the statistics, through the previous cycle's slot map: the same values,
-  // as every slot is 0 in a cycle whose map differs from the one before (a_ll_change_empty)
-  logic [NUM_TC-1:0][ADM_LL_SLOTS-1:0] tc_in_slot_r;
+  // HR per PG for the statistics, through the registered slot map
 
   always_comb begin
     adm_hr_t hr_sel;
@@ -271,20 +283,17 @@ module stf_adm_pg
   end
 
   // ---------------------------------------------------------------------------
-  // SOP decisions: XOFF of the frame's PG one cycle after the sample, i.e. computed from
-  // the counters the SOP decision samples with P and HR (charges of beats up to t - 4).
-  // The register read keeps the PG mux off the threshold compares.
+  // SOP decisions: HR of the frame's PG as sampled, and its XOFF one cycle after the
+  // sample, i.e. computed from the counters the SOP decision samples with P and HR
+  // (charges of beats up to t - 4). The register read keeps the PG mux off the threshold
+  // compares.
   // ---------------------------------------------------------------------------
-  pg_t [NUM_PIPES-1:0] sop_pg_r;
+  pg_t  [NUM_PIPES-1:0] sop_pg_r;
+  cnt_t [NUM_PIPES-1:0] sop_hr_r;
 
   always_comb begin
-    pg_t pg;
-    adm_hr_t hr_sel;
     for (int p = 0; p < NUM_PIPES; p++) begin
-      pg = i_sop_pg[p];
-      hr_sel = hr_r[pg[PG_W-1:TC_W]][tc_slot(pg[TC_W-1:0], slot_tc[0])] &
-          {ADM_HR_W{i_lossless_tc[pg[TC_W-1:0]]}};
-      o_sop_hr[p] = cnt_t'(hr_sel);
+      o_sop_hr[p]   = sop_hr_r[p];
       o_sop_xoff[p] = xoff_r[sop_pg_r[p]];
     end
   end
@@ -302,7 +311,15 @@ module stf_adm_pg
       chg_hr_r <= '0;
       chg_ll_r <= '0;
       sop_pg_r <= '0;
+      sop_hr_r <= '0;
+      rel_r <= '0;
+      slot_tc_r <= '0;
+      slot_used_r <= '0;
       tc_in_slot_r <= '0;
+      slot_xoff_th_r <= '0;
+      slot_xon_th_r <= '0;
+      ll_pool_r <= '0;
+      ll_floor_r <= '0;
     end else begin
       xoff_r <= xoff_nxt;
       ll_used_r <= cnt_t'(ll_used_now);
@@ -312,7 +329,17 @@ module stf_adm_pg
       chg_hr_r <= chg_hr;
       chg_ll_r <= chg_ll;
       sop_pg_r <= i_sop_pg;
+      for (int p = 0; p < NUM_PIPES; p++) sop_hr_r[p] <= hr_pg[i_sop_pg[p]];
+      rel_r <= i_rel;
+      slot_tc_r <= slot_tc;
+      slot_used_r <= slot_used;
       tc_in_slot_r <= tc_in_slot;
+      for (int s = 0; s < ADM_LL_SLOTS; s++) begin
+        slot_xoff_th_r[s] <= i_xoff_th[slot_tc[s]];
+        slot_xon_th_r[s]  <= i_xon_th[slot_tc[s]];
+      end
+      ll_pool_r  <= i_ll_pool;
+      ll_floor_r <= i_ll_floor;
     end
   end
 
@@ -330,6 +357,16 @@ module stf_adm_pg
   localparam int CNT_MAX = (1 << CNT_W) - 1;
 
   typedef logic signed [REF_W-1:0] ref_t;
+
+  // The configuration as the counters and XOFF use it: the previous cycle's
+  tc_map_t lossless_tc_ref_r;
+  logic [NUM_TC-1:0][CNT_W-1:0] xoff_th_ref_r;
+  logic [NUM_TC-1:0][CNT_W-1:0] xon_th_ref_r;
+  always_ff @(posedge i_clk) begin
+    lossless_tc_ref_r <= i_lossless_tc;
+    xoff_th_ref_r <= i_xoff_th;
+    xon_th_ref_r <= i_xon_th;
+  end
 
   // Plain per-PG forms, event by event at full width: P against the values written; HR
   // in a per-PG reference table against the slot table as the PGs see it
@@ -361,9 +398,9 @@ module stf_adm_pg
         end
       end
       for (int r = 0; r < ADM_NUM_REL; r++) begin
-        if (i_rel[r].p_valid && i_rel[r].pg == pg_t'(g)) p_ref[g] = p_ref[g] - ref_t'(i_rel[r].n);
-        if (r < ADM_NUM_QREL && i_rel[r].hr_valid && i_rel[r].pg == pg_t'(g)) begin
-          hr_rel_ref[g] = hr_rel_ref[g] + ref_t'(i_rel[r].n);
+        if (rel_r[r].p_valid && rel_r[r].pg == pg_t'(g)) p_ref[g] = p_ref[g] - ref_t'(rel_r[r].n);
+        if (r < ADM_NUM_QREL && rel_r[r].hr_valid && rel_r[r].pg == pg_t'(g)) begin
+          hr_rel_ref[g] = hr_rel_ref[g] + ref_t'(rel_r[r].n);
         end
       end
       hr_keep_ref = ref_t'(hr_ref_r[g]) - hr_rel_ref[g];
@@ -378,9 +415,9 @@ module stf_adm_pg
           (hr_rel_ref[g] > ref_t'(p_r[g])) || (hr_pg[g] > p_r[g]);
       // XOFF per PG from the interface's rule
       tc = tc_t'(g % NUM_TC);
-      ll_over = ref_t'(p_r[g]) - ref_t'(hr_pg[g]) - ref_t'(i_xoff_th[tc]);
-      xoff_ref_nxt[g] = i_lossless_tc[tc] && ((ll_over >= 0) || ll_low ||
-          (xoff_r[g] && !((hr_pg[g] == '0) && (p_r[g] <= i_xon_th[tc]) && !ll_low)));
+      ll_over = ref_t'(p_r[g]) - ref_t'(hr_pg[g]) - ref_t'(xoff_th_ref_r[tc]);
+      xoff_ref_nxt[g] = lossless_tc_ref_r[tc] && ((ll_over >= 0) || ll_low ||
+          (xoff_r[g] && !((hr_pg[g] == '0) && (p_r[g] <= xon_th_ref_r[tc]) && !ll_low)));
     end
     take_sum = '0;
     for (int b = 0; b < NUM_PIPES; b++) begin
@@ -423,7 +460,7 @@ module stf_adm_pg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) |-> (xoff_r & ~{NUM_PORTS{$past(
-      i_lossless_tc
+      lossless_tc_ref_r
   )}}) == '0);
   // Slots: at most two lossless TCs; the set changes only with every slot empty; HEADROOM
   // charges and lossless releases only of lossless TCs; an unused slot stays 0
@@ -433,15 +470,15 @@ module stf_adm_pg
   always_comb begin
     for (int b = 0; b < NUM_PIPES; b++) begin
       hr_chg_bad[b] = i_chg[b].valid && i_chg[b].lossless && i_chg[b].headroom &&
-          !i_lossless_tc[i_chg[b].pg[TC_W-1:0]];
+          !(i_lossless_tc[i_chg[b].pg[TC_W-1:0]] && lossless_tc_ref_r[i_chg[b].pg[TC_W-1:0]]);
       for (int l = 0; l < BANK_HR_LANES; l++) begin
         hr_lane_bad[b][l] = lane_hr_valid[b][l] && (lane_n[b][l] != '0) &&
-            !i_lossless_tc[i_rel[lane_port(b, l)].pg[TC_W-1:0]];
+            !lossless_tc_ref_r[rel_r[lane_port(b, l)].pg[TC_W-1:0]];
       end
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
-      slot_unused_bad[i] = (!slot_used[0] && hr_r[i][0] != '0) ||
-          (!slot_used[1] && hr_r[i][1] != '0);
+      slot_unused_bad[i] = (!slot_used_r[0] && hr_r[i][0] != '0) ||
+          (!slot_used_r[1] && hr_r[i][1] != '0);
     end
   end
 
@@ -462,14 +499,19 @@ module stf_adm_pg
   a_slot_unused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_unused_bad == '0);
   // the SOP decision's XOFF is the one computed from the counters of its sample cycle, and
-  // its HR that of the PG
+  // its HR that of the PG in the sample cycle (the per-PG reference)
   logic [NUM_PIPES-1:0] sop_xoff_nxt;
   logic [NUM_PIPES-1:0] sop_hr_bad;
+  cnt_t [NUM_PIPES-1:0] sop_hr_ref_r;
   always_comb begin
     for (int p = 0; p < NUM_PIPES; p++) begin
       sop_xoff_nxt[p] = xoff_nxt[i_sop_pg[p]];
-      sop_hr_bad[p]   = o_sop_hr[p] != hr_pg[i_sop_pg[p]];
+      sop_hr_bad[p]   = o_sop_hr[p] != sop_hr_ref_r[p];
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PIPES; p++) sop_hr_ref_r[p] <= hr_ref_r[i_sop_pg[p]];
   end
 
   a_sop_xoff_sample :
@@ -479,7 +521,7 @@ module stf_adm_pg
       sop_xoff_nxt
   ));
   a_sop_hr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sop_hr_bad == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> sop_hr_bad == '0);
   a_same_pg_pipes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_chg[0].valid && i_chg[1].valid && i_chg[0].pg == i_chg[1].pg));

@@ -1,5 +1,6 @@
 // Per-queue counters of stf_adm: U, Umin, the QMIN shadow and MIN_RSV (the MIN space
 // of all queues, used or not), and the MIN/SHARED choice of each lossy unicast charge.
+// Releases and copy adds are registered here and applied the cycle after they arrive.
 
 module stf_adm_q
   import stf_pkg::*;
@@ -7,7 +8,7 @@ module stf_adm_q
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
     input  logic       [NUM_UC_QUEUES-1:0][CNT_W-1:0] i_qmin,
-    // Charges of this cycle; o_chg_min: the lossy unicast charge goes to MIN
+    // Charges of this cycle; o_chg_min, registered: the lossy unicast charge went to MIN
     input  adm_q_chg_t [    NUM_PIPES-1:0]            i_chg,
     output logic       [    NUM_PIPES-1:0]            o_chg_min,
     // Accepted copies: U[queue] += ncells
@@ -15,11 +16,13 @@ module stf_adm_q
     input  copy_req_t  [              1:0]            i_cpy_add,
     // Releases of this cycle
     input  adm_q_rel_t [ ADM_NUM_QREL-1:0]            i_rel,
+    // SOP cycle 2 queue of each pipe; Umin and no MIN room of it, registered (cycle 3)
+    input  queue_t     [    NUM_PIPES-1:0]            i_sop_queue,
+    output cnt_t       [    NUM_PIPES-1:0]            o_sop_umin,
+    output logic       [    NUM_PIPES-1:0]            o_sop_min_full,
     // Counters (registers, this cycle)
     output cnt_t       [NUM_UC_QUEUES-1:0]            o_u_uc,
     output logic       [NUM_MC_QUEUES-1:0][UMC_W-1:0] o_u_mc,
-    output cnt_t       [NUM_UC_QUEUES-1:0]            o_umin,
-    output logic       [NUM_UC_QUEUES-1:0]            o_min_open,       // Umin < QMIN
     // MIN_RSV = sum of max(QMIN, Umin), as of the previous cycle's counters
     output logic       [        RSV_W-1:0]            o_min_rsv
 );
@@ -47,41 +50,50 @@ module stf_adm_q
   cnt_t [NUM_UC_QUEUES-1:0] umin_r;
   cnt_t [NUM_UC_QUEUES-1:0] qmin_shadow_r;  // QMIN as the accounting uses it
   logic [RSV_W-1:0] min_rsv_r;
+  adm_q_rel_t [ADM_NUM_QREL-1:0] rel_r;
+  logic [1:0] cpy_add_valid_r;
+  copy_req_t [1:0] cpy_add_r;
 
   // ---------------------------------------------------------------------------
   // MIN choice. MIN needs room under both QMIN and its shadow: exact to QMIN at once
-  // when it is lowered, and the shadow never falls below Umin when raised. The compares
-  // stay per queue; each charge reads its queue's bits. Pipe 1 sees pipe 0's MIN cell
-  // when both charge the same queue.
+  // when it is lowered, and the shadow never falls below Umin when raised. Room >= 1 and
+  // room >= 2 are computed per queue from the counters, so a charge only selects its
+  // queue's bits. Pipe 1 sees pipe 0's MIN cell when both charge the same queue.
   // ---------------------------------------------------------------------------
-  logic min_open2;  // room for two MIN cells at pipe 1's queue
   logic [NUM_UC_QUEUES-1:0] at_shadow;  // Umin == shadow: no MIN room
   logic [NUM_UC_QUEUES-1:0] below_qmin;  // Umin < QMIN
   logic [NUM_UC_QUEUES-1:0] shadow_is_qmin;
+  logic [NUM_UC_QUEUES-1:0] min_open;  // MIN room >= 1
+  logic [NUM_UC_QUEUES-1:0] min_open2;  // MIN room >= 2
   ucq_t [NUM_PIPES-1:0] chg_q;
   logic [NUM_PIPES-1:0] min_take;
+  logic [NUM_PIPES-1:0] chg_min_r;
   logic chg_same_q;
 
-  // MIN room is min(shadow, QMIN) - Umin with Umin <= shadow, so equalities and one
-  // compare per queue give room >= 1; room >= 2 is needed only at pipe 1's queue
+  // MIN room is min(shadow, QMIN) - Umin, with Umin <= shadow
   always_comb begin
-    cnt_t umin_next;
+    logic [CNT_W:0] qmin_room;  // QMIN - Umin, negative when QMIN was lowered below Umin
+    cnt_t shadow_room;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      at_shadow[q] = umin_r[q] == qmin_shadow_r[q];
-      below_qmin[q] = umin_r[q] < i_qmin[q];
+      qmin_room = {1'b0, i_qmin[q]} - {1'b0, umin_r[q]};
+      shadow_room = qmin_shadow_r[q] - umin_r[q];
+      at_shadow[q] = shadow_room == '0;
+      below_qmin[q] = !qmin_room[CNT_W] && (qmin_room != '0);
       shadow_is_qmin[q] = qmin_shadow_r[q] == i_qmin[q];
-      o_min_open[q] = !at_shadow[q] && below_qmin[q];
+      min_open[q] = !at_shadow[q] && below_qmin[q];
+      min_open2[q] = !qmin_room[CNT_W] && (qmin_room[CNT_W-1:1] != '0) &&
+          (shadow_room[CNT_W-1:1] != '0);
     end
     for (int p = 0; p < NUM_PIPES; p++) chg_q[p] = ucq_t'(i_chg[p].queue);
-    umin_next = umin_r[chg_q[1]] + 1'b1;
-    min_open2 = o_min_open[chg_q[1]] && (umin_next != qmin_shadow_r[chg_q[1]]) &&
-        (umin_next != i_qmin[chg_q[1]]);
     chg_same_q = i_chg[0].valid && i_chg[1].valid && (chg_q[0] == chg_q[1]);
-    min_take[0] = i_chg[0].valid && i_chg[0].lossy && o_min_open[chg_q[0]];
+    min_take[0] = i_chg[0].valid && i_chg[0].lossy && min_open[chg_q[0]];
     min_take[1] = i_chg[1].valid && i_chg[1].lossy &&
-        ((min_take[0] && chg_same_q) ? min_open2 : o_min_open[chg_q[1]]);
-    o_chg_min = min_take;
+        ((min_take[0] && chg_same_q) ? min_open2[chg_q[1]] : min_open[chg_q[1]]);
   end
+
+  // SOP cycle 2 reads of its queue, registered for cycle 3
+  cnt_t [NUM_PIPES-1:0] sop_umin_r;
+  logic [NUM_PIPES-1:0] sop_min_full_r;
 
   // ---------------------------------------------------------------------------
   // Banks: per-entry charge counts and the release lanes
@@ -127,27 +139,27 @@ module stf_adm_q
     for (int b = 0; b < NUM_PIPES; b++) begin
       for (int l = 0; l < UC_LANES; l++) begin
         r = uc_lane_port(b, l);
-        uc_rel = i_rel[r].u_valid && (int'(i_rel[r].queue) < NUM_UC_QUEUES) &&
-            (i_rel[r].queue[UCQ_W-1-:PIPE_W] == PIPE_W'(b));
+        uc_rel = rel_r[r].u_valid && (int'(rel_r[r].queue) < NUM_UC_QUEUES) &&
+            (rel_r[r].queue[UCQ_W-1-:PIPE_W] == PIPE_W'(b));
         u_lane_valid[b][l] = uc_rel;
-        umin_lane_valid[b][l] = uc_rel && i_rel[r].umin_valid;
-        uc_lane_idx[b][l] = ucb_idx_t'(i_rel[r].queue);
-        u_lane_n[b][l] = i_rel[r].n;
-        umin_lane_n[b][l] = i_rel[r].a;
+        umin_lane_valid[b][l] = uc_rel && rel_r[r].umin_valid;
+        uc_lane_idx[b][l] = ucb_idx_t'(rel_r[r].queue);
+        u_lane_n[b][l] = rel_r[r].n;
+        umin_lane_n[b][l] = rel_r[r].a;
       end
       for (int k = 0; k < 2; k++) begin
-        mcq = mc_idx_t'(i_cpy_add[k].queue - queue_t'(NUM_UC_QUEUES));
-        mc_lane_valid[b][k] = i_cpy_add_valid[k] && (mcq[ADM_MCQ_W-1-:PIPE_W] == PIPE_W'(b));
+        mcq = mc_idx_t'(cpy_add_r[k].queue - queue_t'(NUM_UC_QUEUES));
+        mc_lane_valid[b][k] = cpy_add_valid_r[k] && (mcq[ADM_MCQ_W-1-:PIPE_W] == PIPE_W'(b));
         mc_lane_idx[b][k] = mcb_idx_t'(mcq);
-        mc_lane_n[b][k] = UMC_W'(i_cpy_add[k].ncells);
+        mc_lane_n[b][k] = UMC_W'(cpy_add_r[k].ncells);
       end
       for (int l = 2; l < MC_LANES; l++) begin
         r = (l == 2) ? NUM_PIPES + b : ADM_REL_QM;
-        mcq = mc_idx_t'(i_rel[r].queue - queue_t'(NUM_UC_QUEUES));
-        mc_rel = i_rel[r].u_valid && (int'(i_rel[r].queue) >= NUM_UC_QUEUES);
+        mcq = mc_idx_t'(rel_r[r].queue - queue_t'(NUM_UC_QUEUES));
+        mc_rel = rel_r[r].u_valid && (int'(rel_r[r].queue) >= NUM_UC_QUEUES);
         mc_lane_valid[b][l] = mc_rel && (mcq[ADM_MCQ_W-1-:PIPE_W] == PIPE_W'(b));
         mc_lane_idx[b][l] = mcb_idx_t'(mcq);
-        mc_lane_n[b][l] = UMC_W'(i_rel[r].n);
+        mc_lane_n[b][l] = UMC_W'(rel_r[r].n);
       end
     end
   end
@@ -213,6 +225,8 @@ module stf_adm_q
   // QMIN shadow: follows max(QMIN, Umin), one queue a cycle, so MIN_RSV = sum of
   // the shadows changes only by shadow updates: a cell moving a queue's MIN from
   // unused to used leaves it alone. Lag: a QMIN change reaches the shadow in 3 cycles.
+  // The granted queue's QMIN is registered with its index; a QMIN changed again in
+  // between leaves the queue in need, so it is adjusted again.
   // ---------------------------------------------------------------------------
   logic [NUM_UC_QUEUES-1:0] adj_need;
   logic [NUM_UC_QUEUES-1:0] adj_need_r;
@@ -221,6 +235,7 @@ module stf_adm_q
   logic adj_gnt_valid;
   logic adj_valid_r;
   ucq_t adj_q_r;
+  cnt_t adj_qmin_r;
   cnt_t adj_target;
   logic adj_lower;
   logic adj_charged;
@@ -250,10 +265,10 @@ module stf_adm_q
   logic unused_adj_gnt;
   assign unused_adj_gnt = ^adj_gnt;
 
-  // The target is taken from this cycle's registers, so the update is exact. A
+  // Umin is taken from this cycle's registers, so the shadow never falls below it. A
   // lowering waits while a MIN cell to the queue may be charged in the cycle.
   always_comb begin
-    adj_target  = (i_qmin[adj_q_r] > umin_r[adj_q_r]) ? i_qmin[adj_q_r] : umin_r[adj_q_r];
+    adj_target  = (adj_qmin_r > umin_r[adj_q_r]) ? adj_qmin_r : umin_r[adj_q_r];
     adj_lower   = adj_target < qmin_shadow_r[adj_q_r];
     adj_charged = 1'b0;
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -283,20 +298,38 @@ module stf_adm_q
       adj_need_r <= '0;
       adj_valid_r <= 1'b0;
       adj_q_r <= '0;
+      adj_qmin_r <= '0;
       adj_delta_r <= '0;
+      rel_r <= '0;
+      cpy_add_valid_r <= '0;
+      cpy_add_r <= '0;
+      chg_min_r <= '0;
+      sop_umin_r <= '0;
+      sop_min_full_r <= '0;
     end else begin
       if (adj_apply) qmin_shadow_r[adj_q_r] <= adj_target;
       min_rsv_r <= RSV_W'(min_rsv_sum);
       adj_need_r <= adj_need;
       adj_valid_r <= adj_gnt_valid;
       adj_q_r <= adj_gnt_idx;
+      adj_qmin_r <= i_qmin[adj_gnt_idx];
       adj_delta_r <= adj_delta;
+      rel_r <= i_rel;
+      cpy_add_valid_r <= i_cpy_add_valid;
+      cpy_add_r <= i_cpy_add;
+      chg_min_r <= min_take;
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        sop_umin_r[p] <= umin_r[ucq_t'(i_sop_queue[p])];
+        sop_min_full_r[p] <= !min_open[ucq_t'(i_sop_queue[p])];
+      end
     end
   end
 
+  assign o_chg_min = chg_min_r;
+  assign o_sop_umin = sop_umin_r;
+  assign o_sop_min_full = sop_min_full_r;
   assign o_u_uc = u_uc_r;
   assign o_u_mc = u_mc_r;
-  assign o_umin = umin_r;
   assign o_min_rsv = min_rsv_r;
 
   // ---------------------------------------------------------------------------
@@ -329,9 +362,9 @@ module stf_adm_q
         end
       end
       for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        if (i_rel[r].queue == queue_t'(q)) begin
-          if (i_rel[r].u_valid) u_ref = u_ref - ref_t'(i_rel[r].n);
-          if (i_rel[r].umin_valid) umin_ref = umin_ref - ref_t'(i_rel[r].a);
+        if (rel_r[r].queue == queue_t'(q)) begin
+          if (rel_r[r].u_valid) u_ref = u_ref - ref_t'(rel_r[r].n);
+          if (rel_r[r].umin_valid) umin_ref = umin_ref - ref_t'(rel_r[r].a);
         end
       end
       u_uc_bad[q] = ref_t'(u_nxt[q]) != u_ref;
@@ -343,13 +376,13 @@ module stf_adm_q
     for (int m = 0; m < NUM_MC_QUEUES; m++) begin
       u_ref = ref_t'(u_mc_r[m]);
       for (int k = 0; k < 2; k++) begin
-        if (i_cpy_add_valid[k] && i_cpy_add[k].queue == queue_t'(NUM_UC_QUEUES + m)) begin
-          u_ref = u_ref + ref_t'(i_cpy_add[k].ncells);
+        if (cpy_add_valid_r[k] && cpy_add_r[k].queue == queue_t'(NUM_UC_QUEUES + m)) begin
+          u_ref = u_ref + ref_t'(cpy_add_r[k].ncells);
         end
       end
       for (int r = 0; r < ADM_NUM_QREL; r++) begin
-        if (i_rel[r].u_valid && i_rel[r].queue == queue_t'(NUM_UC_QUEUES + m)) begin
-          u_ref = u_ref - ref_t'(i_rel[r].n);
+        if (rel_r[r].u_valid && rel_r[r].queue == queue_t'(NUM_UC_QUEUES + m)) begin
+          u_ref = u_ref - ref_t'(rel_r[r].n);
         end
       end
       u_mc_bad[m] = ref_t'(u_mc_nxt[m]) != u_ref;
@@ -439,8 +472,9 @@ module stf_adm_q
         i_rel[r].u_valid |-> int'(i_rel[r].queue) < NUM_UC_QUEUES);
     end else if (r < ADM_REL_QM) begin : g_own_pipe
       a_own_bank :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rel[r].u_valid |-> queue_port(i_rel[r].queue) >> PPORT_W == PORT_W'(r - NUM_PIPES));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel[r].u_valid |-> queue_port(
+          i_rel[r].queue
+      ) >> PPORT_W == PORT_W'(r - NUM_PIPES));
     end
     a_umin_uc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

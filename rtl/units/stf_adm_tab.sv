@@ -1,27 +1,28 @@
 // Counter table of stf_adm in flops: per-entry increments (the +1 cell charges) and
 // update lanes that each read one entry, apply their same-index group's cells, write it.
+// The lanes come from flops; the increment is added last, per entry, as it comes late.
 
 module stf_adm_tab
   import stf_pkg::*;
 #(
-    parameter int ENTRIES = 2,
-    parameter int IDX_W = 1,
-    parameter int W = 8,      // counter width
-    parameter int LANES = 1,
-    parameter int INC_W = 1,  // per-entry increment of the cycle
-    parameter logic [LANES-1:0] ADD_LANES = '0,  // lanes that add their cells, else subtract
+    parameter int               ENTRIES      = 2,
+    parameter int               IDX_W        = 1,
+    parameter int               W            = 8,   // counter width
+    parameter int               LANES        = 1,
+    parameter int               INC_W        = 1,   // per-entry increment of the cycle
+    parameter logic [LANES-1:0] ADD_LANES    = '0,  // lanes that add their cells, else subtract
     // lanes whose cells fit CCNT_W bits (one frame or packet; not a queue cut)
     parameter logic [LANES-1:0] NARROW_LANES = '0
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic [ENTRIES-1:0][INC_W-1:0]   i_inc,
-    input  logic [  LANES-1:0]              i_lane_valid,
-    input  logic [  LANES-1:0][IDX_W-1:0]   i_lane_idx,
-    input  logic [  LANES-1:0][  W-1:0]     i_lane_n,
-    output logic [ENTRIES-1:0][  W-1:0]     o_cnt,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic [ENTRIES-1:0][INC_W-1:0] i_inc,
+    input  logic [  LANES-1:0]            i_lane_valid,
+    input  logic [  LANES-1:0][IDX_W-1:0] i_lane_idx,
+    input  logic [  LANES-1:0][    W-1:0] i_lane_n,
+    output logic [ENTRIES-1:0][    W-1:0] o_cnt,
     // The values the cycle writes, for the checks of the enclosing block
-    output logic [ENTRIES-1:0][  W-1:0]     o_cnt_nxt
+    output logic [ENTRIES-1:0][    W-1:0] o_cnt_nxt
 );
 
   typedef logic [W:0] sum_t;  // counter plus the group's deltas, modulo 2^(W+1)
@@ -41,8 +42,8 @@ module stf_adm_tab
       .o_member(member)
   );
 
-  // Lane l: entry + its increment + the cells of the lanes of its index. Added and
-  // subtracted cells are summed apart, unsigned and as narrow as the lanes allow.
+  // Lane l: entry + the cells of the lanes of its index. Added and subtracted cells are
+  // summed apart, unsigned and as narrow as the lanes allow.
   logic [LANES-1:0][W-1:0] lane_n;
   sum_t [LANES-1:0] lane_add;
   sum_t [LANES-1:0] lane_sub;
@@ -61,16 +62,15 @@ module stf_adm_tab
         if (ADD_LANES[j]) lane_add[l] = lane_add[l] + sum_t'(cells);
         else lane_sub[l] = lane_sub[l] + sum_t'(cells);
       end
-      lane_sum[l] = sum_t'(cnt_r[i_lane_idx[l]]) + sum_t'(i_inc[i_lane_idx[l]]) + lane_add[l] -
-          lane_sub[l];
+      lane_sum[l] = sum_t'(cnt_r[i_lane_idx[l]]) + lane_add[l] - lane_sub[l];
     end
   end
 
-  // Write-back: the leader of an entry's index, else the entry's own increment
+  // Write-back: the leader of an entry's index, else the entry itself, plus its increment
   logic [ENTRIES-1:0][LANES-1:0] sel;
   logic [ENTRIES-1:0] lane_we;
   logic [ENTRIES-1:0][W-1:0] lane_wdata;
-  logic [ENTRIES-1:0][W-1:0] inc_wdata;
+  logic [ENTRIES-1:0][W-1:0] base;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -80,8 +80,8 @@ module stf_adm_tab
         lane_wdata[e] = lane_wdata[e] | (W'(lane_sum[l]) & {W{sel[e][l]}});
       end
       lane_we[e] = sel[e] != '0;
-      inc_wdata[e] = cnt_r[e] + W'(i_inc[e]);
-      o_cnt_nxt[e] = lane_we[e] ? lane_wdata[e] : inc_wdata[e];
+      base[e] = lane_we[e] ? lane_wdata[e] : cnt_r[e];
+      o_cnt_nxt[e] = base[e] + W'(i_inc[e]);
     end
   end
 

@@ -15,7 +15,7 @@ module stf_mcr
     output logic      [             1:0] o_cpy_valid,
     output qentry_t   [             1:0] o_cpy,
     input  logic      [             1:0] i_cpy_ready,
-    // Per-copy checks in stf_adm, answered one cycle later
+    // Per-copy checks in stf_adm, answered MC_CHK_WAIT - 1 cycles later
     output logic      [             1:0] o_chk_valid,
     output copy_req_t [             1:0] o_chk,
     input  copy_rsp_t [             1:0] i_chk,
@@ -113,8 +113,9 @@ module stf_mcr
 
   // ---------------------------------------------------------------------------
   // Replication. S0 selects up to two bitmap bits of the current job; S1 applies the
-  // copy-node and packet-entry thresholds and takes copy nodes; S2 asks stf_adm; S3
-  // takes its answer and queues the passing copies for stf_qm.
+  // copy-node and packet-entry thresholds and takes copy nodes; S2 asks stf_adm; S3,
+  // MC_CHK_WAIT cycles later, takes its answer, registered at the input, and queues the
+  // passing copies for stf_qm.
   // ---------------------------------------------------------------------------
   logic cur_valid_r;
   info_t cur_info_r;
@@ -147,8 +148,11 @@ module stf_mcr
   mc_pair_t s1_r;
   logic s2_valid_r;
   mc_pair_t s2_r;
+  logic [MC_CHK_WAIT-2:0] wait_valid_r;  // pairs between S2 and S3
+  mc_pair_t [MC_CHK_WAIT-2:0] wait_r;
   logic s3_valid_r;
   mc_pair_t s3_r;
+  copy_rsp_t [1:0] chk_r;
   mc_pair_t s1_out;
 
   logic [3:0] node_avail;  // lanes 2/3: room for a pair selected now
@@ -294,18 +298,23 @@ module stf_mcr
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
+      wait_valid_r <= '0;
       s3_valid_r <= 1'b0;
+      chk_r <= '0;
     end else begin
       s1_valid_r <= advance;
       s2_valid_r <= s1_valid_r;
-      s3_valid_r <= s2_valid_r;
+      wait_valid_r <= {wait_valid_r[MC_CHK_WAIT-3:0], s2_valid_r};
+      s3_valid_r <= wait_valid_r[MC_CHK_WAIT-2];
+      chk_r <= i_chk;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_r <= sel_pair;
-    s2_r <= s1_out;
-    s3_r <= s2_r;
+    s1_r   <= sel_pair;
+    s2_r   <= s1_out;
+    wait_r <= {wait_r[MC_CHK_WAIT-3:0], s2_r};
+    s3_r   <= wait_r[MC_CHK_WAIT-2];
   end
 
   // S2: checks to stf_adm
@@ -320,16 +329,16 @@ module stf_mcr
   // S3: answers; every selected bit gets one outcome here
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      s3_ok[l] = s3_valid_r && s3_r.lane[l].chk && i_chk[l].ok;
-      s3_fail[l] = s3_valid_r && s3_r.lane[l].chk && !i_chk[l].ok;
+      s3_ok[l] = s3_valid_r && s3_r.lane[l].chk && chk_r[l].ok;
+      s3_fail[l] = s3_valid_r && s3_r.lane[l].chk && !chk_r[l].ok;
       o_evt.sup_src[l] = s3_valid_r && s3_r.lane[l].sup_src;
       o_evt.sup_dis[l] = s3_valid_r && s3_r.lane[l].sup_dis;
       o_evt.cpy_drop[l] = (s3_valid_r && s3_r.lane[l].dt_drop) || s3_fail[l];
-      o_evt.wred[l] = s3_fail[l] && i_chk[l].wred;
+      o_evt.wred[l] = s3_fail[l] && chk_r[l].wred;
       // Statistics: every copy not suppressed, enqueued or refused
       o_evt.copy[l].valid = s3_ok[l] || o_evt.cpy_drop[l];
       o_evt.copy[l].ok = s3_ok[l];
-      o_evt.copy[l].ecn = s3_ok[l] && i_chk[l].ecn;
+      o_evt.copy[l].ecn = s3_ok[l] && chk_r[l].ecn;
       o_evt.copy[l].queue = mc_queue_idx(s3_r.lane[l].mcq);
       o_evt.copy[l].len = s3_r.info.len;
     end
@@ -358,7 +367,7 @@ module stf_mcr
     out_in = '0;
     for (int l = 0; l < 2; l++) begin
       out_in.valid[l] = s3_ok[l];
-      out_in.ecn[l]   = i_chk[l].ecn;
+      out_in.ecn[l]   = chk_r[l].ecn;
       out_in.mcq[l]   = s3_r.lane[l].mcq;
       out_in.node[l]  = s3_r.lane[l].node;
     end
