@@ -164,8 +164,8 @@ release x                  r + 2 (unicast), r + 1 (copy), r the return of the la
 =========================  ==================================================================
 
 * Release in cycle x: the frame's whole charge leaves as an egress release whose last beat
-  is accepted in x, with every lag of that release (Lags: SOP decisions from t = x, SHFREE
-  from t = x + 2, ``o_pfc_xoff`` and ``QDEPTH`` likewise; a copy completes then). x is the
+  is accepted in x, with every lag of that release (Lags: SOP decisions from t = x + 1,
+  SHFREE from t = x + 3, ``o_pfc_xoff`` and ``QDEPTH`` likewise; a copy completes then). x is the
   first cycle from r + 2 (r + 1) in which the pipe has no egress release, a unicast
   frame's last free has been taken by the free-cell manager in an earlier cycle, and the
   pipe's earlier drained frames have released: a pipe releases its drained frames in the
@@ -387,16 +387,17 @@ decision sees:
 
 * U, Umin, P, HR, LL_USED, HR_USED, MC_USED and XOFF: every charge of a beat accepted at
   or before ``t − 4``; every egress release whose last beat was accepted at or before
-  ``t``; every EOP rollback of a frame whose last beat was accepted at or before ``t − 5``.
-* SHFREE: the same events two cycles older (``t − 6``, ``t − 2``, ``t − 7``).
+  ``t − 1``; every EOP rollback of a frame whose last beat was accepted at or before
+  ``t − 6``.
+* SHFREE: the same events two cycles older (``t − 6``, ``t − 3``, ``t − 8``).
 * A multicast packet completes when its last copy does and its replication has ended. A
   sent copy completes at its last egress beat; a packet's release applies 5 cycles after
   the release of that copy's U[q] (so the SOP decision at ``t`` sees packets whose last
-  copy's last beat was accepted at or before ``t − 5``; SHFREE ``t − 7``). A packet with no
+  copy's last beat was accepted at or before ``t − 6``; SHFREE ``t − 8``). A packet with no
   copy enqueued (all suppressed or refused) completes when replication of its job ends;
   with no other multicast job waiting, the SOP decision at ``t`` sees its release when
   its last ingress beat was accepted at or before ``t − MC_NOCOPY_LAG``, with
-  ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` for a bitmap of n ports (12 for two, 19 for sixteen);
+  ``MC_NOCOPY_LAG = 15 + ⌈n/2⌉`` for a bitmap of n ports (16 for two, 23 for sixteen);
   behind other jobs it is later. Replication takes a job's bitmap two ports a cycle
   in port order; each copy's check uses U[q] and SHFREE as replication reaches it.
 * Multicast job FIFO, with z the cycle a kept multicast frame's last beat is accepted:
@@ -411,7 +412,7 @@ decision sees:
                     last pair; the entry frees at the start (not at the last pair)
   pairs             first pair selected at start + 1 (z + 8 idle), one pair of bitmap ports a
                     cycle in port order; a pair's copy-node and packet-entry tests 1 cycle
-                    later, its U[q]/SHFREE check at stf_adm 2 cycles later, its outcome 3
+                    later, its U[q]/SHFREE check at stf_adm 2 cycles later, its outcome 6
   ``MC_FULL``       the EOP decision at z + 6 refuses the frame when, at the start of z + 6,
                     the FIFO holds 7 or more jobs (2 entries kept for the two pipes' EOPs of
                     one cycle: jobs whose EOP was at z + 5 or before and not started by z + 5),
@@ -427,12 +428,12 @@ decision sees:
   free copy nodes      a node taken by each copy that passed the tests of a pair tested at
   and C[q]             c − 2 or before (not the pair tested at c − 1, not the pair's other copy);
                        a copy refused by its U[q] or WRED check (pair tested at c') holds its
-                       node and its C[q] until c' + 2, free from c' + 3; a sent copy's node and
+                       node and its C[q] until c' + 5, free from c' + 6; a sent copy's node and
                        C[q] back when its last egress beat was at c − 4 or before
   free packet          taken at job start s, seen from s + 1 (a job's pairs see their own entry
   entries              taken); back 4 cycles after the packet's release: last copy's last
                        egress beat at c − 10 or before, or, for a packet with no copy
-                       enqueued, its last pair tested at c − 8 or before, however long the
+                       enqueued, its last pair tested at c − 11 or before, however long the
                        packet waits for the reclaim walker (the table itself takes the entry
                        back when the walk starts)
   ===================  =========================================================================
@@ -442,20 +443,20 @@ decision sees:
   copies' hand-off to the queue manager; a job start also waits for a free packet entry in
   the table bank it writes. The figures above time replication only when none occurs (as
   ``MC_NOCOPY_LAG`` does). Outcomes wait for the queue manager in a hand-off FIFO, so a
-  copy it refuses (write queues near full) moves no test: the hand-off stall needs 12
+  copy it refuses (write queues near full) moves no test: the hand-off stall needs 9
   cycles of such refusals since the FIFO was last empty, and each refusal holds ``tready``
   low at both ingress pipes the cycle after. A run in which both pipes' ``tready`` are low
-  together in fewer than 12 cycles after ``o_init_done`` has no hand-off stall. The other
+  together in fewer than 9 cycles after ``o_init_done`` has no hand-off stall. The other
   two stalls are not seen at the ports.
 * The reclaim walker frees a released packet's cells afterwards (RECLAIM above). A
   packet's release raises RECLAIM by its cells in the cycle its SHARED_USED release
-  reaches SHFREE (SOP decision at t: last copy's last beat at t − 7 or before), so SHFREE
+  reaches SHFREE (SOP decision at t: last copy's last beat at t − 8 or before), so SHFREE
   gains min(cells, max(0, RECLAIM_ALLOW − RECLAIM)) then, RECLAIM as before the release;
   the rest comes back one cell per walker free. SHFREE sampled in cycle s takes RECLAIM as
-  it stands in s − 2 (the register's value at t for a SOP decision with first beat at t,
-  at c − 1 for the U[q] check of a pair tested at c); a walker free lowers RECLAIM 2
-  cycles after it reaches the free-cell manager, so SHFREE 4. A walk starts 3 cycles after
-  the release at the earliest; its frees are not seen at the ports. A leak report lowers
+  it stands in s − 3 (the register's value at t − 1 for a SOP decision with first beat at
+  t, at c − 2 for the U[q] check of a pair tested at c); a walker free lowers RECLAIM 2
+  cycles after it reaches the free-cell manager, so SHFREE 5. A walk starts 2 cycles after
+  the release applies at the earliest; its frees are not seen at the ports. A leak report lowers
   RECLAIM as LEAKED takes its cells, which SHFREE sees 2 cycles before RECLAIM's drop.
 * A disabled port's drained frames release as Port drain says: in a known order, each as an
   egress release in a cycle at or after a stated earliest one, the waits not seen at the
@@ -477,9 +478,9 @@ These lags hold for every beat: the ingress skid holds one beat and never backs 
   cycle stays in HR.
 * A pool or threshold write whose access phase (``PREADY`` high) is cycle ``a``: ``LL_POOL``
   and ``HR_POOL`` are in SHFREE (the register and SOP decisions) from cycle ``a + 2``;
-  ``XOFF_TH``, ``XON_TH``, ``LL_FLOOR`` and ``LL_POOL`` set or clear ``o_pfc_xoff`` from
-  cycle ``a + 2``, ``LOSSLESS_TC`` from ``a + 1`` (written in the cycle before ``PREADY``,
-  Configuration rules); ``HR_LIMIT``, ``HR_POOL`` (HEADROOM test) and
+  ``XOFF_TH``, ``XON_TH``, ``LL_FLOOR``, ``LL_POOL`` and ``LOSSLESS_TC`` (written in the
+  cycle before ``PREADY``, Configuration rules, and registered as the lossless slot map)
+  set or clear ``o_pfc_xoff`` from cycle ``a + 2``; ``HR_LIMIT``, ``HR_POOL`` (HEADROOM test) and
   ``ALPHA_MC`` apply to SOP decisions that sample (``t + 2``) in cycle ``a`` or later,
   ``QCFG`` alpha to those that sample in ``a + 1`` or later.
 * A QMIN write: a lowered QMIN applies at once to the MIN bucket and the SOP test; a

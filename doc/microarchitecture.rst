@@ -70,16 +70,20 @@ cycle   what happens
 stf_adm timing
 ~~~~~~~~~~~~~~
 
-* Counter registers update at the end of the cycle of a charge or release; the value is
-  visible the next cycle. SHFREE is a register computed from the counters with a lag of
-  ``SHFREE_LAG = 2`` cycles.
+* Counter registers update at the end of the cycle of a charge, and at the end of the
+  cycle after a release arrives (stf_adm_q and stf_adm_pg register the releases); the
+  value is visible the next cycle. SHFREE is a register computed from the counters with a
+  lag of ``SHFREE_LAG = 2`` cycles.
 * Charges of the two pipes in the same cycle: pipe 0's is applied first (pipe 1's bucket
   sees pipe 0's charge when both go to the same queue or PG).
-* ``o_chg_bucket[p]`` is registered, valid the cycle after ``i_chg_valid[p]``.
+* ``o_chg_bucket[p]`` comes from flops (the registered charge and stf_adm_q's registered
+  MIN choice), valid the cycle after ``i_chg_valid[p]``.
 * XOFF(i,g) is a register computed from the counters of the previous cycle;
   ``o_pfc_xoff`` is that register. It is evaluated per lossless slot (below): P of the
-  slot's TC, the slot's HR and the TC's thresholds; a lossy TC's XOFF is 0. The SOP decision reads it in cycle 3
-  (``stf_adm_pg`` ``o_sop_xoff``, the PG registered from cycle 2), so it sees XOFF of the
+  slot's TC, the slot's HR and the TC's thresholds, with the slot map of the previous
+  cycle; a lossy TC's XOFF is 0. The SOP decision reads it in cycle 3
+  (``stf_adm_pg`` ``o_sop_xoff``, the PG registered from cycle 2, beside the PG's HR of
+  cycle 2 registered, ``o_sop_hr``), so it sees XOFF of the
   cycle-2 counters, the same sample as P and HR: charges of beats accepted up to
   ``t − 4``. A lossless frame's bucket is that XOFF (the same as the ``HEADROOM`` test's),
   returned as ``adm_rsp_t.headroom`` and carried on each charge. The read is a PG mux of
@@ -89,18 +93,22 @@ stf_adm timing
 * Releases (``release_t``) arrive from stf_ing (rollback, at cycle 6 after the last beat),
   stf_rd (the cycle after the last egress beat's handshake), stf_mcr (a whole packet, on
   ``MC_REL_LANES`` lanes, at a fixed lag from its completion: Multicast below), stf_qm
-  (queue cut). All are applied in the cycle they arrive.
+  (queue cut). Each is registered at the counter blocks' inputs and applied the cycle after
+  it arrives; the SHARED and multicast sums register their operands likewise.
 * Leaks (``i_leak_valid``/``i_leak_cells`` from stf_qm, stf_rd ×2, stf_mcr, stf_fcm) add
-  to LEAKED in the cycle they arrive; stf_qm reports a cut's cells the cycle before its
+  to LEAKED in the cycle they arrive, and SHFREE takes LEAKED a cycle later, as the
+  releases; stf_qm reports a cut's cells the cycle before its
   release, stf_rd a cut frame's unread cells the cycle after the bad link returns (before
   its release at the last sent beat), stf_fcm a discarded free cell a cycle after the
   uncorrectable read.
 * ``i_reclaim_cells`` (RECLAIM from stf_mcr) is registered; the part above
-  ``RECLAIM_ALLOW`` enters SHFREE a cycle later. ``o_status`` carries RECLAIM and its
+  ``RECLAIM_ALLOW`` is registered again and enters SHFREE a cycle later. ``o_status`` carries RECLAIM and its
   peak.
-* Copy checks: ``i_cpy_valid`` at cycle c → ``o_cpy`` at c+1; an ``ok`` copy adds its
-  ``ncells`` to U[q] at c+1 (visible at c+2; a check at c+1 does not see it). ``o_cpy.ecn``
-  is stf_cng's mark for the same check.
+* Copy checks: ``i_cpy_valid`` at cycle c; U[q], alpha[q] and SHFREE of cycle c are
+  registered with the request; at c+1 stf_cng points 2/3 from those flops and the U test;
+  at c+2 stf_cng's verdict, and an ``ok`` copy's ``ncells`` go to U[q] (registered in
+  stf_adm_q, visible at c+4; checks up to c+3 do not see it); ``o_cpy`` registered at c+3
+  (``MC_CHK_WAIT`` − 1). ``o_cpy.ecn`` is stf_cng's mark for the same check.
 * A lossless release takes HEADROOM of its PG as it stood at the start of the cycle: a
   HEADROOM cell charged in the same cycle stays in HR. Releases of one cycle to one PG
   together take min(HR, their cells).
@@ -108,9 +116,10 @@ stf_adm timing
   the per-queue and per-PG counters. The SOP decision reads HR_USED and MC_USED in cycle 3,
   where they hold the cycle-2 values; the LL_FLOOR term of XOFF adds the pending cycle, so
   the lags above hold. ``o_status`` shows the totals one cycle after the counters.
-* Release sums: the cycle's SHARED and multicast releases are summed into ``shared_rel_r``
-  and ``mc_rel_r`` in the cycle they arrive; SHARED_USED and MC_USED take them the next
-  cycle (the one-cycle trail above, no extra stage). Each sum is one multi-operand add of
+* Release sums: the masked operands of the cycle's SHARED and multicast releases are
+  registered; the cycle after they are summed into ``shared_rel_r`` and ``mc_rel_r``, as
+  the counter blocks apply them; SHARED_USED and MC_USED take them the next cycle (the
+  one-cycle trail above). Each sum is one multi-operand add of
   masked operands, summed unconditionally (a carry-save tree and one carry-propagate
   adder, not a chain of conditional adds):
 
@@ -145,11 +154,13 @@ stf_adm timing
   one entry in a cycle form a group (``stf_adm_grp``): its first lane adds the cells of
   all of them, one adder at CNT_W + 1 bits (UMC_W + 1 for multicast), and only it writes.
   Each entry takes its group leader's result, else its own increment, else holds
-  (``stf_adm_tab``, ``stf_adm_hr``). HR of a group: max(0, HR − its lossless cells) + its
+  (``stf_adm_tab``, ``stf_adm_hr``); the charge increment, which comes late, is added per
+  entry after that select. HR of a group: max(0, HR − its lossless cells) + its
   HEADROOM charge, and the group's take min(HR, cells) is registered into LL_USED and
   HR_USED (``split_take_r``). Every lane but stf_qm's carries one frame or packet, so its
-  cells are summed at ``CCNT_W`` bits (``a_narrow``). One-cycle read-modify-write of flops:
-  nothing is forwarded and no update is in flight at a cut or reset.
+  cells are summed at ``CCNT_W`` bits (``a_narrow``). One-cycle read-modify-write of flops
+  on registered lanes: nothing is forwarded, and a release registered at a cut or reset is
+  applied the cycle after (or cleared by the reset).
   Checked against the plain per-entry forms: ``a_p_sum``, ``a_hr_sum``,
   ``a_split_take_sum``, ``a_xoff_per_pg`` (stf_adm_pg), ``a_counter_sums``,
   ``a_min_choice`` (stf_adm_q), ``a_one_writer`` (each table).
@@ -161,13 +172,16 @@ stf_adm timing
   and one frame (≤ 72 cells) is in progress a pipe. XOFF is evaluated per slot (P of the
   slot's TC by an 8:1 mux, one subtract P − HR for both the XOFF and the XON test, the
   slot's thresholds muxed once for all ports) into the per-PG XOFF register, so threshold
-  and ``LOSSLESS_TC`` writes act in the same cycles as with a test per PG. ``o_pg_hr``
+  writes act in the same cycles as with a test per PG; the slot map is registered, so a
+  ``LOSSLESS_TC`` write acts a cycle after it is written, at the same ``a + 2`` as the
+  thresholds. ``o_pg_hr``
   expands the slots per PG through the previous cycle's slot map (every slot is 0 in a
   cycle whose map changed). Checked: ``a_ll_slots``, ``a_ll_change_empty``,
   ``a_hr_chg_lossless``, ``a_hr_lane_lossless``, ``a_slot_unused``, ``a_hr_bound``,
   ``a_sop_hr``.
-* MIN room for a second MIN cell (both pipes' lossy charges to one queue) is computed at
-  pipe 1's queue only (its Umin, shadow and QMIN read by index), not per queue.
+* MIN room ≥ 1 and ≥ 2 (the second for both pipes' lossy charges to one queue) are
+  computed per queue from QMIN − Umin and shadow − Umin, so a charge only selects its
+  queue's bits; the choice is registered (``o_chg_min``).
   ``make synth-unit UNIT=stf_adm BUILD=reduced``: 80,441 standard cells (``stf_adm_pg``
   36,943, ``stf_adm_q`` 29,863, the rest 13,635; 80,000 budgeted), worst slack +282.3 ps
   after ``repair_design``; 99,901 (``stf_adm_pg`` 51,186) with HR and XOFF per PG.
@@ -679,10 +693,13 @@ Multicast (stf_mcr)
   packet table. stf_ing checks it at EOP.
 * Copy enqueues (``o_cpy_valid``, ``i_cpy_ready``) carry a copy node id
   ``NUM_CELLS + k`` and the packet's ``info_t`` with ``mc`` set and ``pkt`` = table index.
+* Copy checks: S2 asks stf_adm (``o_chk``, from flops); stf_adm answers from flops 3
+  cycles later and the answer is registered at the input, so S3 is S2 + ``MC_CHK_WAIT``
+  (4), the pair waiting in ``MC_CHK_WAIT`` − 1 stages of flops.
 * Hand-off: S3 pushes a pair with a passing copy into a ``stf_fifo`` of ``MC_OUT_DEPTH``
   = 16 pairs; the head's copies go to stf_qm and the pair retires when both are taken, so
   a queue sees jobs in order. S0 stalls while 16 pairs are in S1 … S3 and the FIFO
-  (credits), so stf_qm's ready moves the tests only once 13 pairs wait.
+  (credits), so stf_qm's ready moves the tests only once 10 pairs wait.
 
   =============================  ==========================================================
   figure                         value
@@ -691,7 +708,7 @@ Multicast (stf_mcr)
                                  not ``o_near_full``), so each cycle it takes copies
                                  retires the head
   FIFO level                     at most 1 + cycles refused since the FIFO was last empty
-                                 (``a_handoff_stall_refused``: a stall needs 12)
+                                 (``a_handoff_stall_refused``: a stall needs 9)
   seen at the ports              ``o_near_full`` lowers both pipes' ``tready`` the cycle
                                  after (``a_cpy_refusal_tready`` in stf_top)
   depth                          stf_qm bounds each ring (copy ring 8, unicast 15) but
@@ -759,9 +776,10 @@ Multicast (stf_mcr)
 * No-copy packet (every copy suppressed or refused), with an empty job FIFO and no stall,
   counted from its last ingress beat accepted at cycle 0: job at stf_mcr 6, job start 7,
   first pair in S0 8, last pair in S0 7 + k (k = ⌈n/2⌉ pairs for n bitmap ports), its S3
-  10 + k, ``REL_MC`` at stf_adm 12 + k, counted by the counters from 13 + k. A SOP decision
-  samples at t + 2 for a first beat at t, so it sees the release when 13 + k ≤ t + 2:
-  ``MC_NOCOPY_LAG = 11 + ⌈n/2⌉`` (12 for two ports, 19 for sixteen). Stalls (hand-off FIFO
+  13 + k, ``REL_MC`` at stf_adm 15 + k, applied 16 + k, counted by the counters from
+  17 + k. A SOP decision samples at t + 2 for a first beat at t, so it sees the release
+  when 17 + k ≤ t + 2: ``MC_NOCOPY_LAG = 15 + ⌈n/2⌉`` (16 for two ports, 23 for
+  sixteen). Stalls (hand-off FIFO
   full, copy nodes) and jobs ahead in the FIFO make it later.
 * Free packet entries for the copy tests (``free_pkts_r``): − 1 at a job start, + the
   packets released (``o_rel_valid``, up to 3) 3 cycles later, so a test at R + 4 sees a
@@ -790,8 +808,9 @@ point k     ``i_valid[k]``, ``i_queue[k]``, ``i_depth[k]`` from stf_adm
 ==========  =================================================================
 0, 1        SOP cycle 2 of pipe k: a unicast request past the sideband check;
             U[q] of that cycle (the sample of the DT_LIMIT test)
-2, 3        copy check of lane k − 2 (``i_cpy_valid``, stf_mcr S2); U[q] of
-            that cycle, saturated to ``cnt_t``
+2, 3        copy check of lane k − 2, the cycle after ``i_cpy_valid``
+            (stf_mcr S2); U[q] of the ``i_cpy_valid`` cycle, saturated to
+            ``cnt_t``
 ==========  =================================================================
 
 * ``o_mark[k]``/``o_drop[k]`` are registered: the cycle after the evaluation, never both.

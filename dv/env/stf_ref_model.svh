@@ -3,10 +3,10 @@
 // (order, multicast copies, ECN marks) and the counters software reads.
 //
 // Time base: "adm cycle" a. A beat taken at edge x is charged at a = x + 5; an egress
-// release (last beat at edge y) applies at y + 1; an EOP rollback (edge z) at z + 6. The
+// release (last beat at edge y) applies at y + 2; an EOP rollback (edge z) at z + 7. The
 // SOP decision of a frame whose first beat was taken at t is made at a = t + 1 and sees
 // everything applied up to then; SHFREE is the value at the end of a = t - 1. A multicast
-// packet whose last copy's last egress beat is at y is released at y + 6; one with no copy
+// packet whose last copy's last egress beat is at y is released at y + 7; one with no copy
 // enqueued, last ingress beat at z, at z + MC_NOCOPY_LAG + 1. Multicast jobs are replicated
 // after their EOP decision in job order, two bitmap ports a cycle (see "multicast
 // replication" below). WRED and ECN: profiles per queue, four LFSRs, evaluated at every
@@ -25,8 +25,8 @@ class stf_ref_model;
   localparam int RECLAIM_ALLOW = NUM_CELLS / 32;
   localparam int SKID = 2 * (72 + 4 + 2) + 4 + 2 * 78 + RECLAIM_ALLOW;
   // A packet with no copy enqueued: its release is seen by SOP decisions MC_NOCOPY_LAG
-  // cycles after its last ingress beat, 11 + ceil(n / 2) for a bitmap of n ports
-  localparam int MC_NOCOPY_BASE = 11;
+  // cycles after its last ingress beat, 15 + ceil(n / 2) for a bitmap of n ports
+  localparam int MC_NOCOPY_BASE = 15;
   // Multicast job FIFO and replication ("Lags"), z the frame's last ingress beat: the
   // EOP decision at z + 6 (modelled at adm z + 1), an idle replicator's job start at
   // z + 7, the first pair selected at start + 1 and its copy tests a cycle later, which is
@@ -35,13 +35,13 @@ class stf_ref_model;
   localparam int MC_JOB_START = 7;
   localparam int MC_PAIR_STEP = 2;  // replicate() step of a job's first pair after its start
   localparam int MC_NODE_RET_LAG = 4;  // a copy's node seen back by tests from its last beat + 4
-  localparam int MC_ENTRY_RET_LAG = 4;  // a released packet's entry seen free by copy tests
+  localparam int MC_ENTRY_RET_LAG = 3;  // a released packet's entry seen free by copy tests
   localparam int MC_REP_START = MC_JOB_START + MC_PAIR_STEP - 1;
   localparam int MC_JOB_FIFO = 8;  // jobs, the one being replicated not counted
   localparam int PKT_REL_LAG = 5;  // a packet's release after its last copy's (stated)
   // Copy checks on SHFREE MC_SH_LAG cycles old, a kept copy's U[q] MC_U_LAG cycles after
   localparam int MC_SH_LAG = 2;
-  localparam int MC_U_LAG = 2;
+  localparam int MC_U_LAG = 4;
   localparam int HIST = 4;
 
   // --- configuration mirror (register values as written) ---
@@ -133,7 +133,7 @@ class stf_ref_model;
   // +MC_U_LAG= override the copy-check timing for probes.
   int mc_rep_start;  // adm cycles from the EOP decision to an idle replicator's first pair
   int mc_end_lag;  // a packet completed by its replication's end: released this many
-                   // adm cycles after its last pair (MC_NOCOPY_LAG = 11 + pairs)
+                   // adm cycles after its last pair (MC_NOCOPY_LAG = 15 + pairs)
   int mc_sh_lag;  // a copy check sees SHFREE as at the end of adm cycle a - mc_sh_lag
   int mc_u_lag;  // a kept copy's U[q] charge applies this many adm cycles after its check
   stf_event cpy_q[$];  // copy charges to U[q] not yet applied
@@ -644,7 +644,7 @@ class stf_ref_model;
     return e.copy ? e.frame.cells_stored() : e.frame.charged;
   endfunction
 
-  // The block's drain released e: its charge leaves in the next adm cycle
+  // The block's drain released e: its charge leaves two adm cycles later
   function void drain_release(stf_exp e);
     stf_event ev = new();
     longint kk = key(e.port, e.frame.id);
@@ -1969,7 +1969,7 @@ class stf_ref_model;
       stf_event ev = new();
       count_drop(f, r);
       ev.frame = f;
-      ev.at = adm_cycle + 5;  // z + 6, z = adm_cycle - 1
+      ev.at = adm_cycle + 6;  // z + 7, z = adm_cycle - 1
       insert_event(rb_q, ev);
       // the block decides at z + 6, after the last charge: a SHARED cell of a MIN-only
       // frame charged after this point still makes it DT_LIMIT (ahead of GIANT, RUNT, ERROR)
@@ -2174,10 +2174,11 @@ class stf_ref_model;
         cpy_wred++;  // refused by WRED only after passing its U test
         wred_q_drops[qq]++;
       end
-      // past the node and entry tests: holds its node and C[q] for the tests at a + 2 only
+      // past the node and entry tests: holds its node and C[q] for the tests at a + 2 to
+      // a + 5, back with its outcome
       if (c < lim_n && c < lim_p) begin
         mc_view_add(adm_cycle + 2, qq, 1);
-        mc_view_add(adm_cycle + 3, qq, -1);
+        mc_view_add(adm_cycle + 6, qq, -1);
       end
       if (c >= lim_n) begin
         if (mc_node_refused == 0) mc_node_refused_first = adm_cycle;
@@ -2314,7 +2315,7 @@ class stf_ref_model;
         frames_kept--;
         count_drop(f, DR_DT_LIMIT);
         ev.frame = f;
-        ev.at = f.eop_adm + 5;
+        ev.at = f.eop_adm + 6;
         insert_event(rb_q, ev);
         cut_watch.delete(i);
       end else if (f.beats_charged >= f.nbeats()) begin
@@ -2436,7 +2437,7 @@ class stf_ref_model;
       stf_event ev = beat_q.pop_front();
       charge(ev.frame, ev.beat);
     end
-    while (rel_q.size() > 0 && rel_q[0].at <= a - 1) begin
+    while (rel_q.size() > 0 && rel_q[0].at <= a - 2) begin
       longint y = rel_q[0].at;
       stf_exp e = rel_q.pop_front().exp_entry;
       if (e.copy) begin

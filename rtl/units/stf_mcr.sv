@@ -771,8 +771,9 @@ module stf_mcr
     (int'(credits_r) <= MC_OUT_DEPTH) && (out_cnt <= credits_r));
   a_out_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_room);
-  // A hand-off stall needs stf_qm to have refused copies in MC_OUT_DEPTH - 4 cycles since
-  // the FIFO was last empty (at most 3 pairs in S1 .. S3, one pushed into the empty FIFO)
+  // A hand-off stall needs stf_qm to have refused copies in MC_OUT_DEPTH - MC_CHK_WAIT - 3
+  // cycles since the FIFO was last empty (at most MC_CHK_WAIT + 2 pairs in S1 .. S3, one
+  // pushed into the empty FIFO)
   logic [OCNT_W-1:0] chk_refused_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -785,7 +786,7 @@ module stf_mcr
   end
   a_handoff_stall_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(credits_r) >= MC_OUT_DEPTH) |-> (int'(chk_refused_r) >= MC_OUT_DEPTH - 4));
+    (int'(credits_r) >= MC_OUT_DEPTH) |-> (int'(chk_refused_r) >= MC_OUT_DEPTH - MC_CHK_WAIT - 3));
   c_handoff_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) int'(credits_r) >= MC_OUT_DEPTH);
   a_held_no_wrap :
