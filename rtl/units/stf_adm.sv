@@ -388,7 +388,20 @@ module stf_adm
   end
 
   // Cycle 3. HR_USED and MC_USED registers trail the counters by one cycle, so
-  // here they hold the cycle-2 values.
+  // here they hold the cycle-2 values. MC_USED is compared with SHFREE at every alpha,
+  // so ALPHA_MC only selects.
+  localparam int NUM_ALPHA = ALPHA_MAX - ALPHA_MIN + 1;
+  logic [NUM_PIPES-1:0][NUM_ALPHA-1:0] s3_mc_over;  // MC_USED >= alpha x SHFREE
+
+  always_comb begin
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      for (int k = 0; k < NUM_ALPHA; k++) begin
+        s3_mc_over[p][k] = THR_W'(mc_used_r) >=
+            alpha_scale(s3_shfree_r[p], alpha_t'(k + ALPHA_MIN));
+      end
+    end
+  end
+
   always_comb begin
     logic [CNT_W:0] excess;  // U - Umin: the queue's SHARED cells
     logic hr_full;
@@ -398,7 +411,7 @@ module stf_adm
       s3_headroom[p] = s3_r[p].lossless && s3_xoff[p] && hr_full;
       s3_min_only[p] = 1'b0;
       if (s3_r[p].mc) begin
-        s3_dt[p] = THR_W'(mc_used_r) >= alpha_scale(s3_shfree_r[p], i_cfg.alpha_mc);
+        s3_dt[p] = s3_mc_over[p][int'(alpha_clamp(i_cfg.alpha_mc))-ALPHA_MIN];
       end else begin
         s3_dt[p] = !s3_r[p].lossless && s3_min_full[p] &&
             (THR_W'(excess) >= alpha_scale(s3_shfree_r[p], s3_alpha_r[p]));
@@ -578,6 +591,13 @@ module stf_adm
     a_chg_lossy_mc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_chg_valid[p] |-> !(i_chg[p].mc && i_chg[p].lossless));
+    // the multicast DT test by selection against its direct form
+    a_mc_dt_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_r[p].mc |-> s3_dt[p] == (THR_W'(
+        mc_used_r
+    ) >= alpha_scale(
+        s3_shfree_r[p], i_cfg.alpha_mc
+    )));
     // PFC watchdog: a unicast SOP that sees its queue in storm is never admitted
     a_storm_drop :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

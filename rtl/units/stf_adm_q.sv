@@ -1,6 +1,7 @@
 // Per-queue counters of stf_adm: U, Umin, the QMIN shadow and MIN_RSV (the MIN space
 // of all queues, used or not), and the MIN/SHARED choice of each lossy unicast charge.
-// Releases and copy adds are registered here and applied the cycle after they arrive.
+// Releases and copy adds are registered here and applied the cycle after they arrive;
+// QMIN is registered too.
 
 module stf_adm_q
   import stf_pkg::*;
@@ -50,13 +51,14 @@ module stf_adm_q
   cnt_t [NUM_UC_QUEUES-1:0] umin_r;
   cnt_t [NUM_UC_QUEUES-1:0] qmin_shadow_r;  // QMIN as the accounting uses it
   logic [RSV_W-1:0] min_rsv_r;
+  cnt_t [NUM_UC_QUEUES-1:0] qmin_r;
   adm_q_rel_t [ADM_NUM_QREL-1:0] rel_r;
   logic [1:0] cpy_add_valid_r;
   copy_req_t [1:0] cpy_add_r;
 
   // ---------------------------------------------------------------------------
-  // MIN choice. MIN needs room under both QMIN and its shadow: exact to QMIN at once
-  // when it is lowered, and the shadow never falls below Umin when raised. Room >= 1 and
+  // MIN choice. MIN needs room under both QMIN (registered) and its shadow: exact to
+  // QMIN the cycle after it is lowered, and the shadow never falls below Umin when raised. Room >= 1 and
   // room >= 2 are computed per queue from the counters, so a charge only selects its
   // queue's bits. Pipe 1 sees pipe 0's MIN cell when both charge the same queue.
   // ---------------------------------------------------------------------------
@@ -75,11 +77,11 @@ module stf_adm_q
     logic [CNT_W:0] qmin_room;  // QMIN - Umin, negative when QMIN was lowered below Umin
     cnt_t shadow_room;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
-      qmin_room = {1'b0, i_qmin[q]} - {1'b0, umin_r[q]};
+      qmin_room = {1'b0, qmin_r[q]} - {1'b0, umin_r[q]};
       shadow_room = qmin_shadow_r[q] - umin_r[q];
       at_shadow[q] = shadow_room == '0;
       below_qmin[q] = !qmin_room[CNT_W] && (qmin_room != '0);
-      shadow_is_qmin[q] = qmin_shadow_r[q] == i_qmin[q];
+      shadow_is_qmin[q] = qmin_shadow_r[q] == qmin_r[q];
       min_open[q] = !at_shadow[q] && below_qmin[q];
       min_open2[q] = !qmin_room[CNT_W] && (qmin_room[CNT_W-1:1] != '0) &&
           (shadow_room[CNT_W-1:1] != '0);
@@ -189,7 +191,8 @@ module stf_adm_q
         .W           (CNT_W),
         .LANES       (UC_LANES),
         .INC_W       (2),
-        .NARROW_LANES(~(UC_LANES'(1) << UC_CUT_LANE))
+        .NARROW_LANES(~(UC_LANES'(1) << UC_CUT_LANE)),
+        .LATE_INC    (1'b1)
     ) u_umin (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -224,7 +227,7 @@ module stf_adm_q
   // ---------------------------------------------------------------------------
   // QMIN shadow: follows max(QMIN, Umin), one queue a cycle, so MIN_RSV = sum of
   // the shadows changes only by shadow updates: a cell moving a queue's MIN from
-  // unused to used leaves it alone. Lag: a QMIN change reaches the shadow in 3 cycles.
+  // unused to used leaves it alone. Lag: a QMIN change reaches the shadow in 4 cycles.
   // The granted queue's QMIN is registered with its index; a QMIN changed again in
   // between leaves the queue in need, so it is adjusted again.
   // ---------------------------------------------------------------------------
@@ -300,6 +303,7 @@ module stf_adm_q
       adj_q_r <= '0;
       adj_qmin_r <= '0;
       adj_delta_r <= '0;
+      for (int q = 0; q < NUM_UC_QUEUES; q++) qmin_r[q] <= cnt_t'(def_qmin(q % QUEUES_PER_PORT));
       rel_r <= '0;
       cpy_add_valid_r <= '0;
       cpy_add_r <= '0;
@@ -312,7 +316,8 @@ module stf_adm_q
       adj_need_r <= adj_need;
       adj_valid_r <= adj_gnt_valid;
       adj_q_r <= adj_gnt_idx;
-      adj_qmin_r <= i_qmin[adj_gnt_idx];
+      adj_qmin_r <= qmin_r[adj_gnt_idx];
+      qmin_r <= i_qmin;
       adj_delta_r <= adj_delta;
       rel_r <= i_rel;
       cpy_add_valid_r <= i_cpy_add_valid;
@@ -401,7 +406,7 @@ module stf_adm_q
     ref_t need;
     min_take_ref = '0;
     for (int p = 0; p < NUM_PIPES; p++) begin
-      room = ((i_qmin[chg_q[p]] < qmin_shadow_r[chg_q[p]]) ? ref_t'(i_qmin[chg_q[p]]) :
+      room = ((qmin_r[chg_q[p]] < qmin_shadow_r[chg_q[p]]) ? ref_t'(qmin_r[chg_q[p]]) :
           ref_t'(qmin_shadow_r[chg_q[p]])) - ref_t'(umin_r[chg_q[p]]);
       need = ref_t'(1) + ((p == 1 && min_take_ref[0] && chg_same_q) ? ref_t'(1) : ref_t'(0));
       min_take_ref[p] = i_chg[p].valid && i_chg[p].lossy && (room >= need);
@@ -424,7 +429,7 @@ module stf_adm_q
     sum_qmin = '0;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
       sum = sum + RSV_W'(qmin_shadow_r[q]);
-      sum_qmin = sum_qmin + RSV_W'((i_qmin[q] > umin_r[q]) ? i_qmin[q] : umin_r[q]);
+      sum_qmin = sum_qmin + RSV_W'((qmin_r[q] > umin_r[q]) ? qmin_r[q] : umin_r[q]);
     end
     min_rsv_ref_r <= sum;
     min_rsv_qmin_ref_r <= sum_qmin;

@@ -7,12 +7,14 @@ module stf_adm_tab
 #(
     parameter int               ENTRIES      = 2,
     parameter int               IDX_W        = 1,
-    parameter int               W            = 8,   // counter width
+    parameter int               W            = 8,    // counter width
     parameter int               LANES        = 1,
-    parameter int               INC_W        = 1,   // per-entry increment of the cycle
-    parameter logic [LANES-1:0] ADD_LANES    = '0,  // lanes that add their cells, else subtract
+    parameter int               INC_W        = 1,    // per-entry increment of the cycle
+    parameter logic [LANES-1:0] ADD_LANES    = '0,   // lanes that add their cells, else subtract
     // lanes whose cells fit CCNT_W bits (one frame or packet; not a queue cut)
-    parameter logic [LANES-1:0] NARROW_LANES = '0
+    parameter logic [LANES-1:0] NARROW_LANES = '0,
+    // the increment comes late: each entry precomputes every sum and the increment selects
+    parameter bit               LATE_INC     = 1'b0
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -81,7 +83,14 @@ module stf_adm_tab
       end
       lane_we[e] = sel[e] != '0;
       base[e] = lane_we[e] ? lane_wdata[e] : cnt_r[e];
-      o_cnt_nxt[e] = base[e] + W'(i_inc[e]);
+      if (LATE_INC) begin
+        o_cnt_nxt[e] = base[e];
+        for (int k = 1; k < (1 << INC_W); k++) begin
+          if (i_inc[e] == INC_W'(k)) o_cnt_nxt[e] = base[e] + W'(k);
+        end
+      end else begin
+        o_cnt_nxt[e] = base[e] + W'(i_inc[e]);
+      end
     end
   end
 

@@ -71,6 +71,8 @@ module stf_mcr
   cnt_t held_r;
   cnt_t held_in;
   cnt_t held_dec;  // freed or leaked by the walker
+  cnt_t held_nxt;
+  cnt_t reclaim_nxt;
   cnt_t reclaim_r;  // cells of released packets not yet freed or leaked
   cnt_t rel_next_cells;
   logic unused_cfg;
@@ -257,11 +259,17 @@ module stf_mcr
   end
 
   // S1: thresholds per multicast queue, then copy nodes in lane order. Alpha codes are
-  // clamped per queue, before the queue select.
+  // clamped per queue, before the queue select, and registered with the pair in S0.
   always_comb begin
     for (int q = 0; q < NUM_MC_QUEUES; q++) begin
       mc_alpha[q] = alpha_clamp(alpha_t'(i_cfg.alpha[NUM_UC_QUEUES+q]));
     end
+  end
+
+  alpha_t [1:0] s1_alpha_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) s1_alpha_r[l] <= mc_alpha[sel_pair.lane[l].mcq];
   end
 
   always_comb begin
@@ -275,7 +283,7 @@ module stf_mcr
     n = 0;
     for (int l = 0; l < 2; l++) begin
       held = qcnt_r[s1_r.lane[l].mcq];
-      k = mc_alpha[s1_r.lane[l].mcq];
+      k = s1_alpha_r[l];
       lim_nodes = dt_limit(MC_LIM_W'(free_nodes_r), k);
       lim_pkts = dt_limit(MC_LIM_W'(free_pkts_r), k);
       dt_ok[l] = s1_valid_r && s1_r.lane[l].chk && (MC_LIM_W'(held) < lim_nodes) &&
@@ -727,8 +735,24 @@ module stf_mcr
       pkt_credit_r <= pkt_credit_nxt;
       room_r <= rc_init_done && (int'(job_cnt_nxt) <= MC_JOB_DEPTH - NUM_PIPES) &&
                 (pkt_credit_nxt >= MC_FREEP_W'(NUM_PIPES));
-      held_r <= held_r + held_in - held_dec;
-      reclaim_r <= reclaim_r + rel_next_cells - held_dec;
+      held_r <= held_nxt;
+      reclaim_r <= reclaim_nxt;
+    end
+  end
+
+  // Held and RECLAIM: each one multi-operand add, the late terms (the jobs' cells and the
+  // frees accepted) as operands, not through the walker's sum (held_dec)
+  always_comb begin
+    held_nxt = held_r - o_leak_cells;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      held_nxt = held_nxt +
+          ((cnt_t'(i_job[p].info.len) >> $clog2(CELL_BYTES)) & {CNT_W{i_job_valid[p]}}) +
+          cnt_t'(i_job_valid[p] && (i_job[p].info.len[$clog2(CELL_BYTES)-1:0] != '0));
+    end
+    reclaim_nxt = reclaim_r + rel_next_cells - o_leak_cells;
+    for (int l = 0; l < 2; l++) begin
+      held_nxt = held_nxt - cnt_t'(o_free_valid[l] && i_free_ready[l]);
+      reclaim_nxt = reclaim_nxt - cnt_t'(o_free_valid[l] && i_free_ready[l]);
     end
   end
 
@@ -791,6 +815,10 @@ module stf_mcr
   cover property (@(posedge i_clk) disable iff (!i_rst_n) int'(credits_r) >= MC_OUT_DEPTH);
   a_held_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_dec <= held_r + held_in);
+  // the one-sum updates against the jobs' frame cells and the walker's decrement
+  a_held_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held_nxt == held_r + held_in - held_dec && reclaim_nxt == reclaim_r + rel_next_cells - held_dec);
   // RECLAIM: never negative, and only cells this unit holds
   a_reclaim_not_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
