@@ -262,13 +262,17 @@ module stf_adm
   rel_sum_t mc_rel_r;
   logic signed [REL_SUM_W+1:0] shared_sum;
   logic signed [REL_SUM_W+1:0] mc_sum;
-  logic signed [SHF_W-1:0] shfree_sum;
-  // SHFREE for each of max(LL_POOL, LL_USED) and max(HR_POOL, HR_USED) (a pool used past
-  // its size comes from SHARED), so the pool sizes only select
-  logic signed [SHF_W-1:0] shf_uu;  // LL_USED, HR_USED
-  logic signed [SHF_W-1:0] shf_pu;  // LL_POOL, HR_USED
-  logic signed [SHF_W-1:0] shf_up;
-  logic signed [SHF_W-1:0] shf_pp;
+  // SHFREE, clamped at 0, for each of max(LL_POOL, LL_USED) and max(HR_POOL, HR_USED) (a
+  // pool used past its size comes from SHARED), so the pool sizes only select
+  logic signed [SHF_W-1:0] shf_uu_sum;  // LL_USED, HR_USED
+  logic signed [SHF_W-1:0] shf_pu_sum;  // LL_POOL, HR_USED
+  logic signed [SHF_W-1:0] shf_up_sum;
+  logic signed [SHF_W-1:0] shf_pp_sum;
+  cnt_t shf_uu;
+  cnt_t shf_pu;
+  cnt_t shf_up;
+  cnt_t shf_pp;
+  cnt_t shfree_sel;
   cnt_t leaked_r;
   cnt_t reclaim_r;
   cnt_t reclaim_peak_r;
@@ -288,16 +292,20 @@ module stf_adm
       shared_sum = shared_sum + (REL_SUM_W + 2)'(chg_valid_r[p] && chg_bucket[p] == BKT_SHARED);
       mc_sum = mc_sum + (REL_SUM_W + 2)'(chg_valid_r[p] && chg_mc_r[p]);
     end
-    shf_uu = shf_base_r - SHF_W'(ll_used) - SHF_W'(hr_used) - SHF_W'(min_rsv)
-           - SHF_W'(shared_used_r);
-    shf_pu = shf_base_r - SHF_W'(i_cfg.ll_pool) - SHF_W'(hr_used) - SHF_W'(min_rsv)
-           - SHF_W'(shared_used_r);
-    shf_up = shf_base_r - SHF_W'(ll_used) - SHF_W'(i_cfg.hr_pool) - SHF_W'(min_rsv)
-           - SHF_W'(shared_used_r);
-    shf_pp = shf_base_r - SHF_W'(i_cfg.ll_pool) - SHF_W'(i_cfg.hr_pool) - SHF_W'(min_rsv)
-           - SHF_W'(shared_used_r);
-    if (ll_used > i_cfg.ll_pool) shfree_sum = (hr_used > i_cfg.hr_pool) ? shf_uu : shf_up;
-    else shfree_sum = (hr_used > i_cfg.hr_pool) ? shf_pu : shf_pp;
+    shf_uu_sum = shf_base_r - SHF_W'(ll_used) - SHF_W'(hr_used) - SHF_W'(min_rsv)
+               - SHF_W'(shared_used_r);
+    shf_pu_sum = shf_base_r - SHF_W'(i_cfg.ll_pool) - SHF_W'(hr_used) - SHF_W'(min_rsv)
+               - SHF_W'(shared_used_r);
+    shf_up_sum = shf_base_r - SHF_W'(ll_used) - SHF_W'(i_cfg.hr_pool) - SHF_W'(min_rsv)
+               - SHF_W'(shared_used_r);
+    shf_pp_sum = shf_base_r - SHF_W'(i_cfg.ll_pool) - SHF_W'(i_cfg.hr_pool) - SHF_W'(min_rsv)
+               - SHF_W'(shared_used_r);
+    shf_uu = (shf_uu_sum < 0) ? '0 : cnt_t'(shf_uu_sum);
+    shf_pu = (shf_pu_sum < 0) ? '0 : cnt_t'(shf_pu_sum);
+    shf_up = (shf_up_sum < 0) ? '0 : cnt_t'(shf_up_sum);
+    shf_pp = (shf_pp_sum < 0) ? '0 : cnt_t'(shf_pp_sum);
+    if (ll_used > i_cfg.ll_pool) shfree_sel = (hr_used > i_cfg.hr_pool) ? shf_uu : shf_up;
+    else shfree_sel = (hr_used > i_cfg.hr_pool) ? shf_pu : shf_pp;
     leak_sum = '0;
     for (int k = 0; k < ADM_NUM_LEAK; k++) begin
       leak_sum = leak_sum + (CNT_W + 3)'(i_leak_cells[k] & {CNT_W{i_leak_valid[k]}});
@@ -516,7 +524,7 @@ module stf_adm
       mc_used_r <= cnt_t'(mc_sum);
       shared_rel_r <= shared_rel;
       mc_rel_r <= mc_rel;
-      shfree_r <= (shfree_sum < 0) ? '0 : cnt_t'(shfree_sum);
+      shfree_r <= shfree_sel;
       leaked_r <= leaked_nxt;
       reclaim_r <= i_reclaim_cells;
       if (reclaim_r > reclaim_peak_r) reclaim_peak_r <= reclaim_r;

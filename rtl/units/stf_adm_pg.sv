@@ -1,6 +1,6 @@
 // Per-PG counters of stf_adm: P and XOFF per {ingress port, TC}, HR per lossless slot,
 // and the LL_USED and HR_USED totals with the HEADROOM-first split of lossless releases.
-// Releases and the lossless slot map are registered here; releases apply the cycle after.
+// Releases and the configuration are registered here; releases apply the cycle after.
 
 module stf_adm_pg
   import stf_pkg::*;
@@ -65,8 +65,9 @@ module stf_adm_pg
 
   // ---------------------------------------------------------------------------
   // Lossless slots: slot 0 holds the lowest TC of LOSSLESS_TC, slot 1 the highest. The
-  // slot map is registered: the counters and XOFF use the previous cycle's map, which for
-  // the counters is exact as no cell is LOSSLESS or HEADROOM while it moves.
+  // slot map and the slots' thresholds are registered: the counters and XOFF use the
+  // previous cycle's, which for the counters is exact as no cell is LOSSLESS or HEADROOM
+  // while the map moves.
   // ---------------------------------------------------------------------------
   tc_t [ADM_LL_SLOTS-1:0] slot_tc;
   logic [ADM_LL_SLOTS-1:0] slot_used;
@@ -234,13 +235,15 @@ module stf_adm_pg
   end
 
   // ---------------------------------------------------------------------------
-  // XOFF from this cycle's counters and thresholds and the registered slot map,
-  // registered. Evaluated per lossless slot: P of the slot's TC, its HR and the slot's
-  // thresholds; a lossy TC's XOFF is 0.
+  // XOFF from this cycle's counters and the registered slot map, slot thresholds,
+  // LL_POOL and LL_FLOOR, registered. Evaluated per lossless slot: P of the slot's TC, its
+  // HR and the slot's thresholds; a lossy TC's XOFF is 0.
   // ---------------------------------------------------------------------------
   logic ll_low;  // LL_POOL - LL_USED < LL_FLOOR
-  cnt_t [ADM_LL_SLOTS-1:0] slot_xoff_th;
-  cnt_t [ADM_LL_SLOTS-1:0] slot_xon_th;
+  cnt_t [ADM_LL_SLOTS-1:0] slot_xoff_th_r;
+  cnt_t [ADM_LL_SLOTS-1:0] slot_xon_th_r;
+  cnt_t ll_pool_r;
+  cnt_t ll_floor_r;
   logic [NUM_PORTS-1:0][ADM_LL_SLOTS-1:0] slot_xoff_nxt;
   logic [NUM_PG-1:0] xoff_nxt;
 
@@ -251,18 +254,13 @@ module stf_adm_pg
     cnt_t slot_p;
     logic xoff_set;
     logic xoff_clr;
-    // LL_USED + LL_FLOOR - LL_POOL > 0: one multi-operand add, the configuration last
-    ll_low = (ll_used_now + TOT_W'(i_ll_floor) - TOT_W'(i_ll_pool)) > 0;
-    for (int s = 0; s < ADM_LL_SLOTS; s++) begin
-      slot_xoff_th[s] = i_xoff_th[slot_tc_r[s]];
-      slot_xon_th[s]  = i_xon_th[slot_tc_r[s]];
-    end
+    ll_low = (ll_used_now + TOT_W'(ll_floor_r)) > TOT_W'(ll_pool_r);
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int s = 0; s < ADM_LL_SLOTS; s++) begin
         slot_p = p_r[i*NUM_TC+int'(slot_tc_r[s])];
         ll_cells = $signed({2'b00, slot_p}) - $signed({2'b00, cnt_t'(hr_r[i][s])});
-        xoff_set = (ll_cells >= $signed({2'b00, slot_xoff_th[s]})) || ll_low;
-        xoff_clr = (hr_r[i][s] == '0) && (ll_cells <= $signed({2'b00, slot_xon_th[s]})) &&
+        xoff_set = (ll_cells >= $signed({2'b00, slot_xoff_th_r[s]})) || ll_low;
+        xoff_clr = (hr_r[i][s] == '0) && (ll_cells <= $signed({2'b00, slot_xon_th_r[s]})) &&
             !ll_low;
         slot_xoff_nxt[i][s] = slot_used_r[s] &&
             (xoff_set || (xoff_r[i*NUM_TC+int'(slot_tc_r[s])] && !xoff_clr));
@@ -319,6 +317,10 @@ module stf_adm_pg
       slot_tc_r <= '0;
       slot_used_r <= '0;
       tc_in_slot_r <= '0;
+      slot_xoff_th_r <= '0;
+      slot_xon_th_r <= '0;
+      ll_pool_r <= '0;
+      ll_floor_r <= '0;
     end else begin
       xoff_r <= xoff_nxt;
       ll_used_r <= cnt_t'(ll_used_now);
@@ -333,6 +335,12 @@ module stf_adm_pg
       slot_tc_r <= slot_tc;
       slot_used_r <= slot_used;
       tc_in_slot_r <= tc_in_slot;
+      for (int s = 0; s < ADM_LL_SLOTS; s++) begin
+        slot_xoff_th_r[s] <= i_xoff_th[slot_tc[s]];
+        slot_xon_th_r[s]  <= i_xon_th[slot_tc[s]];
+      end
+      ll_pool_r  <= i_ll_pool;
+      ll_floor_r <= i_ll_floor;
     end
   end
 
@@ -351,9 +359,15 @@ module stf_adm_pg
 
   typedef logic signed [REF_W-1:0] ref_t;
 
-  // LOSSLESS_TC as the counters and XOFF use it: the previous cycle's
+  // The configuration as the counters and XOFF use it: the previous cycle's
   tc_map_t lossless_tc_ref_r;
-  always_ff @(posedge i_clk) lossless_tc_ref_r <= i_lossless_tc;
+  logic [NUM_TC-1:0][CNT_W-1:0] xoff_th_ref_r;
+  logic [NUM_TC-1:0][CNT_W-1:0] xon_th_ref_r;
+  always_ff @(posedge i_clk) begin
+    lossless_tc_ref_r <= i_lossless_tc;
+    xoff_th_ref_r <= i_xoff_th;
+    xon_th_ref_r <= i_xon_th;
+  end
 
   // Plain per-PG forms, event by event at full width: P against the values written; HR
   // in a per-PG reference table against the slot table as the PGs see it
@@ -402,9 +416,9 @@ module stf_adm_pg
           (hr_rel_ref[g] > ref_t'(p_r[g])) || (hr_pg[g] > p_r[g]);
       // XOFF per PG from the interface's rule
       tc = tc_t'(g % NUM_TC);
-      ll_over = ref_t'(p_r[g]) - ref_t'(hr_pg[g]) - ref_t'(i_xoff_th[tc]);
+      ll_over = ref_t'(p_r[g]) - ref_t'(hr_pg[g]) - ref_t'(xoff_th_ref_r[tc]);
       xoff_ref_nxt[g] = lossless_tc_ref_r[tc] && ((ll_over >= 0) || ll_low ||
-          (xoff_r[g] && !((hr_pg[g] == '0) && (p_r[g] <= i_xon_th[tc]) && !ll_low)));
+          (xoff_r[g] && !((hr_pg[g] == '0) && (p_r[g] <= xon_th_ref_r[tc]) && !ll_low)));
     end
     take_sum = '0;
     for (int b = 0; b < NUM_PIPES; b++) begin
