@@ -478,14 +478,14 @@ These lags hold for every beat: the ingress skid holds one beat and never backs 
   cycle stays in HR.
 * A pool or threshold write whose access phase (``PREADY`` high) is cycle ``a``: ``LL_POOL``
   and ``HR_POOL`` are in SHFREE (the register and SOP decisions) from cycle ``a + 2``;
-  ``XOFF_TH``, ``XON_TH``, ``LL_FLOOR``, ``LL_POOL`` and ``LOSSLESS_TC`` (written in the
-  cycle before ``PREADY``, Configuration rules, and registered as the lossless slot map)
-  set or clear ``o_pfc_xoff`` from cycle ``a + 2``; ``HR_LIMIT``, ``HR_POOL`` (HEADROOM test) and
+  ``XOFF_TH``, ``XON_TH``, ``LL_FLOOR`` and ``LL_POOL`` set or clear ``o_pfc_xoff`` from
+  cycle ``a + 3``, ``LOSSLESS_TC`` from ``a + 2`` (written in the cycle before ``PREADY``,
+  Configuration rules); ``HR_LIMIT``, ``HR_POOL`` (HEADROOM test) and
   ``ALPHA_MC`` apply to SOP decisions that sample (``t + 2``) in cycle ``a`` or later,
   ``QCFG`` alpha to those that sample in ``a + 1`` or later.
-* A QMIN write: a lowered QMIN applies at once to the MIN bucket and the SOP test; a
-  raised one, and MIN_RSV for either change, 3 cycles after the register write takes
-  effect (one more per further queue changed at once). Tests that check SHFREE exactly
+* A QMIN write: a lowered QMIN applies to the MIN bucket and the SOP test the cycle after
+  the register write takes effect; a raised one, and MIN_RSV for either change, 4 cycles
+  after it (one more per further queue changed at once). Tests that check SHFREE exactly
   leave QMIN at its value from reset.
 
 Reset defaults

@@ -171,10 +171,10 @@ stf_adm timing
   below ``HR_LIMIT`` (≤ 511) as its SOP sees it, which misses at most 3 cells of the pipe,
   and one frame (≤ 72 cells) is in progress a pipe. XOFF is evaluated per slot (P of the
   slot's TC by an 8:1 mux, one subtract P − HR for both the XOFF and the XON test, the
-  slot's thresholds muxed once for all ports) into the per-PG XOFF register, so threshold
-  writes act in the same cycles as with a test per PG; the slot map is registered, so a
-  ``LOSSLESS_TC`` write acts a cycle after it is written, at the same ``a + 2`` as the
-  thresholds. ``o_pg_hr``
+  slot's thresholds muxed once for all ports) into the per-PG XOFF register. The slot map,
+  the slots' thresholds, ``LL_POOL`` and ``LL_FLOOR`` are registered in stf_adm_pg, so
+  XOFF follows a threshold write a cycle later than a test per PG would (``a + 3``) and a
+  ``LOSSLESS_TC`` write at ``a + 2``. ``o_pg_hr``
   expands the slots per PG through the previous cycle's slot map (every slot is 0 in a
   cycle whose map changed). Checked: ``a_ll_slots``, ``a_ll_change_empty``,
   ``a_hr_chg_lossless``, ``a_hr_lane_lossless``, ``a_slot_unused``, ``a_hr_bound``,
@@ -188,10 +188,11 @@ stf_adm timing
   ``BUILD=default`` not run with the lossless slots: 274,459 (``stf_adm_q`` 122,593,
   ``stf_adm_pg`` 112,229, the rest 39,637; 200,000 budgeted), +185.9 ps with HR and XOFF
   per PG.
-* QMIN: the accounting uses a shadow copy, max(QMIN, Umin), updated one queue a cycle. A
-  lowered QMIN applies at once to the MIN bucket and the SOP test; a raised one applies,
-  and MIN_RSV (the sum of the shadows) follows either change, 3 cycles after ``cfg_t``
-  changes (one cycle more per further queue changed at once). For a queue above a lowered
+* QMIN: stf_adm_q registers it, and the accounting uses a shadow copy, max(QMIN, Umin),
+  updated one queue a cycle. A lowered QMIN applies to the MIN bucket and the SOP test
+  the cycle after ``cfg_t`` changes; a raised one applies, and MIN_RSV (the sum of the
+  shadows) follows either change, 4 cycles after (one cycle more per further queue changed
+  at once). For a queue above a lowered
   QMIN, the shadow follows each MIN release 3 cycles late, so SHFREE is briefly low by up
   to those cells.
 * U of a multicast queue is kept wider than ``cnt_t`` (alpha up to 8 lets copies pass

@@ -676,8 +676,8 @@ class stf_tests_stats extends stf_test_base;
   endtask
 
   // Write lag (Lags, pool or threshold write with access phase a): o_pfc_xoff follows
-  // XOFF_TH, XON_TH, LL_FLOOR, LL_POOL and LOSSLESS_TC from cycle a + 2, i.e. the value the
-  // block shows before edge a + 2 (stamp a + 2 in the test bench's convention);
+  // XOFF_TH, XON_TH, LL_FLOOR and LL_POOL from cycle a + 3 (LOSSLESS_TC from a + 2), i.e.
+  // the value the block shows before edge a + 3 (stamp a + 3 in the test bench's convention);
   // SHFREE read right after an LL_POOL or HR_POOL write (setup a + 2) has the new pool.
   // The SOP-decision side of the lag is not tested here. PG (1, 3) holds one 10-cell
   // frame: below XON_TH and XOFF_TH of every build.
@@ -719,11 +719,11 @@ class stf_tests_stats extends stf_test_base;
   endtask
 
   // One write, then o_pfc_xoff[port][tc] watched each cycle: its value must change to want
-  // first at stamp a + 2
+  // first at stamp a + 3 (a + 2 for LOSSLESS_TC, written in the cycle before PREADY)
   task lag_write(int addr, bit [31:0] data, int port, int tc, bit want, string what);
     longint a;
     longint first = -1;
-    int spec = 2;
+    int spec = (addr == 'h001C) ? 2 : 3;
     bit old_level = env.port_vif.pfc_xoff[port][tc];
     env.csr_write(addr, data);
     a = env.sys.cycle;  // the access phase's edge (the driver returns at the next negedge)
