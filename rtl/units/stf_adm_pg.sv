@@ -447,8 +447,11 @@ module stf_adm_pg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hr_bound_bad == '0);
   a_split_take_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_sum == take_ref);
+  // from the second cycle after reset, when the configuration registers hold it
   a_xoff_per_pg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) xoff_nxt == xoff_ref_nxt);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> xoff_nxt == xoff_ref_nxt);
   a_p_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) range_bad == '0);
   a_ll_used_range :
