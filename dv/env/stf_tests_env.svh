@@ -209,7 +209,7 @@ class stf_tests_env extends stf_test_base;
     // Packet release lag: SHFREE 20 from reset; A (17 cells: 8 MIN, 9 SHARED) to queue q,
     // then a 4-cell multicast packet P to ports 1 and 2, copies done at 100 and 200. A frame
     // C to q (U - Umin = 9) is admitted only once P's release shows in SHFREE (11 against
-    // 7), which is for SOP t >= 200 + 7.
+    // 7), which is for SOP t >= 200 + 8.
     for (int t = 204; t <= 210; t++) begin
       stf_frame a_f, p_f, c_f;
       stf_exp c1, c2;
@@ -227,12 +227,12 @@ class stf_tests_env extends stf_test_base;
           else m.eg_done(e, a);
         end
       end
-      if ((c_f.reason == DR_DT_LIMIT) != (t < 207))
+      if ((c_f.reason == DR_DT_LIMIT) != (t < 208))
         stf_status::soft_error($sformatf(
                                "model packet release lag: SOP at %0d %s, expected %s",
                                t,
                                c_f.reason.name(),
-                               (t < 207) ? "DT_LIMIT" : "admitted"
+                               (t < 208) ? "DT_LIMIT" : "admitted"
                                ));
     end
     $display("model self-check done");

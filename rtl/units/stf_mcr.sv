@@ -743,10 +743,12 @@ module stf_mcr
   // Held and RECLAIM: each one multi-operand add, the late terms (the jobs' cells and the
   // frees accepted) as operands, not through the walker's sum (held_dec)
   always_comb begin
+    // whole cells of a job's frame; a partial last cell adds one
+    logic [LEN_W-$clog2(CELL_BYTES)-1:0] job_whole;
     held_nxt = held_r - o_leak_cells;
     for (int p = 0; p < NUM_PIPES; p++) begin
-      held_nxt = held_nxt +
-          ((cnt_t'(i_job[p].info.len) >> $clog2(CELL_BYTES)) & {CNT_W{i_job_valid[p]}}) +
+      job_whole = i_job[p].info.len[LEN_W-1:$clog2(CELL_BYTES)];
+      held_nxt = held_nxt + (cnt_t'(job_whole) & {CNT_W{i_job_valid[p]}}) +
           cnt_t'(i_job_valid[p] && (i_job[p].info.len[$clog2(CELL_BYTES)-1:0] != '0));
     end
     reclaim_nxt = reclaim_r + rel_next_cells - o_leak_cells;
