@@ -254,7 +254,7 @@ module stf_adm
 
   // ---------------------------------------------------------------------------
   // SHARED_USED and MC_USED, one cycle behind the counters; SHFREE from them
-  // (SHFREE_LAG = 2)
+  // (SHFREE_LAG = 2), with the pool sizes registered
   // ---------------------------------------------------------------------------
   cnt_t shared_used_r;
   cnt_t mc_used_r;
@@ -262,17 +262,11 @@ module stf_adm
   rel_sum_t mc_rel_r;
   logic signed [REL_SUM_W+1:0] shared_sum;
   logic signed [REL_SUM_W+1:0] mc_sum;
-  // SHFREE, clamped at 0, for each of max(LL_POOL, LL_USED) and max(HR_POOL, HR_USED) (a
-  // pool used past its size comes from SHARED), so the pool sizes only select
-  logic signed [SHF_W-1:0] shf_uu_sum;  // LL_USED, HR_USED
-  logic signed [SHF_W-1:0] shf_pu_sum;  // LL_POOL, HR_USED
-  logic signed [SHF_W-1:0] shf_up_sum;
-  logic signed [SHF_W-1:0] shf_pp_sum;
-  cnt_t shf_uu;
-  cnt_t shf_pu;
-  cnt_t shf_up;
-  cnt_t shf_pp;
-  cnt_t shfree_sel;
+  logic signed [SHF_W-1:0] shfree_sum;
+  cnt_t ll_take;  // max(LL_POOL, LL_USED): a pool used past its size comes from SHARED
+  cnt_t hr_take;
+  cnt_t ll_pool_r;
+  cnt_t hr_pool_r;
   cnt_t leaked_r;
   cnt_t reclaim_r;
   cnt_t reclaim_peak_r;
@@ -292,20 +286,10 @@ module stf_adm
       shared_sum = shared_sum + (REL_SUM_W + 2)'(chg_valid_r[p] && chg_bucket[p] == BKT_SHARED);
       mc_sum = mc_sum + (REL_SUM_W + 2)'(chg_valid_r[p] && chg_mc_r[p]);
     end
-    shf_uu_sum = shf_base_r - SHF_W'(ll_used) - SHF_W'(hr_used) - SHF_W'(min_rsv)
+    ll_take = (ll_used > ll_pool_r) ? ll_used : ll_pool_r;
+    hr_take = (hr_used > hr_pool_r) ? hr_used : hr_pool_r;
+    shfree_sum = shf_base_r - SHF_W'(ll_take) - SHF_W'(hr_take) - SHF_W'(min_rsv)
                - SHF_W'(shared_used_r);
-    shf_pu_sum = shf_base_r - SHF_W'(i_cfg.ll_pool) - SHF_W'(hr_used) - SHF_W'(min_rsv)
-               - SHF_W'(shared_used_r);
-    shf_up_sum = shf_base_r - SHF_W'(ll_used) - SHF_W'(i_cfg.hr_pool) - SHF_W'(min_rsv)
-               - SHF_W'(shared_used_r);
-    shf_pp_sum = shf_base_r - SHF_W'(i_cfg.ll_pool) - SHF_W'(i_cfg.hr_pool) - SHF_W'(min_rsv)
-               - SHF_W'(shared_used_r);
-    shf_uu = (shf_uu_sum < 0) ? '0 : cnt_t'(shf_uu_sum);
-    shf_pu = (shf_pu_sum < 0) ? '0 : cnt_t'(shf_pu_sum);
-    shf_up = (shf_up_sum < 0) ? '0 : cnt_t'(shf_up_sum);
-    shf_pp = (shf_pp_sum < 0) ? '0 : cnt_t'(shf_pp_sum);
-    if (ll_used > i_cfg.ll_pool) shfree_sel = (hr_used > i_cfg.hr_pool) ? shf_uu : shf_up;
-    else shfree_sel = (hr_used > i_cfg.hr_pool) ? shf_pu : shf_pp;
     leak_sum = '0;
     for (int k = 0; k < ADM_NUM_LEAK; k++) begin
       leak_sum = leak_sum + (CNT_W + 3)'(i_leak_cells[k] & {CNT_W{i_leak_valid[k]}});
@@ -469,6 +453,8 @@ module stf_adm
       cpy_ok_r <= '0;
       cpy_ok_req_r <= '0;
       cpy_rsp_r <= '0;
+      ll_pool_r <= '0;
+      hr_pool_r <= '0;
       reclaim_over_r <= '0;
       shared_used_r <= '0;
       mc_used_r <= '0;
@@ -519,12 +505,14 @@ module stf_adm
       cpy_ok_r <= cpy_ok;
       cpy_ok_req_r <= cpy_r;
       cpy_rsp_r <= cpy_rsp;
+      ll_pool_r <= i_cfg.ll_pool;
+      hr_pool_r <= i_cfg.hr_pool;
       reclaim_over_r <= reclaim_over_nxt;
       shared_used_r <= cnt_t'(shared_sum);
       mc_used_r <= cnt_t'(mc_sum);
       shared_rel_r <= shared_rel;
       mc_rel_r <= mc_rel;
-      shfree_r <= shfree_sel;
+      shfree_r <= (shfree_sum < 0) ? '0 : cnt_t'(shfree_sum);
       leaked_r <= leaked_nxt;
       reclaim_r <= i_reclaim_cells;
       if (reclaim_r > reclaim_peak_r) reclaim_peak_r <= reclaim_r;

@@ -122,20 +122,24 @@ module stf_adm_q
     return ADM_REL_QM;
   endfunction
 
+  // A queue's MIN cells of the cycle from its own room bits (the same choice as
+  // min_take, without the queue select in the path)
   always_comb begin
     int r;
     logic uc_rel;
     logic mc_rel;
     mc_idx_t mcq;
+    logic take0;
+    logic take1;
     for (int q = 0; q < NUM_UC_QUEUES; q++) begin
       u_inc[q] = '0;
-      umin_inc[q] = '0;
       for (int p = 0; p < NUM_PIPES; p++) begin
-        if (i_chg[p].valid && chg_q[p] == ucq_t'(q)) begin
-          u_inc[q] = u_inc[q] + 2'd1;
-          umin_inc[q] = umin_inc[q] + 2'(min_take[p]);
-        end
+        if (i_chg[p].valid && chg_q[p] == ucq_t'(q)) u_inc[q] = u_inc[q] + 2'd1;
       end
+      take0 = i_chg[0].valid && i_chg[0].lossy && (chg_q[0] == ucq_t'(q)) && min_open[q];
+      take1 = i_chg[1].valid && i_chg[1].lossy && (chg_q[1] == ucq_t'(q)) &&
+          (take0 ? min_open2[q] : min_open[q]);
+      umin_inc[q] = 2'(take0) + 2'(take1);
     end
     for (int m = 0; m < NUM_MC_QUEUES; m++) mc_inc[m] = 1'b0;
     for (int b = 0; b < NUM_PIPES; b++) begin
