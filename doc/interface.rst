@@ -477,7 +477,7 @@ These lags hold for every beat: the ingress skid holds one beat and never backs 
   HEADROOM as HR stood at the start of that cycle; a HEADROOM cell charged in the same
   cycle stays in HR.
 * A pool or threshold write whose access phase (``PREADY`` high) is cycle ``a``: ``LL_POOL``
-  and ``HR_POOL`` are in SHFREE (the register and SOP decisions) from cycle ``a + 2``;
+  and ``HR_POOL`` are in SHFREE (the register and SOP decisions) from cycle ``a + 3``;
   ``XOFF_TH``, ``XON_TH``, ``LL_FLOOR`` and ``LL_POOL`` set or clear ``o_pfc_xoff`` from
   cycle ``a + 3``, ``LOSSLESS_TC`` from ``a + 2`` (written in the cycle before ``PREADY``,
   Configuration rules); ``HR_LIMIT``, ``HR_POOL`` (HEADROOM test) and

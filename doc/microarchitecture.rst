@@ -113,7 +113,7 @@ stf_adm timing
   HEADROOM cell charged in the same cycle stays in HR. Releases of one cycle to one PG
   together take min(HR, their cells).
 * SHARED_USED, MC_USED, LL_USED, HR_USED and MIN_RSV are totals kept one cycle behind
-  the per-queue and per-PG counters. The SOP decision reads HR_USED and MC_USED in cycle 3,
+  the per-queue and per-PG counters; SHFREE takes ``LL_POOL`` and ``HR_POOL`` registered. The SOP decision reads HR_USED and MC_USED in cycle 3,
   where they hold the cycle-2 values; the LL_FLOOR term of XOFF adds the pending cycle, so
   the lags above hold. ``o_status`` shows the totals one cycle after the counters.
 * Release sums: the masked operands of the cycle's SHARED and multicast releases are

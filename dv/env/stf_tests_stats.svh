@@ -678,7 +678,7 @@ class stf_tests_stats extends stf_test_base;
   // Write lag (Lags, pool or threshold write with access phase a): o_pfc_xoff follows
   // XOFF_TH, XON_TH, LL_FLOOR and LL_POOL from cycle a + 3 (LOSSLESS_TC from a + 2), i.e.
   // the value the block shows before edge a + 3 (stamp a + 3 in the test bench's convention);
-  // SHFREE read right after an LL_POOL or HR_POOL write (setup a + 2) has the new pool.
+  // SHFREE read a cycle after an LL_POOL or HR_POOL write (setup a + 3) has the new pool.
   // The SOP-decision side of the lag is not tested here. PG (1, 3) holds one 10-cell
   // frame: below XON_TH and XOFF_TH of every build.
   task reg_write_lag();
@@ -754,9 +754,10 @@ class stf_tests_stats extends stf_test_base;
 
   task shfree_check(string what);
     int v;
+    env.wait_cycles(1);
     read_reg('h0080, v);
     if (v != env.model.shfree())
-      stf_status::soft_error($sformatf("%s: SHFREE read right after it %0d, model %0d", what, v,
+      stf_status::soft_error($sformatf("%s: SHFREE read a cycle after it %0d, model %0d", what, v,
                                        env.model.shfree()));
   endtask
   // Giants around and past the 16,383-byte saturation of len (Statistics): each frame
