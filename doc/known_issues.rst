@@ -44,12 +44,16 @@ Targets missed
   while all 16 ports start at once (first frame past the idle-block latency).
 * ``make pnr BUILD=reduced``: 5 of 38 blocks clean on this tree's netlists and config
   (README, Layout) — the blocks below.
-* Block budgets: 23 of the 32 blocks other than glue fail setup before layout under
+* Block budgets: 21 of the 32 blocks other than glue fail setup before layout under
   ``syn/pnr.sdc`` (−371.5 … −2,430.8 ps at WC; layout notes, Block budgets) — a
   combinational path from an input port to an output port, or more than 0.3 T of logic
   between a port and a flop; each needs a register in the RTL at one end of the path.
-  ``stf_ing``, ``stf_sch``, ``stf_adm_q`` and ``stf_adm_pg`` were timed on the netlists
-  before this tree's unit changes, not on this tree's.
+  ``stf_ing`` and ``stf_sch`` were timed on the netlists before this tree's unit changes,
+  not on this tree's.
+* stf_adm with every block-budget path registered: 95,773 standard cells in the reduced
+  build (``syn/synth_units.py``; 80,000 budgeted), up from 80,327; the registered
+  releases, QMIN, configuration and copy-check stages and the per-queue MIN room bits
+  account for part of it, the rest not yet broken down.
 * RTL paths to register, worst per block (WC, before layout): ``stf_ing`` ``i_chg_bucket``
   → ``o_mc_job`` −1,364.2 ps (stf_adm's charge answer through to ``o_mc_job``, ``o_enq``,
   ``o_rel``, ``o_free_valid``; ``i_adm_rsp`` → ``o_chg``; ``i_pa_*`` → ``o_wr``);
@@ -58,8 +62,7 @@ Targets missed
   ``o_csr_rsp`` −1,619.7 and −1,524.2 (combinational CSR response); ``stf_rd`` ``i_cfg``
   → ``o_stop`` −1,035.7 (and its read response into the FIFOs, −387.5); ``stf_buf_xbar``
   ``i_lr`` → ``o_lk_row`` −1,303.8; ``stf_lnk_mem`` ``i_inj_first`` → ``o_inj_hit``
-  −1,156.9; ``stf_adm_q`` ``i_chg`` → ``o_chg_min`` −1,695.0; ``stf_adm_pg``
-  ``i_lossless_tc`` → ``o_sop_hr`` −1,801.4; ``stf_qm_cnt`` ``i_enq`` → ``o_cut_cells``
+  −1,156.9; ``stf_qm_cnt`` ``i_enq`` → ``o_cut_cells``
   −2,430.8; ``stf_qm_llsum`` ``i_cut_queue`` → ``o_cut_cells`` −1,556.7;
   ``stf_qm_node_next`` ``i_rd_node`` → ``o_addr`` −1,923.9; ``stf_qm_wq_info``
   ``i_lookup_node`` → ``o_lookup_data`` −1,449.7; ``stf_qm_qstate<h>`` ``i_deq_queue`` →

@@ -233,8 +233,8 @@ stf_lnk_mem_link     −1,096.1 −1,013.9 −42.0    ``i_inj_first`` → ``o_in
 stf_lnk_mem_next     −1,156.9 −1,042.3 −42.0    ``i_inj_first`` → ``o_inj_hit``
 stf_lnk_mem_info_lo  −1,095.7 −1,013.5 −41.7    ``i_inj_first`` → ``o_inj_hit``
 stf_lnk_mem_info_hi  −1,095.0 −1,013.5 −41.7    ``i_inj_first`` → ``o_inj_hit``
-stf_adm_q            −1,695.0 −1,311.7 +29.3    ``i_chg`` → ``o_chg_min``
-stf_adm_pg           −1,801.4 −1,357.1 +6.2     ``i_lossless_tc`` → ``o_sop_hr``
+stf_adm_q            +66.5    +392.1   +5.7
+stf_adm_pg           +62.7    +398.8   +5.7
 stf_qm_cnt           −2,430.8 −1,662.3 +5.7     ``i_enq`` → ``o_cut_cells``
 stf_qm_llsum         −1,556.7 −1,233.6 +28.8    ``i_cut_queue`` → ``o_cut_cells``
 stf_qm_node_next     −1,923.9 −1,422.9 −6.3     ``i_rd_node`` → ``o_addr``
@@ -251,9 +251,13 @@ stf_mcr_out          +280.5   +504.6   +10.6
 ==================== ======== ======== ======== =================================================
 
 The glue blocks hold their sub-blocks as black boxes and are not timed alone; of the
-units as a whole stf_lnk passes (+149.3 ps), stf_adm, stf_qm, stf_mcr and stf_csr fail
-(−1,593.2, −594.9, −1,102.8 and −1,195.1 ps: ``i_cpy`` → ``o_cng_depth``, a flop into
-``o_nf_addr``, ``i_chk`` → ``o_evt``, ``i_pwrite`` → ``o_ureq``). The negative hold is
+units as a whole stf_lnk, stf_adm and stf_mcr pass (+149.3, +13.4 and +104.3 ps; BC
++371.8 and +417.3 for stf_adm and stf_mcr), stf_qm and stf_csr fail (−594.9 and
+−1,195.1 ps: a flop into ``o_nf_addr``, ``i_pwrite`` → ``o_ureq``). The stf_adm_q and
+stf_adm_pg rows and the stf_adm and stf_mcr figures are of netlists of this tree's RTL
+of those units (``syn/synth_units.py`` with ``STF_SYN_ONLY``: stf_adm 95,773 cells,
+stf_adm_q 42,352, stf_adm_pg 42,489; stf_mcr 36,768), timed by ``make pnr-sta
+BUILD=reduced``. The negative hold is
 where an input meets a macro pin or a flop with no gate between: the hold repair after
 CTS covers it.
 
