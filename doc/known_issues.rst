@@ -44,6 +44,10 @@ Targets missed
   between a port and a flop; each needs a register in the RTL at one end of the path.
   ``stf_ing``, ``stf_adm_q`` and ``stf_adm_pg`` were timed on the netlists before this
   tree's unit changes, not on this tree's.
+* stf_adm with every block-budget path registered: 95,773 standard cells in the reduced
+  build (``syn/synth_units.py``; 80,000 budgeted), up from 80,327; the registered
+  releases, QMIN, configuration and copy-check stages and the per-queue MIN room bits
+  account for part of it, the rest not yet broken down.
 * RTL paths to register, worst per block (WC, before layout): ``stf_ing`` ``i_chg_bucket``
   → ``o_mc_job`` −1,364.2 ps (stf_adm's charge answer through to ``o_mc_job``, ``o_enq``,
   ``o_rel``, ``o_free_valid``; ``i_adm_rsp`` → ``o_chg``; ``i_pa_*`` → ``o_wr``);
@@ -52,8 +56,7 @@ Targets missed
   (the dequeue and the grant answer the queue heads, the storm state, stf_rd's port
   state and demand and the read-queue and ROB room in their cycle; registering either
   end moves the dequeue or the grant a cycle, or needs those inputs a cycle ahead from
-  stf_cng, stf_rd and stf_buf); ``stf_adm_q`` ``i_chg`` → ``o_chg_min`` −1,695.0; ``stf_adm_pg``
-  ``i_lossless_tc`` → ``o_sop_hr`` −1,801.4; ``stf_qm_cnt`` ``i_enq`` → ``o_cut_cells``
+  stf_cng, stf_rd and stf_buf); ``stf_qm_cnt`` ``i_enq`` → ``o_cut_cells``
   −2,430.8;
   ``stf_qm_node_next`` ``i_rd_node`` → ``o_addr`` −1,923.9; ``stf_qm_wq_info``
   ``i_lookup_node`` → ``o_lookup_data`` −1,449.7; ``stf_qm_qstate<h>`` ``i_deq_queue`` →

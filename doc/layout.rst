@@ -236,8 +236,8 @@ stf_lnk_mem_link     +89.3    +294.6   −42.0
 stf_lnk_mem_next     +415.8   +542.9   −42.1
 stf_lnk_mem_info_lo  +238.9   +458.6   −41.7
 stf_lnk_mem_info_hi  +313.7   +495.3   −41.7
-stf_adm_q            −1,695.0 −1,311.7 +29.3    ``i_chg`` → ``o_chg_min``
-stf_adm_pg           −1,801.4 −1,357.1 +6.2     ``i_lossless_tc`` → ``o_sop_hr``
+stf_adm_q            +66.5    +392.1   +5.7
+stf_adm_pg           +62.7    +398.8   +5.7
 stf_qm_cnt           −2,430.8 −1,662.3 +5.7     ``i_enq`` → ``o_cut_cells``
 stf_qm_node_next     −1,923.9 −1,422.9 −6.3     ``i_rd_node`` → ``o_addr``
 stf_qm_wq_info       −1,449.7 −1,189.4 +19.5    ``i_lookup_node`` → ``o_lookup_data``
@@ -262,9 +262,9 @@ cycle: ``i_storm``, ``i_q_ready``, ``i_rd_need_job`` and ``i_wd_need_job`` into
 deficit tables (−24.6 and −9.1 ps).
 
 The glue blocks hold their sub-blocks as black boxes and are not timed alone; of the
-units as a whole stf_buf, stf_lnk and stf_csr pass on this tree's RTL (+232.5, +89.3
-and +153.2 ps, ¹), stf_adm, stf_qm and stf_mcr fail (−1,593.2, −594.9 and −1,102.8 ps:
-``i_cpy`` → ``o_cng_depth``, a flop into ``o_nf_addr``, ``i_chk`` → ``o_evt``). The negative hold is
+units as a whole stf_buf, stf_lnk, stf_csr, stf_adm and stf_mcr pass on this tree's RTL
+(+232.5, +89.3, +153.2, +13.4 and +104.3 ps), stf_qm fails (−594.9 ps, a flop into
+``o_nf_addr``). The negative hold is
 where an input meets a macro pin or a flop with no gate between: the hold repair after
 CTS covers it.
 

@@ -15,7 +15,7 @@ module stf_mcr
     output logic      [             1:0] o_cpy_valid,
     output qentry_t   [             1:0] o_cpy,
     input  logic      [             1:0] i_cpy_ready,
-    // Per-copy checks in stf_adm, answered one cycle later
+    // Per-copy checks in stf_adm, answered MC_CHK_WAIT - 1 cycles later
     output logic      [             1:0] o_chk_valid,
     output copy_req_t [             1:0] o_chk,
     input  copy_rsp_t [             1:0] i_chk,
@@ -77,6 +77,8 @@ module stf_mcr
   cnt_t held_r;
   cnt_t held_in;
   cnt_t held_dec;  // freed or leaked by the walker
+  cnt_t held_nxt;
+  cnt_t reclaim_nxt;
   cnt_t reclaim_r;  // cells of released packets not yet freed or leaked
   cnt_t rel_next_cells;
   logic unused_cfg;
@@ -119,8 +121,9 @@ module stf_mcr
 
   // ---------------------------------------------------------------------------
   // Replication. S0 selects up to two bitmap bits of the current job; S1 applies the
-  // copy-node and packet-entry thresholds and takes copy nodes; S2 asks stf_adm; S3
-  // takes its answer and queues the passing copies for stf_qm.
+  // copy-node and packet-entry thresholds and takes copy nodes; S2 asks stf_adm; S3,
+  // MC_CHK_WAIT cycles later, takes its answer, registered at the input, and queues the
+  // passing copies for stf_qm.
   // ---------------------------------------------------------------------------
   logic cur_valid_r;
   info_t cur_info_r;
@@ -153,8 +156,11 @@ module stf_mcr
   mc_pair_t s1_r;
   logic s2_valid_r;
   mc_pair_t s2_r;
+  logic [MC_CHK_WAIT-2:0] wait_valid_r;  // pairs between S2 and S3
+  mc_pair_t [MC_CHK_WAIT-2:0] wait_r;
   logic s3_valid_r;
   mc_pair_t s3_r;
+  copy_rsp_t [1:0] chk_r;
   mc_pair_t s1_out;
 
   logic [3:0] node_avail;  // lanes 2/3: room for a pair selected now
@@ -259,11 +265,17 @@ module stf_mcr
   end
 
   // S1: thresholds per multicast queue, then copy nodes in lane order. Alpha codes are
-  // clamped per queue, before the queue select.
+  // clamped per queue, before the queue select, and registered with the pair in S0.
   always_comb begin
     for (int q = 0; q < NUM_MC_QUEUES; q++) begin
       mc_alpha[q] = alpha_clamp(alpha_t'(i_cfg.alpha[NUM_UC_QUEUES+q]));
     end
+  end
+
+  alpha_t [1:0] s1_alpha_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) s1_alpha_r[l] <= mc_alpha[sel_pair.lane[l].mcq];
   end
 
   always_comb begin
@@ -277,7 +289,7 @@ module stf_mcr
     n = 0;
     for (int l = 0; l < 2; l++) begin
       held = qcnt_r[s1_r.lane[l].mcq];
-      k = mc_alpha[s1_r.lane[l].mcq];
+      k = s1_alpha_r[l];
       lim_nodes = dt_limit(MC_LIM_W'(free_nodes_r), k);
       lim_pkts = dt_limit(MC_LIM_W'(free_pkts_r), k);
       dt_ok[l] = s1_valid_r && s1_r.lane[l].chk && (MC_LIM_W'(held) < lim_nodes) &&
@@ -300,18 +312,23 @@ module stf_mcr
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
+      wait_valid_r <= '0;
       s3_valid_r <= 1'b0;
+      chk_r <= '0;
     end else begin
       s1_valid_r <= advance;
       s2_valid_r <= s1_valid_r;
-      s3_valid_r <= s2_valid_r;
+      wait_valid_r <= {wait_valid_r[MC_CHK_WAIT-3:0], s2_valid_r};
+      s3_valid_r <= wait_valid_r[MC_CHK_WAIT-2];
+      chk_r <= i_chk;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_r <= sel_pair;
-    s2_r <= s1_out;
-    s3_r <= s2_r;
+    s1_r   <= sel_pair;
+    s2_r   <= s1_out;
+    wait_r <= {wait_r[MC_CHK_WAIT-3:0], s2_r};
+    s3_r   <= wait_r[MC_CHK_WAIT-2];
   end
 
   // S2: checks to stf_adm
@@ -326,16 +343,16 @@ module stf_mcr
   // S3: answers; every selected bit gets one outcome here
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      s3_ok[l] = s3_valid_r && s3_r.lane[l].chk && i_chk[l].ok;
-      s3_fail[l] = s3_valid_r && s3_r.lane[l].chk && !i_chk[l].ok;
+      s3_ok[l] = s3_valid_r && s3_r.lane[l].chk && chk_r[l].ok;
+      s3_fail[l] = s3_valid_r && s3_r.lane[l].chk && !chk_r[l].ok;
       o_evt.sup_src[l] = s3_valid_r && s3_r.lane[l].sup_src;
       o_evt.sup_dis[l] = s3_valid_r && s3_r.lane[l].sup_dis;
       o_evt.cpy_drop[l] = (s3_valid_r && s3_r.lane[l].dt_drop) || s3_fail[l];
-      o_evt.wred[l] = s3_fail[l] && i_chk[l].wred;
+      o_evt.wred[l] = s3_fail[l] && chk_r[l].wred;
       // Statistics: every copy not suppressed, enqueued or refused
       o_evt.copy[l].valid = s3_ok[l] || o_evt.cpy_drop[l];
       o_evt.copy[l].ok = s3_ok[l];
-      o_evt.copy[l].ecn = s3_ok[l] && i_chk[l].ecn;
+      o_evt.copy[l].ecn = s3_ok[l] && chk_r[l].ecn;
       o_evt.copy[l].queue = mc_queue_idx(s3_r.lane[l].mcq);
       o_evt.copy[l].len = s3_r.info.len;
     end
@@ -364,7 +381,7 @@ module stf_mcr
     out_in = '0;
     for (int l = 0; l < 2; l++) begin
       out_in.valid[l] = s3_ok[l];
-      out_in.ecn[l]   = i_chk[l].ecn;
+      out_in.ecn[l]   = chk_r[l].ecn;
       out_in.mcq[l]   = s3_r.lane[l].mcq;
       out_in.node[l]  = s3_r.lane[l].node;
     end
@@ -754,8 +771,26 @@ module stf_mcr
       pkt_credit_r <= pkt_credit_nxt;
       room_r <= rc_init_done && (int'(job_cnt_nxt) <= MC_JOB_DEPTH - NUM_PIPES) &&
                 (pkt_credit_nxt >= MC_FREEP_W'(NUM_PIPES));
-      held_r <= held_r + held_in - held_dec;
-      reclaim_r <= reclaim_r + rel_next_cells - held_dec;
+      held_r <= held_nxt;
+      reclaim_r <= reclaim_nxt;
+    end
+  end
+
+  // Held and RECLAIM: each one multi-operand add, the late terms (the jobs' cells and the
+  // frees accepted) as operands, not through the walker's sum (held_dec)
+  always_comb begin
+    // whole cells of a job's frame; a partial last cell adds one
+    logic [LEN_W-$clog2(CELL_BYTES)-1:0] job_whole;
+    held_nxt = held_r - o_leak_cells;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      job_whole = i_job[p].info.len[LEN_W-1:$clog2(CELL_BYTES)];
+      held_nxt = held_nxt + (cnt_t'(job_whole) & {CNT_W{i_job_valid[p]}}) +
+          cnt_t'(i_job_valid[p] && (i_job[p].info.len[$clog2(CELL_BYTES)-1:0] != '0));
+    end
+    reclaim_nxt = reclaim_r + rel_next_cells - o_leak_cells;
+    for (int l = 0; l < 2; l++) begin
+      held_nxt = held_nxt - cnt_t'(o_free_valid[l] && i_free_ready[l]);
+      reclaim_nxt = reclaim_nxt - cnt_t'(o_free_valid[l] && i_free_ready[l]);
     end
   end
 
@@ -798,8 +833,9 @@ module stf_mcr
     (int'(credits_r) <= MC_OUT_DEPTH) && (out_cnt <= credits_r));
   a_out_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_room);
-  // A hand-off stall needs stf_qm to have refused copies in MC_OUT_DEPTH - 4 cycles since
-  // the FIFO was last empty (at most 3 pairs in S1 .. S3, one pushed into the empty FIFO)
+  // A hand-off stall needs stf_qm to have refused copies in MC_OUT_DEPTH - MC_CHK_WAIT - 3
+  // cycles since the FIFO was last empty (at most MC_CHK_WAIT + 2 pairs in S1 .. S3, one
+  // pushed into the empty FIFO)
   logic [OCNT_W-1:0] chk_refused_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -812,11 +848,15 @@ module stf_mcr
   end
   a_handoff_stall_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(credits_r) >= MC_OUT_DEPTH) |-> (int'(chk_refused_r) >= MC_OUT_DEPTH - 4));
+    (int'(credits_r) >= MC_OUT_DEPTH) |-> (int'(chk_refused_r) >= MC_OUT_DEPTH - MC_CHK_WAIT - 3));
   c_handoff_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) int'(credits_r) >= MC_OUT_DEPTH);
   a_held_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_dec <= held_r + held_in);
+  // the one-sum updates against the jobs' frame cells and the walker's decrement
+  a_held_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held_nxt == held_r + held_in - held_dec && reclaim_nxt == reclaim_r + rel_next_cells - held_dec);
   // RECLAIM: never negative, and only cells this unit holds
   a_reclaim_not_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
