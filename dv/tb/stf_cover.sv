@@ -359,7 +359,7 @@ bind stf_top stf_cover u_cover (
     .sch_q_storm     ({g_pipe[1].u_sch.q_storm, g_pipe[0].u_sch.q_storm}),
     .sch_q_tc        ({g_pipe[1].u_sch.i_q_tc, g_pipe[0].u_sch.i_q_tc}),
     .sch_pause       ({g_pipe[1].u_sch.pause_r, g_pipe[0].u_sch.pause_r}),
-    .sch_port_en     ({g_pipe[1].u_sch.port_en, g_pipe[0].u_sch.port_en}),
+    .sch_port_en     ({g_pipe[1].u_sch.port_en_r, g_pipe[0].u_sch.port_en_r}),
     .shp_conform     ({g_pipe[1].u_sch.u_shp.conform, g_pipe[0].u_sch.u_shp.conform}),
     .stat_op_read    ({u_csr.u_stats.g_pipe_lane[1].u_eq.i_op_valid && !u_csr.u_stats.op_write_r,
                        u_csr.u_stats.g_pipe_lane[0].u_eq.i_op_valid && !u_csr.u_stats.op_write_r,
