@@ -819,3 +819,46 @@ is the directed test of the design.
        default and reduced; ``unit stf_qm`` and ``qm_cut_pair`` (each walk's releases
        and completions checked frame by frame, completions held by ``i_cpl_ready``);
        ``cut_lossless_incast``, ``watchdog_cut``, ``cut_leak``.
+   * - 81
+     - Review of the cut walk: a walk that reads the INFO word of a node outside the cut
+       chain (the old head's node, freed and reused by a copy of another packet) completes
+       that packet once too often; its cells are freed while a copy of it is still queued.
+     - serious
+     - A queue with a read in flight or a bad word is not ready, so the bad word is
+       always the current head's; the walk never reads the head's INFO (the head goes
+       last, from its tag) and stops when a node would take the walked cells past the
+       captured count.
+     - ``unit stf_qm`` (each walk's releases and completions checked frame by frame),
+       ``mc_cut_complete``.
+   * - 82
+     - Review of the cut walk: an uncorrectable word read by the walk itself taken as a
+       head-fetch error would cut the queue again, losing the good frames it took since.
+     - serious
+     - The walk's reads return to the walk only; an uncorrectable one counts in
+       ``ECC_UNCORR`` and ends the walk (listed limit: the frames from there to the head
+       keep P and HR, their copies never end).
+     - ``unit stf_qm``; the limit in known issues (Weaknesses, Queue cut).
+   * - 83
+     - Review of the cut walk: a walked copy that completes without its queue leaves
+       C[q] at the lost copies' count, and the copy check then refuses every copy to q
+       for ever; a third completion source would need a third set of count tables (over
+       the 16 macros of ``stf_mcr``'s glue).
+     - serious
+     - The walk's completion carries its queue into the C[q] path and enters a
+       completion lane in a cycle stf_rd leaves it idle (stf_rd first).
+     - ``mc_cut_complete`` (31 copies held at alpha 2^-5 after the cut, as the model).
+   * - 84
+     - Review of the cut walk: the walk has no time bound (the INFO memory's
+       lowest-priority reader), and a queue that breaks during a walk is cut only after
+       it, so its ``Q_CUT`` and LEAKED come late and frames it takes meanwhile are lost.
+     - minor
+     - None built; listed (Weaknesses, Queue cut time).
+     - Known issues.
+   * - 85
+     - Review of the cut walk: PREV in each entry of the INFO write rings and two tags a
+       queue in the per-queue state may take ``stf_qm_wq_info`` past a layout block's
+       40,000 cells.
+     - cost
+     - None yet: measured, ``stf_qm_wq_info`` 50,603 cells (37,866 before), over a block;
+       the per-queue state 38,733 and 38,499; listed (known issues, Layout block size).
+     - ``make synth BUILD=reduced`` (units' synthesis).

@@ -19,7 +19,9 @@ Targets missed
 * CI core time: 255.4 core-minutes against 200 (``.ci/run`` on 5646197, 34 min 5 s wall,
   with a whole-design timing run beside it) — the seven tests added on this tree take about
   15 core-minutes on the plain bench; the figure on an idle machine was not measured.
-* Area, reduced: 587,783 cells against 530,000 — over: ``stf_qm`` 187,179 (60 k),
+* Area, reduced: 587,783 cells against 530,000 (measured before this tree's block-budget
+  registers and queue-cut walk, which add about 42,000 in the units synthesized: Layout
+  block size below) — over: ``stf_qm`` 187,179 (60 k),
   ``stf_csr`` 97,811 (75 k), ``stf_adm`` 80,327 (80 k), ``stf_sch`` 22,060 a pipe (20 k).
 * Area, default: 1,245,974 cells against 1,000,000 (measured before this tree's unit
   changes) — over: ``stf_qm`` 482,392 (150 k), ``stf_adm`` 221,162 (200 k), ``stf_csr``
@@ -36,31 +38,34 @@ Targets missed
   24.97 (14); ``unicast_129``'s port 9 still carries 100.0 % of its offer — not traced;
   the read loop has a cycle more (the registered read return), and all 16 ports start at
   once.
-* ``make pnr BUILD=reduced``: 5 of 37 blocks clean on this tree's netlists and config
-  (README, Layout) — the blocks below.
-* Block budgets: 20 of the 32 blocks other than glue fail setup before layout under
-  ``syn/pnr.sdc`` (−1,035.7 … −2,430.8 ps at WC; layout notes, Block budgets) — a
-  combinational path from an input port to an output port, or more than 0.3 T of logic
-  between a port and a flop; each needs a register in the RTL at one end of the path.
-  ``stf_ing``, ``stf_adm_q`` and ``stf_adm_pg`` were timed on the netlists before this
-  tree's unit changes, not on this tree's.
-* stf_adm with every block-budget path registered: 95,773 standard cells in the reduced
-  build (``syn/synth_units.py``; 80,000 budgeted), up from 80,327; the registered
-  releases, QMIN, configuration and copy-check stages and the per-queue MIN room bits
-  account for part of it, the rest not yet broken down.
-* RTL paths to register, worst per block (WC, before layout): ``stf_ing`` ``i_chg_bucket``
-  → ``o_mc_job`` −1,364.2 ps (stf_adm's charge answer through to ``o_mc_job``, ``o_enq``,
-  ``o_rel``, ``o_free_valid``; ``i_adm_rsp`` → ``o_chg``; ``i_pa_*`` → ``o_wr``);
-  ``stf_fcm`` ``i_ing_free_valid`` → ``o_*_free_ready`` −1,345.7 (ready on valid; and
-  −912.0 into the bank steering); ``stf_sch`` ``i_storm`` → ``o_deq_queue`` −1,502.5
-  (the dequeue and the grant answer the queue heads, the storm state, stf_rd's port
-  state and demand and the read-queue and ROB room in their cycle; registering either
-  end moves the dequeue or the grant a cycle, or needs those inputs a cycle ahead from
-  stf_cng, stf_rd and stf_buf); ``stf_qm_cnt`` ``i_enq`` → ``o_cut_cells``
-  −2,430.8;
-  ``stf_qm_node_next`` ``i_rd_node`` → ``o_addr`` −1,923.9; ``stf_qm_wq_info``
-  ``i_lookup_node`` → ``o_lookup_data`` −1,449.7; ``stf_qm_qstate<h>`` ``i_deq_queue`` →
-  ``o_deq_*`` −1,451.5 — timed by ``make pnr-sta BUILD=reduced``.
+* ``make pnr BUILD=reduced``: 7 of 37 blocks clean on this config (README, Layout) — the
+  blocks below fail before layout or were not run.
+* Block budgets: 10 of the 31 blocks other than glue fail setup before layout under
+  ``syn/pnr.sdc`` (layout notes, Block budgets; each unit's netlist of its RTL here,
+  ``syn/synth_units.py``, timed by ``make pnr-sta BUILD=reduced``; ``stf_qm``'s blocks on
+  the netlist before the queue-cut walk) — a path from an input port to an output port, or
+  more than 0.3 T of logic between a port and a flop:
+  ``stf_ing_p0``/``_p1`` −1,315.8 ps (``i_chg_bucket`` and the job room into ``o_enq``,
+  ``o_mc_job_valid``, ``o_rel``; ``i_adm_rsp``, ``i_pa_*`` into ``o_wr``, ``o_chg``,
+  ``o_pa_pop``: registering them moves the charge, enqueue and rollback lags of stf_adm,
+  stf_mcr and stf_qm a cycle); ``stf_fcm`` −1,345.7 (a free's ready on the other ports'
+  valids; −912.0 into the bank steering); ``stf_sch_p0``/``_p1`` −1,502.5 / −1,490.7
+  (the dequeue and the grant answer the queue heads, the storm state, stf_rd's port state
+  and demand and the read-queue and ROB room in their cycle: registering either end moves
+  the dequeue or the grant a cycle, or needs those inputs a cycle ahead from stf_cng,
+  stf_rd and stf_buf); ``stf_qm_cnt`` −2,430.8 (``i_enq`` → ``o_cut_cells``),
+  ``stf_qm_node_next`` −1,923.9 (``i_rd_node`` → ``o_addr``), ``stf_qm_wq_info``
+  −1,449.7 (``i_lookup_node`` → ``o_lookup_data``), ``stf_qm_qstate0``/``1`` −1,451.5 /
+  −1,391.8 (``i_deq_queue`` → ``o_deq_*``).
+* Layout block size: ``stf_qm_wq_info`` 50,603 and ``stf_adm_q`` 41,536 standard cells,
+  over a block's 40,000 — the INFO write rings with PREV in each entry (37,866 before the
+  queue-cut walk) and ``stf_adm_q`` with its block-budget registers; each needs a further
+  cut before its layout. Units of this tree's RTL (``make synth BUILD=reduced``, stopped
+  after the units' synthesis, before stf_mcr, stf_csr, stf_fcm and the whole-design
+  timing): ``stf_qm`` 201,308 (187,179 before the walk: the per-queue state 38,733 and
+  38,499, the NEXT memory 30,768, the INFO rings above, ``stf_qm_llsum``'s 18,822 gone),
+  ``stf_adm`` 92,464 (80,327; ``stf_adm_pg`` 39,969), ``stf_cng`` 29,536 (14,059: every
+  WRED profile's verdict formed beside the profile lookup).
 * Block budgets count from the clock at each block's flops — they assume a top-level
   clock tree that clocks every block's flops together, which is not built; its skew
   between blocks has no budget beyond the 20 ps hold margin. Counted from the port, the
@@ -78,17 +83,15 @@ Targets missed
 Not run
 -------
 
-* Synthesis of stf_qm with the cut walk — not run: the INFO write rings
-  (``stf_qm_wq_info``, 37,866 of a block's 40,000 cells, reduced) take PREV in each of
-  their 64 entries (832 flops reduced) and may pass the block limit; the per-queue state
-  takes two tags a queue (960 flops reduced, 3,200 default).
-* Layout of the 16 blocks that fail setup before layout (Targets missed) — not run under
-  these budgets: a layout cannot recover a path that is over by 0.37 … 2.4 ns.
-* Layout of ``stf_rd_p0``, ``_p1``, ``stf_buf_xbar`` and the four ``stf_lnk_mem`` blocks on
-  this tree's RTL (+70.4 … +415.8 ps before layout) — not run.
-* Layout of ``stf_csr_ctr_fq0`` and ``_fq1`` on this config, and detailed route of
-  ``stf_csr_pfc`` (global route clean, stopped in its first optimization pass) — time
-  before the machine's stop (all three clean on the earlier budgets).
+* ``make synth BUILD=reduced`` of this tree's RTL as a whole — stopped for time after the
+  units' synthesis (stf_mcr, stf_csr, stf_fcm and the whole-design timing not reached);
+  the whole-design figures are of the RTL before this tree's changes.
+* Layout of the 10 blocks that fail setup before layout (Targets missed) — a layout cannot
+  recover a path over by 1.3 … 2.4 ns; of ``stf_adm_q`` (over a block's cells).
+* Layout of the blocks whose RTL changed here and that pass before layout: ``stf_rd_p0``,
+  ``_p1``, ``stf_buf_xbar``, the four ``stf_lnk_mem`` blocks, ``stf_cng``, ``stf_csr_cq``
+  and ``stf_csr_sweep`` (+10.9 … +415.8 ps before layout) — not run for time.
+* Detailed route of ``stf_csr_pfc`` on this config (global route clean) — not run for time.
 * Layout of ``stf_buf_bank`` (+227.9 ps before layout) — its detailed route needs about
   14 GB, more than a run may take on this machine (9 GB).
 * Boundary paths between blocks after placement — no top-level run on the blocks'

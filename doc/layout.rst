@@ -212,49 +212,47 @@ whole design.
 ``make pnr-sta [BUILD=reduced] [BLOCK=…] [SYN_DIR=…]`` times each block's netlist under
 ``syn/pnr.sdc`` before layout (``syn/pnr_sta.py``: ``syn/sta.tcl`` after
 ``repair_design``, ideal clock, no wires; ``build/pnr/<build>/sta``) and fails on negative
-setup slack; hold before the clock tree is printed, not checked. On this tree's netlists
-(``make synth BUILD=reduced``), slack in ps, measured with the delays counted from the
-port (commit aadcd77); with an ideal clock the reference flop's clock arrives at 0 too,
-and stf_csr_ctr_eq0 and stf_mcr_out time the same on this tree's SDC. The rows of
-stf_rd_p0, stf_rd_p1, stf_buf_xbar and the four stf_lnk_mem blocks are ``make pnr-sta
-BUILD=reduced`` on netlists of this tree's RTL of stf_rd, stf_buf and stf_lnk
-(``syn/synth_units.py`` with ``STF_SYN_ONLY``), delays counted from a flop:
+setup slack; hold before the clock tree is printed, not checked. Slack in ps, delays
+counted from a flop (with an ideal clock the reference flop's clock arrives at 0, so it
+times as counted from the port). Rows marked ¹ are of each unit's netlist of its RTL with its
+block-budget registers (``syn/synth_units.py reduced`` with ``STF_SYN_ONLY``), before the
+queue-cut walk's small edits in stf_ing, stf_lnk, stf_adm and stf_mcr were joined; the stf_qm rows are of its netlist before the queue-cut walk, and the rows of
+stf_buf_bank, stf_csr_ctr, stf_csr_pfc, stf_mcr_rc's tables and stf_mcr_out (RTL
+unchanged here) of ``make synth BUILD=reduced`` before this tree's changes:
 
-==================== ======== ======== ======== =================================================
-block                WC setup BC setup BC hold  worst setup path
-==================== ======== ======== ======== =================================================
-stf_ing_p0, _p1      −1,364.2 −1,146.8 −40.9    ``i_chg_bucket`` → ``o_mc_job``
-stf_fcm              −1,345.7 −1,135.1 +5.7     ``i_ing_free_valid`` → ``o_mcr_free_ready``
-stf_sch_p0 ¹         −1,502.5 −1,211.9 −1.9     ``i_storm`` → ``o_deq_queue``
-stf_sch_p1 ¹         −1,490.7 −1,204.2 −1.9     ``i_storm`` → ``o_deq_queue``
-stf_rd_p0            +76.3    +400.8   −42.8
-stf_rd_p1            +70.4    +396.6   −42.8
-stf_cng ¹            +107.5   +413.8   +5.2
-stf_buf_xbar         +232.5   +475.5   −6.3
-stf_buf_bank         +227.9   +460.5   −24.9
-stf_lnk_mem_link     +89.3    +294.6   −42.0
-stf_lnk_mem_next     +415.8   +542.9   −42.1
-stf_lnk_mem_info_lo  +238.9   +458.6   −41.7
-stf_lnk_mem_info_hi  +313.7   +495.3   −41.7
-stf_adm_q            +66.5    +392.1   +5.7
-stf_adm_pg           +62.7    +398.8   +5.7
-stf_qm_cnt           −2,430.8 −1,662.3 +5.7     ``i_enq`` → ``o_cut_cells``
-stf_qm_node_next     −1,923.9 −1,422.9 −6.3     ``i_rd_node`` → ``o_addr``
-stf_qm_wq_info       −1,449.7 −1,189.4 +19.5    ``i_lookup_node`` → ``o_lookup_data``
-stf_qm_qstate0       −1,451.5 −1,191.5 +19.8    ``i_deq_queue`` → ``o_deq_next_node``
-stf_qm_qstate1       −1,391.8 −1,162.7 +8.4     ``i_deq_queue`` → ``o_deq_head_info``
-stf_csr_ctr_eq0, eq1 +376.7   +524.8   −18.8
-stf_csr_ctr_fq0, fq1 +376.2   +525.4   −17.0
-stf_csr_cq ¹         +86.6    +412.3   −20.0
-stf_csr_pfc          +18.0    +379.8   −23.6
-stf_csr_sweep ¹      +10.9    +370.8   −24.9
-stf_mcr_rc_tbl0, 1   +398.5   +444.5   −23.7
-stf_mcr_out          +280.5   +504.6   +10.6
-==================== ======== ======== ======== =================================================
+====================== ======== ======== ======== =================================================
+block                  WC setup BC setup BC hold  worst setup path
+====================== ======== ======== ======== =================================================
+stf_ing_p0, _p1 ¹      −1,315.8 −1,124.4 −40.9    ``i_chg_bucket`` → ``o_rel``
+stf_fcm                −1,345.7 −1,135.1 +5.7     ``i_ing_free_valid`` → ``o_mcr_free_ready``
+stf_sch_p0 ¹           −1,502.5 −1,211.9 −1.9     ``i_storm`` → ``o_deq_queue``
+stf_sch_p1 ¹           −1,490.7 −1,204.2 −1.9     ``i_storm`` → ``o_deq_queue``
+stf_rd_p0 ¹            +76.3    +400.8   −42.8
+stf_rd_p1 ¹            +70.4    +396.6   −42.8
+stf_cng ¹              +107.5   +413.8   +5.2
+stf_buf_xbar ¹         +232.5   +475.5   −6.3
+stf_buf_bank           +227.9   +460.5   −24.9
+stf_lnk_mem_link ¹     +89.3    +294.6   −42.0
+stf_lnk_mem_next ¹     +415.8   +542.9   −42.1
+stf_lnk_mem_info_lo ¹  +238.9   +458.6   −41.7
+stf_lnk_mem_info_hi ¹  +313.7   +495.3   −41.7
+stf_adm_q ¹            +66.5    +392.1   +5.7
+stf_adm_pg ¹           +62.7    +398.8   +5.7
+stf_qm_cnt             −2,430.8 −1,662.3 +5.7     ``i_enq`` → ``o_cut_cells``
+stf_qm_node_next       −1,923.9 −1,422.9 −6.3     ``i_rd_node`` → ``o_addr``
+stf_qm_wq_info         −1,449.7 −1,189.4 +19.5    ``i_lookup_node`` → ``o_lookup_data``
+stf_qm_qstate0         −1,451.5 −1,191.5 +19.8    ``i_deq_queue`` → ``o_deq_next_node``
+stf_qm_qstate1         −1,391.8 −1,162.7 +8.4     ``i_deq_queue`` → ``o_deq_head_info``
+stf_csr_ctr_eq0, eq1   +376.7   +524.8   −18.8
+stf_csr_ctr_fq0, fq1   +376.2   +525.4   −17.0
+stf_csr_cq ¹           +86.6    +412.3   −20.0
+stf_csr_pfc            +18.0    +379.8   −23.6
+stf_csr_sweep ¹        +10.9    +370.8   −24.9
+stf_mcr_rc_tbl0, 1     +398.5   +444.5   −23.7
+stf_mcr_out            +280.5   +504.6   +10.6
+====================== ======== ======== ======== =================================================
 
-¹ Netlists of this tree's RTL of these units (``syn/synth_units.py reduced``, the other
-units' netlists as above) timed by ``make pnr-sta BUILD=reduced`` with the delays counted
-from a flop. stf_sch's window, its port enables and its SP length are registered or
+stf_sch's window, its port enables and its SP length are registered or
 formed ahead; what fails is its dequeue and grant answering their inputs in the same
 cycle: ``i_storm``, ``i_q_ready``, ``i_rd_need_job`` and ``i_wd_need_job`` into
 ``o_deq_*`` and ``i_rq_used``, ``i_rob_free`` and stf_rd's port state into
@@ -1273,6 +1271,12 @@ stf_csr_ctr_eq1  80176f2cebe9 clean: 0 unrouted, 0 DRC; WC / BC setup +264.2 /  
 stf_mcr_out      fc81d5322e93 clean: 0 unrouted, 0 DRC; WC / BC setup +99.6 /      1,713  3,637
                               +421.3, hold +37.8 / +17.9; 7,478 cells, 179 pins,
                               52.5 % of 1,999 µm²
+stf_csr_ctr_fq0  a431e4a2c76e clean: 0 unrouted, 0 DRC; WC / BC setup +203.3 /     4,449  4,008
+                              +448.1, hold +53.5 / +16.4; 9,209 cells, 490 pins,
+                              32.6 % of 6,156 µm²
+stf_csr_ctr_fq1  f02d2575dd3b clean: 0 unrouted, 0 DRC; WC / BC setup +162.5 /     2,855  6,340
+                              +416.4, hold +41.0 / +16.5; 9,261 cells, 490 pins,
+                              32.7 % of 6,152 µm²
 ================ ============ ==================================================== ====== =====
 
 stf_csr_pfc (config b7ca455ec637, +18.0 ps before layout) was clean to global route (WC /
@@ -1280,9 +1284,12 @@ BC setup +18.2 / +344.7 ps, hold +45.6 / +22.3 ps, no overflow) and was stopped 
 detailed route's first optimization pass (1,554 violations after the first) for the
 machine's 17:00 UTC stop.
 
-The blocks that fail setup before layout (Block budgets) are not run on this config, nor
-are stf_buf_bank (about 14 GB in detailed route), the glue blocks and stf_csr_ctr_fq0
-and fq1 (time).
+stf_csr_ctr_fq0 and fq1 ran with ``PNR_CORES=2`` beside other jobs (netlists 82f8025a0c10
+and abd4f2a9e8d2, RTL cd59bec66de8; ``stf_csr_ctr`` is unchanged since). The blocks that
+fail setup before layout (Block budgets) are not run on this config, nor are
+stf_buf_bank (about 14 GB in detailed route), the glue blocks, stf_adm_q and stf_adm_pg
+(over a block's cells) and the blocks whose RTL changed here and pass before layout
+(time).
 
 The runs below are each block's latest on the earlier budgets (every port at the host's
 0.3 T, no minimum delay): none is on this tree's config. On the sources named (RTL: the

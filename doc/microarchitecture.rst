@@ -184,8 +184,9 @@ stf_adm timing
 * MIN room ≥ 1 and ≥ 2 (the second for both pipes' lossy charges to one queue) are
   computed per queue from QMIN − Umin and shadow − Umin, so a charge only selects its
   queue's bits; the choice is registered (``o_chg_min``).
-  Reduced build with the block-budget registers (``syn/synth_units.py``): 95,773 standard
-  cells (``stf_adm_pg`` 42,489, ``stf_adm_q`` 42,352, the rest 10,932; 80,000 budgeted);
+  Reduced build with the block-budget registers (``make synth BUILD=reduced``, units'
+  synthesis): 92,464 standard cells (``stf_adm_q`` 41,536, ``stf_adm_pg`` 39,969, the rest
+  10,959; 80,000 budgeted);
   before them 80,441, worst slack +282.3 ps after ``repair_design``; 99,901 (``stf_adm_pg`` 51,186) with HR and XOFF per PG.
   ``BUILD=default`` not run with the lossless slots: 274,459 (``stf_adm_q`` 122,593,
   ``stf_adm_pg`` 112,229, the rest 39,637; 200,000 budgeted), +185.9 ps with HR and XOFF

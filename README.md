@@ -104,10 +104,10 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | coverage | 90 % of lines and branches, every cover point | 99.2 % of lines, 96.7 % of branches, 49 of 49 cover points (176 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
 | soak, fresh seeds | clean | this tree: 10 of 10 on each of the four builds (seeds 210000 … 210009, plain bench); mixed_a: 29 of 30 plain (200000 … 200029; 200014 fails, listed in known issues) | `make soak N=10 SOAK_BASE=210000 B=build_plain TB_COV=0`, `make soak N=30 BUILD=mixed_a SOAK_BASE=200000 B=build_plain TB_COV=0` |
 | CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 255.4 core-minutes (over), 34 min 5 s wall, every check passing (207 passed, 6 known failing as listed; coverage 99.2 % lines, 96.7 % branches, 49 of 49 points), on 5646197 with a whole-design timing run beside it; not measured on an idle machine (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
-| synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock, on the earlier top-level constraints (no minimum delay, reset not timed) and the RTL before this tree's changes to `stf_sch`, `stf_ing`, `stf_csr`, `stf_mcr` and `stf_adm` | `make synth` |
-| synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | this tree: 587,783 standard cells (over) and 195 macros; its timing on the earlier top-level constraints: WC setup +334.8 ps, 0 failing, BC setup +1,201.5 ps, hold +47.3 / −2.3 ps at WC / BC with an ideal clock. On this tree's constraints (minimum input delay 0, reset timed), timed on the netlist before this tree's unit changes (590,017 cells): WC +319.9 ps, hold −17.4 / −7.9 ps (inputs into flops with no gate between); this tree's netlist on them not timed | `make synth BUILD=reduced` (`SYN_ONLY` of the five changed units), `make synth-timing BUILD=reduced` |
-| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC, with the block budgets on all ports | 5 of 37 blocks clean on this tree's netlists and config; 22 of the 31 blocks other than glue fail setup before layout under the block budgets (combinational paths between ports, Layout below; 6 of them timed on the netlists before this tree's unit changes); no glue block run | `make pnr BUILD=reduced`, `make pnr-report`, `make pnr-sta BUILD=reduced` |
-| gate level, netlist of `make synth BUILD=reduced` of the RTL before this tree's changes to `stf_sch`, `stf_ing`, `stf_csr`, `stf_mcr` and `stf_adm` (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b); not rerun on this tree's netlist | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
+| synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock, on the earlier top-level constraints (no minimum delay, reset not timed) and earlier RTL (before the last two trees' unit changes) | `make synth` |
+| synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | the RTL before this tree's block-budget registers and queue-cut walk: 587,783 standard cells (over) and 195 macros, on this tree's constraints (minimum delay 0, reset timed) WC setup +334.8 ps, 0 failing, BC setup +1,201.5 ps, hold −17.4 / −7.9 ps at WC / BC with an ideal clock (inputs into `stf_ing` and `stf_rd` flops and macro pins with no gate between); this tree's RTL: the units alone (`syn/synth_units.py`) as in Layout below, the whole design not synthesized | `make synth BUILD=reduced`, `make synth-timing BUILD=reduced` |
+| layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC, with the block budgets on all ports | 7 of 37 blocks clean on this config; of the 31 blocks other than glue, 10 fail setup before layout under the block budgets and 2 are over a block's cells (`stf_qm_wq_info`, `stf_adm_q`) (Layout below); no glue block run | `make pnr BUILD=reduced`, `make pnr-report`, `make pnr-sta BUILD=reduced` |
+| gate level, netlist of `make synth BUILD=reduced` of earlier RTL (590,017 cells, 195 macros, SHA-1 ecb8f4adc46b); not rerun on this tree's netlist | `smoke` passes; no unknown control output from reset | `gls-smoke` passes on the netlist under Verilator (each of its 70 cell kinds checked against the platform's model); `gls-reset` from X under Icarus: 0 unknown control outputs, `o_init_done` at cycle 1,025 (Layout, Gate-level simulation) | `make gls` |
 
 Synthesis method, cells per unit against the area budgets, and the CI time by step are in
 the layout notes (Synthesis) and the verification notes (CI time).
@@ -125,36 +125,36 @@ pnr-sta` times each block's netlist under them before layout. Latest state of th
 blocks against this tree's netlists; each run's figures and command are in the layout
 notes (Latest results, Runs):
 
-| block | state on this tree | run | config | netlist of this tree |
+| block | state on this tree | run | config | netlist |
 |---|---|---|---|---|
-| `stf_ing_p0` | failed setup before layout on the earlier netlist: −1,364.2 ps; this tree's netlist not timed | – | 276355ecbb01 | e4a43f88d7ba |
-| `stf_ing_p1` | failed setup before layout on the earlier netlist: −1,364.2 ps; this tree's netlist not timed | – | c2698425ef36 | 66eafa39f8d9 |
+| `stf_ing_p0` | fails setup before layout: −1,315.8 ps (its netlist of this tree's RTL, `syn/synth_units.py`) | – | 276355ecbb01 | e4a43f88d7ba |
+| `stf_ing_p1` | fails setup before layout: −1,315.8 ps (its netlist of this tree's RTL) | – | c2698425ef36 | 66eafa39f8d9 |
 | `stf_fcm` | fails setup before layout: −1,345.7 ps | – | 01ad5bd0bfa1 | f0cea6f6a019 |
-| `stf_sch_p0` | failed setup before layout on the earlier netlist: −1,619.7 ps (clean on the earlier budgets); this tree's netlist not timed | – | 40273c6f3002 | feda37ec1a2b |
-| `stf_sch_p1` | failed setup before layout on the earlier netlist: −1,576.1 ps (clean on the earlier budgets); this tree's netlist not timed | – | 5b5fab472c98 | 5c887c2042dc |
-| `stf_rd_p0` | fails setup before layout: −1,035.7 ps | – | 9eb551a0c81a | e1f52b747a94 |
-| `stf_rd_p1` | fails setup before layout: −1,035.3 ps | – | b27eed11f94b | 7fff60773d02 |
-| `stf_cng` | fails setup before layout: −1,524.2 ps (clean on the earlier budgets) | – | 9546275ea173 | c73cb7a1a740 |
-| `stf_buf_xbar` | fails setup before layout: −1,303.8 ps | – | 1644072f6f2f | 3bef70bf865f |
+| `stf_sch_p0` | fails setup before layout: −1,502.5 ps (its netlist of this tree's RTL; clean on the earlier budgets) | – | 40273c6f3002 | feda37ec1a2b |
+| `stf_sch_p1` | fails setup before layout: −1,490.7 ps (its netlist of this tree's RTL; clean on the earlier budgets) | – | 5b5fab472c98 | 5c887c2042dc |
+| `stf_rd_p0` | passes before layout: +76.3 ps (its netlist of this tree's RTL); not laid out | – | 9eb551a0c81a | e1f52b747a94 |
+| `stf_rd_p1` | passes before layout: +70.4 ps (its netlist of this tree's RTL); not laid out | – | b27eed11f94b | 7fff60773d02 |
+| `stf_cng` | passes before layout: +107.5 ps (its netlist of this tree's RTL); not laid out (clean on the earlier budgets) | – | 9546275ea173 | c73cb7a1a740 |
+| `stf_buf_xbar` | passes before layout: +232.5 ps (its netlist of this tree's RTL); not laid out | – | 1644072f6f2f | 3bef70bf865f |
 | `stf_buf_bank` | passes before layout (+227.9 ps); not run: detailed route about 14 GB | – | b0fcc22d091a | a6130cdd4efe |
-| `stf_lnk_mem_link` | fails setup before layout: −1,096.1 ps (clean on the earlier budgets) | – | e571bf8697f9 | a91a9e1858ec |
-| `stf_lnk_mem_next` | fails setup before layout: −1,156.9 ps (clean on the earlier budgets) | – | 96bfb2d4c667 | 1ddac17b7ac6 |
-| `stf_lnk_mem_info_lo` | fails setup before layout: −1,095.7 ps | – | 2561d9828f90 | 697da2b1221e |
-| `stf_lnk_mem_info_hi` | fails setup before layout: −1,095.0 ps | – | f70dc2ade955 | cd35b1b9fe19 |
-| `stf_adm_q` | failed setup before layout on the earlier netlist: −1,695.0 ps; this tree's netlist not timed | – | cfc083eaa3d8 | 1afa96f338d1 |
-| `stf_adm_pg` | failed setup before layout on the earlier netlist: −1,801.4 ps; this tree's netlist not timed | – | d5ce4c5af489 | 0634ad62430b |
-| `stf_qm_cnt` | fails setup before layout: −2,430.8 ps | – | 8da29b582656 | cfd5688dcaf5 |
-| `stf_qm_node_next` | fails setup before layout: −1,923.9 ps | – | 95e22754eaf0 | 7827d810d643 |
-| `stf_qm_wq_info` | fails setup before layout: −1,449.7 ps | – | 7179c3d71ea2 | c865282774c6 |
-| `stf_qm_qstate0` | fails setup before layout: −1,451.5 ps | – | 0c97f9e6b08c | 660dbb04f308 |
-| `stf_qm_qstate1` | fails setup before layout: −1,391.8 ps | – | 4e39b5de3ade | 6b7a7e6b14c4 |
+| `stf_lnk_mem_link` | passes before layout: +89.3 ps (its netlist of this tree's RTL); not laid out (clean on the earlier budgets) | – | e571bf8697f9 | a91a9e1858ec |
+| `stf_lnk_mem_next` | passes before layout: +415.8 ps (its netlist of this tree's RTL); not laid out (clean on the earlier budgets) | – | 96bfb2d4c667 | 1ddac17b7ac6 |
+| `stf_lnk_mem_info_lo` | passes before layout: +238.9 ps (its netlist of this tree's RTL); not laid out | – | 2561d9828f90 | 697da2b1221e |
+| `stf_lnk_mem_info_hi` | passes before layout: +313.7 ps (its netlist of this tree's RTL); not laid out | – | f70dc2ade955 | cd35b1b9fe19 |
+| `stf_adm_q` | passes before layout: +66.5 ps (its netlist of this tree's RTL), but 41,536 cells, over a block's 40,000: not laid out | – | cfc083eaa3d8 | 1afa96f338d1 |
+| `stf_adm_pg` | passes before layout: +62.7 ps (its netlist of this tree's RTL); not laid out | – | d5ce4c5af489 | 0634ad62430b |
+| `stf_qm_cnt` | failed setup before layout on the netlist before the queue-cut walk: −2,430.8 ps; this tree's not timed | – | 8da29b582656 | cfd5688dcaf5 |
+| `stf_qm_node_next` | failed setup before layout on the netlist before the queue-cut walk: −1,923.9 ps; this tree's not timed | – | 95e22754eaf0 | 7827d810d643 |
+| `stf_qm_wq_info` | failed setup before layout on the netlist before the queue-cut walk: −1,449.7 ps; this tree's not timed, and 50,603 cells, over a block's 40,000 | – | 7179c3d71ea2 | c865282774c6 |
+| `stf_qm_qstate0` | failed setup before layout on the netlist before the queue-cut walk: −1,451.5 ps; this tree's not timed | – | 0c97f9e6b08c | 660dbb04f308 |
+| `stf_qm_qstate1` | failed setup before layout on the netlist before the queue-cut walk: −1,391.8 ps; this tree's not timed | – | 4e39b5de3ade | 6b7a7e6b14c4 |
 | `stf_csr_ctr_eq0` | clean | 2026-12-21 | 3c10277427b3 | 8d81bb4fd58b |
-| `stf_csr_ctr_fq0` | not run on this config (clean on the earlier budgets) | – | a431e4a2c76e | 82f8025a0c10 |
+| `stf_csr_ctr_fq0` | clean | 2026-12-21 | a431e4a2c76e | 82f8025a0c10 |
 | `stf_csr_ctr_eq1` | clean | 2026-12-21 | 80176f2cebe9 | 08baea557736 |
-| `stf_csr_ctr_fq1` | not run on this config (clean on the earlier budgets) | – | f02d2575dd3b | abd4f2a9e8d2 |
-| `stf_csr_cq` | fails setup before layout: −562.0 ps (clean on the earlier budgets) | – | 9585625c891b | 4e7e49f5ab63 |
-| `stf_csr_pfc` | passes before layout (+18.0 ps); global route clean, detailed route stopped for the machine's stop (clean on the earlier budgets) | 2026-12-21 | b7ca455ec637 | ea1febd96014 |
-| `stf_csr_sweep` | fails setup before layout: −371.5 ps (clean on the earlier budgets) | – | 851e54c07751 | 03e338a2c906 |
+| `stf_csr_ctr_fq1` | clean | 2026-12-21 | f02d2575dd3b | abd4f2a9e8d2 |
+| `stf_csr_cq` | passes before layout: +86.6 ps (its netlist of this tree's RTL); not laid out (clean on the earlier budgets) | – | 9585625c891b | 4e7e49f5ab63 |
+| `stf_csr_pfc` | passes before layout (+18.0 ps); global route clean, detailed route not run (clean on the earlier budgets) | 2026-12-21 | b7ca455ec637 | ea1febd96014 |
+| `stf_csr_sweep` | passes before layout: +10.9 ps (its netlist of this tree's RTL); not laid out (clean on the earlier budgets) | – | 851e54c07751 | 03e338a2c906 |
 | `stf_mcr_rc_tbl0` | clean | 2026-12-21 | 0cf19a310f7b | 2869fffc7b1f |
 | `stf_mcr_rc_tbl1` | clean | 2026-12-21 | 7d0d89a8aa95 | 6cafdfc758c4 |
 | `stf_mcr_out` | clean | 2026-12-21 | fc81d5322e93 | 2ffa42ec101d |
@@ -165,7 +165,7 @@ notes (Latest results, Runs):
 | `stf_csr_glue` | not run | – | d501d2d73d59 | 86c36dd0b1a9 |
 | `stf_mcr_glue` | not run on these budgets (trials on the earlier ones and an earlier netlist) | – | 69e3d677ea6e | 226a69ecb6f6 |
 
-Clean on this tree: 5 of 37.
+Clean: 7 of 37. The netlist column is the hash of `make synth BUILD=reduced` of the RTL before this tree's block-budget registers and queue-cut walk, the one the clean runs were made from; the RTL of the clean blocks (`stf_csr_ctr`, `stf_mcr_rc`'s tables and `stf_mcr_out`) is unchanged here, and this tree's whole netlist was not made, so their hashes are not checked against it.
 
 ## Release status
 
@@ -175,11 +175,11 @@ builds, the register header, and the reduced build laid out block by block.
 | check | state on this tree |
 |---|---|
 | `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | passed in `.ci/run` on 5646197, whose RTL, tests and CI scripts this tree keeps (the commits since change documentation only) |
-| `make synth`, default build | measured on the RTL before this tree's changes to `stf_sch`, `stf_ing`, `stf_csr`, `stf_mcr` and `stf_adm`, on the earlier constraints: 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000); not rerun on this tree |
-| `make synth BUILD=reduced` | runs on this tree; 425 MHz met at WC before placement on the earlier constraints (on this tree's, timed on the earlier netlist only); area over (587,783 cells against 530,000) |
+| `make synth`, default build | measured on earlier RTL and the earlier constraints: 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000); not rerun on this tree |
+| `make synth BUILD=reduced` | runs; measured on the RTL before this tree's block-budget registers and queue-cut walk (425 MHz met at WC before placement, hold −17.4 / −7.9 ps before the clock tree, area over: 587,783 cells against 530,000); the whole design of this tree's RTL not synthesized |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
-| `make pnr BUILD=reduced` | open: 5 of 37 blocks clean on this tree's netlists and config; 22 fail setup before layout under the block budgets (6 timed on earlier netlists; RTL paths to register: known issues); no glue block clean |
-| `make gls` (outside CI) | passed on the reduced netlist ecb8f4adc46b of the RTL before this tree's unit changes; not rerun on this tree |
+| `make pnr BUILD=reduced` | open: 7 of 37 blocks clean on this config; 10 fail setup before layout under the block budgets and 2 are over a block's cells (`stf_qm_wq_info`, `stf_adm_q`) (known issues); no glue block clean |
+| `make gls` (outside CI) | passed on the reduced netlist ecb8f4adc46b of earlier RTL; not rerun on this tree |
 
 Not run: `make pnr` of the default build; `make gls` of the default build; on this tree's
 layout config, the blocks that fail setup before layout and the glue blocks. The failing
