@@ -95,7 +95,8 @@ Not run
 * Layout of ``stf_buf_bank`` (+227.9 ps before layout) — its detailed route needs about
   14 GB, more than a run may take on this machine (9 GB).
 * Boundary paths between blocks after placement — no top-level run on the blocks'
-  abstracts; before placement (``make synth BUILD=reduced``) the worst is +319.9 ps setup
+  abstracts; before placement (``make synth BUILD=reduced``, the netlist before this tree's changes)
+  the worst is +334.8 ps setup
   (``u_adm`` → ``u_fcm``) and −2.3 ps hold at BC (``u_buf`` → ``u_rd``'s ROB macros).
 * Layout of the six glue blocks under these budgets — ``stf_mcr_glue``'s power grid fails
   on its sub-blocks' final layouts (above); the other glues' sub-blocks are not clean.

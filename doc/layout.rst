@@ -275,12 +275,13 @@ that feeds more than 0.3 T before an output (stf_qm's ``o_nf_addr`` −594.9, st
 one end of the path (known issues). Budgets per port from the flat timing
 of ``make synth`` (each boundary pin's arrival plus a route share) would not add up here:
 that timing has no wires, its worst path (``u_adm`` through ``u_ing`` into ``u_fcm``,
-+319.9 ps) crosses two top-level wires with less slack than one route's share, and each
++334.8 ps) crosses two top-level wires with less slack than one route's share, and each
 block's budget would then move with its neighbours' netlists.
 
 The paths between blocks are not timed after placement: there is no top-level run on the
 blocks' abstracts. Before placement the flat timing of ``make synth`` covers them (worst
-boundary setup +319.9 ps, ``u_adm`` → ``u_fcm``; hold at BC −2.3 ps, ``u_buf``'s read
+boundary setup +334.8 ps, ``u_adm`` → ``u_fcm``, on the netlist before this tree's
+changes; hold at BC −2.3 ps, ``u_buf``'s read
 response into ``u_rd``'s ROB macros, which stf_rd's own hold repair now sees with its
 inputs' minimum of 0).
 
@@ -1199,14 +1200,14 @@ unit alone the same way. Both write each unit's glue netlist (Glue blocks).
 
 Figures after ``repair_design``, on a machine shared with layout runs and simulations
 (peak memory of the reduced run not measured whole; its largest unit took 0.82 GB). The
-default build was synthesized on the RTL before this tree's changes to stf_sch, stf_ing,
-stf_csr, stf_mcr and stf_adm and timed on the earlier top-level constraints (no minimum
-delay, reset left out); not rerun. The reduced row is the netlist before those changes,
+default build was synthesized on earlier RTL and timed on the earlier top-level
+constraints (no minimum delay, reset left out); not rerun. The reduced row is the netlist
+of the RTL before this tree's block-budget registers and queue-cut walk (587,783 cells),
 timed by ``make synth-timing BUILD=reduced`` on this tree's constraints (its report in
-``syn/reports/``). This tree's reduced netlist (those five units again, ``make synth
-BUILD=reduced SYN_ONLY=…``) has 587,783 cells and 195 macros; on the earlier constraints
-it times at WC setup +334.8 ps, BC setup +1,201.5 ps, hold +47.3 / −2.3 ps; on this tree's
-it was not timed.
+``syn/reports/``). This tree's RTL was synthesized unit by unit only (``make synth
+BUILD=reduced``, stopped for time before stf_mcr, stf_csr, stf_fcm and the whole-design
+timing): stf_qm 201,308 cells, stf_adm 92,464, stf_cng 29,536, stf_buf 34,299, stf_sch
+22,132 a pipe, stf_ing 17,656, stf_rd 12,928, stf_lnk 12,459.
 
 =================== ========= ====== ==================== ========== ============ ============
 ``make synth``      std cells macros WC setup WNS         BC setup   hold WC / BC run time,
@@ -1214,7 +1215,7 @@ it was not timed.
 =================== ========= ====== ==================== ========== ============ ============
 ``BUILD=default``   1,245,974 392    +71.2 ps, 0 failing  +1,182.4   +47.3 / −2.3 58 min,
                                                           ps         ps           6.6 GB
-``BUILD=reduced``   590,017   195    +319.9 ps, 0 failing +1,205.8   −17.4 / −7.9 39 min
+``BUILD=reduced``   587,783   195    +334.8 ps, 0 failing +1,201.5   −17.4 / −7.9 12 min
                                                           ps         ps
 =================== ========= ====== ==================== ========== ============ ============
 
