@@ -10,6 +10,11 @@ notes (Limits, CI time) and the formal checks (Limits).
 Failing tests
 -------------
 
+* ``mc_node_limit`` mixed_b 11 (``known``) — passed before this tree's block-budget
+  registers and queue-cut walk: the block sends a copy the model refuses (C 145, U 144,
+  317 copy nodes and 291 packet entries free at the check); the copy check's stages and
+  the model's copy-test lags both changed on this tree; not traced. Default and reduced
+  pass.
 * ``soak`` mixed_a 200014 (``known``) — model: a re-enabled port's held lossless frame
   leaves its PG's buckets open, and the model clears an ``o_pfc_xoff`` bit the block keeps.
 
