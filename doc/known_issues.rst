@@ -15,8 +15,6 @@ Failing tests
   317 copy nodes and 291 packet entries free at the check); the copy check's stages and
   the model's copy-test lags both changed on this tree; not traced. Default and reduced
   pass.
-* ``soak`` mixed_a 200014 (``known``) — model: a re-enabled port's held lossless frame
-  leaves its PG's buckets open, and the model clears an ``o_pfc_xoff`` bit the block keeps.
 
 Targets missed
 --------------
@@ -126,6 +124,9 @@ Not run
 Verification limits
 -------------------
 
+* A re-enabled port's held lossless frame — leaves its PG's buckets open, and the model
+  then clears an ``o_pfc_xoff`` bit the block keeps (soak mixed_a 200014 failed on it
+  before this tree's lag changes; it passes now, and the model is unchanged).
 * Port drain: a drained frame's release is checked against its earliest cycle only — after
   it XOFF between bounds; ``o_pfc_xoff`` not compared while a lossless share or bucket is open.
 * Port drain in the model: MIN-only frames, tests with a WRED drop verdict and multicast SOP
