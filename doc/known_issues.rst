@@ -19,9 +19,8 @@ Failing tests
 Targets missed
 --------------
 
-* CI core time: 255.4 core-minutes against 200 (``.ci/run`` on 5646197, 34 min 5 s wall,
-  with a whole-design timing run beside it) — the seven tests added on this tree take about
-  15 core-minutes on the plain bench; the figure on an idle machine was not measured.
+* CI core time: 269.1 core-minutes against 200 (``.ci/run`` on a1b7b9d, 35 min 15 s wall,
+  with a unit synthesis beside it) — the figure on an idle machine was not measured.
 * Area, reduced: 587,783 cells against 530,000 (measured before this tree's block-budget
   registers and queue-cut walk, which add about 42,000 in the units synthesized: Layout
   block size below) — over: ``stf_qm`` 187,179 (60 k),

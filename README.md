@@ -101,9 +101,9 @@ Default build unless named; a test's figures are from its run in `make test` (lo
 | 64-bit counter read across the 2^32 carry | one snapshot | two carries read across under traffic (preloaded counters) | `make test`: `counter_read_atomic` |
 | mutants: 30 one-line RTL faults across the eleven units, half in control logic (deliberate test bugs, each in a copy) | killed, or proved equivalent, at most two waived | 27 killed, each by its one test; `m03` proved equivalent by eqy; `m12`, `m15` waived as timing only within the stated bounds | `make mutants` |
 | formal: free list, refcounts, queue order, scheduler at small sizes | proofs | free-list properties and their invariants proved (k-induction 2, 8 cells in 2 banks of 4 rows, and again with the banks' spill and fill levels at 1 so freed cells go through the RAM stacks; a cell allocated, freed and allocated again is covered at step 15, through a stack at step 21) and bounded on 32 cells (depth 15); refcounts and the stf_sch pause bound proved (k-induction, 8 and 6); stf_qm order bounded (depth 6), stf_sch progress (depth 50, bound 42) | `make formal` |
-| coverage | 90 % of lines and branches, every cover point | 99.2 % of lines, 96.7 % of branches, 49 of 49 cover points (176 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
+| coverage | 90 % of lines and branches, every cover point | 99.2 % of lines, 96.8 % of branches, 49 of 49 cover points (191 runs of `make test`'s pass, four builds and unit benches) | `make coverage` |
 | soak, fresh seeds | clean | not rerun on this tree; before its block-budget registers and queue-cut walk: 10 of 10 on each of the four builds (seeds 210000 … 210009, plain bench) and mixed_a 29 of 30 (200000 … 200029; 200014 failed, and passes in `make test` now) | `make soak N=10 SOAK_BASE=210000 B=build_plain TB_COV=0`, `make soak N=30 BUILD=mixed_a SOAK_BASE=200000 B=build_plain TB_COV=0` |
-| CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 255.4 core-minutes (over), 34 min 5 s wall, every check passing (207 passed, 6 known failing as listed; coverage 99.2 % lines, 96.7 % branches, 49 of 49 points), on 5646197 with a whole-design timing run beside it; not measured on an idle machine (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
+| CI time, clean clone, empty `HOME`, cold compiler cache, 8 cores | ≤ 200 core-minutes | 269.1 core-minutes (over), 35 min 15 s wall, on a1b7b9d with a unit synthesis beside it for most of the run; lint, elab, formal (406 s) and mutants (27 killed, 1 proved, 2 waived) passed, `make test` 212 passed and failed on `mixed_b mc_node_limit` (listed known since), so `make coverage` did not start and was run on its data after: 99.2 % of lines, 96.8 % of branches, 49 of 49 points; not measured on an idle machine (steps: verification notes, CI time) | `.ci/run` (`make -j8 lint test elab mutants formal coverage`) |
 | synthesis, default build, before placement | 425 MHz at WC; 1,000,000 standard cells | 1,245,974 standard cells (over) and 392 macros; WC setup +71.2 ps, 0 failing; BC setup +1,182.4 ps; hold +47.3 / −2.3 ps at WC / BC with an ideal clock, on the earlier top-level constraints (no minimum delay, reset not timed) and earlier RTL (before the last two trees' unit changes) | `make synth` |
 | synthesis, reduced build, before placement | 425 MHz at WC; 530,000 standard cells | the RTL before this tree's block-budget registers and queue-cut walk: 587,783 standard cells (over) and 195 macros, on this tree's constraints (minimum delay 0, reset timed) WC setup +334.8 ps, 0 failing, BC setup +1,201.5 ps, hold −17.4 / −7.9 ps at WC / BC with an ideal clock (inputs into `stf_ing` and `stf_rd` flops and macro pins with no gate between); this tree's RTL: the units alone (`syn/synth_units.py`) as in Layout below, the whole design not synthesized | `make synth BUILD=reduced`, `make synth-timing BUILD=reduced` |
 | layout, reduced build, block by block | every block clean: 0 unrouted, 0 DRC, no negative slack at WC and BC, with the block budgets on all ports | 7 of 37 blocks clean on this config; of the 31 blocks other than glue, 10 fail setup before layout under the block budgets and 2 are over a block's cells (`stf_qm_wq_info`, `stf_adm_q`) (Layout below); no glue block run | `make pnr BUILD=reduced`, `make pnr-report`, `make pnr-sta BUILD=reduced` |
@@ -174,7 +174,7 @@ builds, the register header, and the reduced build laid out block by block.
 
 | check | state on this tree |
 |---|---|
-| `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | passed in `.ci/run` on 5646197, whose RTL, tests and CI scripts this tree keeps (the commits since change documentation only) |
+| `make lint`, `make test`, `make elab`, `make mutants`, `make formal`, `make coverage` | in `.ci/run` on a1b7b9d (the RTL and CI scripts of this tree): all passed but `make test`'s `mixed_b mc_node_limit`, now listed known; coverage, which follows `make test`, run on that run's data: passed |
 | `make synth`, default build | measured on earlier RTL and the earlier constraints: 425 MHz met at WC before placement; area over (1,245,974 cells against 1,000,000); not rerun on this tree |
 | `make synth BUILD=reduced` | runs; measured on the RTL before this tree's block-budget registers and queue-cut walk (425 MHz met at WC before placement, hold −17.4 / −7.9 ps before the clock tree, area over: 587,783 cells against 530,000); the whole design of this tree's RTL not synthesized |
 | area budgets | open: four units and both totals over (layout notes, Synthesis) |
