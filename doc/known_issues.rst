@@ -190,7 +190,6 @@ Weaknesses
   lost with it.
 * Cut walk and lossless cut releases — not in the ``stf_qm`` formal harness, whose node
   words never carry an uncorrectable flag; checked by ``unit stf_qm`` and the cut tests.
-* ``stf_cng``'s register response — combinational from request to response.
 * PFC watchdog — drains one frame at a time a pipe, times only the first two lossless TCs'
   queues.
 * A ``Q_CNT`` access — waits for a cycle without an event on the queue's lanes.
